@@ -1,0 +1,44 @@
+# Stanger-TTCC build and test
+
+export STG_ROOT := $(CURDIR)
+export TMPDIR ?= /tmp
+BUILD := $(CURDIR)/build
+
+UNITS := $(sort $(notdir $(wildcard dv/unit/*)))
+FILELISTS := rtl/stg_ttcc.f
+
+.PHONY: all lint elab test test-unit test-top mutants model synth pnr clean
+
+all: lint elab test
+
+# Verilator and slang lint on every shipped file list
+lint:
+	@for f in $(FILELISTS); do \
+	  echo "== verilator lint $$f"; \
+	  verilator --lint-only -Wall rtl/lint.vlt -f $$f --top-module stg_ttcc || exit 1; \
+	  echo "== slang $$f"; \
+	  slang -q --top stg_ttcc -f $$f || exit 1; \
+	done
+	@echo "lint passed"
+
+# Yosys elaboration checks: latches, loops, undriven and multiply driven nets
+elab:
+	@mkdir -p $(BUILD)/elab
+	@yosys -q -l $(BUILD)/elab/yosys.log -c scripts/elab.tcl
+	@echo "elab passed"
+
+# Unit testbenches and top-level tests
+test:
+	@bash scripts/test_all.sh $(UNITS)
+
+test-unit:
+	@bash scripts/run_tests.sh dv/unit/$(UNIT) tb_$(UNIT) $(BUILD)/$(UNIT) $(TEST)
+
+test-top:
+	@bash scripts/run_tests.sh dv/top tb_top $(BUILD)/top $(TEST)
+
+mutants:
+	@python3 scripts/mutants.py run
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,17 @@
++incdir+${STG_ROOT}/rtl
+${STG_ROOT}/rtl/stg_pkg.sv
+${STG_ROOT}/rtl/lib/stg_sync.sv
+${STG_ROOT}/rtl/lib/stg_rst_sync.sv
+${STG_ROOT}/rtl/lib/stg_cdc_handshake.sv
+${STG_ROOT}/rtl/lib/stg_ram_1p.sv
+${STG_ROOT}/rtl/lib/stg_ram_2p.sv
+${STG_ROOT}/rtl/stg_chan_dec.sv
+${STG_ROOT}/rtl/stg_chan_enc.sv
+${STG_ROOT}/rtl/stg_frame_proc.sv
+${STG_ROOT}/rtl/stg_time_base.sv
+${STG_ROOT}/rtl/stg_clock_sync.sv
+${STG_ROOT}/rtl/stg_media_access.sv
+${STG_ROOT}/rtl/stg_poc.sv
+${STG_ROOT}/rtl/stg_msg_handler.sv
+${STG_ROOT}/rtl/stg_host_if.sv
+${STG_ROOT}/rtl/stg_ttcc.sv
