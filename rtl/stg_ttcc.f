@@ -5,6 +5,8 @@ ${STG_ROOT}/rtl/lib/stg_rst_sync.sv
 ${STG_ROOT}/rtl/lib/stg_cdc_handshake.sv
 ${STG_ROOT}/rtl/lib/stg_ram_1p.sv
 ${STG_ROOT}/rtl/lib/stg_ram_2p.sv
+${STG_ROOT}/rtl/stg_crc16.sv
+${STG_ROOT}/rtl/stg_crc32c.sv
 ${STG_ROOT}/rtl/stg_chan_dec.sv
 ${STG_ROOT}/rtl/stg_chan_enc.sv
 ${STG_ROOT}/rtl/stg_frame_proc.sv
