@@ -1,0 +1,1719 @@
+// Host interface unit testbench
+
+`timescale 1ns / 1ps
+
+module tb_host_if;
+  import stg_pkg::*;
+
+  localparam logic [1:0] Okay = 2'b00;
+  localparam logic [1:0] SlvErr = 2'b10;
+
+  // Register kinds of the map
+  typedef enum int {
+    KindRo,
+    KindWo,
+    KindRw,
+    KindCfg,
+    KindW1c
+  } reg_kind_e;
+
+  typedef struct {
+    logic [15:0] offset;
+    reg_kind_e   kind;
+    logic [31:0] mask;
+    logic [31:0] reset_value;
+    string       name;
+  } reg_desc_t;
+
+  // One AXI access of the manager model
+  typedef struct {
+    logic        write;
+    logic [15:0] addr;
+    logic [31:0] data;
+    logic [3:0]  strb;
+    int          aw_delay;
+    int          w_delay;
+    int          a_delay;
+  } axi_op_t;
+
+  // Expected response
+  typedef struct {
+    logic        valid;
+    logic [31:0] data;
+    logic [1:0]  resp;
+    longint      due;
+    string       what;
+  } expect_t;
+
+  // Forwarded access waiting for the register bus
+  typedef struct {
+    logic        valid;
+    logic        issued;
+    logic [15:0] addr;
+    logic [31:0] data;
+    logic [3:0]  strb;
+    longint      accepted;
+  } forward_t;
+
+  // Clock and reset
+  logic clk = 1'b0;
+  logic rst_n = 1'b1;
+  always #6.25 clk = ~clk;
+
+  // Design under test signals
+  logic awvalid = 1'b0;
+  logic awready;
+  logic [15:0] awaddr = '0;
+  logic wvalid = 1'b0;
+  logic wready;
+  logic [31:0] wdata = '0;
+  logic [3:0] wstrb = '0;
+  logic bvalid;
+  logic bready = 1'b0;
+  logic [1:0] bresp;
+  logic arvalid = 1'b0;
+  logic arready;
+  logic [15:0] araddr = '0;
+  logic rvalid;
+  logic rready = 1'b0;
+  logic [31:0] rdata;
+  logic [1:0] rresp;
+  stg_cfg_t cfg;
+  logic cmd_valid;
+  stg_poc_cmd_e cmd;
+  stg_poc_ctrl_t poc = '0;
+  logic cmd_refused = 1'b0;
+  logic cfg_err = 1'b0;
+  logic [3:0] fail_count = '0;
+  stg_tb_t tbv = '0;
+  stg_cs_status_t cs = '0;
+  logic corr_fail = 1'b0;
+  stg_slot_result_t slot_result = '0;
+  logic slot_result_valid = 1'b0;
+  logic [1:0] dec_idle = '0;
+  logic [1:0] enc_underrun = '0;
+  logic lock_late = 1'b0;
+  stg_mh_evt_t mh_evt = '0;
+  stg_rbus_req_t rbus_req;
+  stg_rbus_rsp_t rbus_rsp = '0;
+  logic [1:0] irq;
+
+  stg_host_if u_dut (
+      .clk_i              (clk),
+      .rst_n_i            (rst_n),
+      .s_axi_awvalid      (awvalid),
+      .s_axi_awready      (awready),
+      .s_axi_awaddr       (awaddr),
+      .s_axi_awprot       (3'b000),
+      .s_axi_wvalid       (wvalid),
+      .s_axi_wready       (wready),
+      .s_axi_wdata        (wdata),
+      .s_axi_wstrb        (wstrb),
+      .s_axi_bvalid       (bvalid),
+      .s_axi_bready       (bready),
+      .s_axi_bresp        (bresp),
+      .s_axi_arvalid      (arvalid),
+      .s_axi_arready      (arready),
+      .s_axi_araddr       (araddr),
+      .s_axi_arprot       (3'b010),
+      .s_axi_rvalid       (rvalid),
+      .s_axi_rready       (rready),
+      .s_axi_rdata        (rdata),
+      .s_axi_rresp        (rresp),
+      .cfg_o              (cfg),
+      .cmd_valid_o        (cmd_valid),
+      .cmd_o              (cmd),
+      .poc_i              (poc),
+      .cmd_refused_i      (cmd_refused),
+      .cfg_err_i          (cfg_err),
+      .fail_count_i       (fail_count),
+      .tb_i               (tbv),
+      .cs_status_i        (cs),
+      .corr_fail_i        (corr_fail),
+      .slot_result_i      (slot_result),
+      .slot_result_valid_i(slot_result_valid),
+      .dec_idle_i         (dec_idle),
+      .enc_underrun_i     (enc_underrun),
+      .lock_late_i        (lock_late),
+      .mh_evt_i           (mh_evt),
+      .rbus_req_o         (rbus_req),
+      .rbus_rsp_i         (rbus_rsp),
+      .irq_o              (irq)
+  );
+
+  // Test knobs
+  string test_name = "random";
+  int seed = 1;
+  int num_ops = 2000;
+  longint max_cycles = 400000;
+  string header_dir = "build/host_if";
+
+  // Register map from the interface specification
+  reg_desc_t reg_map[$];
+
+  function automatic logic [31:0] field(input int hi, input int lo);
+    return 32'(((64'd1 << (hi + 1)) - 64'd1) & ~((64'd1 << lo) - 64'd1));
+  endfunction
+
+  function automatic void add_reg(input logic [15:0] offset, input reg_kind_e kind,
+                                  input logic [31:0] mask, input logic [31:0] reset_value,
+                                  input string name);
+    reg_desc_t desc;
+    desc.offset = offset;
+    desc.kind = kind;
+    desc.mask = mask;
+    desc.reset_value = reset_value;
+    desc.name = name;
+    reg_map.push_back(desc);
+  endfunction
+
+  function automatic void build_map();
+    add_reg(16'h000, KindRo, '1, 32'h5354_0100, "ID");
+    add_reg(16'h004, KindWo, field(3, 0), 0, "POC_CMD");
+    add_reg(16'h008, KindRo, '1, 0, "POC_STATUS");
+    add_reg(16'h00C, KindW1c, field(13, 0), 0, "ERROR_FLAGS");
+    add_reg(16'h010, KindRo, '1, 0, "CYCLE_STATUS");
+    add_reg(16'h014, KindRo, '1, 0, "ERROR_COUNT");
+    add_reg(16'h018, KindRo, '1, 0, "CHANNEL_STATUS");
+    add_reg(16'h01C, KindRo, '1, 0, "SLOT_STATUS");
+    add_reg(16'h100, KindCfg, field(5, 0) | field(8, 8) | field(9, 9) | field(25, 16), 0,
+            "NODE_CFG");
+    add_reg(16'h104, KindCfg, field(1, 0) | field(7, 4) | field(9, 8) | field(23, 16) | field(31, 24
+            ), (32'd5 << 4) | (32'd3 << 8), "LINE_CFG");
+    add_reg(16'h108, KindCfg, field(13, 0) | field(25, 16), 0, "CYCLE_CFG");
+    add_reg(16'h10C, KindCfg, field(10, 0) | field(21, 16) | field(30, 24), 0, "STATIC_CFG");
+    add_reg(16'h110, KindCfg, field(10, 0) | field(21, 16) | field(28, 24), 0, "DYN_CFG");
+    add_reg(16'h114, KindCfg, field(7, 0) | field(25, 16), 0, "SEG_CFG");
+    add_reg(16'h118, KindCfg, field(15, 0) | field(31, 16), 0, "SYNC_LIMITS");
+    add_reg(16'h11C, KindCfg, field(3, 0), 0, "SYNC_CFG");
+    add_reg(16'h120, KindCfg, field(15, 0) | field(31, 16), 0, "STARTUP_CFG");
+    add_reg(16'h124, KindCfg, field(3, 0) | field(7, 4) | field(11, 8), 0, "POC_CFG");
+    add_reg(16'h128, KindCfg, field(7, 0), 0, "MA_CFG");
+    add_reg(16'h200, KindW1c, field(8, 0), 0, "IRQ_STATUS");
+    add_reg(16'h204, KindRw, field(8, 0), 0, "IRQ_ENABLE");
+    add_reg(16'h208, KindRw, field(8, 0), 0, "IRQ_LINE");
+    add_reg(16'h300, KindRo, '1, 0, "SYNC_STATUS");
+    add_reg(16'h304, KindRo, '1, 0, "SYNC_FLAGS");
+  endfunction
+
+  function automatic int find_reg(input logic [15:0] addr);
+    foreach (reg_map[index]) begin
+      if (reg_map[index].offset == addr) return index;
+    end
+    return -1;
+  endfunction
+
+  function automatic logic is_forwarded(input logic [15:0] addr);
+    return addr[1:0] == 2'b00 &&
+        ((addr >= 16'h0400 && addr <= 16'h04FF) || (addr >= 16'h1000 && addr <= 16'h13FF));
+  endfunction
+
+  function automatic logic is_guardian(input logic [15:0] addr);
+    return addr >= 16'h0800 && addr <= 16'h0BFF;
+  endfunction
+
+  function automatic logic [31:0] strobe_mask(input logic [3:0] strb);
+    return {{8{strb[3]}}, {8{strb[2]}}, {8{strb[1]}}, {8{strb[0]}}};
+  endfunction
+
+  // Register model state
+  logic [31:0] m_val[logic [15:0]];
+  logic [31:0] m_slot_status;
+  stg_poc_state_e m_prev_state;
+  logic m_coldstart_allowed;
+  logic m_cmd_expect;
+  logic m_correction_seen;
+  logic [3:0] m_cmd_value;
+
+  // Progress and coverage counters
+  longint edge_count = 0;
+  longint first_high_edge = -1;
+  int errors_seen = 0;
+  int ops_done = 0;
+  int reads_done = 0;
+  int writes_done = 0;
+  int count_aw_first = 0;
+  int count_w_first = 0;
+  int count_together = 0;
+  int count_b_stall = 0;
+  int count_r_stall = 0;
+  int count_unaligned = 0;
+  int count_unmapped = 0;
+  int count_read_only = 0;
+  int count_locked = 0;
+  int count_guardian = 0;
+  int count_forward_err = 0;
+  int count_forward = 0;
+  int count_same_local = 0;
+  int count_same_forward = 0;
+  int count_w1c_clear = 0;
+  int count_partial_strobe = 0;
+  int count_cmd = 0;
+  int count_irq_line[2] = '{0, 0};
+  int count_resets = 0;
+  int count_traffic_resets = 0;
+  int count_first_cycle = 0;
+  int count_cfg_write = 0;
+  int count_error_set = 0;
+  int count_cs_sample = 0;
+
+  task automatic fail(input string reason);
+    $display("TEST FAILED: %s (cycle %0d)", reason, edge_count);
+    $fatal(1, "%s", reason);
+  endtask
+
+  // Reset the model
+  function automatic void model_reset();
+    foreach (reg_map[index]) begin
+      m_val[reg_map[index].offset] = reg_map[index].reset_value;
+    end
+    m_slot_status = '0;
+    m_prev_state = POC_CONFIG;
+    m_coldstart_allowed = 1'b0;
+    m_cmd_expect = 1'b0;
+    m_cmd_value = '0;
+    m_correction_seen = 1'b0;
+  endfunction
+
+  // Read a register as the map defines it, from the current inputs
+  function automatic void model_read(input logic [15:0] addr, output logic [31:0] data,
+                                     output logic err, output string why);
+    int index;
+    data  = '0;
+    err   = 1'b0;
+    why   = "";
+    index = find_reg(addr);
+    if (addr[1:0] != 2'b00) begin
+      err = 1'b1;
+      why = "unaligned";
+    end else if (is_guardian(addr)) begin
+      err = 1'b1;
+      why = "guardian";
+    end else if (index < 0) begin
+      err = 1'b1;
+      why = "unmapped";
+    end else begin
+      unique case (addr)
+        16'h000: data = 32'h5354_0100;
+        16'h004: data = '0;
+        16'h008: data = {22'b0, m_coldstart_allowed, tbv.running, poc.startup, poc.state};
+        16'h010: data = {6'b0, tbv.segment, 2'b0, tbv.cycle, 2'b0, tbv.mt_in_cycle};
+        16'h014: data = {28'b0, fail_count};
+        16'h018: data = {30'b0, dec_idle};
+        16'h01C: data = m_slot_status;
+        16'h300: data = {cs.rate, cs.offset};
+        16'h304:
+        data = {
+          24'b0, cs.rate_clamped, cs.offset_clamped, cs.missing_sync, cs.few_readings, cs.readings
+        };
+        default: data = m_val[addr];
+      endcase
+    end
+  endfunction
+
+  // Expected configuration output, packed field by field from the map
+  function automatic stg_cfg_t model_cfg();
+    stg_cfg_t c;
+    c = '0;
+    c.node_id = m_val[16'h100][5:0];
+    c.coldstart = m_val[16'h100][8];
+    c.sync_node = m_val[16'h100][9];
+    c.key_slot = m_val[16'h100][25:16];
+    c.rate = stg_rate_e'(m_val[16'h104][1:0]);
+    c.tss_len = m_val[16'h104][7:4];
+    c.channels = m_val[16'h104][9:8];
+    c.delay_comp_a = m_val[16'h104][23:16];
+    c.delay_comp_b = m_val[16'h104][31:24];
+    c.cycle_len = m_val[16'h108][13:0];
+    c.static_slots = m_val[16'h108][25:16];
+    c.static_slot_len = m_val[16'h10C][10:0];
+    c.action_point = m_val[16'h10C][21:16];
+    c.static_payload = m_val[16'h10C][30:24];
+    c.minislots = m_val[16'h110][10:0];
+    c.minislot_len = m_val[16'h110][21:16];
+    c.minislot_ap = m_val[16'h110][28:24];
+    c.symbol_window = m_val[16'h114][7:0];
+    c.nit_len = m_val[16'h114][25:16];
+    c.offset_limit = m_val[16'h118][15:0];
+    c.rate_limit = m_val[16'h118][31:16];
+    c.rate_damp = m_val[16'h11C][3:0];
+    c.listen_timeout = m_val[16'h120][15:0];
+    c.noise_timeout = m_val[16'h120][31:16];
+    c.passive_limit = m_val[16'h124][3:0];
+    c.halt_limit = m_val[16'h124][7:4];
+    c.active_return = m_val[16'h124][11:8];
+    c.shadow_delay = m_val[16'h128][7:0];
+    return c;
+  endfunction
+
+  function automatic logic [1:0] model_irq();
+    logic [8:0] pending;
+    pending = m_val[16'h200][8:0] & m_val[16'h204][8:0];
+    return {|(pending & m_val[16'h208][8:0]), |(pending & ~m_val[16'h208][8:0])};
+  endfunction
+
+  // Manager and responder state
+  axi_op_t write_queue[$];
+  axi_op_t read_queue[$];
+  axi_op_t write_op;
+  axi_op_t read_op;
+  logic write_busy = 1'b0;
+  logic read_busy = 1'b0;
+  logic aw_sent = 1'b0;
+  logic w_sent = 1'b0;
+  logic ar_sent = 1'b0;
+  logic aw_fired = 1'b0;
+  logic w_fired = 1'b0;
+  logic ar_fired = 1'b0;
+  logic b_fired = 1'b0;
+  logic r_fired = 1'b0;
+  int write_wait = 0;
+  int read_wait = 0;
+  int bready_percent = 70;
+  int rready_percent = 70;
+  logic reset_noise = 1'b0;
+  logic [31:0] last_rdata;
+  logic [1:0] last_rresp;
+  logic [1:0] last_bresp;
+
+  // Scoreboard state
+  logic tb_aw_got = 1'b0;
+  logic tb_w_got = 1'b0;
+  logic [15:0] tb_aw_addr;
+  logic [31:0] tb_w_data;
+  logic [3:0] tb_w_strb;
+  longint tb_aw_edge;
+  longint tb_w_edge;
+  logic wr_apply = 1'b0;
+  logic [15:0] wr_apply_addr;
+  logic [31:0] wr_apply_data;
+  logic [3:0] wr_apply_strb;
+  logic rd_sample = 1'b0;
+  logic [15:0] rd_sample_addr;
+  longint last_write_done_edge = -10;
+  logic [15:0] last_write_done_addr;
+  expect_t exp_b;
+  expect_t exp_r;
+  forward_t fwd_w;
+  forward_t fwd_r;
+  logic rbus_seen = 1'b0;
+  logic rbus_answered = 1'b0;
+  stg_rbus_req_t rbus_cur;
+  int rbus_delay = 0;
+  int rbus_err_percent = 15;
+  logic [31:0] mh_mem[logic [15:0]];
+
+  function automatic void clear_tracking();
+    tb_aw_got = 1'b0;
+    tb_w_got = 1'b0;
+    wr_apply = 1'b0;
+    rd_sample = 1'b0;
+    exp_b = '{valid: 1'b0, data: '0, resp: '0, due: 0, what: ""};
+    exp_r = '{valid: 1'b0, data: '0, resp: '0, due: 0, what: ""};
+    fwd_w = '{valid: 1'b0, issued: 1'b0, addr: '0, data: '0, strb: '0, accepted: 0};
+    fwd_r = '{valid: 1'b0, issued: 1'b0, addr: '0, data: '0, strb: '0, accepted: 0};
+    rbus_seen = 1'b0;
+    rbus_answered = 1'b0;
+  endfunction
+
+  // Apply one local write to the model, return whether it answers SLVERR
+  function automatic logic model_write(input logic [15:0] addr, input logic [31:0] data,
+                                       input logic [3:0] strb, output logic [31:0] err_clear,
+                                       output logic [8:0] irq_clear, output string why);
+    logic [31:0] mask;
+    int index;
+    mask = strobe_mask(strb);
+    err_clear = '0;
+    irq_clear = '0;
+    why = "";
+    index = find_reg(addr);
+    if (addr[1:0] != 2'b00) begin
+      why = "unaligned";
+      count_unaligned++;
+      return 1'b1;
+    end
+    if (is_guardian(addr)) begin
+      why = "guardian";
+      count_guardian++;
+      return 1'b1;
+    end
+    if (index < 0) begin
+      why = "unmapped";
+      count_unmapped++;
+      return 1'b1;
+    end
+    if (strb != 4'hF && strb != 4'h0) count_partial_strobe++;
+    unique case (reg_map[index].kind)
+      KindRo: begin
+        why = "read-only";
+        count_read_only++;
+        return 1'b1;
+      end
+      KindWo: begin
+        if (strb[0]) begin
+          m_cmd_expect = 1'b1;
+          m_cmd_value  = data[3:0];
+          count_cmd++;
+          if (data[3:0] == CMD_ALLOW_COLDSTART &&
+              (poc.state == POC_READY || poc.state == POC_STARTUP)) begin
+            m_coldstart_allowed = 1'b1;
+          end
+        end
+      end
+      KindCfg: begin
+        if (poc.state != POC_CONFIG) begin
+          why = "locked";
+          count_locked++;
+          return 1'b1;
+        end
+        m_val[addr] = (m_val[addr] & ~mask | data & mask) & reg_map[index].mask;
+        count_cfg_write++;
+      end
+      KindRw: begin
+        m_val[addr] = (m_val[addr] & ~mask | data & mask) & reg_map[index].mask;
+      end
+      default: begin
+        if (addr == 16'h00C) err_clear = data & mask & reg_map[index].mask;
+        else irq_clear = 9'(data & mask & reg_map[index].mask);
+      end
+    endcase
+    return 1'b0;
+  endfunction
+
+  // Model step and checks at every clock edge, on the values before the edge
+  always @(posedge clk) begin
+    logic [31:0] value;
+    logic err;
+    string why;
+    logic [31:0] err_clear;
+    logic [8:0] irq_clear;
+    logic [13:0] err_set;
+    logic [8:0] irq_set;
+    logic [13:0] err_now;
+    logic cs_sample;
+    edge_count++;
+    if (edge_count > max_cycles) fail("cycle watchdog expired");
+
+    aw_fired = awvalid && awready;
+    w_fired  = wvalid && wready;
+    ar_fired = arvalid && arready;
+    b_fired  = bvalid && bready;
+    r_fired  = rvalid && rready;
+
+    if (!rst_n) begin
+      // Check outputs in reset
+      if (awready || wready || arready) fail("ready asserted in reset");
+      if (bvalid || rvalid || cmd_valid || rbus_req.valid || irq != 2'b00) begin
+        fail("response, command, bus request or interrupt active in reset");
+      end
+      model_reset();
+      clear_tracking();
+      if (cfg !== model_cfg()) fail("cfg_o differs from reset values in reset");
+      first_high_edge = -1;
+    end else begin
+      if (first_high_edge < 0) first_high_edge = edge_count;
+
+      // Check level outputs against the model
+      if (cfg !== model_cfg()) begin
+        fail($sformatf("cfg_o %h expected %h", cfg, model_cfg()));
+      end
+      if (irq !== model_irq()) begin
+        fail($sformatf(
+             "irq_o %b expected %b (status %h enable %h line %h)",
+             irq,
+             model_irq(),
+             m_val[16'h200],
+             m_val[16'h204],
+             m_val[16'h208]
+             ));
+      end
+      if (irq[0]) count_irq_line[0]++;
+      if (irq[1]) count_irq_line[1]++;
+      if (cmd_valid !== m_cmd_expect) begin
+        fail($sformatf("cmd_valid_o %b expected %b", cmd_valid, m_cmd_expect));
+      end
+      if (cmd_valid && cmd !== stg_poc_cmd_e'(m_cmd_value)) begin
+        fail($sformatf("cmd_o %0d expected %0d", cmd, m_cmd_value));
+      end
+      m_cmd_expect = 1'b0;
+
+      // Check response timing and unexpected responses
+      if (bvalid && !exp_b.valid) fail("B response without an accepted write");
+      if (rvalid && !exp_r.valid) fail("R response without an accepted read");
+      if (exp_b.valid && exp_b.due == edge_count && !bvalid) fail("B response late");
+      if (exp_r.valid && exp_r.due == edge_count && !rvalid) fail("R response late");
+      if (exp_b.valid && exp_b.due > edge_count && bvalid) fail("B response early");
+      if (exp_r.valid && exp_r.due > edge_count && rvalid) fail("R response early");
+      if (bvalid && !bready) count_b_stall++;
+      if (rvalid && !rready) count_r_stall++;
+
+      // Sample the read accepted one clock ago
+      if (rd_sample) begin
+        model_read(rd_sample_addr, value, err, why);
+        exp_r = '{
+            valid: 1'b1,
+            data: value,
+            resp: err ? SlvErr : Okay,
+            due: edge_count + 1,
+            what: $sformatf("read %h %s", rd_sample_addr, why)
+        };
+        rd_sample = 1'b0;
+      end
+
+      // Apply the write accepted one clock ago
+      err_clear = '0;
+      irq_clear = '0;
+      if (wr_apply) begin
+        err = model_write(wr_apply_addr, wr_apply_data, wr_apply_strb, err_clear, irq_clear, why);
+        exp_b = '{
+            valid: 1'b1,
+            data: '0,
+            resp: err ? SlvErr : Okay,
+            due: edge_count + 1,
+            what: $sformatf("write %h %s", wr_apply_addr, why)
+        };
+        if (|(err_clear[13:0] & m_val[16'h00C][13:0]) || |(irq_clear & m_val[16'h200][8:0])) begin
+          count_w1c_clear++;
+        end
+        wr_apply = 1'b0;
+      end
+
+      // Collect events of this cycle
+      cs_sample = m_correction_seen && (tbv.cycle_start || !tbv.running);
+      err_set = '0;
+      err_set[0] = cmd_refused;
+      err_set[1] = cfg_err;
+      err_set[2] = cs_sample && cs.few_readings;
+      err_set[3] = cs_sample && cs.missing_sync;
+      err_set[4] = cs_sample && cs.offset_clamped;
+      err_set[5] = cs_sample && cs.rate_clamped;
+      err_set[6] = lock_late || mh_evt.lock_late;
+      err_set[7] = enc_underrun[0];
+      err_set[8] = enc_underrun[1];
+      err_set[9] = mh_evt.tbuf_overrun;
+      err_set[10] = mh_evt.ibf_refused;
+      err_set[11] = mh_evt.obf_refused;
+      err_set[12] = mh_evt.fifo_overflow;
+      err_set[13] = corr_fail;
+      err_now = m_val[16'h00C][13:0] & ~err_clear[13:0];
+      irq_set = '0;
+      irq_set[0] = tbv.running && tbv.cycle_start;
+      irq_set[1] = mh_evt.rx_done;
+      irq_set[2] = mh_evt.tx_done;
+      irq_set[3] = mh_evt.fifo_not_empty;
+      irq_set[4] = poc.state != m_prev_state;
+      irq_set[5] = |(err_set & ~err_now);
+      irq_set[6] = mh_evt.ibf_done;
+      irq_set[7] = mh_evt.obf_done;
+      irq_set[8] = corr_fail;
+      if (irq_set[5]) count_error_set++;
+
+      // Update the model registers
+      m_val[16'h00C] = 32'(err_now | err_set);
+      m_val[16'h200] = 32'(m_val[16'h200][8:0] & ~irq_clear | irq_set);
+      m_prev_state   = poc.state;
+      if (cs_sample) m_correction_seen = 1'b0;
+      if (tbv.running && tbv.static_end) m_correction_seen = 1'b1;
+      if (cs_sample) count_cs_sample++;
+      if (poc.state == POC_CONFIG || poc.state == POC_HALT) m_coldstart_allowed = 1'b0;
+      if (slot_result_valid) begin
+        m_slot_status = {
+          1'b0,
+          slot_result.cycle,
+          slot_result.channel,
+          slot_result.delivered,
+          slot_result.status_b,
+          slot_result.status_a,
+          slot_result.slot_id
+        };
+      end
+
+      // Check the register bus request
+      if (rbus_req.valid && !rbus_seen) begin
+        rbus_seen = 1'b1;
+        rbus_answered = 1'b0;
+        rbus_cur = rbus_req;
+        rbus_delay = $urandom_range(0, 3) == 0 ? $urandom_range(4, 12) : $urandom_range(0, 2);
+        if (rbus_req.write) begin
+          if (!fwd_w.valid || fwd_w.issued) fail("register bus write without a forwarded write");
+          if (rbus_req.addr !== fwd_w.addr || rbus_req.wdata !== fwd_w.data ||
+              rbus_req.wstrb !== fwd_w.strb) begin
+            fail($sformatf(
+                 "register bus write %h %h %h expected %h %h %h",
+                 rbus_req.addr,
+                 rbus_req.wdata,
+                 rbus_req.wstrb,
+                 fwd_w.addr,
+                 fwd_w.data,
+                 fwd_w.strb
+                 ));
+          end
+          if (fwd_r.valid && !fwd_r.issued && fwd_r.accepted <= fwd_w.accepted) begin
+            fail("forwarded write passed a read accepted no later");
+          end
+          fwd_w.issued = 1'b1;
+        end else begin
+          if (!fwd_r.valid || fwd_r.issued) fail("register bus read without a forwarded read");
+          if (rbus_req.addr !== fwd_r.addr) begin
+            fail($sformatf("register bus read %h expected %h", rbus_req.addr, fwd_r.addr));
+          end
+          if (fwd_w.valid && !fwd_w.issued && fwd_w.accepted < fwd_r.accepted) begin
+            fail("forwarded read passed an earlier write");
+          end
+          fwd_r.issued = 1'b1;
+        end
+      end else if (rbus_req.valid && rbus_req !== rbus_cur) begin
+        fail("register bus request changed before its response");
+      end else if (!rbus_req.valid && rbus_seen && !rbus_answered) begin
+        fail("register bus request dropped before its response");
+      end
+
+      // Observe handshakes of this edge
+      if (aw_fired) begin
+        tb_aw_got  = 1'b1;
+        tb_aw_addr = awaddr;
+        tb_aw_edge = edge_count;
+      end
+      if (w_fired) begin
+        tb_w_got  = 1'b1;
+        tb_w_data = wdata;
+        tb_w_strb = wstrb;
+        tb_w_edge = edge_count;
+      end
+      if (tb_aw_got && tb_w_got) begin
+        if (tb_aw_edge < tb_w_edge) count_aw_first++;
+        else if (tb_w_edge < tb_aw_edge) count_w_first++;
+        else count_together++;
+        if (is_forwarded(tb_aw_addr)) begin
+          fwd_w = '{
+              valid: 1'b1,
+              issued: 1'b0,
+              addr: tb_aw_addr,
+              data: tb_w_data,
+              strb: tb_w_strb,
+              accepted: edge_count
+          };
+          count_forward++;
+        end else begin
+          wr_apply = 1'b1;
+          wr_apply_addr = tb_aw_addr;
+          wr_apply_data = tb_w_data;
+          wr_apply_strb = tb_w_strb;
+        end
+        last_write_done_edge = edge_count;
+        last_write_done_addr = tb_aw_addr;
+        tb_aw_got = 1'b0;
+        tb_w_got = 1'b0;
+      end
+      if (ar_fired) begin
+        if (last_write_done_edge == edge_count && last_write_done_addr == araddr) begin
+          if (is_forwarded(araddr)) count_same_forward++;
+          else if (find_reg(araddr) >= 0) count_same_local++;
+        end
+        if (is_forwarded(araddr)) begin
+          fwd_r = '{
+              valid: 1'b1,
+              issued: 1'b0,
+              addr: araddr,
+              data: '0,
+              strb: '0,
+              accepted: edge_count
+          };
+          count_forward++;
+        end else begin
+          rd_sample = 1'b1;
+          rd_sample_addr = araddr;
+        end
+      end
+      if (b_fired) begin
+        if (bresp !== exp_b.resp) begin
+          fail($sformatf("%s: BRESP %b expected %b", exp_b.what, bresp, exp_b.resp));
+        end
+        last_bresp  = bresp;
+        exp_b.valid = 1'b0;
+        writes_done++;
+        ops_done++;
+      end
+      if (r_fired) begin
+        if (rresp !== exp_r.resp || rdata !== exp_r.data) begin
+          fail($sformatf(
+               "%s: RDATA %h RRESP %b expected %h %b",
+               exp_r.what,
+               rdata,
+               rresp,
+               exp_r.data,
+               exp_r.resp
+               ));
+        end
+        last_rdata  = rdata;
+        last_rresp  = rresp;
+        exp_r.valid = 1'b0;
+        reads_done++;
+        ops_done++;
+      end
+    end
+  end
+
+  // Answer the register bus after a random latency
+  task automatic respond_rbus();
+    logic err;
+    logic [31:0] data;
+    logic [31:0] mask;
+    rbus_rsp = '0;
+    if (!rst_n || !rbus_seen) return;
+    if (rbus_answered) begin
+      rbus_seen = 1'b0;
+      return;
+    end
+    if (rbus_delay > 0) begin
+      rbus_delay--;
+      return;
+    end
+    err = $urandom_range(0, 99) < rbus_err_percent;
+    if (err) count_forward_err++;
+    if (!mh_mem.exists(rbus_cur.addr)) mh_mem[rbus_cur.addr] = $urandom;
+    data = mh_mem[rbus_cur.addr];
+    if (rbus_cur.write) begin
+      mask = strobe_mask(rbus_cur.wstrb);
+      if (!err) mh_mem[rbus_cur.addr] = data & ~mask | rbus_cur.wdata & mask;
+      exp_b = '{
+          valid: 1'b1,
+          data: '0,
+          resp: err ? SlvErr : Okay,
+          due: edge_count + 2,
+          what: $sformatf("forwarded write %h", rbus_cur.addr)
+      };
+      fwd_w.valid = 1'b0;
+    end else begin
+      exp_r = '{
+          valid: 1'b1,
+          data: err ? '0 : data,
+          resp: err ? SlvErr : Okay,
+          due: edge_count + 2,
+          what: $sformatf("forwarded read %h", rbus_cur.addr)
+      };
+      fwd_r.valid = 1'b0;
+    end
+    rbus_rsp.valid = 1'b1;
+    rbus_rsp.err   = err;
+    rbus_rsp.rdata = $urandom;
+    if (!rbus_cur.write && !err) rbus_rsp.rdata = data;
+    rbus_answered = 1'b1;
+  endtask
+
+  // Drive the AXI channels, all inputs change on the falling edge
+  task automatic drive_axi();
+    // Drive noise in reset, nothing may be accepted
+    if (!rst_n) begin
+      write_busy = 1'b0;
+      read_busy = 1'b0;
+      aw_sent = 1'b0;
+      w_sent = 1'b0;
+      ar_sent = 1'b0;
+      awvalid = reset_noise && $urandom_range(0, 1) == 1;
+      wvalid = reset_noise && $urandom_range(0, 1) == 1;
+      arvalid = reset_noise && $urandom_range(0, 1) == 1;
+      awaddr = 16'($urandom);
+      araddr = 16'($urandom);
+      bready = 1'b0;
+      rready = 1'b0;
+      return;
+    end
+    if (first_high_edge < 0) begin
+      awvalid = 1'b0;
+      wvalid  = 1'b0;
+      arvalid = 1'b0;
+      return;
+    end
+
+    // Write channel
+    if (write_busy) begin
+      if (aw_fired && awvalid) aw_sent = 1'b1;
+      if (w_fired && wvalid) w_sent = 1'b1;
+    end
+    if (b_fired && write_busy && aw_sent && w_sent) write_busy = 1'b0;
+    if (!write_busy && write_queue.size() > 0) begin
+      write_op = write_queue.pop_front();
+      write_busy = 1'b1;
+      aw_sent = 1'b0;
+      w_sent = 1'b0;
+      write_wait = 0;
+    end
+    awvalid = 1'b0;
+    wvalid  = 1'b0;
+    if (write_busy) begin
+      write_wait++;
+      if (write_wait > 5000) fail("write never completed");
+      if (!aw_sent) begin
+        if (write_op.aw_delay > 0) write_op.aw_delay--;
+        else begin
+          awvalid = 1'b1;
+          awaddr  = write_op.addr;
+        end
+      end
+      if (!w_sent) begin
+        if (write_op.w_delay > 0) write_op.w_delay--;
+        else begin
+          wvalid = 1'b1;
+          wdata  = write_op.data;
+          wstrb  = write_op.strb;
+        end
+      end
+    end
+    bready = $urandom_range(0, 99) < bready_percent;
+
+    // Read channel
+    if (read_busy && ar_fired && arvalid) ar_sent = 1'b1;
+    if (r_fired && read_busy && ar_sent) read_busy = 1'b0;
+    if (!read_busy && read_queue.size() > 0) begin
+      read_op   = read_queue.pop_front();
+      read_busy = 1'b1;
+      ar_sent   = 1'b0;
+      read_wait = 0;
+    end
+    arvalid = 1'b0;
+    if (read_busy) begin
+      read_wait++;
+      if (read_wait > 5000) fail("read never completed");
+      if (!ar_sent) begin
+        if (read_op.a_delay > 0) read_op.a_delay--;
+        else begin
+          arvalid = 1'b1;
+          araddr  = read_op.addr;
+        end
+      end
+    end
+    rready = $urandom_range(0, 99) < rready_percent;
+  endtask
+
+  // Status input stimulus
+  logic random_stimulus = 1'b0;
+  logic random_poc_state = 1'b0;
+
+  task automatic drive_status();
+    stg_poc_state_e states[7];
+    states = '{
+        POC_CONFIG,
+        POC_READY,
+        POC_WAKEUP,
+        POC_STARTUP,
+        POC_NORMAL_ACTIVE,
+        POC_NORMAL_PASSIVE,
+        POC_HALT
+    };
+    if (random_poc_state && $urandom_range(0, 299) == 0) begin
+      poc.state = $urandom_range(0, 2) == 0 ? POC_CONFIG : states[$urandom_range(0, 6)];
+    end
+    if (!random_stimulus) return;
+    poc.startup = stg_startup_e'($urandom_range(0, 8));
+    poc.tb_run = 1'($urandom);
+    cmd_refused = $urandom_range(0, 199) == 0;
+    cfg_err = $urandom_range(0, 199) == 0;
+    corr_fail = $urandom_range(0, 149) == 0;
+    lock_late = $urandom_range(0, 249) == 0;
+    enc_underrun = {$urandom_range(0, 249) == 0, $urandom_range(0, 249) == 0};
+    if ($urandom_range(0, 99) == 0) fail_count = 4'($urandom);
+    if ($urandom_range(0, 49) == 0) dec_idle = 2'($urandom);
+    if ($urandom_range(0, 499) == 0) tbv.running = !tbv.running;
+    tbv.cycle_start = $urandom_range(0, 39) == 0;
+    tbv.static_end = $urandom_range(0, 39) == 0;
+    tbv.mt_in_cycle = 14'($urandom);
+    tbv.cycle = 6'($urandom);
+    tbv.segment = stg_segment_e'($urandom_range(0, 3));
+    tbv.stamp = 24'($urandom);
+    if ($urandom_range(0, 29) == 0) begin
+      cs = stg_cs_status_t'({$urandom, $urandom});
+      cs.few_readings = $urandom_range(0, 2) == 0;
+      cs.missing_sync = $urandom_range(0, 2) == 0;
+      cs.offset_clamped = $urandom_range(0, 2) == 0;
+      cs.rate_clamped = $urandom_range(0, 2) == 0;
+    end
+    slot_result_valid = $urandom_range(0, 24) == 0;
+    slot_result = stg_slot_result_t'({$urandom, $urandom, $urandom});
+    mh_evt = '0;
+    mh_evt.rx_done = $urandom_range(0, 59) == 0;
+    mh_evt.tx_done = $urandom_range(0, 59) == 0;
+    mh_evt.fifo_not_empty = $urandom_range(0, 9) == 0;
+    mh_evt.fifo_overflow = $urandom_range(0, 299) == 0;
+    mh_evt.ibf_done = $urandom_range(0, 99) == 0;
+    mh_evt.obf_done = $urandom_range(0, 99) == 0;
+    mh_evt.ibf_refused = $urandom_range(0, 299) == 0;
+    mh_evt.obf_refused = $urandom_range(0, 299) == 0;
+    mh_evt.tbuf_overrun = $urandom_range(0, 299) == 0;
+    mh_evt.fetch_underrun = $urandom_range(0, 99) == 0;
+    mh_evt.lock_late = $urandom_range(0, 299) == 0;
+  endtask
+
+  // Reset requests from the test sequence
+  int reset_request = 0;
+
+  always @(negedge clk) begin
+    if (reset_request > 0) begin
+      rst_n = 1'b0;
+      reset_request--;
+      if (reset_request == 0) count_resets++;
+    end else begin
+      rst_n = 1'b1;
+    end
+    drive_status();
+    drive_axi();
+    respond_rbus();
+  end
+
+  // Sequence helpers, all waiting on the falling edge
+
+  task automatic wait_idle();
+    int guard = 0;
+    do begin
+      @(negedge clk);
+      guard++;
+      if (guard > 20000) fail("manager never went idle");
+    end while (write_busy || read_busy || write_queue.size() > 0 || read_queue.size() > 0 ||
+               exp_b.valid || exp_r.valid || fwd_w.valid || fwd_r.valid || wr_apply || rd_sample);
+  endtask
+
+  function automatic axi_op_t make_op(input logic write, input logic [15:0] addr,
+                                      input logic [31:0] data, input logic [3:0] strb);
+    axi_op_t op;
+    op.write = write;
+    op.addr = addr;
+    op.data = data;
+    op.strb = strb;
+    op.aw_delay = $urandom_range(0, 3) == 0 ? $urandom_range(1, 4) : 0;
+    op.w_delay = $urandom_range(0, 3) == 0 ? $urandom_range(1, 4) : 0;
+    op.a_delay = $urandom_range(0, 3) == 0 ? $urandom_range(1, 4) : 0;
+    return op;
+  endfunction
+
+  task automatic axi_write(input logic [15:0] addr, input logic [31:0] data, input logic [3:0] strb,
+                           output logic [1:0] resp);
+    int done_before;
+    done_before = writes_done;
+    write_queue.push_back(make_op(1'b1, addr, data, strb));
+    wait_idle();
+    if (writes_done != done_before + 1) fail($sformatf("write %h lost", addr));
+    resp = last_bresp;
+  endtask
+
+  task automatic axi_read(input logic [15:0] addr, output logic [31:0] data,
+                          output logic [1:0] resp);
+    int done_before;
+    done_before = reads_done;
+    read_queue.push_back(make_op(1'b0, addr, '0, '0));
+    wait_idle();
+    if (reads_done != done_before + 1) fail($sformatf("read %h lost", addr));
+    data = last_rdata;
+    resp = last_rresp;
+  endtask
+
+  task automatic expect_write(input logic [15:0] addr, input logic [31:0] data,
+                              input logic [3:0] strb, input logic [1:0] resp);
+    logic [1:0] got;
+    axi_write(addr, data, strb, got);
+    if (got !== resp) fail($sformatf("write %h answered %b, expected %b", addr, got, resp));
+  endtask
+
+  task automatic expect_read(input logic [15:0] addr, input logic [31:0] data,
+                             input logic [1:0] resp);
+    logic [31:0] got;
+    logic [ 1:0] got_resp;
+    axi_read(addr, got, got_resp);
+    if (got_resp !== resp || (resp == Okay && got !== data)) begin
+      fail($sformatf("read %h gave %h %b, expected %h %b", addr, got, got_resp, data, resp));
+    end
+  endtask
+
+  task automatic set_state(input stg_poc_state_e state);
+    @(negedge clk);
+    poc.state = state;
+    @(negedge clk);
+  endtask
+
+  // Pulse one event input for a clock
+  task automatic pulse(input int which);
+    @(negedge clk);
+    unique case (which)
+      0: cmd_refused = 1'b1;
+      1: cfg_err = 1'b1;
+      2: corr_fail = 1'b1;
+      3: lock_late = 1'b1;
+      4: enc_underrun = 2'b01;
+      5: enc_underrun = 2'b10;
+      6: mh_evt.tbuf_overrun = 1'b1;
+      7: mh_evt.ibf_refused = 1'b1;
+      8: mh_evt.obf_refused = 1'b1;
+      9: mh_evt.fifo_overflow = 1'b1;
+      10: mh_evt.rx_done = 1'b1;
+      11: mh_evt.tx_done = 1'b1;
+      12: mh_evt.ibf_done = 1'b1;
+      13: mh_evt.obf_done = 1'b1;
+      14: tbv.cycle_start = 1'b1;
+      17: tbv.static_end = 1'b1;
+      18: tbv.running = 1'b0;
+      15: slot_result_valid = 1'b1;
+      default: mh_evt.lock_late = 1'b1;
+    endcase
+    @(negedge clk);
+    cmd_refused = 1'b0;
+    cfg_err = 1'b0;
+    corr_fail = 1'b0;
+    lock_late = 1'b0;
+    enc_underrun = 2'b00;
+    mh_evt = '0;
+    tbv.cycle_start = 1'b0;
+    tbv.static_end = 1'b0;
+    slot_result_valid = 1'b0;
+  endtask
+
+  // Pick an address for random traffic
+  function automatic logic [15:0] random_addr();
+    int pick;
+    logic [15:0] addr;
+    pick = $urandom_range(0, 99);
+    if (pick < 55) begin
+      addr = reg_map[$urandom_range(0, reg_map.size()-1)].offset;
+    end else if (pick < 75) begin
+      addr = $urandom_range(0, 1) == 0 ? 16'h0400 + 16'($urandom_range(0, 3) * 4) :
+          16'h1000 + 16'($urandom_range(0, 3) * 4);
+      if ($urandom_range(0, 3) == 0) addr = 16'h0400 + 16'($urandom_range(0, 63) * 4);
+      if ($urandom_range(0, 3) == 0) addr = 16'h1000 + 16'($urandom_range(0, 255) * 4);
+    end else if (pick < 83) begin
+      addr = 16'h0800 + 16'($urandom_range(0, 255) * 4);
+    end else if (pick < 92) begin
+      addr = 16'($urandom) & 16'hFFFC;
+    end else if (pick < 97) begin
+      addr = reg_map[$urandom_range(0, reg_map.size()-1)].offset + 16'($urandom_range(1, 3));
+    end else begin
+      addr = $urandom_range(0, 1) == 0 ? 16'h0400 + 16'($urandom_range(0, 255)) :
+          16'h1000 + 16'($urandom_range(0, 1023));
+      addr[1:0] = 2'($urandom_range(1, 3));
+    end
+    return addr;
+  endfunction
+
+  function automatic logic [3:0] random_strb();
+    return $urandom_range(0, 2) == 0 ? 4'($urandom) : 4'hF;
+  endfunction
+
+  // Random traffic with random status inputs and resets in mid traffic
+  task automatic run_random(input int count, input logic with_resets);
+    int issued;
+    int last_report;
+    axi_op_t op;
+    random_stimulus = 1'b1;
+    random_poc_state = 1'b1;
+    issued = 0;
+    last_report = 0;
+    while (issued < count) begin
+      @(negedge clk);
+      if (write_queue.size() < 2 && $urandom_range(0, 2) == 0) begin
+        op = make_op(1'b1, random_addr(), $urandom, random_strb());
+        if (op.addr == 16'h004) op.data = 32'($urandom_range(0, 15));
+        write_queue.push_back(op);
+        issued++;
+      end
+      if (read_queue.size() < 2 && $urandom_range(0, 2) == 0) begin
+        read_queue.push_back(make_op(1'b0, random_addr(), '0, '0));
+        issued++;
+      end
+      bready_percent = $urandom_range(0, 9) == 0 ? $urandom_range(5, 100) : bready_percent;
+      rready_percent = $urandom_range(0, 9) == 0 ? $urandom_range(5, 100) : rready_percent;
+      if (with_resets && $urandom_range(0, 2999) == 0) begin
+        count_traffic_resets++;
+        write_queue.delete();
+        read_queue.delete();
+        reset_noise   = 1'b1;
+        reset_request = $urandom_range(1, 6);
+        wait (reset_request == 0);
+        @(negedge clk);
+        reset_noise = 1'b0;
+      end
+      if (issued / 10000 != last_report) begin
+        last_report = issued / 10000;
+        $display("[%0d] %0d accesses issued, %0d done, %0d resets", edge_count, issued, ops_done,
+                 count_traffic_resets);
+      end
+    end
+    wait_idle();
+    random_stimulus  = 1'b0;
+    random_poc_state = 1'b0;
+  endtask
+
+  // Reset values, reset noise and an access in the first cycle after reset
+  task automatic test_reset();
+    logic [31:0] data;
+    logic [ 1:0] resp;
+    for (int round = 0; round < 3; round++) begin
+      $display("[%0d] reset round %0d", edge_count, round);
+      reset_noise   = 1'b1;
+      reset_request = 5 + round;
+      wait (reset_request == 0);
+      reset_noise = 1'b0;
+
+      // Queue a write, a read and check they are accepted at the first possible edge
+      write_queue.push_back('{write: 1'b1, addr: 16'h204, data: 32'h0000_0155, strb: 4'hF,
+                            aw_delay: 0, w_delay: 0, a_delay: 0});
+      read_queue.push_back('{write: 1'b0, addr: 16'h104, data: '0, strb: '0, aw_delay: 0,
+                           w_delay: 0, a_delay: 0});
+      wait (first_high_edge >= 0);
+      @(posedge clk);
+      #1;
+      if (!wr_apply || !rd_sample) begin
+        fail("access presented in the first cycle after reset was not accepted at once");
+      end
+      count_first_cycle++;
+      wait_idle();
+
+      // Read every register and compare with the reset values of the map
+      foreach (reg_map[index]) begin
+        if (reg_map[index].kind inside {KindRo, KindWo} && reg_map[index].offset != 16'h000) begin
+          axi_read(reg_map[index].offset, data, resp);
+        end else if (reg_map[index].offset == 16'h204) begin
+          expect_read(16'h204, 32'h0000_0155, Okay);
+        end else if (reg_map[index].offset == 16'h00C || reg_map[index].offset == 16'h200) begin
+          expect_read(reg_map[index].offset, 32'h0, Okay);
+        end else begin
+          expect_read(reg_map[index].offset, reg_map[index].reset_value, Okay);
+        end
+      end
+      expect_read(16'h104, 32'h0000_0350, Okay);
+      axi_write(16'h204, 32'h0, 4'hF, resp);
+    end
+  endtask
+
+  // Directed register checks
+  task automatic test_registers();
+    logic [31:0] data;
+    logic [ 1:0] resp;
+    logic [31:0] value;
+
+    $display("[%0d] configuration registers in CONFIG", edge_count);
+    set_state(POC_CONFIG);
+    foreach (reg_map[index]) begin
+      if (reg_map[index].kind != KindCfg) continue;
+      value = $urandom;
+      expect_write(reg_map[index].offset, value, 4'hF, Okay);
+      expect_read(reg_map[index].offset, value & reg_map[index].mask, Okay);
+      expect_write(reg_map[index].offset, ~value, 4'b0101, Okay);
+      expect_read(reg_map[index].offset,
+                  (value & 32'hFF00_FF00 | ~value & 32'h00FF_00FF) & reg_map[index].mask, Okay);
+      expect_write(reg_map[index].offset, '1, 4'b0000, Okay);
+      expect_write(reg_map[index].offset, '1, 4'b1000, Okay);
+      expect_write(reg_map[index].offset, '1, 4'hF, Okay);
+      expect_read(reg_map[index].offset, reg_map[index].mask, Okay);
+    end
+
+    $display("[%0d] configuration locked outside CONFIG", edge_count);
+    for (int state = 1; state < 7; state++) begin
+      set_state(stg_poc_state_e'(state));
+      foreach (reg_map[index]) begin
+        if (reg_map[index].kind != KindCfg) continue;
+        expect_write(reg_map[index].offset, 32'h0, 4'hF, SlvErr);
+        expect_read(reg_map[index].offset, reg_map[index].mask, Okay);
+      end
+    end
+    set_state(POC_CONFIG);
+    foreach (reg_map[index]) begin
+      if (reg_map[index].kind == KindCfg) begin
+        expect_write(reg_map[index].offset, $urandom, 4'hF, Okay);
+      end
+    end
+
+    $display("[%0d] read-only, unmapped, unaligned and guardian accesses", edge_count);
+    foreach (reg_map[index]) begin
+      if (reg_map[index].kind == KindRo) begin
+        expect_write(reg_map[index].offset, '1, 4'hF, SlvErr);
+      end
+      expect_read(reg_map[index].offset + 16'd1, '0, SlvErr);
+      expect_write(reg_map[index].offset + 16'd2, '1, 4'hF, SlvErr);
+    end
+    expect_read(16'h0000, 32'h5354_0100, Okay);
+    foreach (reg_map[index]) begin
+      if (reg_map[index].kind == KindRo) begin
+        axi_read(reg_map[index].offset, data, resp);
+      end
+    end
+    for (int index = 0; index < 16; index++) begin
+      expect_read(16'h0800 + 16'(index * 68), '0, SlvErr);
+      expect_write(16'h0800 + 16'(index * 68), '1, 4'hF, SlvErr);
+    end
+    expect_read(16'h0BFC, '0, SlvErr);
+    expect_write(16'h0BFC, '1, 4'hF, SlvErr);
+    foreach (reg_map[index]) begin
+      expect_read(reg_map[index].offset ^ 16'h2000, '0, SlvErr);
+    end
+    expect_read(16'h0020, '0, SlvErr);
+    expect_read(16'h012C, '0, SlvErr);
+    expect_read(16'h020C, '0, SlvErr);
+    expect_read(16'h0308, '0, SlvErr);
+    expect_read(16'h0500, '0, SlvErr);
+    expect_read(16'h0C00, '0, SlvErr);
+    expect_read(16'h1400, '0, SlvErr);
+    expect_read(16'h0402, '0, SlvErr);
+    expect_write(16'h1101, '1, 4'hF, SlvErr);
+    expect_write(16'h13FF, '1, 4'hF, SlvErr);
+    expect_write(16'h0FFC, '1, 4'hF, SlvErr);
+    expect_write(16'hFFFC, '1, 4'hF, SlvErr);
+
+    $display("[%0d] commands", edge_count);
+    for (int command = 0; command < 16; command++) begin
+      expect_write(16'h004, 32'(command), 4'hF, Okay);
+      expect_read(16'h004, 32'h0, Okay);
+    end
+    expect_write(16'h004, 32'h2, 4'b1110, Okay);
+    set_state(POC_READY);
+    expect_write(16'h004, 32'(CMD_ALLOW_COLDSTART), 4'h1, Okay);
+    expect_read(16'h008, {22'b0, 1'b1, tbv.running, poc.startup, POC_READY}, Okay);
+    set_state(POC_HALT);
+    expect_read(16'h008, {22'b0, 1'b0, tbv.running, poc.startup, POC_HALT}, Okay);
+    set_state(POC_CONFIG);
+
+    $display("[%0d] interrupt enable and line strobes", edge_count);
+    expect_write(16'h204, 32'h1FF, 4'h1, Okay);
+    expect_read(16'h204, 32'h0FF, Okay);
+    expect_write(16'h204, 32'h000, 4'h1, Okay);
+    expect_write(16'h204, 32'hFFFF_FFFF, 4'h2, Okay);
+    expect_read(16'h204, 32'h100, Okay);
+    expect_write(16'h208, 32'hFFFF_FFFF, 4'hC, Okay);
+    expect_read(16'h208, 32'h000, Okay);
+    expect_write(16'h208, 32'h0000_0155, 4'h3, Okay);
+    expect_read(16'h208, 32'h155, Okay);
+
+    $display("[%0d] error flags and interrupts", edge_count);
+    expect_write(16'h204, 32'h1FF, 4'hF, Okay);
+    expect_write(16'h208, 32'h0AA, 4'hF, Okay);
+    tbv.running = 1'b1;
+    for (int which = 0; which < 17; which++) begin
+      pulse(which);
+      axi_read(16'h00C, data, resp);
+      axi_read(16'h200, data, resp);
+      if ((which < 10 || which == 16) && data[5] !== 1'b1) begin
+        fail("error flag set raised no interrupt");
+      end
+      expect_write(16'h00C, 32'hFFFF_FF00, 4'b1110, Okay);
+      expect_write(16'h00C, '1, 4'hF, Okay);
+      expect_read(16'h00C, 32'h0, Okay);
+      expect_write(16'h200, '1, 4'h1, Okay);
+      expect_write(16'h200, '1, 4'h2, Okay);
+      expect_read(16'h200, 32'h0, Okay);
+    end
+    cs = '0;
+    cs.few_readings = 1'b1;
+    cs.missing_sync = 1'b1;
+    cs.offset_clamped = 1'b1;
+    cs.rate_clamped = 1'b1;
+    cs.readings = 4'd3;
+    cs.offset = -16'sd7;
+    cs.rate = 16'sd300;
+    expect_read(16'h00C, 32'h0, Okay);
+    pulse(14);
+    expect_read(16'h00C, 32'h0, Okay);
+    pulse(17);
+    expect_read(16'h00C, 32'h0, Okay);
+    pulse(14);
+    expect_read(16'h00C, 32'h0000_003C, Okay);
+    expect_read(16'h300, {16'd300, 16'hFFF9}, Okay);
+    expect_read(16'h304, 32'h0000_00F3, Okay);
+    expect_write(16'h00C, '1, 4'hF, Okay);
+    pulse(14);
+    expect_read(16'h00C, 32'h0, Okay);
+    pulse(17);
+    pulse(18);
+    tbv.running = 1'b1;
+    expect_read(16'h00C, 32'h0000_003C, Okay);
+    expect_write(16'h00C, '1, 4'hF, Okay);
+    cs = '0;
+    pulse(17);
+    pulse(14);
+    expect_read(16'h00C, 32'h0, Okay);
+    slot_result = stg_slot_result_t'({$urandom, $urandom, $urandom});
+    pulse(15);
+    axi_read(16'h01C, data, resp);
+    expect_write(16'h200, '1, 4'hF, Okay);
+    expect_write(16'h208, 32'h000, 4'hF, Okay);
+    pulse(10);
+    expect_read(16'h200, 32'h002, Okay);
+    if (irq !== 2'b01) fail("receive done not on line 0");
+    expect_write(16'h208, 32'h002, 4'hF, Okay);
+    if (irq !== 2'b10) fail("receive done not moved to line 1");
+    expect_write(16'h204, 32'h000, 4'hF, Okay);
+    if (irq !== 2'b00) fail("disabled interrupt still on a line");
+    expect_write(16'h200, 32'h002, 4'hF, Okay);
+    tbv.running = 1'b0;
+
+    $display("[%0d] W1C clear against a new event", edge_count);
+    for (int offset = 0; offset < 7; offset++) begin
+      pulse(0);
+      pulse(10);
+      expect_write(16'h200, 32'h0000_0020, 4'hF, Okay);
+      write_queue.push_back('{write: 1'b1, addr: (offset % 2 == 0) ? 16'h00C : 16'h200,
+                            data: 32'h0000_0003, strb: 4'hF, aw_delay: 0, w_delay: 0,
+                            a_delay: 0});
+      repeat (offset / 2) @(negedge clk);
+      cmd_refused = 1'b1;
+      mh_evt.rx_done = 1'b1;
+      @(negedge clk);
+      cmd_refused = 1'b0;
+      mh_evt.rx_done = 1'b0;
+      wait_idle();
+      axi_read(16'h00C, data, resp);
+      axi_read(16'h200, data, resp);
+      expect_write(16'h00C, '1, 4'hF, Okay);
+      expect_write(16'h200, '1, 4'hF, Okay);
+    end
+
+    $display("[%0d] forwarded register bus accesses", edge_count);
+    rbus_err_percent = 0;
+    expect_write(16'h1100, 32'hA5A5_5A5A, 4'hF, Okay);
+    expect_read(16'h1100, 32'hA5A5_5A5A, Okay);
+    expect_write(16'h1100, 32'h1234_5678, 4'b0110, Okay);
+    expect_read(16'h1100, 32'hA534_565A, Okay);
+    expect_write(16'h0424, 32'h0000_0001, 4'hF, Okay);
+    expect_read(16'h0424, 32'h0000_0001, Okay);
+    axi_read(16'h13FC, data, resp);
+    rbus_err_percent = 100;
+    expect_write(16'h1008, 32'h0, 4'hF, SlvErr);
+    expect_read(16'h04FC, '0, SlvErr);
+    rbus_err_percent = 15;
+    for (int index = 0; index < 200; index++) begin
+      if ($urandom_range(0, 1) == 0) axi_write(random_addr(), $urandom, random_strb(), resp);
+      else axi_read(random_addr(), data, resp);
+    end
+  endtask
+
+  // Same-cycle read and write to one register
+  task automatic test_same_cycle(input int rounds);
+    logic [15:0] addr;
+    logic [15:0] candidates[$];
+    candidates = '{
+        16'h00C,
+        16'h100,
+        16'h104,
+        16'h11C,
+        16'h200,
+        16'h204,
+        16'h208,
+        16'h0400,
+        16'h0428,
+        16'h1000,
+        16'h1100,
+        16'h1300
+    };
+    random_stimulus = 1'b1;
+    for (int round = 0; round < rounds; round++) begin
+      wait_idle();
+      addr = candidates[$urandom_range(0, candidates.size()-1)];
+      poc.state = $urandom_range(0, 3) == 0 ? POC_READY : POC_CONFIG;
+      write_queue.push_back('{write: 1'b1, addr: addr, data: $urandom, strb: random_strb(),
+                            aw_delay: 0, w_delay: 0, a_delay: 0});
+      read_queue.push_back('{write: 1'b0, addr: addr, data: '0, strb: '0, aw_delay: 0,
+                           w_delay: 0, a_delay: 0});
+      if ($urandom_range(0, 3) == 0) begin
+        write_queue[0].aw_delay = $urandom_range(1, 3);
+        read_queue[0].a_delay   = write_queue[0].aw_delay;
+      end else if ($urandom_range(0, 3) == 0) begin
+        write_queue[0].w_delay = $urandom_range(1, 3);
+        read_queue[0].a_delay  = write_queue[0].w_delay;
+      end
+      if (round % 200 == 0) $display("[%0d] same-cycle round %0d", edge_count, round);
+    end
+    wait_idle();
+    random_stimulus = 1'b0;
+  endtask
+
+  // Check the C register header against the map and the package types
+  task automatic test_header();
+    int fd;
+    int rc;
+    string path;
+    string names[string];
+    stg_rx_hdr_t rx;
+    stg_buf_ptr_t ptr;
+    stg_slot_status_t status;
+    stg_buf_cfg_t buf_cfg;
+    int check;
+
+    rc = $system(
+        "gcc -std=c99 -Wall -Wextra -Werror -fsyntax-only \"$STG_ROOT/sw/include/stg_ttcc_regs.h\"")
+        ;
+    if (rc != 0) fail("header does not compile on its own");
+    $display("header compiles alone");
+
+    path = {header_dir, "/header_check.c"};
+    fd   = $fopen(path, "w");
+    if (fd == 0) fail({"cannot write ", path});
+    $fdisplay(fd, "#include \"stg_ttcc_regs.h\"");
+    $fdisplay(fd, "#define STG_CHECK(name, cond) typedef char name[(cond) ? 1 : -1]");
+    check = 0;
+
+    // Offsets
+    foreach (reg_map[index]) begin
+      $fdisplay(fd, "STG_CHECK(check_%0d, STG_REG_%s == 0x%04hu);", check++, reg_map[index].name,
+                reg_map[index].offset);
+    end
+    $fdisplay(fd, "STG_CHECK(check_%0d, STG_REG_NEW_DATA(3) == 0x040Cu);", check++);
+    $fdisplay(fd, "STG_CHECK(check_%0d, STG_REG_TX_PENDING(0) == 0x0410u);", check++);
+    $fdisplay(fd, "STG_CHECK(check_%0d, STG_REG_FIFO_STATUS == 0x0420u);", check++);
+    $fdisplay(fd, "STG_CHECK(check_%0d, STG_REG_FIFO_FILTER == 0x0424u);", check++);
+    $fdisplay(fd, "STG_CHECK(check_%0d, STG_REG_FIFO_CFG == 0x0428u);", check++);
+    $fdisplay(fd, "STG_CHECK(check_%0d, STG_REG_IBF_CMD == 0x1008u);", check++);
+    $fdisplay(fd, "STG_CHECK(check_%0d, STG_REG_IBF_DATA(63) == 0x11FCu);", check++);
+    $fdisplay(fd, "STG_CHECK(check_%0d, STG_REG_OBF_SLOT_STATUS == 0x120Cu);", check++);
+    $fdisplay(fd, "STG_CHECK(check_%0d, STG_REG_OBF_STATUS == 0x1214u);", check++);
+    $fdisplay(fd, "STG_CHECK(check_%0d, STG_REG_OBF_DATA(63) == 0x13FCu);", check++);
+    $fdisplay(fd, "STG_CHECK(check_%0d, STG_ID_VALUE == 0x53540100u);", check++);
+
+    // Configuration fields cover exactly the writable bits
+    names["NODE_CFG"] = "NODE_ID COLDSTART SYNC_NODE KEY_SLOT";
+    names["LINE_CFG"] = "RATE TSS_LEN CHANNELS DELAY_COMP_A DELAY_COMP_B";
+    names["CYCLE_CFG"] = "CYCLE_LEN STATIC_SLOTS";
+    names["STATIC_CFG"] = "SLOT_LEN ACTION_POINT PAYLOAD";
+    names["DYN_CFG"] = "MINISLOTS MINISLOT_LEN MINISLOT_AP";
+    names["SEG_CFG"] = "SYMBOL_WINDOW NIT";
+    names["SYNC_LIMITS"] = "OFFSET RATE";
+    names["SYNC_CFG"] = "RATE_DAMP";
+    names["STARTUP_CFG"] = "LISTEN NOISE";
+    names["POC_CFG"] = "PASSIVE_LIMIT HALT_LIMIT ACTIVE_RETURN";
+    names["MA_CFG"] = "SHADOW_DELAY";
+    foreach (reg_map[index]) begin
+      string expr;
+      string word;
+      string list;
+      if (!names.exists(reg_map[index].name)) continue;
+      list = {names[reg_map[index].name], " "};
+      expr = "0u";
+      word = "";
+      for (int position = 0; position < list.len(); position++) begin
+        if (list[position] == " ") begin
+          expr = {expr, " | STG_", reg_map[index].name, "_", word, "_MASK"};
+          word = "";
+        end else begin
+          word = {word, list.substr(position, position)};
+        end
+      end
+      $fdisplay(fd, "STG_CHECK(check_%0d, (%s) == 0x%08hu);", check++, expr, reg_map[index].mask);
+    end
+    $fdisplay(fd, "STG_CHECK(check_%0d, STG_LINE_CFG_RESET == 0x%08hu);", check++,
+              reg_map[find_reg(16'h104)].reset_value);
+    $fdisplay(fd, "STG_CHECK(check_%0d, STG_ERR_ALL == 0x%08hu);", check++, reg_map[find_reg(
+              16'h00C)].mask);
+    $fdisplay(fd, "STG_CHECK(check_%0d, STG_IRQ_ALL == 0x%08hu);", check++, reg_map[find_reg(
+              16'h200)].mask);
+    $fdisplay(fd, "STG_CHECK(check_%0d, STG_ERR_CORR_FAILED == (1u << 13));", check++);
+    $fdisplay(fd, "STG_CHECK(check_%0d, STG_IRQ_CORR_FAILED == (1u << 8));", check++);
+    $fdisplay(fd, "STG_CHECK(check_%0d, STG_SLOT_STATUS_CYCLE_MASK == 0x7E000000u);", check++);
+    $fdisplay(fd, "STG_CHECK(check_%0d, STG_CMD_FREEZE == %0d);", check++, CMD_FREEZE);
+    $fdisplay(fd, "STG_CHECK(check_%0d, STG_CMD_ALLOW_COLDSTART == %0d);", check++,
+              CMD_ALLOW_COLDSTART);
+    $fdisplay(fd, "STG_CHECK(check_%0d, STG_POC_HALT == %0d);", check++, POC_HALT);
+    $fdisplay(fd, "STG_CHECK(check_%0d, STG_POC_NORMAL_PASSIVE == %0d);", check++,
+              POC_NORMAL_PASSIVE);
+    $fdisplay(fd, "STG_CHECK(check_%0d, STG_SU_INTEGRATION_CONSISTENCY == %0d);", check++,
+              SU_INTEGRATION_CONSISTENCY);
+    $fdisplay(fd, "STG_CHECK(check_%0d, STG_RATE_2M5 == %0d);", check++, RATE_2M5);
+
+    // Buffer word layouts from the package types
+    rx = '0;
+    rx.slot_id = '1;
+    $fdisplay(fd, "STG_CHECK(check_%0d, STG_RX_HDR_SLOT_ID_MASK == 0x%08hu);", check++, 32'(rx));
+    rx = '0;
+    rx.cycle = '1;
+    $fdisplay(fd, "STG_CHECK(check_%0d, STG_RX_HDR_CYCLE_MASK == 0x%08hu);", check++, 32'(rx));
+    rx = '0;
+    rx.length = '1;
+    $fdisplay(fd, "STG_CHECK(check_%0d, STG_RX_HDR_LENGTH_MASK == 0x%08hu);", check++, 32'(rx));
+    rx = '0;
+    rx.node_id = '1;
+    $fdisplay(fd, "STG_CHECK(check_%0d, STG_RX_HDR_NODE_ID_MASK == 0x%08hu);", check++, 32'(rx));
+    rx = '0;
+    rx.sync = 1'b1;
+    $fdisplay(fd, "STG_CHECK(check_%0d, STG_RX_HDR_SYNC == 0x%08hu);", check++, 32'(rx));
+    rx = '0;
+    rx.startup = 1'b1;
+    $fdisplay(fd, "STG_CHECK(check_%0d, STG_RX_HDR_STARTUP == 0x%08hu);", check++, 32'(rx));
+    ptr = '0;
+    ptr.length = '1;
+    $fdisplay(fd, "STG_CHECK(check_%0d, STG_BUF_PTR_LENGTH_MASK == 0x%08hu);", check++, 32'(ptr));
+    ptr = '0;
+    ptr.pointer = '1;
+    $fdisplay(fd, "STG_CHECK(check_%0d, STG_BUF_PTR_POINTER_MASK == 0x%08hu);", check++, 32'(ptr));
+    status = '0;
+    status.status_a = '1;
+    $fdisplay(fd, "STG_CHECK(check_%0d, STG_BUF_STATUS_STATUS_A_MASK == 0x%08hu);", check++,
+              32'(status));
+    status = '0;
+    status.status_b = '1;
+    $fdisplay(fd, "STG_CHECK(check_%0d, STG_BUF_STATUS_STATUS_B_MASK == 0x%08hu);", check++,
+              32'(status));
+    status = '0;
+    status.null_frame = 1'b1;
+    $fdisplay(fd, "STG_CHECK(check_%0d, STG_BUF_STATUS_NULL_FRAME == 0x%08hu);", check++,
+              32'(status));
+    status = '0;
+    status.membership = 1'b1;
+    $fdisplay(fd, "STG_CHECK(check_%0d, STG_BUF_STATUS_MEMBERSHIP == 0x%08hu);", check++,
+              32'(status));
+    status = '0;
+    status.channel = 1'b1;
+    $fdisplay(fd, "STG_CHECK(check_%0d, STG_BUF_STATUS_CHANNEL == 0x%08hu);", check++, 32'(status));
+    status = '0;
+    status.cycle = '1;
+    $fdisplay(fd, "STG_CHECK(check_%0d, STG_BUF_STATUS_CYCLE_MASK == 0x%08hu);", check++,
+              32'(status));
+    status = '0;
+    status.length_mismatch = 1'b1;
+    $fdisplay(fd, "STG_CHECK(check_%0d, STG_BUF_STATUS_LENGTH_MISMATCH == 0x%08hu);", check++,
+              32'(status));
+    status = '0;
+    status.tx_pending = 1'b1;
+    $fdisplay(fd, "STG_CHECK(check_%0d, STG_BUF_STATUS_TX_PENDING == 0x%08hu);", check++,
+              32'(status));
+    status = '0;
+    status.new_data = 1'b1;
+    $fdisplay(fd, "STG_CHECK(check_%0d, STG_BUF_STATUS_NEW_DATA == 0x%08hu);", check++,
+              32'(status));
+    status = '0;
+    status.status_a.valid_frame = 1'b1;
+    $fdisplay(fd, "STG_CHECK(check_%0d, STG_CHAN_VALID_FRAME == 0x%08hu);", check++, 32'(status));
+    status = '0;
+    status.status_a.activity = 1'b1;
+    $fdisplay(fd, "STG_CHECK(check_%0d, STG_CHAN_ACTIVITY == 0x%08hu);", check++, 32'(status));
+    if ($bits(stg_buf_cfg_t) == 32) begin
+      buf_cfg = '0;
+      buf_cfg.slot_id = '1;
+      $fdisplay(fd, "STG_CHECK(check_%0d, STG_BUF_CFG_SLOT_ID_MASK == 0x%08hu);", check++,
+                32'(buf_cfg));
+      buf_cfg = '0;
+      buf_cfg.cycle_base = '1;
+      $fdisplay(fd, "STG_CHECK(check_%0d, STG_BUF_CFG_CYCLE_BASE_MASK == 0x%08hu);", check++,
+                32'(buf_cfg));
+      buf_cfg = '0;
+      buf_cfg.repetition = '1;
+      $fdisplay(fd, "STG_CHECK(check_%0d, STG_BUF_CFG_REPETITION_MASK == 0x%08hu);", check++,
+                32'(buf_cfg));
+      buf_cfg = '0;
+      buf_cfg.channel_a = 1'b1;
+      $fdisplay(fd, "STG_CHECK(check_%0d, STG_BUF_CFG_CHANNEL_A == 0x%08hu);", check++,
+                32'(buf_cfg));
+      buf_cfg = '0;
+      buf_cfg.channel_b = 1'b1;
+      $fdisplay(fd, "STG_CHECK(check_%0d, STG_BUF_CFG_CHANNEL_B == 0x%08hu);", check++,
+                32'(buf_cfg));
+      buf_cfg = '0;
+      buf_cfg.transmit = 1'b1;
+      $fdisplay(fd, "STG_CHECK(check_%0d, STG_BUF_CFG_TRANSMIT == 0x%08hu);", check++,
+                32'(buf_cfg));
+      buf_cfg = '0;
+      buf_cfg.continuous = 1'b1;
+      $fdisplay(fd, "STG_CHECK(check_%0d, STG_BUF_CFG_CONTINUOUS == 0x%08hu);", check++,
+                32'(buf_cfg));
+      buf_cfg = '0;
+      buf_cfg.fifo = 1'b1;
+      $fdisplay(fd, "STG_CHECK(check_%0d, STG_BUF_CFG_FIFO == 0x%08hu);", check++, 32'(buf_cfg));
+      buf_cfg = '0;
+      buf_cfg.irq_enable = 1'b1;
+      $fdisplay(fd, "STG_CHECK(check_%0d, STG_BUF_CFG_IRQ_ENABLE == 0x%08hu);", check++,
+                32'(buf_cfg));
+      buf_cfg = '0;
+      buf_cfg.enable = 1'b1;
+      $fdisplay(fd, "STG_CHECK(check_%0d, STG_BUF_CFG_ENABLE == 0x%08hu);", check++, 32'(buf_cfg));
+    end
+    $fclose(fd);
+    $display("generated %0d header checks in %s", check, path);
+
+    rc = $system({"gcc -std=c99 -Wall -Wextra -Werror -fsyntax-only -I\"$STG_ROOT/sw/include\" ",
+                  path});
+    if (rc != 0) fail("header disagrees with the register map or the package types");
+    $display("header agrees with the register map and the package types");
+    if ($bits(stg_buf_cfg_t) != 32) begin
+      fail($sformatf("stg_buf_cfg_t is %0d bits, a buffer word is 32", $bits(stg_buf_cfg_t)));
+    end
+  endtask
+
+  task automatic require(input string name, input int count);
+    $display("  %-28s %0d", name, count);
+    if (count == 0) fail({"never exercised: ", name});
+  endtask
+
+  // Test sequence
+  initial begin
+    void'($value$plusargs("test=%s", test_name));
+    void'($value$plusargs("seed=%d", seed));
+    void'($value$plusargs("ops=%d", num_ops));
+    void'($value$plusargs("max_cycles=%d", max_cycles));
+    void'($value$plusargs("header_dir=%s", header_dir));
+    void'($urandom(seed));
+    $display("tb_host_if: test %s seed %0d", test_name, seed);
+    build_map();
+
+    // Start in reset through an edge, so that the asynchronous reset is seen before the first clock
+    #1 rst_n = 1'b0;
+    clear_tracking();
+    model_reset();
+
+    if (test_name == "header") begin
+      test_header();
+      $display("TEST PASSED");
+      $finish;
+    end
+
+    reset_request = 4;
+    wait (reset_request == 0);
+    repeat (2) @(negedge clk);
+
+    if (test_name == "reset") test_reset();
+    else if (test_name == "registers") test_registers();
+    else if (test_name == "same_cycle") test_same_cycle(num_ops);
+    else run_random(num_ops, 1'b1);
+    wait_idle();
+
+    $display("summary after %0d cycles: %0d writes, %0d reads", edge_count, writes_done,
+             reads_done);
+    if (test_name == "reset") begin
+      require("resets", count_resets);
+      require("first-cycle accesses", count_first_cycle);
+    end else if (test_name == "registers") begin
+      require("configuration writes", count_cfg_write);
+      require("partial strobes", count_partial_strobe);
+      require("locked writes", count_locked);
+      require("read-only writes", count_read_only);
+      require("unmapped writes", count_unmapped);
+      require("unaligned writes", count_unaligned);
+      require("guardian writes", count_guardian);
+      require("commands", count_cmd);
+      require("W1C clears", count_w1c_clear);
+      require("error flags newly set", count_error_set);
+      require("clock sync flags taken", count_cs_sample);
+      require("irq line 0", count_irq_line[0]);
+      require("irq line 1", count_irq_line[1]);
+      require("forwarded accesses", count_forward);
+      require("forwarded errors", count_forward_err);
+    end else if (test_name == "same_cycle") begin
+      require("same-cycle local", count_same_local);
+      require("same-cycle forwarded", count_same_forward);
+      require("AW before W", count_aw_first);
+      require("W before AW", count_w_first);
+    end else begin
+      require("AW before W", count_aw_first);
+      require("W before AW", count_w_first);
+      require("AW and W together", count_together);
+      require("B stalls", count_b_stall);
+      require("R stalls", count_r_stall);
+      require("locked writes", count_locked);
+      require("read-only writes", count_read_only);
+      require("unmapped writes", count_unmapped);
+      require("unaligned writes", count_unaligned);
+      require("guardian writes", count_guardian);
+      require("forwarded accesses", count_forward);
+      require("forwarded errors", count_forward_err);
+      require("W1C clears", count_w1c_clear);
+      require("commands", count_cmd);
+      require("irq line 0", count_irq_line[0]);
+      require("irq line 1", count_irq_line[1]);
+      require("resets in traffic", count_traffic_resets);
+    end
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule
