@@ -1,0 +1,2 @@
+${STG_ROOT}/dv/unit/clock_sync/cs_model_pkg.sv
+${STG_ROOT}/dv/unit/clock_sync/tb_clock_sync.sv

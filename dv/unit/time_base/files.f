@@ -1,0 +1,1 @@
+${STG_ROOT}/dv/unit/time_base/tb_time_base.sv
