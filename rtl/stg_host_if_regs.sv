@@ -194,8 +194,6 @@ module stg_host_if_regs
   logic [1:0] irq_q;
   logic [31:0] slot_status_q;
   stg_poc_state_e poc_state_q;
-  logic coldstart_allowed_d;
-  logic coldstart_allowed_q;
   logic cmd_valid_d;
   logic cmd_valid_q;
   stg_poc_cmd_e cmd_d;
@@ -245,17 +243,6 @@ module stg_host_if_regs
   // Issue commands from byte lane 0
   assign cmd_valid_d = wr_select[IdxPocCmd] && wr_strb_i[0];
   assign cmd_d = cmd_valid_d ? stg_poc_cmd_e'(wr_data_i[3:0]) : cmd_q;
-
-  // Mirror the coldstart permission that the engine grants
-  always_comb begin
-    coldstart_allowed_d = coldstart_allowed_q;
-    if (poc_i.state == POC_CONFIG || poc_i.state == POC_HALT) begin
-      coldstart_allowed_d = 1'b0;
-    end else if (cmd_valid_d && cmd_d == CMD_ALLOW_COLDSTART &&
-                 (poc_i.state == POC_READY || poc_i.state == POC_STARTUP)) begin
-      coldstart_allowed_d = 1'b1;
-    end
-  end
 
   // Take the clock sync flags once per correction
   // The flags hold the last correction, published a few clocks after the static segment ends.
@@ -326,7 +313,6 @@ module stg_host_if_regs
       irq_q <= '0;
       slot_status_q <= '0;
       poc_state_q <= POC_CONFIG;
-      coldstart_allowed_q <= 1'b0;
       cs_pending_q <= 1'b0;
       cmd_valid_q <= 1'b0;
       cmd_q <= CMD_NOP;
@@ -338,7 +324,6 @@ module stg_host_if_regs
       irq_line_q <= irq_line_d;
       irq_q <= irq_d;
       poc_state_q <= poc_i.state;
-      coldstart_allowed_q <= coldstart_allowed_d;
       cs_pending_q <= cs_pending_d;
       cmd_valid_q <= cmd_valid_d;
       cmd_q <= cmd_d;
@@ -363,7 +348,7 @@ module stg_host_if_regs
     end
     read_value[IdxId] = IdValue;
     read_value[IdxPocStatus] = {
-      22'b0, coldstart_allowed_q, tb_i.running, poc_i.startup, poc_i.state
+      22'b0, poc_i.coldstart_allowed, tb_i.running, poc_i.startup, poc_i.state
     };
     read_value[IdxErrorFlags] = 32'(err_q);
     read_value[IdxCycleStatus] = {6'b0, tb_i.segment, 2'b0, tb_i.cycle, 2'b0, tb_i.mt_in_cycle};

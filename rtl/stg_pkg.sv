@@ -273,6 +273,7 @@ package stg_pkg;
   typedef struct packed {
     stg_poc_state_e state;
     stg_startup_e   startup;
+    logic           coldstart_allowed;
     logic           tb_run;
     logic           tx_allowed;
     logic           tx_startup;
@@ -349,7 +350,7 @@ package stg_pkg;
   // Buffer configuration word (header word 0)
   typedef struct packed {
     logic              enable;
-    logic [5:0]        reserved;
+    logic [4:0]        reserved;
     logic              irq_enable;
     logic              fifo;
     logic              continuous;

@@ -3,24 +3,515 @@
 module stg_poc
   import stg_pkg::*;
 (
-  input  logic           clk_i,
-  input  logic           rst_n_i,
-  input  stg_cfg_t       cfg_i,
-  input  logic           cmd_valid_i,
-  input  stg_poc_cmd_e   cmd_i,
-  input  stg_tb_t        tb_i,
-  input  stg_dec_evt_t   dec_evt_i [NumChannels],
-  input  stg_frame_evt_t frame_evt_i,
-  input  logic           corr_ok_i,
-  input  logic           corr_fail_i,
-  input  logic           minority_i,
-  output stg_poc_ctrl_t  poc_o,
-  output stg_tb_init_t   tb_init_o,
-  output logic           cmd_refused_o,
-  output logic           cfg_err_o,
-  output logic [3:0]     fail_count_o
+    input  logic                 clk_i,
+    input  logic                 rst_n_i,
+    // Only some fields of the shared structs are used here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  stg_cfg_t             cfg_i,
+    input  logic                 cmd_valid_i,
+    input  stg_poc_cmd_e         cmd_i,
+    input  stg_tb_t              tb_i,
+    input  stg_dec_evt_t         dec_evt_i    [NumChannels],
+    input  stg_frame_evt_t       frame_evt_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                 corr_ok_i,
+    input  logic                 corr_fail_i,
+    input  logic                 minority_i,
+    output stg_poc_ctrl_t        poc_o,
+    output stg_tb_init_t         tb_init_o,
+    output logic                 cmd_refused_o,
+    output logic                 cfg_err_o,
+    output logic           [3:0] fail_count_o
 );
 
   `include "stg_assert.svh"
+
+  localparam int unsigned TimerW = 12;
+  localparam int unsigned ListenW = 16;
+  localparam int unsigned CasWaitBits = 48;
+  localparam int unsigned WakeupBits = 480;
+  localparam logic [TimerW-1:0] CasWaitUt = TimerW'(CasWaitBits * SamplesPerBit);
+  localparam logic [TimerW-1:0] WakeupUt = TimerW'(WakeupBits * SamplesPerBit);
+
+  // Even-cycle startup frame waiting for its odd partner
+  typedef struct packed {
+    logic                   valid;
+    logic [NodeW-1:0]       node_id;
+    logic [CycleW-1:0]      cycle;
+    logic [StaticSlotW-1:0] slot;
+  } candidate_t;
+
+  // First sender of a startup frame in the checked cycle
+  typedef struct packed {
+    logic             valid;
+    logic [NodeW-1:0] node_id;
+  } sender_t;
+
+  stg_poc_state_e               state_q;
+  stg_poc_state_e               state_d;
+  stg_startup_e                 sub_q;
+  stg_startup_e                 sub_d;
+  logic                         allowed_q;
+  logic                         allowed_d;
+  logic                         halt_pending_q;
+  logic                         halt_pending_d;
+  logic                         tb_run_q;
+  logic                         tb_run_d;
+  logic                         startup_tx_q;
+  logic                         startup_tx_d;
+  logic                         cas_req_q;
+  logic                         cas_req_d;
+  logic                         wus_req_q;
+  logic                         wus_req_d;
+  logic           [ TimerW-1:0] timer_q;
+  logic           [ TimerW-1:0] timer_d;
+  logic           [ListenW-1:0] listen_q;
+  logic           [ListenW-1:0] listen_d;
+  logic           [ListenW-1:0] noise_q;
+  logic           [ListenW-1:0] noise_d;
+  candidate_t                   candidate_q;
+  candidate_t                   candidate_d;
+  sender_t                      first_q;
+  sender_t                      first_d;
+  logic                         seen_q;
+  logic                         seen_d;
+  logic                         second_q;
+  logic                         second_d;
+  logic                         phase_q;
+  logic                         phase_d;
+  logic           [        3:0] fail_q;
+  logic           [        3:0] fail_d;
+  stg_tb_init_t                 tb_init_q;
+  stg_tb_init_t                 tb_init_d;
+  logic                         refused_q;
+  logic                         refused_d;
+  logic                         cfg_err_q;
+  logic                         cfg_err_d;
+
+  logic                         check_start;
+  logic                         check_busy;
+  logic                         check_done;
+  logic                         check_pass;
+
+  logic                         formed;
+  logic                         any_active;
+  logic                         bad_frame;
+  logic                         cas_seen;
+  logic                         startup_other;
+  logic                         startup_scheduled;
+  logic                         pair_even;
+  logic                         pair_odd;
+  logic                         listen_expired;
+  logic                         seen_now;
+  logic                         second_now;
+  logic                         may_coldstart;
+  logic                         accept_cmd;
+  logic           [        3:0] fail_next;
+
+  // Check the configuration on leaving CONFIG
+  stg_poc_cfg_check u_cfg_check (
+      .clk_i  (clk_i),
+      .rst_n_i(rst_n_i),
+      .cfg_i  (cfg_i),
+      .start_i(check_start),
+      .busy_o (check_busy),
+      .done_o (check_done),
+      .pass_o (check_pass)
+  );
+
+  // Classify channel and frame events
+  always_comb begin
+    formed     = frame_evt_i.valid;
+    any_active = 1'b0;
+    bad_frame  = 1'b0;
+    cas_seen   = 1'b0;
+    for (int unsigned ch = 0; ch < NumChannels; ch++) begin
+      formed = formed || dec_evt_i[ch].frame_start || dec_evt_i[ch].header_valid ||
+          dec_evt_i[ch].frame_end || dec_evt_i[ch].symbol_cas || dec_evt_i[ch].symbol_wus;
+      any_active = any_active || dec_evt_i[ch].active;
+      bad_frame = bad_frame || (dec_evt_i[ch].frame_end && dec_evt_i[ch].frame_err != '0);
+      cas_seen = cas_seen || dec_evt_i[ch].symbol_cas;
+    end
+  end
+
+  assign may_coldstart = cfg_i.coldstart && allowed_q;
+  assign startup_other = frame_evt_i.valid && frame_evt_i.header.startup && !frame_evt_i.own;
+  assign startup_scheduled = startup_other && frame_evt_i.scheduled;
+  assign pair_even         = startup_other && !frame_evt_i.header.cycle[0] &&
+      frame_evt_i.header.slot_id[SlotW-1] == 1'b0 && frame_evt_i.header.slot_id != '0;
+  assign pair_odd          = startup_other && frame_evt_i.header.cycle[0] && candidate_q.valid &&
+      frame_evt_i.header.node_id == candidate_q.node_id &&
+      frame_evt_i.header.slot_id == SlotW'(candidate_q.slot) &&
+      frame_evt_i.header.cycle == candidate_q.cycle + CycleW'(1);
+
+  // Ignore activity that forms no frame or symbol within the noise timeout
+  assign listen_expired = listen_q >= cfg_i.listen_timeout && !formed &&
+      (!any_active || noise_q >= cfg_i.noise_timeout);
+
+  assign seen_now = seen_q || startup_scheduled;
+  assign second_now = second_q ||
+      (startup_scheduled && first_q.valid && frame_evt_i.header.node_id != first_q.node_id);
+  assign fail_next = (fail_q == '1) ? fail_q : fail_q + 4'd1;
+
+  // Next state
+  always_comb begin
+    state_d        = state_q;
+    sub_d          = sub_q;
+    allowed_d      = allowed_q;
+    halt_pending_d = halt_pending_q;
+    tb_run_d       = tb_run_q;
+    startup_tx_d   = startup_tx_q;
+    candidate_d    = candidate_q;
+    first_d        = first_q;
+    seen_d         = seen_q;
+    second_d       = second_q;
+    phase_d        = phase_q;
+    fail_d         = fail_q;
+    tb_init_d      = '0;
+    cas_req_d      = 1'b0;
+    wus_req_d      = 1'b0;
+    refused_d      = 1'b0;
+    cfg_err_d      = 1'b0;
+    check_start    = 1'b0;
+    accept_cmd     = 1'b0;
+
+    // Count microticks for the CAS and wakeup phases
+    timer_d        = timer_q;
+    if (tb_i.utick && timer_q != '1) begin
+      timer_d = timer_q + TimerW'(1);
+    end
+
+    // Run the listen and noise timers in LISTEN only
+    listen_d = listen_q;
+    noise_d  = noise_q;
+    if (sub_q != SU_LISTEN || formed) begin
+      listen_d = '0;
+    end else if (tb_i.mtick && listen_q != '1) begin
+      listen_d = listen_q + ListenW'(1);
+    end
+    if (sub_q != SU_LISTEN || formed || !any_active) begin
+      noise_d = '0;
+    end else if (tb_i.mtick && noise_q != '1) begin
+      noise_d = noise_q + ListenW'(1);
+    end
+
+    // Collect startup frames of the checked cycle
+    if (startup_scheduled) begin
+      seen_d = 1'b1;
+      if (!first_q.valid) begin
+        first_d.valid   = 1'b1;
+        first_d.node_id = frame_evt_i.header.node_id;
+      end else if (frame_evt_i.header.node_id != first_q.node_id) begin
+        second_d = 1'b1;
+      end
+    end
+    if (tb_i.nit_start) begin
+      seen_d   = 1'b0;
+      second_d = 1'b0;
+      first_d  = '0;
+    end
+
+    // Keep the first even-cycle startup frame of its cycle as the integration candidate
+    if (state_q == POC_STARTUP && pair_even &&
+        (!candidate_q.valid || candidate_q.cycle != frame_evt_i.header.cycle) &&
+        (sub_q == SU_LISTEN || sub_q == SU_INTEGRATION_LISTEN || sub_q == SU_COLLISION_RES)) begin
+      candidate_d.valid   = 1'b1;
+      candidate_d.node_id = frame_evt_i.header.node_id;
+      candidate_d.cycle   = frame_evt_i.header.cycle;
+      candidate_d.slot    = StaticSlotW'(frame_evt_i.header.slot_id);
+    end
+
+    unique case (state_q)
+      POC_CONFIG: begin
+        if (check_done) begin
+          if (check_pass) begin
+            state_d = POC_READY;
+          end else begin
+            cfg_err_d = 1'b1;
+          end
+        end
+      end
+
+      POC_WAKEUP: begin
+        if (timer_q >= WakeupUt) begin
+          state_d = POC_READY;
+        end
+      end
+
+      POC_STARTUP: begin
+        unique case (sub_q)
+          SU_LISTEN, SU_INTEGRATION_LISTEN: begin
+            if (pair_odd) begin
+              tb_init_d.valid    = 1'b1;
+              tb_init_d.cycle    = frame_evt_i.header.cycle;
+              tb_init_d.slot     = StaticSlotW'(frame_evt_i.header.slot_id);
+              tb_init_d.ap_stamp = frame_evt_i.ap_stamp;
+              tb_run_d           = 1'b1;
+              candidate_d        = '0;
+              phase_d            = 1'b0;
+              sub_d              = SU_INTEGRATION_CHECK;
+            end else if (sub_q == SU_LISTEN && listen_expired) begin
+              cas_req_d = 1'b1;
+              timer_d   = '0;
+              sub_d     = SU_COLDSTART_CAS;
+            end else if (sub_q == SU_INTEGRATION_LISTEN && may_coldstart) begin
+              sub_d = SU_LISTEN;
+            end
+          end
+
+          // Let the own CAS and any CAS overlapping it pass before cycle 0
+          SU_COLDSTART_CAS: begin
+            if (timer_q >= CasWaitUt) begin
+              tb_run_d     = 1'b1;
+              startup_tx_d = 1'b1;
+              phase_d      = 1'b0;
+              sub_d        = SU_COLLISION_RES;
+            end
+          end
+
+          SU_COLLISION_RES: begin
+            if (startup_other || cas_seen || bad_frame) begin
+              tb_run_d     = 1'b0;
+              startup_tx_d = 1'b0;
+              sub_d        = SU_LISTEN;
+            end else if (tb_i.nit_start) begin
+              phase_d = !phase_q;
+              if (phase_q) begin
+                sub_d = SU_CONSISTENCY_CHECK;
+              end
+            end
+          end
+
+          // Decide at the NIT so the transmit flags hold from the next cycle's first look-ahead
+          SU_INTEGRATION_CHECK: begin
+            if (tb_i.nit_start) begin
+              phase_d = 1'b0;
+              if (may_coldstart) begin
+                startup_tx_d = 1'b1;
+                sub_d        = SU_JOIN;
+              end else begin
+                sub_d = SU_INTEGRATION_CONSISTENCY;
+              end
+            end
+          end
+
+          SU_CONSISTENCY_CHECK, SU_JOIN, SU_INTEGRATION_CONSISTENCY: begin
+            if (tb_i.nit_start) begin
+              if (sub_q == SU_INTEGRATION_CONSISTENCY ? second_now : seen_now) begin
+                phase_d = !phase_q;
+                if (phase_q) begin
+                  state_d = POC_NORMAL_ACTIVE;
+                  sub_d   = SU_IDLE;
+                end
+              end else begin
+                tb_run_d     = 1'b0;
+                startup_tx_d = 1'b0;
+                sub_d        = may_coldstart ? SU_LISTEN : SU_INTEGRATION_LISTEN;
+              end
+            end
+          end
+
+          default: begin
+            tb_run_d     = 1'b0;
+            startup_tx_d = 1'b0;
+            sub_d        = may_coldstart ? SU_LISTEN : SU_INTEGRATION_LISTEN;
+          end
+        endcase
+      end
+
+      POC_NORMAL_ACTIVE: begin
+        if (minority_i) begin
+          startup_tx_d = 1'b0;
+          state_d      = POC_NORMAL_PASSIVE;
+        end
+      end
+
+      default: ;
+    endcase
+
+    // Count failed clock corrections
+    if (state_q == POC_NORMAL_ACTIVE || state_q == POC_NORMAL_PASSIVE) begin
+      if (corr_fail_i) begin
+        fail_d = fail_next;
+        if (cfg_i.passive_limit != '0 && fail_next >= cfg_i.passive_limit &&
+            state_q == POC_NORMAL_ACTIVE) begin
+          startup_tx_d = 1'b0;
+          state_d      = POC_NORMAL_PASSIVE;
+        end
+        if (cfg_i.halt_limit != '0 && fail_next >= cfg_i.halt_limit) begin
+          state_d = POC_HALT;
+        end
+      end else if (corr_ok_i) begin
+        fail_d = '0;
+      end
+    end
+
+    // Halt at the cycle end after a HALT command
+    if (halt_pending_q && (tb_i.cycle_end || !tb_i.running)) begin
+      state_d = POC_HALT;
+    end
+
+    // Apply host commands
+    if (cmd_valid_i) begin
+      unique case (cmd_i)
+        CMD_NOP: accept_cmd = 1'b1;
+        CMD_CONFIG: begin
+          if (state_q == POC_READY || state_q == POC_HALT) begin
+            accept_cmd = 1'b1;
+            state_d    = POC_CONFIG;
+          end
+        end
+        CMD_READY: begin
+          if (state_q == POC_CONFIG && !check_busy) begin
+            accept_cmd  = 1'b1;
+            check_start = 1'b1;
+          end
+        end
+        CMD_WAKEUP: begin
+          if (state_q == POC_READY) begin
+            accept_cmd = 1'b1;
+            wus_req_d  = 1'b1;
+            timer_d    = '0;
+            state_d    = POC_WAKEUP;
+          end
+        end
+        CMD_RUN: begin
+          if (state_q == POC_READY) begin
+            accept_cmd  = 1'b1;
+            fail_d      = '0;
+            candidate_d = '0;
+            state_d     = POC_STARTUP;
+            sub_d       = (cfg_i.coldstart && allowed_q) ? SU_LISTEN : SU_INTEGRATION_LISTEN;
+          end
+        end
+        CMD_ALLOW_COLDSTART: begin
+          if (state_q == POC_READY || state_q == POC_STARTUP) begin
+            accept_cmd = 1'b1;
+            allowed_d  = 1'b1;
+          end
+        end
+        CMD_HALT: begin
+          if (state_q == POC_STARTUP || state_q == POC_NORMAL_ACTIVE ||
+              state_q == POC_NORMAL_PASSIVE) begin
+            accept_cmd     = 1'b1;
+            halt_pending_d = 1'b1;
+            if (!tb_i.running) begin
+              state_d = POC_HALT;
+            end
+          end
+        end
+        CMD_FREEZE: begin
+          if (state_q != POC_CONFIG) begin
+            accept_cmd = 1'b1;
+            state_d    = POC_HALT;
+          end
+        end
+        default: ;
+      endcase
+      refused_d = !accept_cmd;
+    end
+
+    // Leave startup and the schedule on HALT and CONFIG
+    if (state_d == POC_HALT || state_d == POC_CONFIG) begin
+      sub_d          = SU_IDLE;
+      allowed_d      = 1'b0;
+      halt_pending_d = 1'b0;
+      tb_run_d       = 1'b0;
+      startup_tx_d   = 1'b0;
+      tb_init_d      = '0;
+    end
+    if (state_d != POC_STARTUP) begin
+      candidate_d = '0;
+    end
+  end
+
+  // Register state
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      state_q        <= POC_CONFIG;
+      sub_q          <= SU_IDLE;
+      allowed_q      <= 1'b0;
+      halt_pending_q <= 1'b0;
+      tb_run_q       <= 1'b0;
+      startup_tx_q   <= 1'b0;
+      cas_req_q      <= 1'b0;
+      wus_req_q      <= 1'b0;
+      timer_q        <= '0;
+      listen_q       <= '0;
+      noise_q        <= '0;
+      candidate_q    <= '0;
+      first_q        <= '0;
+      seen_q         <= 1'b0;
+      second_q       <= 1'b0;
+      phase_q        <= 1'b0;
+      fail_q         <= '0;
+      tb_init_q      <= '0;
+      refused_q      <= 1'b0;
+      cfg_err_q      <= 1'b0;
+    end else begin
+      state_q        <= state_d;
+      sub_q          <= sub_d;
+      allowed_q      <= allowed_d;
+      halt_pending_q <= halt_pending_d;
+      tb_run_q       <= tb_run_d;
+      startup_tx_q   <= startup_tx_d;
+      cas_req_q      <= cas_req_d;
+      wus_req_q      <= wus_req_d;
+      timer_q        <= timer_d;
+      listen_q       <= listen_d;
+      noise_q        <= noise_d;
+      candidate_q    <= candidate_d;
+      first_q        <= first_d;
+      seen_q         <= seen_d;
+      second_q       <= second_d;
+      phase_q        <= phase_d;
+      fail_q         <= fail_d;
+      tb_init_q      <= tb_init_d;
+      refused_q      <= refused_d;
+      cfg_err_q      <= cfg_err_d;
+    end
+  end
+
+  // Drive outputs
+  always_comb begin
+    poc_o            = '0;
+    poc_o.state      = state_q;
+    poc_o.startup    = sub_q;
+    poc_o.coldstart_allowed = allowed_q;
+    poc_o.tb_run     = tb_run_q;
+    poc_o.tx_allowed = state_q == POC_NORMAL_ACTIVE;
+    poc_o.tx_startup = startup_tx_q;
+    poc_o.tx_sync    = cfg_i.sync_node && (state_q == POC_NORMAL_ACTIVE || startup_tx_q);
+    poc_o.cas_req    = cas_req_q;
+    poc_o.wus_req    = wus_req_q;
+  end
+
+  assign tb_init_o     = tb_init_q;
+  assign cmd_refused_o = refused_q;
+  assign cfg_err_o     = cfg_err_q;
+  assign fail_count_o  = fail_q;
+
+`ifndef STG_NO_ASSERT
+  // Check state legality and command handling
+  logic state_legal;
+  assign state_legal = state_q inside {POC_CONFIG, POC_READY, POC_WAKEUP, POC_STARTUP,
+      POC_NORMAL_ACTIVE, POC_NORMAL_PASSIVE, POC_HALT};
+  `STG_ASSERT(StateLegal, state_legal)
+  `STG_ASSERT(SubStateLegal,
+              (state_q == POC_STARTUP) == (sub_q != SU_IDLE) && sub_q <= SU_INTEGRATION_CONSISTENCY)
+  `STG_ASSERT(ConfigExitsToReady, state_q == POC_CONFIG |=> state_q inside {POC_CONFIG, POC_READY})
+  `STG_ASSERT(ReadyAfterCheck,
+              state_q == POC_CONFIG && state_d == POC_READY |-> check_done && check_pass)
+  `STG_ASSERT(FreezeHalts,
+              cmd_valid_i && cmd_i == CMD_FREEZE && state_q != POC_CONFIG |=> state_q == POC_HALT)
+  `STG_ASSERT(RefusedOnlyOnCommand, cmd_refused_o |-> $past(cmd_valid_i))
+  `STG_ASSERT(RefusedKeepsState,
+              cmd_valid_i && refused_d && state_q inside {POC_READY, POC_HALT} |=> $stable(state_q))
+  `STG_ASSERT(TxOnlyWhenActive, poc_o.tx_allowed |-> state_q == POC_NORMAL_ACTIVE)
+  `STG_ASSERT(RunOutsideStartup,
+              tb_run_q |-> state_q inside {POC_STARTUP, POC_NORMAL_ACTIVE, POC_NORMAL_PASSIVE})
+  `STG_ASSERT(InitWithRun, tb_init_o.valid |-> tb_run_q)
+  `STG_ASSERT(StartupTxWithRun, poc_o.tx_startup |-> tb_run_q)
+`endif
 
 endmodule

@@ -220,7 +220,6 @@ module tb_host_if;
   logic [31:0] m_val[logic [15:0]];
   logic [31:0] m_slot_status;
   stg_poc_state_e m_prev_state;
-  logic m_coldstart_allowed;
   logic m_cmd_expect;
   logic m_correction_seen;
   logic [3:0] m_cmd_value;
@@ -269,7 +268,6 @@ module tb_host_if;
     end
     m_slot_status = '0;
     m_prev_state = POC_CONFIG;
-    m_coldstart_allowed = 1'b0;
     m_cmd_expect = 1'b0;
     m_cmd_value = '0;
     m_correction_seen = 1'b0;
@@ -296,7 +294,7 @@ module tb_host_if;
       unique case (addr)
         16'h000: data = 32'h5354_0100;
         16'h004: data = '0;
-        16'h008: data = {22'b0, m_coldstart_allowed, tbv.running, poc.startup, poc.state};
+        16'h008: data = {22'b0, poc.coldstart_allowed, tbv.running, poc.startup, poc.state};
         16'h010: data = {6'b0, tbv.segment, 2'b0, tbv.cycle, 2'b0, tbv.mt_in_cycle};
         16'h014: data = {28'b0, fail_count};
         16'h018: data = {30'b0, dec_idle};
@@ -454,10 +452,6 @@ module tb_host_if;
           m_cmd_expect = 1'b1;
           m_cmd_value  = data[3:0];
           count_cmd++;
-          if (data[3:0] == CMD_ALLOW_COLDSTART &&
-              (poc.state == POC_READY || poc.state == POC_STARTUP)) begin
-            m_coldstart_allowed = 1'b1;
-          end
         end
       end
       KindCfg: begin
@@ -615,7 +609,6 @@ module tb_host_if;
       if (cs_sample) m_correction_seen = 1'b0;
       if (tbv.running && tbv.static_end) m_correction_seen = 1'b1;
       if (cs_sample) count_cs_sample++;
-      if (poc.state == POC_CONFIG || poc.state == POC_HALT) m_coldstart_allowed = 1'b0;
       if (slot_result_valid) begin
         m_slot_status = {
           1'b0,
@@ -906,6 +899,7 @@ module tb_host_if;
     end
     if (!random_stimulus) return;
     poc.startup = stg_startup_e'($urandom_range(0, 8));
+    poc.coldstart_allowed = 1'($urandom_range(0, 1));
     poc.tb_run = 1'($urandom);
     cmd_refused = $urandom_range(0, 199) == 0;
     cfg_err = $urandom_range(0, 199) == 0;
@@ -1263,8 +1257,10 @@ module tb_host_if;
     expect_write(16'h004, 32'h2, 4'b1110, Okay);
     set_state(POC_READY);
     expect_write(16'h004, 32'(CMD_ALLOW_COLDSTART), 4'h1, Okay);
+    poc.coldstart_allowed = 1'b1;
     expect_read(16'h008, {22'b0, 1'b1, tbv.running, poc.startup, POC_READY}, Okay);
     set_state(POC_HALT);
+    poc.coldstart_allowed = 1'b0;
     expect_read(16'h008, {22'b0, 1'b0, tbv.running, poc.startup, POC_HALT}, Okay);
     set_state(POC_CONFIG);
 

@@ -1,0 +1,1 @@
+${STG_ROOT}/dv/unit/media_access/tb_media_access.sv

@@ -1,0 +1,142 @@
+// POC configuration check
+
+module stg_poc_cfg_check
+  import stg_pkg::*;
+(
+    input  logic     clk_i,
+    input  logic     rst_n_i,
+    // Only some fields of the configuration are checked here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  stg_cfg_t cfg_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic     start_i,
+    output logic     busy_o,
+    output logic     done_o,
+    output logic     pass_o
+);
+
+  `include "stg_assert.svh"
+
+  localparam int unsigned ProductW = 22;
+  localparam int unsigned UtW = 18;
+  localparam int unsigned MaxCycleLen = 16000;
+  localparam int unsigned MinStaticSlots = 2;
+  localparam int unsigned MinTssLen = 3;
+  localparam int unsigned MinNitLen = 2;
+
+  // Fixed part of a static frame in bits: frame start, frame end and 19 bytes of 10 bits
+  localparam int unsigned FrameFixedBits = 2 + 2 + 10 * (5 + 2 + 8 + 4);
+
+  // Check rules, one flag each
+  typedef struct packed {
+    logic cycle_sum;
+    logic slot_fits_frame;
+    logic nit_covers_offset;
+    logic static_slots;
+    logic key_slot;
+    logic tss_len;
+    logic action_point;
+    logic cycle_len;
+  } rules_t;
+
+  logic   [ProductW-1:0] static_sum_q;
+  logic   [ProductW-1:0] dynamic_sum_q;
+  logic   [ProductW-1:0] tail_sum_q;
+  logic   [     UtW-1:0] slot_room_ut_q;
+  logic   [     UtW-1:0] frame_ut_q;
+  logic   [     UtW-1:0] nit_room_ut_q;
+  logic   [     UtW-1:0] offset_limit_q;
+  logic   [MtCycleW-1:0] cycle_len_q;
+  logic                  slot_room_ok_q;
+  logic                  nit_len_ok_q;
+  rules_t                simple_q;
+  rules_t                rules;
+  logic   [  SlotLenW:0] twice_ap;
+  logic   [     UtW-1:0] frame_bits;
+  logic   [         1:0] stage_q;
+  logic                  pass_q;
+
+  // Multiply a macrotick count by the microticks per macrotick, by shift and add
+  function automatic logic [UtW-1:0] mt_to_ut(input logic [SlotLenW-1:0] mt, input stg_rate_e rate);
+    logic [UtW-1:0] value;
+    value = UtW'(mt);
+    unique case (rate)
+      RATE_5M:  return (value << 5) + (value << 3);
+      RATE_2M5: return (value << 4) + (value << 2);
+      default:  return (value << 6) + (value << 4);
+    endcase
+  endfunction
+
+  // Derive the frame length and the action point margin
+  assign twice_ap = (SlotLenW + 1)'(cfg_i.action_point) << 1;
+  assign frame_bits = UtW'(cfg_i.tss_len) + UtW'(FrameFixedBits) +
+      (UtW'(cfg_i.static_payload) << 4) + (UtW'(cfg_i.static_payload) << 2);
+
+  // Compute products and simple range rules
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      static_sum_q   <= '0;
+      dynamic_sum_q  <= '0;
+      tail_sum_q     <= '0;
+      slot_room_ut_q <= '0;
+      frame_ut_q     <= '0;
+      nit_room_ut_q  <= '0;
+      offset_limit_q <= '0;
+      cycle_len_q    <= '0;
+      slot_room_ok_q <= 1'b0;
+      nit_len_ok_q   <= 1'b0;
+      simple_q       <= '0;
+    end else begin
+      static_sum_q <= ProductW'(cfg_i.static_slots) * ProductW'(cfg_i.static_slot_len);
+      dynamic_sum_q <= ProductW'(cfg_i.minislots) * ProductW'(cfg_i.minislot_len);
+      tail_sum_q <= ProductW'(cfg_i.symbol_window) + ProductW'(cfg_i.nit_len);
+      slot_room_ok_q <= (SlotLenW + 1)'(cfg_i.static_slot_len) >= twice_ap;
+      slot_room_ut_q <= mt_to_ut(
+          SlotLenW'((SlotLenW + 1)'(cfg_i.static_slot_len) - twice_ap), cfg_i.rate
+      );
+      frame_ut_q <= frame_bits << 3;
+      nit_len_ok_q <= cfg_i.nit_len >= 10'(MinNitLen);
+      nit_room_ut_q <= mt_to_ut(SlotLenW'(cfg_i.nit_len - 10'(MinNitLen)), cfg_i.rate);
+      // The time base shortens a NIT by at most one microtick in two, so a negative
+      // correction needs twice its size in NIT microticks
+      offset_limit_q <= UtW'(cfg_i.offset_limit) << 1;
+      cycle_len_q <= cfg_i.cycle_len;
+
+      simple_q <= '1;
+      simple_q.static_slots <= cfg_i.static_slots >= StaticSlotW'(MinStaticSlots);
+      simple_q.key_slot          <= !(cfg_i.coldstart || cfg_i.sync_node) ||
+          (cfg_i.key_slot != '0 && cfg_i.key_slot <= cfg_i.static_slots);
+      simple_q.tss_len <= cfg_i.tss_len >= 4'(MinTssLen);
+      simple_q.action_point <= cfg_i.action_point != '0;
+      simple_q.cycle_len <= cfg_i.cycle_len <= MtCycleW'(MaxCycleLen);
+    end
+  end
+
+  // Combine the rules
+  always_comb begin
+    rules                   = simple_q;
+    rules.cycle_sum         = static_sum_q + dynamic_sum_q + tail_sum_q == ProductW'(cycle_len_q);
+    rules.slot_fits_frame   = slot_room_ok_q && slot_room_ut_q >= frame_ut_q;
+    rules.nit_covers_offset = nit_len_ok_q && nit_room_ut_q >= offset_limit_q;
+  end
+
+  // Sequence the check over the pipeline
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      stage_q <= '0;
+      pass_q  <= 1'b0;
+    end else begin
+      stage_q <= {stage_q[0], start_i};
+      if (stage_q[0]) begin
+        pass_q <= &rules;
+      end
+    end
+  end
+
+  assign busy_o = stage_q != '0;
+  assign done_o = stage_q[1];
+  assign pass_o = pass_q;
+
+  `STG_ASSERT(StartWhenIdle, start_i |-> stage_q == '0)
+
+endmodule
