@@ -86,7 +86,7 @@ module stg_ram_2p #(
 
   logic [Width-1:0] mem [Depth];
 
-  // Port A
+  // Serve both ports, a write never reads through
   always_ff @(posedge clk_i) begin
     if (a_en_i) begin
       if (a_we_i) begin
@@ -95,10 +95,6 @@ module stg_ram_2p #(
         a_rdata_o <= mem[a_addr_i];
       end
     end
-  end
-
-  // Port B
-  always_ff @(posedge clk_i) begin
     if (b_en_i) begin
       if (b_we_i) begin
         mem[b_addr_i] <= b_wdata_i;

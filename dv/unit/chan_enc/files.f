@@ -1,0 +1,1 @@
+${STG_ROOT}/dv/unit/chan_enc/tb_chan_enc.sv

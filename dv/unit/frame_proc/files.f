@@ -1,0 +1,1 @@
+${STG_ROOT}/dv/unit/frame_proc/tb_frame_proc.sv
