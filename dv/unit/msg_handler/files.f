@@ -1,0 +1,1 @@
+${STG_ROOT}/dv/unit/msg_handler/tb_msg_handler.sv

@@ -1,0 +1,170 @@
+// Receive FIFO ring pointers
+
+module stg_msg_fifo
+  import stg_pkg::*;
+  import stg_msg_pkg::*;
+(
+    input  logic                      clk_i,
+    input  logic                      rst_n_i,
+    input  stg_buf_entry_t            entries_i     [NumBuffers],
+    input  logic                      push_i,
+    input  logic                      pop_i,
+    output logic                      ready_o,
+    output logic                      present_o,
+    output logic           [BufW-1:0] write_buffer_o,
+    output logic           [BufW-1:0] read_buffer_o,
+    output logic           [     7:0] count_o
+);
+
+  `include "stg_assert.svh"
+
+  localparam int unsigned SettleClocks = 4;
+
+  logic [NumBuffers-1:0] members_d;
+  logic [NumBuffers-1:0] members_q;
+  logic [NumBuffers-1:0] after_write_q;
+  logic [NumBuffers-1:0] after_read_q;
+  logic [      BufW-1:0] write_q;
+  logic [      BufW-1:0] read_q;
+  logic [           7:0] count_q;
+  logic [           2:0] settle_q;
+  logic                  advance_write_q;
+  logic                  advance_read_q;
+  logic                  restart_q;
+  logic                  present_q;
+  logic                  settled;
+  logic                  first_valid;
+  logic                  first_found;
+  logic                  write_next_valid;
+  logic                  read_next_valid;
+  logic [      BufW-1:0] first_index;
+  logic                  write_next_found;
+  logic [      BufW-1:0] write_next_index;
+  logic                  read_next_found;
+  logic [      BufW-1:0] read_next_index;
+
+  // Collect enabled receive buffers with the FIFO flag
+  always_comb begin
+    for (int i = 0; i < NumBuffers; i++) begin
+      members_d[i] = entries_i[i].enable && entries_i[i].fifo && !entries_i[i].transmit;
+    end
+  end
+
+  // Mask the members above each pointer
+  always_ff @(posedge clk_i) begin
+    for (int i = 0; i < NumBuffers; i++) begin
+      after_write_q[i] <= members_d[i] && BufW'(i) > write_q;
+      after_read_q[i]  <= members_d[i] && BufW'(i) > read_q;
+    end
+  end
+
+  stg_msg_prio_enc #(
+      .Width (NumBuffers),
+      .GroupW(8)
+  ) u_first (
+      .clk_i   (clk_i),
+      .rst_n_i (rst_n_i),
+      .valid_i (1'b1),
+      .vector_i(members_q),
+      .valid_o (first_valid),
+      .found_o (first_found),
+      .index_o (first_index)
+  );
+
+  stg_msg_prio_enc #(
+      .Width (NumBuffers),
+      .GroupW(8)
+  ) u_write_next (
+      .clk_i   (clk_i),
+      .rst_n_i (rst_n_i),
+      .valid_i (1'b1),
+      .vector_i(after_write_q),
+      .valid_o (write_next_valid),
+      .found_o (write_next_found),
+      .index_o (write_next_index)
+  );
+
+  stg_msg_prio_enc #(
+      .Width (NumBuffers),
+      .GroupW(8)
+  ) u_read_next (
+      .clk_i   (clk_i),
+      .rst_n_i (rst_n_i),
+      .valid_i (1'b1),
+      .vector_i(after_read_q),
+      .valid_o (read_next_valid),
+      .found_o (read_next_found),
+      .index_o (read_next_index)
+  );
+
+  assign settled = settle_q == '0 && first_valid && write_next_valid && read_next_valid;
+
+  // Move the pointers once the encoders have seen the latest state
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      members_q       <= '0;
+      write_q         <= '0;
+      read_q          <= '0;
+      count_q         <= '0;
+      settle_q        <= 3'(SettleClocks);
+      advance_write_q <= 1'b0;
+      advance_read_q  <= 1'b0;
+      restart_q       <= 1'b1;
+      present_q       <= 1'b0;
+    end else begin
+      members_q <= members_d;
+      if (settle_q != '0) begin
+        settle_q <= settle_q - 1'b1;
+      end
+
+      // Restart the ring whenever its membership changes
+      if (members_d != members_q) begin
+        restart_q <= 1'b1;
+        settle_q  <= 3'(SettleClocks);
+      end else if (settled && restart_q) begin
+        restart_q       <= 1'b0;
+        advance_write_q <= 1'b0;
+        advance_read_q  <= 1'b0;
+        present_q       <= first_found;
+        write_q         <= first_index;
+        read_q          <= first_index;
+        count_q         <= '0;
+        settle_q        <= 3'(SettleClocks);
+      end else if (settled && (advance_write_q || advance_read_q)) begin
+        if (advance_write_q) begin
+          write_q <= write_next_found ? write_next_index : first_index;
+        end
+        if (advance_read_q) begin
+          read_q <= read_next_found ? read_next_index : first_index;
+        end
+        advance_write_q <= 1'b0;
+        advance_read_q  <= 1'b0;
+        settle_q        <= 3'(SettleClocks);
+      end
+
+      if (push_i) begin
+        advance_write_q <= 1'b1;
+      end
+      if (pop_i) begin
+        advance_read_q <= 1'b1;
+      end
+      if (push_i && !pop_i) begin
+        count_q <= count_q + 1'b1;
+      end else if (pop_i && !push_i) begin
+        count_q <= count_q - 1'b1;
+      end
+    end
+  end
+
+  assign ready_o        = settled && !restart_q && !advance_write_q && !advance_read_q;
+  assign present_o      = present_q;
+  assign write_buffer_o = write_q;
+  assign read_buffer_o  = read_q;
+  assign count_o        = count_q;
+
+  `STG_ASSERT(single_push, !(push_i && advance_write_q))
+  `STG_ASSERT(single_pop, !(pop_i && advance_read_q))
+  `STG_ASSERT(no_underflow, !(pop_i && count_q == '0))
+  `STG_ASSERT(no_count_overflow, !(push_i && count_q == 8'(NumBuffers)))
+
+endmodule

@@ -1,0 +1,210 @@
+// Transmit match, lock and header read
+
+module stg_msg_match
+  import stg_pkg::*;
+  import stg_msg_pkg::*;
+(
+    input  logic                            clk_i,
+    input  logic                            rst_n_i,
+    input  stg_match_req_t                  match_req_i,
+    output logic                            match_ready_o,
+    output stg_match_rsp_t                  match_rsp_o,
+    input  stg_buf_entry_t                  entries_i    [ NumBuffers],
+    input  logic           [NumBuffers-1:0] pending_i,
+    input  logic                            table_wr_i,
+    output stg_buf_sel_t                    lock_req_o   [NumChannels],
+    input  logic                            lock_gnt_i,
+    output stg_ram_req_t                    ram_req_o,
+    input  logic                            ram_gnt_i,
+    input  logic           [   LengthW-1:0] length_i
+);
+
+  `include "stg_assert.svh"
+
+  typedef enum logic [2:0] {
+    MATCH_IDLE,
+    MATCH_COMPARE,
+    MATCH_ENCODE,
+    MATCH_LOCK,
+    MATCH_READ,
+    MATCH_CAPTURE,
+    MATCH_RESPOND
+  } match_state_e;
+
+  match_state_e                  state_q;
+  match_state_e                  state_d;
+  logic         [     SlotW-1:0] slot_id_q;
+  logic         [    CycleW-1:0] cycle_q;
+  logic         [NumBuffers-1:0] hits_q         [NumChannels];
+  logic                          encode_start;
+  logic                          encode_valid   [NumChannels];
+  logic                          encode_found   [NumChannels];
+  logic         [      BufW-1:0] encode_index   [NumChannels];
+  stg_tx_desc_t                  desc_q         [NumChannels];
+  logic                          changed_q;
+  logic                          read_channel_q;
+  logic                          active_q;
+
+  // Compare every entry with the requested slot and cycle
+  always_ff @(posedge clk_i) begin
+    for (int i = 0; i < NumBuffers; i++) begin
+      automatic
+      logic
+      hit = entries_i[i].enable && entries_i[i].transmit &&
+                            entries_i[i].slot_id == slot_id_q &&
+                            cycle_match(
+          entries_i[i].cycle_base, entries_i[i].repetition, cycle_q
+      );
+      hits_q[ChA][i] <= hit && entries_i[i].channel_a;
+      hits_q[ChB][i] <= hit && entries_i[i].channel_b;
+    end
+  end
+
+  // Start the encoders once the compare result is registered
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      encode_start <= 1'b0;
+    end else begin
+      encode_start <= state_q == MATCH_COMPARE;
+    end
+  end
+
+  for (genvar ch = 0; ch < NumChannels; ch++) begin : g_encoder
+    stg_msg_prio_enc #(
+        .Width (NumBuffers),
+        .GroupW(8)
+    ) u_encoder (
+        .clk_i   (clk_i),
+        .rst_n_i (rst_n_i),
+        .valid_i (encode_start),
+        .vector_i(hits_q[ch]),
+        .valid_o (encode_valid[ch]),
+        .found_o (encode_found[ch]),
+        .index_o (encode_index[ch])
+    );
+
+    assign lock_req_o[ch].valid  = state_q == MATCH_LOCK && !changed_q && !table_wr_i &&
+                                   desc_q[ch].hit;
+    assign lock_req_o[ch].buffer = desc_q[ch].buffer;
+  end
+
+  // Step through compare, lock and header read
+  always_comb begin
+    state_d = state_q;
+    unique case (state_q)
+      MATCH_IDLE: begin
+        if (match_req_i.valid && active_q) begin
+          state_d = MATCH_COMPARE;
+        end
+      end
+      MATCH_COMPARE: begin
+        state_d = MATCH_ENCODE;
+      end
+      MATCH_ENCODE: begin
+        if (encode_valid[ChA]) begin
+          state_d = (encode_found[ChA] || encode_found[ChB]) ? MATCH_LOCK : MATCH_RESPOND;
+        end
+      end
+      MATCH_LOCK: begin
+        if (changed_q || table_wr_i) begin
+          state_d = MATCH_COMPARE;
+        end else if (lock_gnt_i) begin
+          state_d = MATCH_READ;
+        end
+      end
+      MATCH_READ: begin
+        if (ram_gnt_i) begin
+          state_d = MATCH_CAPTURE;
+        end
+      end
+      MATCH_CAPTURE: begin
+        if (!read_channel_q && desc_q[ChB].hit && desc_q[ChB].buffer != desc_q[ChA].buffer) begin
+          state_d = MATCH_READ;
+        end else begin
+          state_d = MATCH_RESPOND;
+        end
+      end
+      default: begin
+        state_d = MATCH_IDLE;
+      end
+    endcase
+  end
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      state_q        <= MATCH_IDLE;
+      slot_id_q      <= '0;
+      cycle_q        <= '0;
+      desc_q[ChA]    <= '0;
+      desc_q[ChB]    <= '0;
+      changed_q      <= 1'b0;
+      read_channel_q <= 1'b0;
+    end else begin
+      state_q <= state_d;
+      if (match_ready_o && match_req_i.valid) begin
+        slot_id_q <= match_req_i.slot_id;
+        cycle_q   <= match_req_i.cycle;
+      end
+
+      // Restart the compare when the table changes before the locks are taken
+      if (state_q == MATCH_IDLE || state_d == MATCH_COMPARE) begin
+        changed_q <= 1'b0;
+      end else if (table_wr_i) begin
+        changed_q <= 1'b1;
+      end
+
+      if (state_q == MATCH_ENCODE && encode_valid[ChA]) begin
+        for (int ch = 0; ch < NumChannels; ch++) begin
+          desc_q[ch].hit     <= encode_found[ch];
+          desc_q[ch].buffer  <= encode_index[ch];
+          desc_q[ch].pending <= 1'b0;
+          desc_q[ch].length  <= '0;
+        end
+        read_channel_q <= encode_found[ChA] ? 1'b0 : 1'b1;
+      end
+
+      // Lengths come from word 1, read under the lock
+      if (state_q == MATCH_CAPTURE) begin
+        desc_q[read_channel_q].length <= length_i;
+        if (!read_channel_q && desc_q[ChB].hit && desc_q[ChB].buffer == desc_q[ChA].buffer) begin
+          desc_q[ChB].length <= length_i;
+        end
+        read_channel_q <= 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    ram_req_o       = '0;
+    ram_req_o.req   = state_q == MATCH_READ;
+    ram_req_o.write = 1'b0;
+    ram_req_o.addr  = header_addr(desc_q[read_channel_q].buffer, 2'(HdrPtr));
+  end
+
+  // Take no request while in reset
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      active_q <= 1'b0;
+    end else begin
+      active_q <= 1'b1;
+    end
+  end
+
+  assign match_ready_o = active_q && state_q == MATCH_IDLE;
+
+  // Answer with the pending flags sampled under the lock
+  always_comb begin
+    match_rsp_o              = '0;
+    match_rsp_o.valid        = state_q == MATCH_RESPOND;
+    match_rsp_o.slot_id      = slot_id_q;
+    match_rsp_o.cycle        = cycle_q;
+    match_rsp_o.tx_a         = desc_q[ChA];
+    match_rsp_o.tx_b         = desc_q[ChB];
+    match_rsp_o.tx_a.pending = desc_q[ChA].hit && pending_i[desc_q[ChA].buffer];
+    match_rsp_o.tx_b.pending = desc_q[ChB].hit && pending_i[desc_q[ChB].buffer];
+  end
+
+  `STG_ASSERT(match_request_held, match_req_i.valid && !match_ready_o |=> match_req_i.valid)
+  `STG_ASSERT(encoders_aligned, encode_valid[ChA] == encode_valid[ChB])
+
+endmodule

@@ -1,0 +1,323 @@
+// Host transfers between the shadow halves and the message RAM
+
+module stg_msg_xfer
+  import stg_pkg::*;
+  import stg_msg_pkg::*;
+(
+    input  logic                               clk_i,
+    input  logic                               rst_n_i,
+    input  stg_ibf_cmd_t                       ibf_cmd_i,
+    input  stg_obf_cmd_t                       obf_cmd_i,
+    input  stg_buf_entry_t                     entries_i       [NumBuffers],
+    input  logic            [  NumBuffers-1:0] new_data_i,
+    input  logic            [  NumBuffers-1:0] pending_i,
+    input  logic            [             7:0] fifo_count_i,
+    input  logic                               fifo_ready_i,
+    input  logic            [        BufW-1:0] fifo_buffer_i,
+    output logic                               fifo_pop_o,
+    output stg_buf_sel_t                       lock_req_o,
+    input  logic                               lock_gnt_i,
+    output logic                               lock_release_o,
+    output stg_ram_req_t                       ram_req_o,
+    input  logic                               ram_gnt_i,
+    input  logic            [            31:0] ram_rdata_i,
+    output logic                               hram_en_o,
+    output logic                               hram_we_o,
+    output logic            [HostRamAddrW-1:0] hram_addr_o,
+    output logic            [            31:0] hram_wdata_o,
+    input  logic            [            31:0] hram_rdata_i,
+    output stg_table_wr_t                      table_wr_o,
+    output stg_buf_sel_t                       clear_flags_o,
+    output stg_buf_sel_t                       set_pending_o,
+    output stg_buf_sel_t                       clear_new_data_o,
+    output logic                               ibf_done_o,
+    output stg_obf_done_t                      obf_done_o,
+    output stg_obf_hdr_wr_t                    obf_hdr_wr_o
+);
+
+  `include "stg_assert.svh"
+
+  typedef enum logic [3:0] {
+    XFER_IDLE,
+    XFER_POP,
+    XFER_EMPTY,
+    XFER_LOCK,
+    XFER_CFG,
+    XFER_PTR,
+    XFER_DATA_IN,
+    XFER_HEADER_OUT,
+    XFER_DATA_OUT,
+    XFER_FINISH
+  } xfer_state_e;
+
+  xfer_state_e                    state_q;
+  xfer_state_e                    state_d;
+  stg_ibf_cmd_t                   ibf_wait_q;
+  stg_obf_cmd_t                   obf_wait_q;
+  logic                           last_input_q;
+  logic                           input_q;
+  // Valid and buffer of the running command move to buffer_q
+  /* verilator lint_off UNUSEDSIGNAL */
+  stg_ibf_cmd_t                   ibf_q;
+  stg_obf_cmd_t                   obf_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic         [       BufW-1:0] buffer_q;
+  logic         [MsgRamAddrW-1:0] pointer_q;
+  logic         [ WordCountW-1:0] words_q;
+  logic         [ WordCountW-1:0] issue_q;
+  logic         [ WordCountW-1:0] issue_d;
+  logic         [ WordCountW-1:0] capture_q;
+  logic                           read_valid_q;
+  logic                           capture_valid_q;
+  logic                           take_input;
+  logic                           take_output;
+  logic         [ WordCountW-1:0] header_words;
+
+  // Alternate between waiting input and output commands
+  assign take_input  = state_q == XFER_IDLE && ibf_wait_q.valid &&
+                       (!obf_wait_q.valid || !last_input_q);
+  assign take_output = state_q == XFER_IDLE && obf_wait_q.valid && !take_input;
+
+  assign header_words = WordCountW'(4);
+
+  always_comb begin
+    state_d = state_q;
+    unique case (state_q)
+      XFER_IDLE: begin
+        if (take_input) begin
+          state_d = XFER_LOCK;
+        end else if (take_output) begin
+          state_d = obf_wait_q.pop ? XFER_POP : XFER_LOCK;
+        end
+      end
+      XFER_POP: begin
+        if (fifo_ready_i) begin
+          state_d = fifo_count_i == '0 ? XFER_EMPTY : XFER_LOCK;
+        end
+      end
+      XFER_LOCK: begin
+        if (lock_gnt_i) begin
+          if (input_q) begin
+            state_d = ibf_q.write_cfg ? XFER_CFG : XFER_DATA_IN;
+          end else begin
+            state_d = obf_q.read_header ? XFER_HEADER_OUT : XFER_DATA_OUT;
+          end
+        end
+      end
+      XFER_CFG: begin
+        if (ram_gnt_i) begin
+          state_d = XFER_PTR;
+        end
+      end
+      XFER_PTR: begin
+        if (ram_gnt_i) begin
+          state_d = XFER_DATA_IN;
+        end
+      end
+      XFER_DATA_IN: begin
+        if (issue_q == words_q) begin
+          state_d = XFER_FINISH;
+        end
+      end
+      XFER_HEADER_OUT: begin
+        if (capture_q == header_words) begin
+          state_d = XFER_DATA_OUT;
+        end
+      end
+      XFER_DATA_OUT: begin
+        if (capture_q == words_q) begin
+          state_d = XFER_FINISH;
+        end
+      end
+      default: begin
+        state_d = XFER_IDLE;
+      end
+    endcase
+  end
+
+  // Count issued and captured words, reads run one word ahead of writes
+  always_comb begin
+    issue_d = issue_q;
+    unique case (state_q)
+      XFER_DATA_IN: begin
+        if (read_valid_q && ram_gnt_i) begin
+          issue_d = issue_q + 1'b1;
+        end
+      end
+      XFER_HEADER_OUT, XFER_DATA_OUT: begin
+        if (ram_gnt_i) begin
+          issue_d = issue_q + 1'b1;
+        end
+      end
+      default: ;
+    endcase
+  end
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      state_q         <= XFER_IDLE;
+      ibf_wait_q      <= '0;
+      obf_wait_q      <= '0;
+      last_input_q    <= 1'b0;
+      input_q         <= 1'b0;
+      ibf_q           <= '0;
+      obf_q           <= '0;
+      buffer_q        <= '0;
+      pointer_q       <= '0;
+      words_q         <= '0;
+      issue_q         <= '0;
+      capture_q       <= '0;
+      read_valid_q    <= 1'b0;
+      capture_valid_q <= 1'b0;
+    end else begin
+      state_q         <= state_d;
+      issue_q         <= issue_d;
+      read_valid_q    <= state_q == XFER_DATA_IN;
+      capture_valid_q <= ram_gnt_i && (state_q == XFER_HEADER_OUT || state_q == XFER_DATA_OUT);
+
+      // Queue one command of each kind
+      if (ibf_cmd_i.valid) begin
+        ibf_wait_q <= ibf_cmd_i;
+      end else if (take_input) begin
+        ibf_wait_q.valid <= 1'b0;
+      end
+      if (obf_cmd_i.valid) begin
+        obf_wait_q <= obf_cmd_i;
+      end else if (take_output) begin
+        obf_wait_q.valid <= 1'b0;
+      end
+
+      if (take_input) begin
+        input_q      <= 1'b1;
+        last_input_q <= 1'b1;
+        ibf_q        <= ibf_wait_q;
+        buffer_q     <= ibf_wait_q.buffer;
+      end else if (take_output) begin
+        input_q      <= 1'b0;
+        last_input_q <= 1'b0;
+        obf_q        <= obf_wait_q;
+        buffer_q     <= obf_wait_q.buffer;
+      end
+
+      // Read the oldest FIFO buffer, header and data
+      if (state_q == XFER_POP && fifo_ready_i) begin
+        buffer_q          <= fifo_buffer_i;
+        obf_q.read_header <= 1'b1;
+        obf_q.read_data   <= 1'b1;
+      end
+
+      // Take length and pointer from the new configuration or from the table
+      if (state_q == XFER_LOCK) begin
+        issue_q   <= '0;
+        capture_q <= '0;
+        if (input_q && ibf_q.write_cfg) begin
+          pointer_q <= ibf_q.ptr.pointer;
+          words_q   <= ibf_q.write_data ? data_words(ibf_q.ptr.length) : '0;
+        end else begin
+          pointer_q <= entries_i[buffer_q].pointer;
+          words_q <= (input_q ? ibf_q.write_data : obf_q.read_data) ? data_words(
+              entries_i[buffer_q].length
+          ) : '0;
+        end
+      end
+
+      if (state_q == XFER_HEADER_OUT && state_d == XFER_DATA_OUT) begin
+        issue_q   <= '0;
+        capture_q <= '0;
+      end else if (capture_valid_q) begin
+        capture_q <= capture_q + 1'b1;
+      end
+    end
+  end
+
+  // Drive the message RAM
+  always_comb begin
+    ram_req_o = '0;
+    unique case (state_q)
+      XFER_CFG: begin
+        ram_req_o.req   = 1'b1;
+        ram_req_o.write = 1'b1;
+        ram_req_o.addr  = header_addr(buffer_q, 2'(HdrCfg));
+        ram_req_o.wdata = ibf_q.cfg;
+      end
+      XFER_PTR: begin
+        ram_req_o.req   = 1'b1;
+        ram_req_o.write = 1'b1;
+        ram_req_o.addr  = header_addr(buffer_q, 2'(HdrPtr));
+        ram_req_o.wdata = ibf_q.ptr;
+      end
+      XFER_DATA_IN: begin
+        ram_req_o.req   = read_valid_q && issue_q != words_q;
+        ram_req_o.write = 1'b1;
+        ram_req_o.addr  = pointer_q + MsgRamAddrW'(issue_q);
+        ram_req_o.wdata = hram_rdata_i;
+      end
+      XFER_HEADER_OUT: begin
+        ram_req_o.req  = issue_q != header_words;
+        ram_req_o.addr = header_addr(buffer_q, issue_q[1:0]);
+      end
+      XFER_DATA_OUT: begin
+        ram_req_o.req  = issue_q != words_q;
+        ram_req_o.addr = pointer_q + MsgRamAddrW'(issue_q);
+      end
+      default: ;
+    endcase
+  end
+
+  // Drive the shadow half of the host buffer RAM
+  always_comb begin
+    hram_en_o    = 1'b0;
+    hram_we_o    = 1'b0;
+    hram_addr_o  = '0;
+    hram_wdata_o = ram_rdata_i;
+    if (state_q == XFER_DATA_IN) begin
+      hram_en_o   = 1'b1;
+      hram_addr_o = {1'b0, ibf_q.half, issue_d[DataWordW-1:0]};
+    end else if (state_q == XFER_DATA_OUT && capture_valid_q) begin
+      hram_en_o   = 1'b1;
+      hram_we_o   = 1'b1;
+      hram_addr_o = {1'b1, obf_q.half, capture_q[DataWordW-1:0]};
+    end
+  end
+
+  // Return header words, the status word carries the live flags
+  always_comb begin
+    obf_hdr_wr_o       = '0;
+    obf_hdr_wr_o.valid = state_q == XFER_HEADER_OUT && capture_valid_q;
+    obf_hdr_wr_o.index = capture_q[1:0];
+    obf_hdr_wr_o.data  = ram_rdata_i;
+    if (capture_q[1:0] == 2'(HdrStatus)) begin
+      obf_hdr_wr_o.data[31] = new_data_i[buffer_q];
+      obf_hdr_wr_o.data[30] = pending_i[buffer_q];
+    end
+  end
+
+  assign lock_req_o.valid  = state_q == XFER_LOCK;
+  assign lock_req_o.buffer = buffer_q;
+  assign lock_release_o    = state_q == XFER_FINISH;
+
+  // Apply table and flag changes in the same clock as the lock release
+  always_comb begin
+    table_wr_o              = '0;
+    table_wr_o.valid        = state_q == XFER_FINISH && input_q && ibf_q.write_cfg;
+    table_wr_o.buffer       = buffer_q;
+    table_wr_o.entry        = make_entry(ibf_q.cfg, ibf_q.ptr);
+    clear_flags_o.valid     = table_wr_o.valid;
+    clear_flags_o.buffer    = buffer_q;
+    set_pending_o.valid     = state_q == XFER_FINISH && input_q && ibf_q.set_pending;
+    set_pending_o.buffer    = buffer_q;
+    clear_new_data_o.valid  = state_q == XFER_FINISH && !input_q && obf_q.read_data;
+    clear_new_data_o.buffer = buffer_q;
+  end
+
+  assign fifo_pop_o            = state_q == XFER_FINISH && !input_q && obf_q.pop;
+  assign ibf_done_o            = state_q == XFER_FINISH && input_q;
+  assign obf_done_o.valid      = (state_q == XFER_FINISH && !input_q) || state_q == XFER_EMPTY;
+  assign obf_done_o.fifo_empty = state_q == XFER_EMPTY;
+  assign obf_done_o.buffer     = buffer_q;
+
+  `STG_ASSERT(one_input_waiting, !(ibf_cmd_i.valid && ibf_wait_q.valid))
+  `STG_ASSERT(one_output_waiting, !(obf_cmd_i.valid && obf_wait_q.valid))
+  `STG_ASSERT(data_inside_half, words_q <= WordCountW'(TbufWords))
+
+endmodule
