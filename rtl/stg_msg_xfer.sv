@@ -44,6 +44,8 @@ module stg_msg_xfer
     XFER_LOCK,
     XFER_CFG,
     XFER_PTR,
+    XFER_CLEAR_RX,
+    XFER_CLEAR_STATUS,
     XFER_DATA_IN,
     XFER_HEADER_OUT,
     XFER_DATA_OUT,
@@ -110,6 +112,16 @@ module stg_msg_xfer
         end
       end
       XFER_PTR: begin
+        if (ram_gnt_i) begin
+          state_d = XFER_CLEAR_RX;
+        end
+      end
+      XFER_CLEAR_RX: begin
+        if (ram_gnt_i) begin
+          state_d = XFER_CLEAR_STATUS;
+        end
+      end
+      XFER_CLEAR_STATUS: begin
         if (ram_gnt_i) begin
           state_d = XFER_DATA_IN;
         end
@@ -245,6 +257,17 @@ module stg_msg_xfer
         ram_req_o.write = 1'b1;
         ram_req_o.addr  = header_addr(buffer_q, 2'(HdrPtr));
         ram_req_o.wdata = ibf_q.ptr;
+      end
+      // Clear the received header and status words, which hold no defined value after reset
+      XFER_CLEAR_RX: begin
+        ram_req_o.req   = 1'b1;
+        ram_req_o.write = 1'b1;
+        ram_req_o.addr  = header_addr(buffer_q, 2'(HdrRx));
+      end
+      XFER_CLEAR_STATUS: begin
+        ram_req_o.req   = 1'b1;
+        ram_req_o.write = 1'b1;
+        ram_req_o.addr  = header_addr(buffer_q, 2'(HdrStatus));
       end
       XFER_DATA_IN: begin
         ram_req_o.req   = read_valid_q && issue_q != words_q;
