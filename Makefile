@@ -7,7 +7,7 @@ BUILD := $(CURDIR)/build
 UNITS := $(sort $(notdir $(wildcard dv/unit/*)))
 FILELISTS := rtl/stg_ttcc.f
 
-.PHONY: all lint elab test test-unit test-top mutants model synth pnr clean
+.PHONY: all lint elab test test-unit test-top mutants synth clean ci
 
 all: lint elab test
 
@@ -42,3 +42,14 @@ mutants:
 
 clean:
 	rm -rf $(BUILD)
+
+# Everything CI runs, ending with one summary line
+ci:
+	@bash scripts/ci.sh
+
+# Full-size synthesis with the SRAM macros, timed after floorplan at both corners
+ORFS_ARGS = -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(BUILD)/syn FLOW_VARIANT=base
+synth:
+	@test -f "$(FLOW_HOME)/Makefile" || { echo "synth: FLOW_HOME does not point to the OpenROAD flow scripts"; exit 1; }
+	TMPDIR=/tmp TERM=$${TERM:-dumb} $(MAKE) --no-print-directory $(ORFS_ARGS) floorplan
+	TMPDIR=/tmp bash scripts/timing_report.sh $(ORFS_ARGS)

@@ -1,0 +1,34 @@
+# OpenROAD flow configuration, full-size synthesis and timing
+
+export DESIGN_NAME = stg_ttcc
+export DESIGN_NICKNAME = stg_ttcc
+export PLATFORM = ihp-sg13g2
+
+# Sources
+export SYNTH_HDL_FRONTEND = slang
+export VERILOG_FILES = $(shell sed -e '/^+incdir/d' -e 's#$${STG_ROOT}#$(STG_ROOT)#' $(STG_ROOT)/rtl/stg_ttcc.f)
+export VERILOG_INCLUDE_DIRS = $(STG_ROOT)/rtl
+export VERILOG_DEFINES = -D SYNTHESIS -D STG_SRAM_MACRO
+export SDC_FILE = $(STG_ROOT)/syn/constraints.sdc
+
+# Synthesis
+# Keep the hierarchy so that cells and paths can be counted per unit.
+export SYNTH_ARGS = -noabc
+export SYNTH_HIERARCHICAL = 1
+export CORNERS = slow fast
+export HOLD_SLACK_MARGIN = 0.2
+export NUM_CORES ?= 2
+
+# Message RAM, transient and host buffer macros
+SRAM_DIR = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram
+SRAM_MACROS = RM_IHPSG13_1P_1024x32_c2_bm_bist RM_IHPSG13_2P_64x32_c2 RM_IHPSG13_2P_256x32_c2_bm_bist
+export ADDITIONAL_LEFS = $(foreach m,$(SRAM_MACROS),$(SRAM_DIR)/lef/$(m).lef)
+export ADDITIONAL_GDS = $(foreach m,$(SRAM_MACROS),$(SRAM_DIR)/gds/$(m).gds)
+export ADDITIONAL_SLOW_LIBS = $(foreach m,$(SRAM_MACROS),$(SRAM_DIR)/lib/$(m)_slow_1p08V_125C.lib)
+export ADDITIONAL_FAST_LIBS = $(foreach m,$(SRAM_MACROS),$(SRAM_DIR)/lib/$(m)_fast_1p32V_m55C.lib)
+export ADDITIONAL_TYP_LIBS = $(foreach m,$(SRAM_MACROS),$(SRAM_DIR)/lib/$(m)_typ_1p20V_25C.lib)
+
+# Floorplan
+# Keep the utilization low because placement must leave a halo around each SRAM macro.
+export CORE_UTILIZATION = 35
+export CORE_ASPECT_RATIO = 1
