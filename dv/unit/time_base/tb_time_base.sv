@@ -511,6 +511,66 @@ module tb_time_base;
       fail($sformatf("%0d of %0d integrations landed", landing_checks, cycles));
   endtask
 
+  // Integration landing on both sides of every boundary after the static segment
+  task automatic test_integrate_edges();
+    int targets[$];
+    bit hit[int];
+    int target;
+    int slot;
+    int cycle;
+    int elapsed;
+    int lead = 0;
+    int landing;
+    logic [StampW-1:0] init_stamp;
+    targets = '{
+        static_len - 1,
+        static_len,
+        symbol_first - 1,
+        symbol_first,
+        nit_first - 1,
+        nit_first,
+        nit_first + 1,
+        cycle_len - 1
+    };
+    for (int round = 0; round < cycles; round++) begin
+      repeat ($urandom_range(10, 200)) @(negedge clk);
+      while (!tb.utick) @(negedge clk);
+      target = targets[round%targets.size()];
+
+      // Aim mid-macrotick from one of the last two slots, less the lead seen on the last landing
+      slot = static_slots - $urandom_range(0, 1);
+      cycle = $urandom_range(0, 63);
+      elapsed = (target - ((slot - 1) * slot_len + ap_mt)) * upm + upm / 2 - lead;
+      init_stamp = tb.stamp;
+      sender_ap_stamp = tb.stamp - StampW'(elapsed);
+      sender_ap_mt = longint'(cycle) * cycle_len + longint'((slot - 1) * slot_len + ap_mt);
+      integration_check = 1'b0;
+      init.valid = 1'b1;
+      init.cycle = CycleW'(cycle);
+      init.slot = StaticSlotW'(slot);
+      init.ap_stamp = sender_ap_stamp;
+      @(negedge clk);
+      init = '0;
+      while (!tb.running) @(negedge clk);
+      lead = int'(StampW'(tb.stamp - init_stamp));
+      landing = int'(tb.mt_in_cycle);
+      if (landing == target) hit[target] = 1'b1;
+      wait_cycles(1);
+      $display("[%0t] integration %0d aimed at mt %0d, landed at mt %0d", $time, round, target,
+               landing);
+      integration_check = 1'b0;
+      poc.tb_run = 1'b1;
+      @(negedge clk);
+      poc.tb_run = 1'b0;
+      repeat (4) @(negedge clk);
+      if (tb.running) fail("running did not fall after the integration run");
+    end
+    if (landing_checks != cycles)
+      fail($sformatf("%0d of %0d integrations landed", landing_checks, cycles));
+    foreach (targets[i])
+      if (!hit.exists(targets[i])) fail($sformatf("no integration landed at mt %0d", targets[i]));
+  endtask
+
   // Reset in mid-cycle, with a coldstart and an integration in the first clock after it
   task automatic test_reset();
     int start_clock;
@@ -577,6 +637,7 @@ module tb_time_base;
     case (test_name)
       "coldstart": test_coldstart();
       "integrate": test_integrate();
+      "integrate_edges": test_integrate_edges();
       "reset": test_reset();
       default: fail({"unknown test ", test_name});
     endcase
