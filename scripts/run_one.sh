@@ -4,7 +4,7 @@ set -u
 IFS=$'\t' read -r binary log line <<<"$1"
 name=${line%% *}
 args=${line#"$name"}
-timeout_s=${STG_TEST_TIMEOUT:-1500}
+timeout_s=${STG_TEST_TIMEOUT:-3600}
 start=$(date +%s)
 # shellcheck disable=SC2086
 timeout "$timeout_s" "$binary" +verilator+rand+reset+2 $args >"$log" 2>&1

@@ -1,0 +1,334 @@
+// AXI4-Lite host CPU model
+
+`timescale 1ns / 1ps
+
+package stg_dv_host_pkg;
+  import stg_dv_pkg::*;
+
+  class stg_dv_host;
+    virtual stg_dv_axi_if vif;
+    string name;
+    longint unsigned rng;
+    int unsigned delay_max;
+    int unsigned timeout;
+    bit write_busy;
+    bit read_busy;
+    int unsigned writes;
+    int unsigned reads;
+    int unsigned slverrs;
+    bit verbose;
+
+    function new(string name, virtual stg_dv_axi_if vif, longint unsigned seed);
+      this.name = name;
+      this.vif = vif;
+      rng = rand_seed(seed, 77);
+      delay_max = 3;
+      timeout = 20000;
+    endfunction
+
+    function automatic int unsigned random_below(int unsigned limit);
+      if (limit == 0) return 0;
+      return int'(rand_next(rng) % limit);
+    endfunction
+
+    function automatic int unsigned random_delay();
+      // Use zero delay half of the time so back-to-back handshakes are exercised
+      if (delay_max == 0 || rand_next(rng) % 2 == 0) return 0;
+      return random_below(delay_max + 1);
+    endfunction
+
+    task automatic reset_signals();
+      vif.awvalid <= 1'b0;
+      vif.awaddr  <= '0;
+      vif.awprot  <= '0;
+      vif.wvalid  <= 1'b0;
+      vif.wdata   <= '0;
+      vif.wstrb   <= '0;
+      vif.bready  <= 1'b0;
+      vif.arvalid <= 1'b0;
+      vif.araddr  <= '0;
+      vif.arprot  <= '0;
+      vif.rready  <= 1'b0;
+      write_busy = 1'b0;
+      read_busy  = 1'b0;
+    endtask
+
+    task automatic clocks(int n);
+      repeat (n) @(posedge vif.clk);
+    endtask
+
+    task automatic timed_out(string what);
+      $display("TEST FAILED: %s: AXI %s timed out after %0d clocks", name, what, timeout);
+      $fatal(1, "AXI time-out");
+    endtask
+
+    task automatic write(input logic [15:0] addr, input logic [31:0] data, output logic [1:0] resp,
+                         input logic [3:0] strb = 4'hF);
+      int unsigned count;
+      bit ready_q;
+      while (write_busy) @(posedge vif.clk);
+      write_busy = 1'b1;
+      @(posedge vif.clk);
+      fork
+        begin
+          repeat (random_delay()) @(posedge vif.clk);
+          vif.awvalid <= 1'b1;
+          vif.awaddr  <= addr;
+          vif.awprot  <= 3'(random_below(8));
+          count = 0;
+          do begin
+            @(posedge vif.clk);
+            if (++count > timeout) timed_out("write address");
+          end while (!vif.awready);
+          vif.awvalid <= 1'b0;
+        end
+        begin
+          repeat (random_delay()) @(posedge vif.clk);
+          vif.wvalid <= 1'b1;
+          vif.wdata  <= data;
+          vif.wstrb  <= strb;
+          count = 0;
+          do begin
+            @(posedge vif.clk);
+            if (++count > timeout) timed_out("write data");
+          end while (!vif.wready);
+          vif.wvalid <= 1'b0;
+        end
+      join
+
+      // Accept the response with random backpressure
+      ready_q = 1'b0;
+      count   = 0;
+      forever begin
+        if (ready_q && vif.bvalid) break;
+        ready_q = (random_delay() == 0);
+        vif.bready <= ready_q;
+        @(posedge vif.clk);
+        if (++count > timeout) timed_out("write response");
+      end
+      resp = vif.bresp;
+      vif.bready <= 1'b0;
+      writes++;
+      if (resp != RespOkay) slverrs++;
+      if (verbose) $display("%t %s: write %04h = %08h resp %0d", $realtime, name, addr, data, resp);
+      write_busy = 1'b0;
+    endtask
+
+    task automatic read(input logic [15:0] addr, output logic [31:0] data, output logic [1:0] resp);
+      int unsigned count;
+      bit ready_q;
+      while (read_busy) @(posedge vif.clk);
+      read_busy = 1'b1;
+      @(posedge vif.clk);
+      repeat (random_delay()) @(posedge vif.clk);
+      vif.arvalid <= 1'b1;
+      vif.araddr  <= addr;
+      vif.arprot  <= 3'(random_below(8));
+      count = 0;
+      do begin
+        @(posedge vif.clk);
+        if (++count > timeout) timed_out("read address");
+      end while (!vif.arready);
+      vif.arvalid <= 1'b0;
+
+      // Accept the data with random backpressure
+      ready_q = 1'b0;
+      count   = 0;
+      forever begin
+        if (ready_q && vif.rvalid) break;
+        ready_q = (random_delay() == 0);
+        vif.rready <= ready_q;
+        @(posedge vif.clk);
+        if (++count > timeout) timed_out("read data");
+      end
+      data = vif.rdata;
+      resp = vif.rresp;
+      vif.rready <= 1'b0;
+      reads++;
+      if (resp != RespOkay) slverrs++;
+      if (verbose) $display("%t %s: read %04h = %08h resp %0d", $realtime, name, addr, data, resp);
+      read_busy = 1'b0;
+    endtask
+
+    // Accesses that must succeed
+    task automatic write_ok(input logic [15:0] addr, input logic [31:0] data);
+      logic [1:0] resp;
+      write(addr, data, resp);
+      if (resp != RespOkay) begin
+        $display("TEST FAILED: %s: write %04h = %08h answered SLVERR", name, addr, data);
+        $fatal(1, "unexpected SLVERR");
+      end
+    endtask
+
+    task automatic read_ok(input logic [15:0] addr, output logic [31:0] data);
+      logic [1:0] resp;
+      read(addr, data, resp);
+      if (resp != RespOkay) begin
+        $display("TEST FAILED: %s: read %04h answered SLVERR", name, addr);
+        $fatal(1, "unexpected SLVERR");
+      end
+    endtask
+
+    // Write a register and read it back
+    task automatic write_check(input logic [15:0] addr, input logic [31:0] data, ref int errors);
+      logic [31:0] value;
+      write_ok(addr, data);
+      read_ok(addr, value);
+      if (value !== data) begin
+        $display("%t %s: ERROR register %04h reads %08h after writing %08h", $realtime, name, addr,
+                 value, data);
+        errors++;
+      end
+    endtask
+
+    task automatic poc_command(poc_cmd_e cmd);
+      write_ok(RegPocCmd, 32'(cmd));
+    endtask
+
+    task automatic poc_state(output poc_state_e state, output bit running);
+      logic [31:0] value;
+      read_ok(RegPocStatus, value);
+      state   = poc_state_e'(int'(value[3:0]));
+      running = value[8];
+    endtask
+
+    task automatic wait_poc_state(poc_state_e want, int unsigned max_us, output bit reached);
+      poc_state_e state;
+      bit running;
+      realtime start;
+      start   = $realtime;
+      reached = 1'b0;
+      while ($realtime - start < max_us * 1000.0) begin
+        poc_state(state, running);
+        if (state == want) begin
+          reached = 1'b1;
+          return;
+        end
+        #(2000.0);
+      end
+    endtask
+
+    // Position in the cycle as the host sees it
+    task automatic cycle_position(output int cycle, output int macrotick, output int segment);
+      logic [31:0] value;
+      read_ok(RegCycleStatus, value);
+      macrotick = int'(value[13:0]);
+      cycle = int'(value[21:16]);
+      segment = int'(value[25:24]);
+    endtask
+
+    // Poll until the cycle count changes, returning the new count
+    task automatic wait_cycle_start(int poll_ns, int max_us, output int cycle, output bit ok);
+      int first;
+      int macrotick;
+      int segment;
+      realtime start;
+      start = $realtime;
+      cycle_position(first, macrotick, segment);
+      ok = 1'b0;
+      while ($realtime - start < max_us * 1000.0) begin
+        #(poll_ns * 1.0);
+        cycle_position(cycle, macrotick, segment);
+        if (cycle != first) begin
+          ok = 1'b1;
+          return;
+        end
+      end
+    endtask
+
+    // Load the protocol configuration registers and read them back
+    task automatic configure(node_cfg_t cfg, ref int errors);
+      logic [31:0] value;
+      read_ok(RegId, value);
+      if (value !== IdValue) begin
+        $display("%t %s: ERROR ID reads %08h, expected %08h", $realtime, name, value, IdValue);
+        errors++;
+      end
+      write_check(RegNodeCfg, node_cfg_word(cfg), errors);
+      write_check(RegLineCfg, line_cfg_word(cfg), errors);
+      write_check(RegCycleCfg, cycle_cfg_word(cfg), errors);
+      write_check(RegStaticCfg, static_cfg_word(cfg), errors);
+      write_check(RegDynCfg, dyn_cfg_word(cfg), errors);
+      write_check(RegSegCfg, seg_cfg_word(cfg), errors);
+      write_check(RegSyncLimits, sync_limits_word(cfg), errors);
+      write_check(RegSyncCfg, 32'(cfg.rate_damp & 'hf), errors);
+      write_check(RegStartupCfg, startup_cfg_word(cfg), errors);
+      write_check(RegPocCfg, poc_cfg_word(cfg), errors);
+      write_check(RegMaCfg, 32'(cfg.shadow_delay & 'hff), errors);
+      write_check(RegFifoFilter, fifo_filter_word(cfg), errors);
+      write_check(RegFifoCfg, fifo_cfg_word(cfg), errors);
+    endtask
+
+    // Wait until the shadow half of a host buffer is free
+    task automatic wait_not_busy(logic [15:0] status_reg, int max_us, output bit ok);
+      logic [31:0] value;
+      realtime start;
+      start = $realtime;
+      ok = 1'b0;
+      do begin
+        read_ok(status_reg, value);
+        if (!value[0]) begin
+          ok = 1'b1;
+          return;
+        end
+      end while ($realtime - start < max_us * 1000.0);
+    endtask
+
+    // Input transfer of configuration, data or both, optionally setting transmit pending
+    task automatic input_transfer(buffer_t b, logic [31:0] data[$], bit write_cfg, bit write_data,
+                                  bit set_pending, output bit ok);
+      logic [ 1:0] resp;
+      logic [31:0] cmd;
+      wait_not_busy(RegIbfStatus, 200, ok);
+      if (!ok) return;
+      if (write_cfg) begin
+        write_ok(RegIbfCfg, buf_cfg_word(b));
+        write_ok(RegIbfPtr, buf_ptr_word(b));
+      end
+      if (write_data) foreach (data[i]) write_ok(RegIbfData + 16'(4 * i), data[i]);
+      cmd = 32'(b.number & 'h7f) | (32'(write_cfg) << 8) | (32'(write_data) << 9) |
+          (32'(set_pending) << 10);
+
+      // Retry a command refused because the shadow half is still busy
+      for (int attempt = 0; attempt < 1000; attempt++) begin
+        write(RegIbfCmd, cmd, resp);
+        if (resp == RespOkay) break;
+        clocks(8);
+      end
+      ok = (resp == RespOkay);
+    endtask
+
+    // Output transfer of header words and data, then read the host half
+    task automatic output_transfer(int number, int words, output logic [31:0] header[4],
+                                   output logic [31:0] data[$], output bit ok);
+      logic [ 1:0] resp;
+      logic [31:0] value;
+      wait_not_busy(RegObfStatus, 200, ok);
+      if (!ok) return;
+      for (int attempt = 0; attempt < 1000; attempt++) begin
+        write(RegObfCmd, 32'(number & 'h7f) | (32'(1) << 8) | (32'(1) << 9), resp);
+        if (resp == RespOkay) break;
+        clocks(8);
+      end
+      if (resp != RespOkay) begin
+        ok = 1'b0;
+        return;
+      end
+      wait_not_busy(RegObfStatus, 200, ok);
+      if (!ok) return;
+      read_ok(RegObfStatus, value);
+      if (int'(value[14:8]) != number) begin
+        $display("%t %s: ERROR OBF_STATUS names buffer %0d after reading buffer %0d", $realtime,
+                 name, value[14:8], number);
+        ok = 1'b0;
+      end
+      for (int i = 0; i < 4; i++) read_ok(RegObfCfg + 16'(4 * i), header[i]);
+      data = {};
+      for (int i = 0; i < words; i++) begin
+        read_ok(RegObfData + 16'(4 * i), value);
+        data.push_back(value);
+      end
+    endtask
+  endclass
+
+endpackage

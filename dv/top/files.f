@@ -1,0 +1,12 @@
++incdir+${STG_ROOT}/dv/top
+${STG_ROOT}/dv/common/stg_dv_pkg.sv
+${STG_ROOT}/dv/common/stg_dv_axi_if.sv
+${STG_ROOT}/dv/common/stg_dv_host_pkg.sv
+${STG_ROOT}/dv/common/stg_dv_model_pkg.sv
+${STG_ROOT}/dv/common/stg_dv_delay.sv
+${STG_ROOT}/dv/common/stg_dv_osc.sv
+${STG_ROOT}/dv/common/stg_dv_transceiver.sv
+${STG_ROOT}/dv/common/stg_dv_star.sv
+${STG_ROOT}/dv/common/stg_dv_wire_mon.sv
+${STG_ROOT}/dv/common/stg_dv_axi_mem.sv
+${STG_ROOT}/dv/top/tb_top.sv

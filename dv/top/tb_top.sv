@@ -1,0 +1,353 @@
+// Cluster testbench
+
+`timescale 1ns / 1ps
+
+module tb_top;
+  import stg_dv_pkg::*;
+  import stg_dv_host_pkg::*;
+  import stg_dv_model_pkg::*;
+
+  localparam int Nodes = 2;
+  localparam int Drivers = Nodes + 1;
+
+  // Run control
+  string test_name;
+  int seed;
+  int errors;
+  int warnings;
+  longint unsigned watchdog_cycles;
+  longint unsigned rng;
+  realtime run_start;
+
+  // Oscillators and resets
+  int clk_ppb[Nodes];
+  int bg_ppb[Nodes];
+  int jitter_ps[Nodes];
+  logic osc_start;
+  logic [Nodes-1:0] rst_n;
+  logic [Nodes-1:0] bg_rst_n;
+  logic [Nodes-1:0] clk;
+  logic [Nodes-1:0] bg_clk;
+  longint unsigned clk_count[Nodes];
+
+  // Line models
+  int tx_rise_ps[Nodes][2];
+  int tx_fall_ps[Nodes][2];
+  int rx_rise_ps[Nodes][2];
+  int rx_fall_ps[Nodes][2];
+  int unsigned noise_threshold[Nodes][2];
+  logic [1:0] rx_force[Nodes][2];
+  logic [Nodes-1:0] tx_block;
+  logic ignore_bgen;
+  int star_delay_ps[2];
+  int star_truncate_bits[2];
+  int star_bit_ps;
+  logic [1:0] star_force[2];
+  logic [1:0] inject;
+  logic [Drivers-1:0] star_in[2];
+  logic [1:0] star_out;
+  logic node_bus[Nodes][2];
+  logic [1:0] driving[Nodes];
+  logic [1:0] txen_n_all[Nodes];
+  logic [1:0] bgen_n_all[Nodes];
+  logic [1:0] irq_all[Nodes];
+  bit check_drivers;
+  int driver_overlaps;
+
+  // Transmit start times seen at each node's own pins
+  realtime txen_fall[Nodes][2][$];
+  longint unsigned txen_fall_clk[Nodes][2][$];
+
+  // Host models and the reference model
+  virtual stg_dv_axi_if axi_vif[Nodes];
+  stg_dv_host host[Nodes];
+  stg_dv_slot_model model;
+  node_cfg_t node_cfg[Nodes];
+
+  // Self-test memory behind its own host
+  logic self_rst_n;
+  stg_dv_axi_if self_axi (
+      .clk  (clk[0]),
+      .rst_n(self_rst_n)
+  );
+  stg_dv_axi_mem u_self_mem (
+      .bus   (self_axi),
+      .seed_i(seed)
+  );
+
+  // Nodes with oscillators and transceivers
+  for (genvar n = 0; n < Nodes; n++) begin : g_node
+    logic [1:0] rxd;
+    logic [1:0] txd;
+    logic [1:0] txen_n;
+    logic [1:0] bgen_n;
+    logic [1:0] irq;
+
+    stg_dv_osc #(
+        .Salt(10 + n)
+    ) u_osc (
+        .ppb_i      (clk_ppb[n]),
+        .jitter_ps_i(jitter_ps[n]),
+        .seed_i     (seed),
+        .start_i    (osc_start),
+        .clk_o      (clk[n])
+    );
+
+    stg_dv_osc #(
+        .Salt(20 + n)
+    ) u_bg_osc (
+        .ppb_i      (bg_ppb[n]),
+        .jitter_ps_i(jitter_ps[n]),
+        .seed_i     (seed),
+        .start_i    (osc_start),
+        .clk_o      (bg_clk[n])
+    );
+
+    stg_dv_axi_if u_axi (
+        .clk  (clk[n]),
+        .rst_n(rst_n[n])
+    );
+
+    stg_ttcc u_dut (
+        .clk_i        (clk[n]),
+        .rst_n_i      (rst_n[n]),
+        .bg_clk_i     (bg_clk[n]),
+        .bg_rst_n_i   (bg_rst_n[n]),
+        .s_axi_awvalid(u_axi.awvalid),
+        .s_axi_awready(u_axi.awready),
+        .s_axi_awaddr (u_axi.awaddr),
+        .s_axi_awprot (u_axi.awprot),
+        .s_axi_wvalid (u_axi.wvalid),
+        .s_axi_wready (u_axi.wready),
+        .s_axi_wdata  (u_axi.wdata),
+        .s_axi_wstrb  (u_axi.wstrb),
+        .s_axi_bvalid (u_axi.bvalid),
+        .s_axi_bready (u_axi.bready),
+        .s_axi_bresp  (u_axi.bresp),
+        .s_axi_arvalid(u_axi.arvalid),
+        .s_axi_arready(u_axi.arready),
+        .s_axi_araddr (u_axi.araddr),
+        .s_axi_arprot (u_axi.arprot),
+        .s_axi_rvalid (u_axi.rvalid),
+        .s_axi_rready (u_axi.rready),
+        .s_axi_rdata  (u_axi.rdata),
+        .s_axi_rresp  (u_axi.rresp),
+        .irq_o        (irq),
+        .rxd_i        (rxd),
+        .txd_o        (txd),
+        .txen_n_o     (txen_n),
+        .bgen_n_o     (bgen_n)
+    );
+
+    for (genvar ch = 0; ch < 2; ch++) begin : g_chan
+      logic bus;
+      logic drive;
+
+      stg_dv_transceiver #(
+          .Salt(100 + 2 * n + ch)
+      ) u_trx (
+          .clk_i            (clk[n]),
+          .txd_i            (txd[ch]),
+          .txen_n_i         (txen_n[ch] | tx_block[n]),
+          .bgen_n_i         (bgen_n[ch]),
+          .bus_i            (star_out[ch]),
+          .bus_o            (bus),
+          .rxd_o            (rxd[ch]),
+          .driving_o        (drive),
+          .tx_rise_ps_i     (tx_rise_ps[n][ch]),
+          .tx_fall_ps_i     (tx_fall_ps[n][ch]),
+          .rx_rise_ps_i     (rx_rise_ps[n][ch]),
+          .rx_fall_ps_i     (rx_fall_ps[n][ch]),
+          .noise_threshold_i(noise_threshold[n][ch]),
+          .rx_force_i       (rx_force[n][ch]),
+          .ignore_bgen_i    (ignore_bgen),
+          .seed_i           (seed)
+      );
+
+      assign node_bus[n][ch] = bus;
+      assign driving[n][ch]  = drive;
+
+      // Record transmit starts at the pins
+      always @(negedge txen_n[ch]) begin
+        if (rst_n[n] && !tx_block[n]) begin
+          txen_fall[n][ch].push_back($realtime);
+          txen_fall_clk[n][ch].push_back(clk_count[n]);
+        end
+      end
+    end
+
+    assign txen_n_all[n] = txen_n;
+    assign bgen_n_all[n] = bgen_n;
+    assign irq_all[n] = irq;
+
+    always @(posedge clk[n]) clk_count[n] <= clk_count[n] + 1;
+
+    initial begin
+      clk_count[n] = 0;
+      axi_vif[n]   = u_axi;
+    end
+  end
+
+  // Star couplers, with the testbench as an extra driver
+  always_comb begin
+    for (int ch = 0; ch < 2; ch++) begin
+      for (int n = 0; n < Nodes; n++) star_in[ch][n] = node_bus[n][ch];
+      star_in[ch][Nodes] = inject[ch];
+    end
+  end
+
+  for (genvar ch = 0; ch < 2; ch++) begin : g_star
+    stg_dv_star #(
+        .Inputs(Drivers)
+    ) u_star (
+        .bus_i          (star_in[ch]),
+        .bus_o          (star_out[ch]),
+        .delay_ps_i     (star_delay_ps[ch]),
+        .truncate_bits_i(star_truncate_bits[ch]),
+        .bit_ps_i       (star_bit_ps),
+        .force_i        (star_force[ch])
+    );
+  end
+
+  stg_dv_wire_mon #(
+      .Channel(0)
+  ) u_mon_a (
+      .bus_i   (star_out[0]),
+      .bit_ps_i(star_bit_ps)
+  );
+
+  stg_dv_wire_mon #(
+      .Channel(1)
+  ) u_mon_b (
+      .bus_i   (star_out[1]),
+      .bit_ps_i(star_bit_ps)
+  );
+
+  // Flag two nodes driving one channel at once
+  always @(driving[0] or driving[1]) begin
+    for (int ch = 0; ch < 2; ch++) begin
+      int count;
+      count = 0;
+      for (int n = 0; n < Nodes; n++) count += int'(driving[n][ch]);
+      if (check_drivers && count > 1) begin
+        driver_overlaps++;
+        if (driver_overlaps <= 5)
+          $display(
+              "%t ERROR: %0d nodes drive channel %s at once", $realtime, count, ch ? "B" : "A"
+          );
+      end
+    end
+  end
+
+  // Print line activity in a window given by +trace_from and +trace_to (ns)
+  initial begin
+    real trace_from;
+    real trace_to;
+    if ($value$plusargs("trace_from=%f", trace_from)) begin
+      if (!$value$plusargs("trace_to=%f", trace_to)) trace_to = trace_from + 100_000.0;
+      #(trace_from);
+      while ($realtime < trace_to) begin
+        @(star_out[0] or star_out[1] or txen_n_all[0] or txen_n_all[1] or inject or
+          g_node[0].txd or g_node[1].txd);
+        $display("%t trace: star %b, txen_n %b %b, txd %b %b, driving %b %b, inject %b", $realtime,
+                 star_out, txen_n_all[0], txen_n_all[1], g_node[0].txd, g_node[1].txd, driving[0],
+                 driving[1], inject);
+      end
+    end
+  end
+
+  // Cycle watchdog on node 0's clock
+  initial begin
+    wait (osc_start === 1'b1);
+    forever begin
+      @(posedge clk[0]);
+      if (watchdog_cycles != 0 && clk_count[0] > watchdog_cycles) begin
+        $display("%t TEST FAILED: watchdog after %0d clock cycles in test %s", $realtime,
+                 clk_count[0], test_name);
+        $fatal(1, "watchdog");
+      end
+    end
+  end
+
+  // Result helpers
+  function automatic void error(string msg);
+    errors++;
+    $display("%t ERROR: %s", $realtime, msg);
+    $fflush;
+  endfunction
+
+  task automatic finish_test();
+    int total;
+    total = errors + model.errors + driver_overlaps;
+    for (int n = 0; n < Nodes; n++) total += int'(axi_vif[n].violations);
+    total += int'(self_axi.violations);
+    $display(
+        "%t %s: %0d errors (testbench %0d, model %0d, driver overlaps %0d), %0.1f ms simulated",
+        $realtime, test_name, total, errors, model.errors, driver_overlaps,
+        ($realtime - run_start) / 1.0e6);
+    if (total == 0) begin
+      $display("TEST PASSED");
+      $finish;
+    end else begin
+      $display("TEST FAILED: %s, %0d errors", test_name, total);
+      $fatal(1, "test failed");
+    end
+  endtask
+
+  task automatic fail_now(string msg);
+    $display("%t TEST FAILED: %s", $realtime, msg);
+    $fatal(1, "test failed");
+  endtask
+
+  function automatic int random_below(int limit);
+    if (limit <= 0) return 0;
+    return int'(rand_next(rng) % longint'(limit));
+  endfunction
+
+  `include "tb_top_util.svh"
+  `include "tb_top_selftest.svh"
+  `include "tb_top_static.svh"
+  `include "tb_top_drift.svh"
+  `include "tb_top_host.svh"
+  `include "tb_top_faults.svh"
+
+  // Test selection
+  initial begin
+    errors = 0;
+    warnings = 0;
+    driver_overlaps = 0;
+    check_drivers = 1'b0;
+    osc_start = 1'b0;
+    self_rst_n = 1'b0;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    rng = rand_seed(longint'(seed), 3);
+    watchdog_cycles = 80_000_000;
+    set_defaults();
+    model = new("model");
+
+    // Give every reset a real falling edge before the clocks start
+    rst_n = '1;
+    bg_rst_n = '1;
+    #0.5;
+    rst_n = '0;
+    bg_rst_n = '0;
+    #0.5;
+    for (int n = 0; n < Nodes; n++) host[n] = new($sformatf("node%0d", n), axi_vif[n], seed + n);
+    run_start = $realtime;
+    $display("%t test %s seed %0d", $realtime, test_name, seed);
+    case (test_name)
+      "selftest": test_selftest();
+      "two_nodes_static": test_two_nodes_static();
+      "drift": test_drift();
+      "wrap": test_wrap();
+      "host_rewrite": test_host_rewrite();
+      "host_read": test_host_read();
+      "cut_frame": test_cut_frame();
+      "reset_clk": test_reset_clk();
+      "noise": test_noise();
+      default: fail_now($sformatf("unknown or missing test name \"%s\" (+test=<name>)", test_name));
+    endcase
+    finish_test();
+  end
+endmodule
