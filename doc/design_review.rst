@@ -1,0 +1,184 @@
+=============
+Design review
+=============
+
+The plan of Stanger-TTCC was reviewed before design work by reviewers who had
+only the requirements and the plan. They worked concrete cases through it and
+reported each fault with its failing case. Rows DR-01 to DR-10 come from the
+review of the whole plan, and rows SR-1 to SR-5 from a second review of the
+parts not built yet. Every fix is in the plan and in *Stanger-TTCC protocol* or
+*Stanger-TTCC interface*. The last column names the unit and top-level tests
+that exist, as their test lists name them, and says planned where none exists
+yet. *Stanger-TTCC verification* describes each test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - DR-01
+     - The host writes a transmit buffer between the match look-ahead and the
+       slot start, and the frame goes out with the old header and length over
+       new or half-new data.
+     - High
+     - The transmit lock is requested at match time, and the header and length
+       are read only once it is granted. Every transaction holds its buffer's
+       lock. A late lock sends nothing and sets a flag.
+     - Top-level test host_rewrite, which issues the rewrite at offsets from
+       3 us before the lock to the frame end, and checks that the receiver
+       gets the old or the new content whole. Unit testbench msg_handler, test
+       sweep. Formal proof of atomic handoff: planned.
+   * - DR-02
+     - An output transfer of a receive buffer is in flight when the slot-end
+       commit into it starts at higher priority, and the host reads the old
+       header and words with new words mixed in.
+     - High
+     - Output transfers hold the buffer lock and the commit waits. The commit
+       has the lowest RAM priority, which its margin allows.
+     - Unit testbench msg_handler, tests sweep, hot_a, hot_b and hot_c.
+       Top-level test host_read.
+   * - DR-03
+     - With the wrong sign a node ahead by 10 microticks moves a further 10
+       ahead every cycle, and the rate loop diverges the same way. An expected
+       time without the leading 1 of the byte start biases every reading by 8
+       microticks against the own reading of 0.
+     - High
+     - A positive deviation means the local clock is ahead. The offset
+       correction is the midpoint added to the NIT, and the rate correction
+       grows by the rate midpoint. The expected time includes TSS plus 3 bits
+       and the delay compensation.
+     - Unit testbench clock_sync, tests directed, pure_offset, pure_drift_fast
+       and pure_drift_slow. Top-level tests drift and wrap, which compare each
+       node's corrections with the deviations measured on the wire.
+   * - DR-04
+     - The offset correction in the even cycle's NIT hides the drift from the
+       odd-minus-even pair, so the rate loop learns nothing, or a false rate
+       from a pure offset, and precision misses 1 us.
+     - High
+     - Each rate reading adds back the node's own even-cycle offset
+       correction.
+     - Unit testbench clock_sync, tests pure_offset (no rate learned) and
+       pure_drift_fast and pure_drift_slow (drift learned within 3 double
+       cycles). Top-level test drift. The 8-node precision target test:
+       planned.
+   * - DR-05
+     - A guardian counting a fixed 80 ticks per macrotick and realigned only
+       at cycle start is 2 to 48 us off late in a cycle at 1,500 ppm, and cuts
+       correct frames or opens into the next node's slot.
+     - High
+     - The guardian measures each accepted cycle in its own ticks and drives
+       its macrotick from a DDA. The configuration check keeps the margin
+       below D and above CDC latency, offset limit and residual drift.
+     - Planned: a top-level test with guardian and engine oscillators at
+       opposite ppm extremes and 1 ms and 16 ms cycles, and the formal proof of
+       the guardian windows.
+   * - DR-06
+     - An unsynchronized guardian grants a CAS-long window every cycle, so a
+       faulty engine pulses into another node's frame or fakes a CAS that
+       aborts every coldstart. A wakeup symbol is cut after 30 bits.
+     - High
+     - The startup window opens only after the guardian's own monitor has
+       seen both channels idle for its listen timeout, once per idle period,
+       and is sized for the CAS or the whole wakeup pattern.
+     - Planned: a top-level test with a babbling engine behind an
+       unsynchronized guardian in normal traffic and in startup, and a whole
+       wakeup pattern passing.
+   * - DR-07
+     - Membership from counted vectors with a varying denominator lets a node
+       back from reset adopt its own view, and a faulty sender seen by half the
+       good nodes splits the membership and sends half of them passive.
+     - High
+     - M(c) comes from the vectors of cycle c only, without self-votes and
+       with ties left out. Vectors are sent from the second full normal cycle.
+       Clique avoidance counts reception from the members of M(c - 1).
+     - Planned: the rumur model of four nodes with one faulty sender, and
+       top-level tests of a node rejoining after a reset, a faulty sender seen
+       by half the cluster and a partition by a star fault.
+   * - DR-08
+     - A corrupt second frame in a static slot overwrites the transient buffer
+       after a valid first frame, and the first frame's header is committed
+       over the second frame's bytes.
+     - High
+     - Only the first frame with a good header in a slot reaches the transient
+       buffer. Later frames are only reported.
+     - Unit testbench frame_proc, test dr08, with a valid frame followed by a
+       corrupt one in the same slot and the reverse. Top-level test
+       cut_frame, with a valid frame followed by a second frame that has a
+       bad CRC, a bad header or no error.
+   * - DR-09
+     - Host buffer halves of 64 words cannot hold a 254-byte payload and the
+       header words, and a host transfer at the lowest RAM priority can take
+       longer than the look-ahead.
+     - Medium
+     - The header words of each half are registers and the 64 data words are
+       in RAM. The RAM priority is encoder fetch, header read, host transfer,
+       receive commit.
+     - Unit testbench msg_handler, test max_payload. Top-level test
+       two_nodes_static, with payloads up to 254 bytes both ways. An assertion
+       that no transmit lock is late: planned.
+   * - DR-10
+     - With 4 coldstart nodes as the only sync nodes and one crashed, 3
+       readings remain. Counting that as a failed correction drives the whole
+       cluster passive and then to halt.
+     - Medium
+     - Fewer than 4 readings raises a flag only, with k = 0. Only no reading
+       or a clamp fails a correction.
+     - Unit testbench clock_sync, test directed, in which 3 readings raise
+       the flag and no failure. The restart target test with exactly 3 live
+       sync nodes, continued for 20 cycles in normal operation: planned.
+   * - SR-1
+     - A faulty engine withholds its cycle start until the guardian drops to
+       unsynchronized, then sends one shifted by a few slots, which the
+       guardian accepts unchecked and so opens its windows over other nodes'
+       slots.
+     - High
+     - The guardian accepts a cycle start only when it agrees with the frames
+       it decodes itself, and an unchecked one only after its own idle listen
+       timeout.
+     - Planned: a top-level test with a withheld and a shifted cycle start
+       during traffic.
+   * - SR-2
+     - One disturbed cycle sends every node passive. Passive nodes send
+       nothing, so no node receives a frame again and the cluster stays
+       silent until the halt limit.
+     - High
+     - A passive node that has received no valid frame for a configured number
+       of cycles returns to the start of startup, before the halt limit.
+     - Planned: a top-level test with one cycle of noise on both channels.
+   * - SR-3
+     - Rounding the midpoints down biases every node the same way, so the
+       common rate correction walks to the rate limit while precision still
+       looks good.
+     - High
+     - Both midpoints round toward zero, and the rate correction is moved
+       toward zero by a configured damping step every double cycle.
+     - Unit testbench clock_sync, test symmetric_rounding, in which two nodes
+       read x and -x and their common rate stays 0 over 150 double cycles,
+       while a floor-rounding control pair drifts. Test random_wide checks the
+       damping (SYNC_CFG) against the model. The 8-node precision target test,
+       checking the rate correction over the whole run: planned.
+   * - SR-4
+     - A dynamic frame that ends near a minislot boundary is seen in one
+       minislot by some nodes and in the next by others, so they disagree on
+       the dynamic slot number and two nodes send in one dynamic slot.
+     - High
+     - The closing 0 of a dynamic frame is stretched to the next minislot
+       action point, and every node ends the dynamic slot a fixed number of
+       minislots after the one holding the rising edge.
+     - Planned: a top-level test with receivers at both ends of the
+       precision and a frame ending on a minislot boundary.
+   * - SR-5
+     - A shadow that takes over after its delay ends its frame inside the
+       next slot's window, because the slot was sized only for 2D plus the
+       frame.
+     - Medium
+     - For a static slot with a shadow, the configuration check requires a
+       slot length of at least 2D plus the takeover delay plus the longest
+       static frame.
+     - Planned: a configuration check case with a shadow slot one macrotick
+       too short, and a top-level test of a delayed full-length shadow frame
+       in a minimum-length slot.

@@ -1,0 +1,892 @@
+=========================
+Stanger-TTCC interface
+=========================
+
+Stanger-TTCC is one node controller of a time-triggered cluster. It drives two
+channels (A and B), each through a transceiver and a star coupler, keeps the
+cluster time by fault-tolerant midpoint synchronization, and moves frames
+between the wire and 128 message buffers in 8 KB of message RAM. Your software
+reaches it through an AXI4-Lite subordinate port and two interrupt lines. A
+local bus guardian on its own oscillator decides, apart from the protocol
+engine, when the node may drive a channel.
+
+This document gives what you see at the ports and registers. The frame format,
+the timing and the protocol rules that these registers configure are in the
+*Stanger-TTCC protocol* specification.
+
+Ports
+=====
+
+============= ===== ===== ========= ==================================================
+Port          Dir   Width Domain    Description
+============= ===== ===== ========= ==================================================
+clk_i         in    1               Protocol and host clock, 80 MHz
+rst_n_i       in    1     async     Protocol and host reset, active low
+bg_clk_i      in    1               Guardian oscillator, 80 MHz, asynchronous to clk_i
+bg_rst_n_i    in    1     async     Guardian reset, active low
+s_axi_awvalid in    1     clk_i     Write address valid
+s_axi_awready out   1     clk_i     Write address ready
+s_axi_awaddr  in    16    clk_i     Write byte address
+s_axi_awprot  in    3     clk_i     Accepted and ignored
+s_axi_wvalid  in    1     clk_i     Write data valid
+s_axi_wready  out   1     clk_i     Write data ready
+s_axi_wdata   in    32    clk_i     Write data
+s_axi_wstrb   in    4     clk_i     Write byte strobes
+s_axi_bvalid  out   1     clk_i     Write response valid
+s_axi_bready  in    1     clk_i     Write response ready
+s_axi_bresp   out   2     clk_i     Write response, OKAY (0) or SLVERR (2)
+s_axi_arvalid in    1     clk_i     Read address valid
+s_axi_arready out   1     clk_i     Read address ready
+s_axi_araddr  in    16    clk_i     Read byte address
+s_axi_arprot  in    3     clk_i     Accepted and ignored
+s_axi_rvalid  out   1     clk_i     Read data valid
+s_axi_rready  in    1     clk_i     Read data ready
+s_axi_rdata   out   32    clk_i     Read data
+s_axi_rresp   out   2     clk_i     Read response, OKAY (0) or SLVERR (2)
+irq_o         out   2     clk_i     Interrupt lines 0 and 1, active-high level
+rxd_i         in    2     async     Receive data, index 0 is channel A, index 1 is B
+txd_o         out   2     clk_i     Transmit data, high when idle
+txen_n_o      out   2     clk_i     Transmit enable from the protocol engine, active low
+bgen_n_o      out   2     bg_clk_i  Guardian enable, active low
+============= ===== ===== ========= ==================================================
+
+The pad enables a channel's line driver only while both txen_n_o and bgen_n_o
+of that channel are low. The guardian is not built yet, so bgen_n_o is held low
+at all times and bg_clk_i and bg_rst_n_i have no effect.
+
+rxd_i is synchronized inside the block. txd_o and txen_n_o come straight from
+flops.
+
+Clocks and resets
+=================
+
+Everything except the guardian runs on clk_i. The microtick, the sample period
+of the line, is one, two or four clk_i periods for 10, 5 or 2.5 Mbit/s, so a bit
+is always 8 microticks. The guardian runs on bg_clk_i. Every signal between the
+two domains passes a synchronizer or a handshake inside the block.
+
+Each domain has its own active-low reset. Asserting a reset takes effect at once
+(asynchronously). Its release is synchronized to its own clock inside the block,
+so the domain leaves reset a few clock cycles after the reset pin rises. You can
+reset either domain alone, at any time, including in mid-traffic.
+
+============================ ==================================================================
+Reset                        Outcome
+============================ ==================================================================
+rst_n_i alone                The protocol engine, the message handler and the host port
+                             reset. Every register returns to its reset value and the POC
+                             enters CONFIG. The message RAM keeps no defined content, so
+                             you must write every buffer you use again. txd_o and txen_n_o
+                             go high and irq_o low at once. All AXI ready and valid
+                             outputs are low during reset, and a transfer in flight when
+                             the reset came gets no response. As specified, the
+                             guardian then sees no more cycle starts, drops to
+                             unsynchronized and blocks both channels.
+bg_rst_n_i alone             No effect at present (see `Ports`_). As specified, the
+                             guardian becomes unarmed, drives both bgen_n_o high and
+                             loses its configuration, and AXI accesses to the guardian
+                             registers answer SLVERR until it has left reset. The
+                             protocol engine carries on.
+============================ ==================================================================
+
+The host port accepts a transfer from the first clk_i cycle after the internal
+release of rst_n_i, and a transfer presented in that cycle completes normally.
+
+Host port
+=========
+
+The host port is an AXI4-Lite subordinate with a 16-bit byte address and 32-bit
+data. Keep in mind the following rules.
+
+* The port takes one write and one read at a time. Each has its own handshake
+  and full backpressure, and a read and a write can be in progress together.
+* The write address and the write data can come in either order or together.
+  A new write is accepted only after the B response of the previous one has
+  been taken, and a new read only after the R response has been taken.
+* A read returns the value the register held at the clock edge that accepted
+  the read. A write takes effect one clock after its last handshake, so a
+  write, or an event, in that same cycle shows only in later reads. In
+  particular, a read and a write of one register accepted in the same cycle
+  return the old value.
+* WSTRB is honoured on RW registers, on IBF_DATA and on the W1C bits, where a
+  bit is cleared only if its byte lane is enabled. POC_CMD issues a command
+  only when byte lane 0 is enabled, and otherwise answers OKAY and does
+  nothing. IBF_CMD and OBF_CMD act on every write, whatever WSTRB holds.
+* PROT is ignored.
+* For the registers below 0x0400, RVALID rises 2 clocks after the read address
+  handshake, and BVALID 2 clocks after the later of the write address and
+  write data handshakes.
+* Registers from 0x0400 to 0x04FF and from 0x1000 to 0x13FF sit in the message
+  handler. An access reaches the message handler 2 clocks after the handshake,
+  and the response follows 1 clock after the message handler answers. A
+  partial write to IBF_DATA takes one clock more. An IBF_CMD that writes a
+  configuration or data answers about 11 clocks later than the other
+  registers, because the buffer range is checked first.
+* While rst_n_i is in reset, AWREADY, WREADY and ARREADY are low.
+
+The port answers SLVERR, and nothing changes, in these cases:
+
+* an address that is not a multiple of 4,
+* an address that no register occupies, including the guardian region
+  0x0800 to 0x0BFC,
+* a write to a read-only register, even with no byte lane enabled,
+* a write to a configuration register while the POC is not in CONFIG, even
+  with no byte lane enabled,
+* a write to IBF_CMD or OBF_CMD while the shadow half of that buffer is busy,
+* a write to IBF_CMD whose buffer range fails the check in `Buffer range`_.
+
+A read that answers SLVERR returns 0. A read of a write-only register answers
+OKAY and returns 0.
+
+Registers
+=========
+
+Every register is 32 bits wide. Bits not listed read 0 and ignore writes. The
+reset value is 0 unless stated. Configuration registers (marked CONFIG) can be
+written only while POC_STATUS shows CONFIG, and read at any time.
+
+Register map
+------------
+
+=============== ================ ============ ===========================================
+Offset          Name             Access       Content
+=============== ================ ============ ===========================================
+0x0000          ID               RO           Block identity
+0x0004          POC_CMD          WO           Protocol command
+0x0008          POC_STATUS       RO           POC state and startup sub-state
+0x000C          ERROR_FLAGS      W1C          Sticky error flags
+0x0010          CYCLE_STATUS     RO           Macrotick, cycle count and segment
+0x0014          ERROR_COUNT      RO           Correction-failed counter
+0x0018          CHANNEL_STATUS   RO           Channel idle
+0x001C          SLOT_STATUS      RO           Result of the last static slot
+0x0100          NODE_CFG         RW, CONFIG   Node ID, coldstart, sync node, key slot
+0x0104          LINE_CFG         RW, CONFIG   Rate, TSS length, channels, delay compensation
+0x0108          CYCLE_CFG        RW, CONFIG   Cycle length, static slots
+0x010C          STATIC_CFG       RW, CONFIG   Static slot length, action point, payload
+0x0110          DYN_CFG          RW, CONFIG   Minislots
+0x0114          SEG_CFG          RW, CONFIG   Symbol window, NIT
+0x0118          SYNC_LIMITS      RW, CONFIG   Offset and rate correction limits
+0x011C          SYNC_CFG         RW, CONFIG   Rate damping
+0x0120          STARTUP_CFG      RW, CONFIG   Listen and noise timeouts
+0x0124          POC_CFG          RW, CONFIG   Error limits
+0x0128          MA_CFG           RW, CONFIG   Shadow delay
+0x0200          IRQ_STATUS       W1C          Interrupt status
+0x0204          IRQ_ENABLE       RW           Interrupt enables
+0x0208          IRQ_LINE         RW           Interrupt line select
+0x0300          SYNC_STATUS      RO           Last corrections
+0x0304          SYNC_FLAGS       RO           Readings and flags of the last cycle
+0x0400..0x040C  NEW_DATA0..3     RO           New-data bits
+0x0410..0x041C  TX_PENDING0..3   RO           Transmit-pending bits
+0x0420          FIFO_STATUS      RO, W1C      FIFO fill and overflow
+0x0424          FIFO_FILTER      RW, CONFIG   FIFO slot ID filter
+0x0428          FIFO_CFG         RW, CONFIG   FIFO channels and null rejection
+0x0800..0x0BFC  guardian         none         Reserved for the guardian, SLVERR
+0x1000          IBF_CFG          RW           Input buffer, configuration word
+0x1004          IBF_PTR          RW           Input buffer, length and pointer word
+0x1008          IBF_CMD          WO           Input transfer command
+0x100C          IBF_STATUS       RO           Input buffer status
+0x1100..0x11FC  IBF_DATA         RW           Input buffer, 64 data words
+0x1200          OBF_CFG          RO           Output buffer, configuration word
+0x1204          OBF_PTR          RO           Output buffer, length and pointer word
+0x1208          OBF_HDR          RO           Output buffer, received header word
+0x120C          OBF_SLOT_STATUS  RO           Output buffer, slot status word
+0x1210          OBF_CMD          WO           Output transfer command
+0x1214          OBF_STATUS       RO           Output buffer status
+0x1300..0x13FC  OBF_DATA         RO           Output buffer, 64 data words
+=============== ================ ============ ===========================================
+
+Control and status
+------------------
+
+**ID** (0x0000)
+
+====== ======= ====== =========== =========================================
+Bits   Field   Access Reset       Description
+====== ======= ====== =========== =========================================
+31:0   id      RO     0x53540100  Block identity
+====== ======= ====== =========== =========================================
+
+**POC_CMD** (0x0004)
+
+====== ======= ====== ===== ================================================
+Bits   Field   Access Reset Description
+====== ======= ====== ===== ================================================
+3:0    command WO     0     0 NOP, 1 CONFIG, 2 READY, 3 WAKEUP, 4 RUN,
+                            5 ALLOW_COLDSTART, 6 HALT, 7 FREEZE
+====== ======= ====== ===== ================================================
+
+The write always answers OKAY. A command is issued only when byte lane 0 is
+enabled. NOP is taken in every state and does nothing. A command that the
+current state does not allow, and any of the codes 8 to 15, changes nothing
+and sets ERROR_FLAGS[0]. A command has been taken, and either acted on or
+refused, before its B response is sent. HALT from a running schedule takes
+effect at the end of the cycle.
+
+**POC_STATUS** (0x0008)
+
+====== ================= ====== ===== ===========================================
+Bits   Field             Access Reset Description
+====== ================= ====== ===== ===========================================
+3:0    state             RO     0     0 CONFIG, 1 READY, 2 WAKEUP, 3 STARTUP,
+                                      4 NORMAL_ACTIVE, 5 NORMAL_PASSIVE, 6 HALT
+7:4    startup           RO     0     Startup sub-state, 0 outside STARTUP
+8      running           RO     0     The schedule is running
+9      coldstart_allowed RO     0     ALLOW_COLDSTART has been given since the
+                                      node last entered CONFIG or HALT
+====== ================= ====== ===== ===========================================
+
+The startup sub-states are listed in *Stanger-TTCC protocol*, section Startup.
+All four fields come from the POC and change together.
+
+**ERROR_FLAGS** (0x000C)
+
+Each bit is set by its event and cleared by writing 1 to it.
+
+====== ===================== ====== ===== ===================================================
+Bits   Field                 Access Reset Set when
+====== ===================== ====== ===== ===================================================
+0      cmd_refused           W1C    0     A POC command was refused
+1      config_check_failed   W1C    0     READY was refused by the configuration check
+2      few_readings          W1C    0     A cycle had 1 to 3 sync readings
+3      missing_sync          W1C    0     A cycle had no sync reading
+4      offset_clamped        W1C    0     An offset correction was clamped
+5      rate_clamped          W1C    0     A rate correction was clamped
+6      tx_lock_late          W1C    0     A transmit lock was not granted by the action point
+7      fetch_underrun_a      W1C    0     A frame on channel A was aborted for a missing word
+8      fetch_underrun_b      W1C    0     A frame on channel B was aborted for a missing word
+9      transient_overrun     W1C    0     A slot result was dropped before its commit
+10     ibf_refused           W1C    0     IBF_CMD was refused, for a busy shadow or its range
+11     obf_refused           W1C    0     OBF_CMD was refused because the shadow was busy
+12     fifo_overflow         W1C    0     A frame was dropped because the FIFO was full
+13     correction_failed     W1C    0     A clock correction failed
+====== ===================== ====== ===== ===================================================
+
+Flags 2 to 5 are taken from the clock synchronization status once per
+correction. Flag 6 is set by a late answer to media access and by a late lock
+in the message handler alike. Flags 6 to 9 are never set in a legal
+configuration. They exist to make an internal overrun visible.
+
+**CYCLE_STATUS** (0x0010)
+
+====== =========== ====== ===== ===========================================
+Bits   Field       Access Reset Description
+====== =========== ====== ===== ===========================================
+13:0   macrotick   RO     0     Macrotick in the cycle
+21:16  cycle       RO     0     Cycle count, 0 to 63
+25:24  segment     RO     0     0 static, 1 dynamic, 2 symbol window, 3 NIT
+====== =========== ====== ===== ===========================================
+
+The fields read 0 while the schedule is not running.
+
+**ERROR_COUNT** (0x0014)
+
+====== ================ ====== ===== ==========================================
+Bits   Field            Access Reset Description
+====== ================ ====== ===== ==========================================
+3:0    correction_fails RO     0     Consecutive failed clock corrections,
+                                     saturating at 15
+====== ================ ====== ===== ==========================================
+
+**CHANNEL_STATUS** (0x0018)
+
+====== ====== ====== ===== ==================================================
+Bits   Field  Access Reset Description
+====== ====== ====== ===== ==================================================
+0      idle_a RO     0     Channel A has been high for at least 11 bit times
+1      idle_b RO     0     Channel B has been high for at least 11 bit times
+====== ====== ====== ===== ==================================================
+
+**SLOT_STATUS** (0x001C)
+
+This register holds the result of the last static slot, updated at every static
+slot end while the schedule is running.
+
+====== ========= ====== ===== ===================================================
+Bits   Field     Access Reset Description
+====== ========= ====== ===== ===================================================
+10:0   slot_id   RO     0     Slot number
+16:11  status_a  RO     0     Channel A status, bits as in `Channel status`_
+22:17  status_b  RO     0     Channel B status
+23     delivered RO     0     A valid frame that is not a null frame was chosen
+24     channel   RO     0     Chosen channel, 0 A, 1 B (0 when none)
+30:25  cycle     RO     0     Cycle count of the slot
+====== ========= ====== ===== ===================================================
+
+Protocol configuration
+----------------------
+
+The meaning of each parameter, and the configuration check run by the READY
+command, are given in *Stanger-TTCC protocol*. Every register in this group is
+RW while the POC is in CONFIG.
+
+**NODE_CFG** (0x0100)
+
+====== ========= ===== ======================================================
+Bits   Field     Reset Description
+====== ========= ===== ======================================================
+5:0    node_id   0     Node ID, 0 to 63, sent in every frame
+8      coldstart 0     The node may start the cluster
+9      sync_node 0     The node sends sync frames in its key slot
+25:16  key_slot  0     Static slot of startup and sync frames, 1 to the
+                       number of static slots
+====== ========= ===== ======================================================
+
+**LINE_CFG** (0x0104, reset 0x00000350)
+
+====== ============ ===== ======================================================
+Bits   Field        Reset Description
+====== ============ ===== ======================================================
+1:0    rate         0     0 10 Mbit/s, 1 5 Mbit/s, 2 2.5 Mbit/s, 3 is kept
+                          and acts as 10 Mbit/s
+7:4    tss_len      5     TSS length in bits, 3 to 15
+9:8    channels     3     Bit 0 channel A, bit 1 channel B
+23:16  delay_comp_a 0     Delay compensation of channel A, microticks
+31:24  delay_comp_b 0     Delay compensation of channel B, microticks
+====== ============ ===== ======================================================
+
+**CYCLE_CFG** (0x0108)
+
+====== ============ ===== =========================================
+Bits   Field        Reset Description
+====== ============ ===== =========================================
+13:0   cycle_len    0     Cycle length, macroticks, at most 16,000
+25:16  static_slots 0     Number of static slots, 2 to 1,023
+====== ============ ===== =========================================
+
+**STATIC_CFG** (0x010C)
+
+====== =============== ===== ===================================================
+Bits   Field           Reset Description
+====== =============== ===== ===================================================
+10:0   static_slot_len 0     Static slot length, macroticks
+21:16  action_point    0     Action point offset D, macroticks, 1 to 63
+30:24  static_payload  0     Longest static payload, 16-bit words
+====== =============== ===== ===================================================
+
+**DYN_CFG** (0x0110)
+
+====== ============ ===== ===================================================
+Bits   Field        Reset Description
+====== ============ ===== ===================================================
+10:0   minislots    0     Number of minislots, 0 to 2,047
+21:16  minislot_len 0     Minislot length, macroticks, 2 to 63
+28:24  minislot_ap  0     Minislot action point, macroticks, 1 to 31
+====== ============ ===== ===================================================
+
+The node sends and receives nothing in the dynamic segment, whose length
+counts in the cycle. See *Stanger-TTCC protocol*, section Dynamic segment.
+
+**SEG_CFG** (0x0114)
+
+====== ============= ===== ===================================================
+Bits   Field         Reset Description
+====== ============= ===== ===================================================
+7:0    symbol_window 0     Symbol window, macroticks
+25:16  nit_len       0     Network idle time, macroticks, 2 to 1,023
+====== ============= ===== ===================================================
+
+**SYNC_LIMITS** (0x0118)
+
+====== ============ ===== ===================================================
+Bits   Field        Reset Description
+====== ============ ===== ===================================================
+15:0   offset_limit 0     Offset correction limit, microticks, 0 to 32,767
+31:16  rate_limit   0     Rate correction limit, microticks, values above
+                          32,767 act as 32,767
+====== ============ ===== ===================================================
+
+**SYNC_CFG** (0x011C)
+
+====== ========= ===== ===================================================
+Bits   Field     Reset Description
+====== ========= ===== ===================================================
+3:0    rate_damp 0     Rate damping, microticks per double cycle
+====== ========= ===== ===================================================
+
+**STARTUP_CFG** (0x0120)
+
+====== ============== ===== ===================================================
+Bits   Field          Reset Description
+====== ============== ===== ===================================================
+15:0   listen_timeout 0     Listen timeout, nominal macroticks
+31:16  noise_timeout  0     Noise timeout, nominal macroticks
+====== ============== ===== ===================================================
+
+**POC_CFG** (0x0124)
+
+====== ============= ===== ===================================================
+Bits   Field         Reset Description
+====== ============= ===== ===================================================
+3:0    passive_limit 0     Failed corrections that make the node passive,
+                           0 never acts
+7:4    halt_limit    0     Failed corrections that halt the node, 0 never
+                           acts
+11:8   active_return 0     Good double cycles before a passive node
+                           returns to active, no effect yet
+====== ============= ===== ===================================================
+
+**MA_CFG** (0x0128)
+
+====== ============ ===== ===================================================
+Bits   Field        Reset Description
+====== ============ ===== ===================================================
+7:0    shadow_delay 0     Shadow takeover delay, bit times, no effect yet
+====== ============ ===== ===================================================
+
+Interrupts
+----------
+
+IRQ_STATUS (0x0200, W1C), IRQ_ENABLE (0x0204, RW) and IRQ_LINE (0x0208, RW)
+share one bit layout. A status bit is set by its event and cleared by writing
+1 to it. IRQ_LINE routes a bit to irq_o[0] when 0 and to irq_o[1] when 1. Each
+line is high while any status bit routed to it is both set and enabled.
+
+====== ================= ===========================================================
+Bit    Source            Set when
+====== ================= ===========================================================
+0      cycle_start       A cycle starts while the schedule is running
+1      rx_done           A delivered frame is committed into a receive buffer whose
+                         irq_enable bit is set
+2      tx_done           A frame is sent from a buffer whose irq_enable bit is set
+3      fifo_not_empty    A frame is committed into the FIFO, on every commit
+4      poc_state         The POC state changes, to any state
+5      error             An ERROR_FLAGS bit goes from 0 to 1. A bit cleared and set
+                         again in one cycle counts as newly set
+6      ibf_done          An input transfer completes
+7      obf_done          An output transfer completes, or a FIFO pop finds the
+                         FIFO empty
+8      correction_failed A clock correction fails
+====== ================= ===========================================================
+
+All three registers reset to 0. The absolute and relative timers are not
+built yet, and neither are the interrupt sources of membership, received
+wakeup and the guardian.
+
+Clock synchronization status
+----------------------------
+
+The clock synchronization registers change once per cycle, when the
+corrections of the cycle are ready (*Stanger-TTCC protocol*, section Failures
+and flags).
+
+**SYNC_STATUS** (0x0300)
+
+====== ====== ====== ===== ===========================================================
+Bits   Field  Access Reset Description
+====== ====== ====== ===== ===========================================================
+15:0   offset RO     0     Offset correction of the last cycle, signed microticks
+31:16  rate   RO     0     Rate correction in use, signed microticks per cycle
+====== ====== ====== ===== ===========================================================
+
+**SYNC_FLAGS** (0x0304)
+
+These flags describe the last offset computation. Unlike ERROR_FLAGS, they are
+replaced every cycle.
+
+====== ============== ====== ===== =========================================
+Bits   Field          Access Reset Description
+====== ============== ====== ===== =========================================
+3:0    readings       RO     0     Number of sync readings, saturating at 15
+4      few_readings   RO     0     1 to 3 readings
+5      missing_sync   RO     0     No reading
+6      offset_clamped RO     0     The offset correction was clamped
+7      rate_clamped   RO     0     The rate correction was clamped, always 0
+                                   after an even cycle
+====== ============== ====== ===== =========================================
+
+Buffer status and FIFO
+----------------------
+
+**NEW_DATA0..3** (0x0400, 0x0404, 0x0408, 0x040C) are read-only. Bit j of
+NEW_DATAi is the new-data bit of buffer 32i + j. It is set when a delivered
+frame is committed into the buffer, and cleared by an output transfer that
+reads the buffer's data and by a configuration write to the buffer.
+
+**TX_PENDING0..3** (0x0410 to 0x041C) are read-only with the same layout, and
+show the transmit-pending bit of each buffer. It is set by an input transfer
+with set_pending, and cleared by a configuration write to the buffer and when
+a single-shot buffer has been sent.
+
+**FIFO_STATUS** (0x0420)
+
+====== ======== ====== ===== ===============================================
+Bits   Field    Access Reset Description
+====== ======== ====== ===== ===============================================
+7:0    frames   RO     0     Frames in the FIFO
+8      overflow W1C    0     A frame was dropped since this bit was cleared
+====== ======== ====== ===== ===============================================
+
+**FIFO_FILTER** (0x0424, RW, CONFIG)
+
+====== ========== ===== ===============================================
+Bits   Field      Reset Description
+====== ========== ===== ===============================================
+10:0   slot_value 0     Slot ID value
+26:16  slot_mask  0     Slot ID mask, a 1 bit is compared
+====== ========== ===== ===============================================
+
+**FIFO_CFG** (0x0428, RW, CONFIG)
+
+====== =========== ===== ===============================================
+Bits   Field       Reset Description
+====== =========== ===== ===============================================
+0      channel_a   0     Frames chosen from channel A may enter
+1      channel_b   0     Frames chosen from channel B may enter
+2      reject_null 0     No effect, because null frames never enter the
+                           FIFO
+====== =========== ===== ===============================================
+
+Input and output buffers
+------------------------
+
+**IBF_CFG** (0x1000, RW) and **IBF_PTR** (0x1004, RW) are the configuration
+word and the length and pointer word of the host half of the input buffer, in
+the layouts of `Buffer words`_. Both halves reset to 0. **IBF_DATA** (0x1100
+to 0x11FC, RW) are its 64 data words, which are not reset. A write with only
+some byte lanes enabled changes only those bytes.
+
+**IBF_CMD** (0x1008)
+
+====== =========== ====== ===== ===========================================================
+Bits   Field       Access Reset Description
+====== =========== ====== ===== ===========================================================
+6:0    buffer      WO     0     Target buffer
+8      write_cfg   WO     0     Write words 0 and 1 of the buffer from IBF_CFG and IBF_PTR
+9      write_data  WO     0     Write the buffer's data from IBF_DATA
+10     set_pending WO     0     Set the buffer's transmit-pending bit
+====== =========== ====== ===== ===========================================================
+
+IBF_CMD reads 0.
+
+**IBF_STATUS** (0x100C)
+
+====== =========== ====== ===== ==================================================
+Bits   Field       Access Reset Description
+====== =========== ====== ===== ==================================================
+0      shadow_busy RO     0     The shadow half is being moved into the message RAM
+14:8   buffer      RO     0     Target buffer of the last accepted command
+====== =========== ====== ===== ==================================================
+
+**OBF_CFG**, **OBF_PTR**, **OBF_HDR** and **OBF_SLOT_STATUS** (0x1200 to
+0x120C, RO) are the four header words of the buffer in the host half of the
+output buffer. Both halves of these four registers reset to 0. **OBF_DATA**
+(0x1300 to 0x13FC, RO) are its 64 data words, which are not reset.
+
+**OBF_CMD** (0x1210)
+
+====== ========= ====== ===== ===========================================================
+Bits   Field     Access Reset Description
+====== ========= ====== ===== ===========================================================
+6:0    buffer    WO     0     Source buffer, ignored for a FIFO pop
+8      read_hdr  WO     0     Read the four header words
+9      read_data WO     0     Read the buffer's data
+10     fifo_pop  WO     0     Read the oldest FIFO frame, header and data
+====== ========= ====== ===== ===========================================================
+
+OBF_CMD reads 0.
+
+**OBF_STATUS** (0x1214)
+
+====== =========== ====== ===== ==================================================
+Bits   Field       Access Reset Description
+====== =========== ====== ===== ==================================================
+0      shadow_busy RO     0     The shadow half is being filled
+14:8   buffer      RO     0     Buffer whose content is in the host half
+15     fifo_empty  RO     0     The FIFO was empty at the last pop. Only a pop
+                                    changes this bit
+====== =========== ====== ===== ==================================================
+
+Message buffers
+===============
+
+The message RAM holds 2,048 words of 32 bits. Words 0 to 511 are the header
+section, four words for each of the 128 buffers, so buffer b occupies words
+4b to 4b + 3. Words 512 to 2,047 are the data section, which the buffers share
+through their pointers. You never address the message RAM directly. You reach
+it through the input and output buffers.
+
+A buffer's data start at its pointer and take ceil(length / 2) words, where
+length is the payload length in 16-bit words from word 1. Payload byte 4i + j
+is bits [8j+7:8j] of data word i, and a partial last word carries zero upper
+bytes.
+
+Buffer range
+------------
+
+IBF_CMD checks the data range of the buffer before it accepts a command that
+writes a configuration or data. A command that fails answers SLVERR, sets
+ERROR_FLAGS[10], does not swap the halves and changes nothing.
+
+* A configuration write that enables the buffer needs a pointer of at least
+  512 and pointer + ceil(length / 2) <= 2,048. When the length is not 0, the
+  range must not overlap the range of any other enabled buffer with a length
+  that is not 0.
+* A data write with a length that is not 0 needs the range inside the data
+  section, with the pointer and length of the same command when it also
+  writes the configuration, and otherwise with those stored in the buffer.
+* A configuration write that leaves the buffer disabled is not checked.
+
+A busy shadow half is tested first, so a command that finds the shadow busy is
+refused for that reason whatever its range.
+
+Buffer words
+------------
+
+Word 0, configuration. You write it through IBF_CFG.
+
+====== ============ ========================================================
+Bits   Field        Description
+====== ============ ========================================================
+31     enable       The buffer takes part in matching
+30:26  reserved     Write 0
+25     irq_enable   The buffer raises rx_done or tx_done
+24     fifo         The buffer is part of the receive FIFO
+23     continuous   A transmit buffer stays pending after it is sent
+22     transmit     1 transmit buffer, 0 receive buffer
+21     channel_b    The buffer serves channel B
+20     channel_a    The buffer serves channel A
+19:17  repetition   r, the buffer matches every 2^r cycles
+16:11  cycle_base   Cycle count of the first match
+10:0   slot_id      Static slot of the buffer
+====== ============ ========================================================
+
+Word 1, length and pointer. You write it through IBF_PTR.
+
+====== ============ ========================================================
+Bits   Field        Description
+====== ============ ========================================================
+31:21  reserved     Write 0
+20:10  pointer      Word address of the data, 512 to 2,047
+9:7    reserved     Write 0
+6:0    length       Payload length, 16-bit words, 0 to 127
+====== ============ ========================================================
+
+Word 2, received header. The node writes it when it commits a delivered frame,
+and clears it on a configuration write.
+
+====== ============ ========================================================
+Bits   Field        Description
+====== ============ ========================================================
+31     startup      Startup flag of the frame
+30     sync         Sync flag of the frame
+29:24  node_id      Sender node ID
+23:17  length       Received payload length, 16-bit words
+16:11  cycle        Cycle count of the frame
+10:0   slot_id      Slot ID of the frame
+====== ============ ========================================================
+
+Word 3, slot status. The node writes it at the end of every slot that a
+receive buffer matches, keeps the transmit-pending bit of a transmit buffer in
+it, and clears it on a configuration write.
+
+====== =============== =====================================================
+Bits   Field           Description
+====== =============== =====================================================
+31     new_data        New-data bit of the buffer when it was read
+30     tx_pending      Transmit-pending bit of a transmit buffer
+29:22  reserved        0
+21     length_mismatch The received length differs from the configured one
+20:15  cycle           Cycle count of the slot
+14     channel         Chosen channel, 0 A, 1 B
+13     membership      Membership flag of the chosen frame
+12     null_frame      Null flag of the chosen frame
+11:6   status_b        Channel B status
+5:0    status_a        Channel A status
+====== =============== =====================================================
+
+Channel status
+--------------
+
+Each of status_a and status_b, in word 3 and in SLOT_STATUS, has this layout.
+The rules that set the bits are in *Stanger-TTCC protocol*, section Frame
+validity.
+
+==== ============ ===================================================
+Bit  Field        Set when
+==== ============ ===================================================
+5    valid_frame  The slot held a valid frame on the channel
+4    syntax_err   A coding, CRC or length error, or a symbol in the slot
+3    content_err  Wrong slot ID or cycle count, or a later frame in the slot
+2    boundary_err A frame crossed a slot boundary
+1    tx_conflict  The node sent, and the slot's frame is not a valid
+                  frame with the node's own ID
+0    activity     The channel was active during the slot
+==== ============ ===================================================
+
+Matching
+--------
+
+A buffer matches slot s in cycle c when it is enabled, its slot_id is s, and
+(c & (2^r - 1)) equals (cycle_base & (2^r - 1)). A repetition of 7 behaves as 6,
+because the cycle count has 6 bits.
+
+* For transmission, the lowest-numbered enabled transmit buffer that matches
+  and serves a channel is sent on that channel. One buffer can serve both.
+  A pending buffer is sent as a data frame, a buffer that is not pending as a
+  null frame of its configured length. After a data frame, the pending bit of
+  a buffer without the continuous bit is cleared.
+* For reception, the chosen frame of the slot goes to the lowest-numbered
+  enabled receive buffer, not in the FIFO, that matches and serves the chosen
+  channel. The node copies min(ceil(received length / 2), ceil(configured
+  length / 2)) data words, then writes word 2 and word 3, and sets the
+  new-data bit. For a null frame it writes word 3 alone, to a buffer that
+  serves the chosen channel. For a slot without a valid frame on either
+  channel it writes word 3 alone to the lowest matching receive buffer,
+  whatever channels it serves. The new-data bit is left as it stood in both
+  cases.
+* A delivered frame that no receive buffer takes goes to the FIFO when
+  (slot ID & slot_mask) equals (slot_value & slot_mask) and its chosen channel
+  is enabled in FIFO_CFG. Otherwise it is dropped. The copy into a FIFO buffer
+  uses that buffer's configured length.
+
+The FIFO is the ring of enabled receive buffers with the fifo bit, in
+ascending number. A frame goes into the buffer after the last one filled. When
+that buffer still has its new-data bit set the FIFO is full, so the new frame
+is dropped and FIFO_STATUS[8] and ERROR_FLAGS[12] are set. Every frame stored
+sets IRQ_STATUS[3]. A configuration write that changes which buffers belong to
+the FIFO empties it. FIFO_STATUS[7:0] returns to 0 and the next frame goes
+into the lowest-numbered member.
+
+A configuration write through IBF_CMD also updates the match table at once.
+It first clears the buffer's new-data and pending bits and sets words 2 and 3
+to 0. A set_pending in the same command sets the pending bit again after the
+data. The message RAM holds no defined content after a reset, so you must
+write the configuration of every buffer you use before you read it or send
+from it.
+
+Host transfers
+==============
+
+Each of the input and output buffers has a host half and a shadow half. You
+read and write only the host half. A transfer moves the shadow half to or from
+the message RAM while you fill or read the next host half. Every transfer holds
+the lock of its buffer from its first to its last RAM access, so it never meets
+a transmission or a receive commit of the same buffer halfway.
+
+Writing a buffer
+----------------
+
+1. Write IBF_CFG and IBF_PTR if you change the configuration, and IBF_DATA
+   with the payload.
+2. Write IBF_CMD with the buffer number and the parts to write.
+3. The halves swap at once. What you filled becomes the shadow and moves into
+   the message RAM. The new host half holds whatever it held before, so you
+   must write every word you need again. IBF_STATUS[0] is set.
+4. When the transfer ends, IBF_STATUS[0] falls and IRQ_STATUS[6] is set.
+
+The transfer writes the configuration first, with the clearing described in
+`Matching`_, then ceil(length / 2) data words, and last the pending bit. The
+length and the pointer are those of word 1 as it stands after a configuration
+write in the same command. A command with none of bits 8 to 10 set writes
+nothing to the buffer, but it is otherwise a transfer. The halves swap and
+IRQ_STATUS[6] is set when it ends.
+
+Reading a buffer
+----------------
+
+1. Write OBF_CMD with the buffer number and the parts to read.
+2. OBF_STATUS[0] is set while the message handler fills the shadow half. The
+   host half still shows the previous result.
+3. When the shadow is full, the halves swap, OBF_STATUS[0] falls,
+   OBF_STATUS[14:8] shows the buffer and IRQ_STATUS[7] is set.
+4. Read OBF_CFG, OBF_PTR, OBF_HDR, OBF_SLOT_STATUS and OBF_DATA.
+
+A header read moves the four header words. A data read moves ceil(length / 2)
+words, with length from word 1, and clears the buffer's new-data bit in the
+same locked transaction. Data words past that count, and header words that the
+command did not read, keep what that half held before, which is not the
+previous result. OBF_SLOT_STATUS returns word 3 with bits 31 and 30 taken from
+the buffer's new-data and pending bits as they stood when the header was read,
+ahead of the clear. The first data read after a commit therefore shows
+new_data = 1, and a second read of the same frame shows 0.
+
+A FIFO pop (bit 10) reads the oldest FIFO frame, all four header words and its
+data, clears its new-data bit and removes it from the FIFO. OBF_STATUS[14:8]
+then shows the FIFO buffer that held it. When the FIFO is empty, the pop moves
+nothing, the halves do not swap, OBF_STATUS[15] is set and IRQ_STATUS[7] is set
+at once. Any pop that finds a frame clears OBF_STATUS[15].
+
+Refused commands
+----------------
+
+A write to IBF_CMD or OBF_CMD while its shadow half is busy answers SLVERR. The
+halves do not swap, the transfer in progress carries on, and ERROR_FLAGS[10]
+(input) or ERROR_FLAGS[11] (output) is set. Wait for IBF_STATUS[0] or
+OBF_STATUS[0] to fall, or for the done interrupt, before the next command.
+
+Requests that meet
+==================
+
+The table gives the outcome wherever two requests can meet on one address or
+resource. Where it says the order is free, either order can occur and your
+software must accept both.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Requests
+     - Outcome
+   * - AXI read and write of one register accepted in the same cycle
+     - The read returns the old value and the write takes effect. The same
+       holds for an event that changes a register in the cycle of a read.
+   * - W1C write in the same cycle as a new event that sets the same bit
+     - The event wins and the bit stays set, so no event is lost. Bits not
+       written with 1 keep their value.
+   * - Input transfer and transmission of the same buffer (DR-01)
+     - Media access asks for the transmit lock when the match result for the
+       slot arrives, which is during the slot before, or in the NIT for slot 1.
+       It reads the header, length and pending bit only once the lock is
+       granted. A transfer that holds the lock then commits in full before
+       the frame is built. A transfer issued after the lock is granted waits
+       until the frame ends, or until the slot ends if nothing is sent. The
+       frame therefore carries exactly what was committed before the lock was
+       granted, old or new, never a mix. If the lock is not granted by the
+       action point, nothing is sent in the slot and ERROR_FLAGS[6] is set,
+       which cannot happen in a legal configuration.
+   * - Transmission of one buffer on both channels
+     - Transmit locks only read the buffer, so both channels hold one on the
+       same buffer. A host transfer or a commit waits until both have been
+       released.
+   * - Transmit, host transfer and commit asking for the lock of one buffer
+       in the same cycle
+     - The transmit lock is granted first, then the host transfer, then the
+       commit.
+   * - Input and output transfers of different buffers
+     - They share one transfer engine. A waiting input transfer and a waiting
+       output transfer take turns.
+   * - Output transfer and receive commit of the same buffer (DR-02)
+     - Whichever takes the lock first completes first. You read either the old
+       frame or the new one, whole. If the read came first, the commit sets
+       the new-data bit again afterwards.
+   * - Input transfer that changes the match fields of a buffer, and a match
+       request for a slot the buffer matched before
+     - The order is free. The buffer is either left out of that slot or sent
+       in it once more, with the new content whole.
+   * - Input and output transfers of the same buffer
+     - The order is free. The output transfer returns the buffer wholly before
+       or wholly after the input transfer. Wait for IRQ_STATUS[6] before the
+       output command if you need the new content.
+   * - A second IBF_CMD, or a second OBF_CMD, while the shadow is busy
+     - The second command answers SLVERR and sets ERROR_FLAGS[10] or [11].
+       Nothing else changes, and the first transfer completes.
+   * - POC command and configuration write
+     - The port takes one write at a time, so they never meet in one cycle. A
+       command is taken before its B response, so a configuration write
+       issued after that response sees the new state.
+   * - Configuration write outside CONFIG
+     - SLVERR, and the register keeps its value. The configuration check of a
+       READY command thus always reads settled values.
+   * - FIFO pop and commit into the FIFO
+     - A commit counts in FIFO_STATUS[7:0] only when it ends, so a pop issued
+       while the only frame is still being committed finds the FIFO empty. A
+       commit tests whether the next FIFO buffer is free only after it holds
+       that buffer's lock, so a pop of that buffer in progress finishes first
+       and makes room.
+   * - Message RAM port, several requests in one cycle
+     - Fixed priority, word by word: encoder fetch, transmit header read,
+       host transfer, receive commit. Within one level, channel A goes before
+       channel B. A host transfer waits only for fetches and header reads,
+       under 1 us in all. A commit of 64 words takes 76 clk_i cycles when
+       nothing else uses the RAM, and longer behind host transfers. It has
+       9 us before the next frame on its channel needs the transient buffer.

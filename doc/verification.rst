@@ -1,0 +1,418 @@
+===========================
+Stanger-TTCC verification
+===========================
+
+Stanger-TTCC is verified in simulation at two levels. Each unit with a
+protocol of its own has a testbench that drives its ports clock by clock and
+compares every output with a model written into that testbench. The cluster
+testbench then runs two complete nodes, with their own oscillators, across
+behavioural transceivers and a star coupler per channel, and checks what
+reaches the wire and the hosts against a slot-level reference model. Both
+models are written from *Stanger-TTCC protocol* and *Stanger-TTCC interface*,
+never from the RTL. Where a model and the RTL disagree, the specification
+decides which one is fixed.
+
+Lint, elaboration and one-line RTL mutants complete the flow. Proofs, model
+checking, coverage and the larger cluster targets are listed under
+`Planned`_.
+
+Running the tests
+=================
+
+Every testbench is built once with Verilator 5.052 (``--binary --timing
+--assert``) with random initial values (``--x-assign unique --x-initial
+unique``), and each test runs with ``+verilator+rand+reset+2`` and the
+plusargs of its line in the test list, so the design never relies on initial
+values. A test prints its progress as it runs and ends with ``TEST PASSED``. It
+fails on ``$fatal``, on an assertion error, on a non-zero exit, on a missing
+pass line and on a time-out (3,600 s by default). Every testbench has a cycle
+watchdog, and most tests end by checking that the cases they aim at were
+exercised at least once, so such a test fails when it checks nothing. Seeds
+are fixed in the test lists.
+
+The concurrent assertions in the RTL are on in every run.
+
+=============================== ================================================================
+Command                         What it runs
+=============================== ================================================================
+``make lint``                   Verilator ``-Wall --lint-only`` with the waiver file of the RTL,
+                                and slang, on the shipped file list
+``make elab``                   Yosys with read_slang on the whole design. It fails on a latch,
+                                a combinational loop, an undriven or a multiply driven net
+``make test``                   Builds every testbench and runs every unit and top-level test
+                                list in parallel, then prints one summary line
+``make test-unit UNIT=<name>``  One unit test list. ``TEST=<test>`` runs one line of it
+``make test-top``               The top-level test list. ``TEST=<test>`` runs one line of it
+``make mutants``                Every row of the mutant table, each applied to a copy of the
+                                design and run against its test
+``make synth``                  Full-size synthesis with the SRAM macros in the OpenROAD flow,
+                                timed after floorplan at the slow and fast corners
+``make ci``                     lint, elab, test and mutants, with one summary line
+=============================== ================================================================
+
+``make synth`` needs the OpenROAD flow scripts and the IHP SG13G2 PDK, and is
+not part of ``make ci``.
+
+Unit tests
+==========
+
+The unit testbenches model everything around the unit: the time base, decoder
+events, the message handler, the encoder or the AXI manager, as the unit
+needs. The tables give every line of every unit test list.
+
+Channel decoder (chan_dec)
+--------------------------
+
+The model builds each frame, symbol or noise item bit by bit and drives it
+onto rxd_i in real time, with the sender on another oscillator (up to
+3,000 ppm), asymmetric edges, jitter and a shortened TSS. It predicts the
+decoder events and the time stamp of every frame.
+
+==================== ==========================================================================
+Test                 Checks
+==================== ==========================================================================
+directed_10m         Frames of length 0, 1 and 127, TSS lengths at and past their limits,
+                     symbols and stray low phases, cut, corrupted, short and long frames
+directed_5m          The directed cases at 5 Mbit/s
+directed_2m5         The directed cases at 2.5 Mbit/s
+random_10m           1,000 random frames, faults and symbols, half with one flipped sample
+random_5m            The random mix at 5 Mbit/s
+random_2m5           The random mix at 2.5 Mbit/s
+flip_bit_10m         A flipped sample in every bit, decoded exactly while the edges allow
+flip_bit_5m          The flipped-sample case at 5 Mbit/s
+flip_bit_2m5         The flipped-sample case at 2.5 Mbit/s
+noise_10m            Every sample inverted at 1e-3, no wrong frame reported good
+noise_5m             The noise case at 5 Mbit/s
+noise_2m5            The noise case at 2.5 Mbit/s
+bursts_10m           Noise bursts over frames, no wrong frame reported good
+bursts_2m5           The burst case at 2.5 Mbit/s
+reset_10m            Resets inside a frame, just before one and well ahead of one
+reset_2m5            The reset case at 2.5 Mbit/s
+stamp_late_5m        Time stamps when the stamp steps at the start of a microtick clock
+stamp_late_2m5       The late-stamp case at 2.5 Mbit/s
+==================== ==========================================================================
+
+Channel encoder (chan_enc)
+--------------------------
+
+The model decodes the line bit by bit and checks the exact bit timing, the
+bytes and both CRCs against the request. A fetch responder answers payload
+fetches after a random latency.
+
+==================== ==========================================================================
+Test                 Checks
+==================== ==========================================================================
+random_10m           Random frames on both channels, cancelled requests, then both channels
+                     started on one clock
+random_5m            The random case at 5 Mbit/s
+random_2m5           The random case at 2.5 Mbit/s
+slow_fetch_10m       Fetch answers up to 80 clocks late, frames still whole
+underrun_10m         A withheld payload word aborts the frame at its byte start
+underrun_5m          The underrun case at 5 Mbit/s
+underrun_2m5         The underrun case at 2.5 Mbit/s
+symbols_10m          CAS and wakeup patterns mixed with frames
+symbols_2m5          The symbol case at 2.5 Mbit/s
+loopback_10m         Encoder output through the channel decoder, every event as sent
+loopback_5m          The loopback case at 5 Mbit/s
+loopback_2m5         The loopback case at 2.5 Mbit/s
+reset_10m            Resets at random points of the traffic, a frame sent right after the last
+reset_2m5            The reset case at 2.5 Mbit/s
+==================== ==========================================================================
+
+Clock sync (clock_sync)
+-----------------------
+
+The model sorts every reading of a cycle and applies the midpoint, clamp,
+damping and pairing rules directly. The closed-loop tests place the unit in a
+cluster of modelled nodes with oscillator offsets and compare the skew.
+
+======================== ======================================================================
+Test                     Checks
+======================== ======================================================================
+directed                 Wild readings at both ends, clamps counted as failures, 3 readings
+                         flagged only, no reading a failure with a zero offset
+random_wide              600 cycles of random readings with faulty values, damping 2, the
+                         midpoint inside the range of the non-faulty readings
+random_tight             The random case with tight limits and no damping, many clamps
+wrap_63_to_0             A rate from cycle 63 applies from cycle 0 unchanged, state cleared on
+                         a stop and on entry to STARTUP
+pure_offset              A node 45 uT off learns no rate and converges
+pure_drift_fast          A node at +1,500 ppm learns its rate within 3 double cycles
+pure_drift_slow          The drift case at -1,500 ppm
+closed_loop_pair         Two nodes at opposite 1,500 ppm settle and learn their rates
+closed_loop_pair_jitter  The closed loop with jitter
+cluster_two_faced        Six sync nodes across the ppm range, one of them two-faced
+symmetric_rounding       Two nodes reading x and -x keep a common rate of 0 over 150 double
+                         cycles, while a floor-rounding control pair drifts
+reset_mid_cycle          A reset inside a cycle, the unit restarting clean
+======================== ======================================================================
+
+Frame processing (frame_proc)
+-----------------------------
+
+The testbench places decoder events for planned frames in every static slot
+and computes the slot results, the status bits, the transient buffer writes
+and the sync and frame events from the rules alone.
+
+==================== ==========================================================================
+Test                 Checks
+==================== ==========================================================================
+random_s1            Random mix of good, wrong, corrupted, cut, early, late and doubled frames,
+                     symbols, noise and own frames, with backpressure on the slot result
+random_s2            The random mix with 3 static slots
+random_s3            The random mix with 8 static slots
+random_ready         The random mix without backpressure
+dr08                 A valid frame and a corrupt one in the same slot, in both orders
+boundary             Frames that start early or end late across slot boundaries
+own_slots            Own frames read back good, corrupted or under a foreign node ID
+sync                 Sync frames in every slot, deviations on both channels
+reset_a              A reset in the middle of a static slot
+reset_b              The reset case with 3 static slots
+reset_c              The reset case with another seed
+reset_d              The reset case with another seed
+==================== ==========================================================================
+
+Host interface (host_if)
+------------------------
+
+A register model built from the register map predicts every response and
+register value. The testbench answers the register bus of the message handler
+with a random latency.
+
+==================== ==========================================================================
+Test                 Checks
+==================== ==========================================================================
+reset                Reset values of every register, and an access in the first cycle after
+                     each reset
+registers            Byte strobes, locked, read-only, unmapped, unaligned and guardian
+                     accesses, commands, W1C clears, error and interrupt sources
+same_cycle           A read and a write of one register accepted together, local and
+                     forwarded, with AW and W in either order
+random_a             300,000 random accesses with backpressure, status events and resets
+random_b             The random case with another seed
+random_c             The random case with another seed
+header               The C register header compiles alone and matches the map and the
+                     package types
+==================== ==========================================================================
+
+Media access (media_access)
+---------------------------
+
+A clock-level model of the time base, the message handler, the encoder and the
+POC predicts every match request, transmit request, start and release.
+
+==================== ==========================================================================
+Test                 Checks
+==================== ==========================================================================
+basic                Look-ahead requests, prepared frames, starts and lock releases
+late_responses       One answer in four late, no frame and the late flag
+key_slot_null        Key slots without a buffer send a null frame of length 0
+backpressure         Match requests held while the message handler is not ready
+schedule_stops       Schedule stops, and starts at random positions
+rate_5m              The basic case at 5 Mbit/s
+rate_2m5             The basic case at 2.5 Mbit/s
+reset_midrun         Resets in mid-traffic, the schedule starting in the first clock after
+==================== ==========================================================================
+
+Message handler (msg_handler)
+-----------------------------
+
+The model keeps every version of every buffer with the cycles in which it was
+current, so it can judge any order that the locks allow and no mixed one.
+
+==================== ==========================================================================
+Test                 Checks
+==================== ==========================================================================
+basic                Transmission on both channels, the lowest receive buffer winning, and
+                     unmatched frames in the FIFO
+slverr               Refused registers, byte strobes on the host half, range and busy refusals
+fifo                 Filling past capacity, pop order, a pop of the empty FIFO, the ring
+                     wrapping and the channel filter
+max_payload          254-byte payloads out and in on both channels, a commit behind a
+                     64-word host transfer
+reset                A reset in mid-traffic and an access on every port in the first clock
+                     after it
+sweep                A host transfer swept across the match and across the commit of its
+                     buffer, and reconfiguration against both
+random_a             Host, media access and frame processing traffic at once on many buffers
+random_b             The random case with another seed
+random_c             The random case with another seed
+hot_a                The random traffic on two transmit and two receive buffers
+hot_b                The hot case with another seed
+hot_c                The hot case with another seed
+==================== ==========================================================================
+
+Protocol operation control (poc)
+--------------------------------
+
+The testbench runs one to three POC units, each with a time base and key slot
+sender model, on a modelled bus with a phantom cluster that can send startup
+frames.
+
+==================== ==========================================================================
+Test                 Checks
+==================== ==========================================================================
+cmd_table            Every command code in every state against the command table
+cfg_check            Each configuration rule at its limit and one step past it
+wakeup               One wakeup pattern of 480 bit times, then READY
+wakeup_2m5           The wakeup case at 2.5 Mbit/s
+listen_timeout       The listen timeout on a silent bus, without and with coldstart allowed
+listen_restart       Frames and symbols restart the listen timeout
+stuck_channel        A stuck channel delays the coldstart by the noise timeout and no more
+abort_startup_frame  Collision resolution aborted by a startup frame, which then pairs
+abort_cas            Collision resolution aborted by a CAS
+abort_bad_frame      Collision resolution aborted by a frame with an error
+no_abort             No abort on a frame without the startup flag
+integration          A plain node integrates on a pair and checks two senders per cycle
+integration_fail     The plain node fails its check when the second sender stops
+integration_negative Pairs that must not integrate
+cluster              Two nodes from reset to NORMAL_ACTIVE
+cluster_collide      Two colliding coldstart nodes
+cluster_three        Two coldstart nodes and a plain node
+cluster_5m           The three-node case at 5 Mbit/s
+cluster_2m5          The colliding case at 2.5 Mbit/s
+join_fail            The leader disappears while the joiner checks
+corr_fail            Failed corrections to passive and halt, limits of 0, saturation
+halt_freeze          HALT waits for the cycle end, FREEZE does not
+cluster_late_joiner  A joiner that hears only part of the first startup
+==================== ==========================================================================
+
+Time base (time_base)
+---------------------
+
+The model computes the position of every macrotick from the configuration and
+the corrections, and checks every field and strobe at every macrotick.
+
+==================== ==========================================================================
+Test                 Checks
+==================== ==========================================================================
+coldstart_10m        Cycle 0 at once, corrections every cycle, the 63 to 0 wrap and a stop
+coldstart_5m         The coldstart case at 5 Mbit/s with a static segment straight into the NIT
+coldstart_2m5        The coldstart case at 2.5 Mbit/s with a small NIT
+nominal_10m          The coldstart case without corrections
+integrate_10m        Integration at many distances from the sender's action point
+integrate_5m         The integration case at 5 Mbit/s
+integrate_2m5        The integration case at 2.5 Mbit/s
+integrate_edges_10m  Integration landing on both sides of every boundary after the static
+                     segment
+integrate_edges_2m5  The boundary landing case at 2.5 Mbit/s
+reset_10m            A reset in mid-cycle, a coldstart and an integration in the first clock
+                     after it
+reset_2m5            The reset case at 2.5 Mbit/s
+extreme_rate_10m     Rate corrections up to 6,000 uT per cycle
+==================== ==========================================================================
+
+The time base list keeps one case out of the run: a negative offset above
+half the NIT, which trips the assertion that the offset fits the NIT. The
+configuration check refuses an offset limit that allows it (*Stanger-TTCC
+protocol*, section Configuration check).
+
+Top-level tests
+===============
+
+The cluster testbench instantiates two nodes, each with its own clk_i and
+bg_clk_i oscillator (ppm offset and jitter), transceivers with asymmetric edge
+delays, a star coupler per channel that can delay, truncate and force the
+line, noise injection on every receiver, and an AXI4-Lite host model per node.
+A wire monitor decodes every frame on both channels. The reference model holds
+the schedule and every buffer version the hosts committed, and predicts the
+frames on the wire, the slot status and the delivered content. Most tests also
+check every frame on the wire against the schedule, and a driver monitor flags
+two nodes driving a channel at once.
+
+===================== =========================================================================
+Test                  Checks
+===================== =========================================================================
+selftest              The testbench alone: CRC check values, the host model against a memory,
+                      an oscillator offset, the star, the wire monitor and the noise rate
+two_nodes_static      Startup from reset and static frames both ways on both channels, payloads
+                      of 0 to 254 bytes, every delivered buffer against the model
+two_nodes_static_5m   The static exchange at 5 Mbit/s
+two_nodes_static_2m5  The static exchange at 2.5 Mbit/s
+drift                 Oscillators at +1,500 and -1,500 ppm with jitter: cycle starts within
+                      1 us, every correction against the wire, rates learned
+host_rewrite          A transmit buffer rewrite issued from before its lock to its frame end,
+                      old or new content whole at the receiver
+host_read             A receive buffer read back to back around its commit, every read one
+                      whole frame
+cut_frame             Frames cut before their end, corrupted, truncated and followed by a
+                      second frame, slot status and content against the model
+wrap                  The 63 to 0 wrap with a rate correction in force
+reset_clk             A clk_i reset of one node in its own frame, an access in the first cycle
+                      after it, and its return, then a bg_clk_i reset of the other node
+noise                 Every receive sample inverted at 1e-3 and injected cut and corrupted
+                      frames, 5,000 frames with at least 99.9% accepted and no wrong content
+===================== =========================================================================
+
+Mutants
+=======
+
+The mutant table holds one-line faults in the RTL, drawn by a script with
+shuf from the lines of each unit, half of them in control logic, with each
+fault taken from a fixed list of operators. A row gives the file, line, old
+and new text and the test that must catch it. ``make mutants`` applies each
+row to a copy of the design and runs its test. A mutant that survives or times
+out without a waiver fails the run, and at most two rows may carry a waiver,
+each with its reason. A row leaves the table only when it no longer builds or
+its line is gone, and later draws only add rows. A unit's share of the 30
+mutants joins the table when its own tests first pass.
+
+Planned
+=======
+
+These cases are specified but cannot be tested yet, because the part they
+need is not built or the testbench does not yet reach that size.
+
+Bus guardian
+    A top-level test with guardian and engine oscillators at opposite ppm
+    extremes and 1 ms and 16 ms cycles. A babbling engine behind an
+    unsynchronized guardian in normal traffic and in startup, and a whole
+    wakeup pattern passing. A faulty engine that withholds or shifts its cycle
+    start against the guardian, during traffic.
+
+Membership
+    A node rejoining after a reset, a faulty sender received by half the
+    cluster, and a partition by a star fault, each ending with the same
+    membership in every active node.
+
+Passive recovery
+    One disturbed cycle that sends every node passive, and the cluster
+    restarting once it has passed.
+
+Dynamic segment
+    The dynamic slot counters of all nodes agree when a frame ends on a
+    minislot boundary, with receivers at both ends of the precision.
+
+Shadow takeover
+    A shadow's delayed full-length frame in a minimum-length slot ends before
+    the slot end, and the configuration check refuses a shadow slot one
+    macrotick too short.
+
+Precision target
+    An 8-node cluster with 6 sync nodes, oscillators across 1,500 ppm either
+    way with jitter, and one two-faced sync node. Non-faulty cycle starts must
+    agree within 1 us over 200 cycles of 250 us. The cluster testbench has two
+    nodes so far.
+
+Restart target
+    From all nodes reset, with 1 ms cycles, 4 coldstart nodes and one crashed
+    coldstart node, every non-faulty node reaches normal operation within
+    10 ms. The run then continues 20 cycles with exactly 3 live sync nodes.
+
+Formal proofs
+    SymbiYosys proofs that a single flipped sample never changes a decoded
+    bit, that the guardian stays within its windows, that the midpoint lies
+    within the non-faulty readings and its bounds, and that buffer handoff is
+    atomic, each also written as a concurrent assertion for Verilator. A
+    bounded check of the first property on the decoder bit layer is kept
+    beside the decoder testbench, but no make target runs it yet.
+
+Model checking
+    A rumur model of coldstart, integration and clique avoidance for four
+    nodes with one faulty.
+
+Coverage
+    Line, branch and cover-point coverage with every exclusion given a reason.
+
+Transmit lock
+    An assertion that no transmit lock is late in a legal configuration.
