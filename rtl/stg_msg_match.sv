@@ -46,7 +46,11 @@ module stg_msg_match
   logic                          active_q;
 
   // Compare every entry with the requested slot and cycle
-  always_ff @(posedge clk_i) begin
+  // The hit vectors are built whole and registered whole, because bitwise nonblocking writes
+  // into an array of vectors make a slow simulation model.
+  logic         [NumBuffers-1:0] hits_d         [NumChannels];
+
+  always_comb begin
     for (int i = 0; i < NumBuffers; i++) begin
       automatic
       logic
@@ -55,9 +59,13 @@ module stg_msg_match
                             cycle_match(
           entries_i[i].cycle_base, entries_i[i].repetition, cycle_q
       );
-      hits_q[ChA][i] <= hit && entries_i[i].channel_a;
-      hits_q[ChB][i] <= hit && entries_i[i].channel_b;
+      hits_d[ChA][i] = hit && entries_i[i].channel_a;
+      hits_d[ChB][i] = hit && entries_i[i].channel_b;
     end
+  end
+
+  always_ff @(posedge clk_i) begin
+    hits_q <= hits_d;
   end
 
   // Start the encoders once the compare result is registered
