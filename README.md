@@ -119,10 +119,10 @@ The following is not built yet, and the tests that need it are planned.
 
 In what is built, these issues are open.
 
-- `make test` runs for about 25 minutes on 8 cores, longer than the ten
-  minutes aimed at. The two-node static test at 2.5 Mbit/s alone simulates
-  50 cycles of 4.5 ms and takes about 11 minutes, and the noise test takes
-  about 8.
+- `make ci` takes about 17 minutes on 8 cores, of which `make test` takes
+  about 11, longer than the ten minutes aimed at. The two-node static test at
+  2.5 Mbit/s alone simulates 50 cycles of 4.5 ms and takes about 10 minutes,
+  and the noise test about 7.
 - The full layout flow (`make pnr`) does not exist yet. The power grid of the
   SRAM macros (VDD!, VDDARRAY! and VSS! joined from Metal4 by Metal5 stripes)
   is not connected by the flow's default grid.
