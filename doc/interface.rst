@@ -159,6 +159,11 @@ Offset          Name             Access       Content
 0x0014          ERROR_COUNT      RO           Correction-failed counter
 0x0018          CHANNEL_STATUS   RO           Channel idle
 0x001C          SLOT_STATUS      RO           Result of the last static slot
+0x0020          MEMBERSHIP_LO    RO           Membership vector, nodes 0 to 31
+0x0024          MEMBERSHIP_HI    RO           Membership vector, nodes 32 to 63
+0x0028          WAKEUP_STATUS    RO, W1C      Wakeup outcome and received wakeup patterns
+0x002C          CHAN_ERR_A       RO, clear    Error counters of channel A
+0x0030          CHAN_ERR_B       RO, clear    Error counters of channel B
 0x0100          NODE_CFG         RW, CONFIG   Node ID, coldstart, sync node, key slot
 0x0104          LINE_CFG         RW, CONFIG   Rate, TSS length, channels, delay compensation
 0x0108          CYCLE_CFG        RW, CONFIG   Cycle length, static slots
@@ -180,7 +185,8 @@ Offset          Name             Access       Content
 0x0420          FIFO_STATUS      RO, W1C      FIFO fill and overflow
 0x0424          FIFO_FILTER      RW, CONFIG   FIFO slot ID filter
 0x0428          FIFO_CFG         RW, CONFIG   FIFO channels and null rejection
-0x0800..0x0BFC  guardian         none         Reserved for the guardian, SLVERR
+0x0800..0x082C  GD_*             see below    Guardian control, status and configuration
+0x0A00..0x0BFC  GD_SLOT_TABLE    RW, unarmed  Guardian static slot permissions
 0x1000          IBF_CFG          RW           Input buffer, configuration word
 0x1004          IBF_PTR          RW           Input buffer, length and pointer word
 0x1008          IBF_CMD          WO           Input transfer command
@@ -312,6 +318,40 @@ Bits   Field     Access Reset Description
 30:25  cycle     RO     0     Cycle count of the slot
 ====== ========= ====== ===== ===================================================
 
+**MEMBERSHIP_LO** (0x0020) and **MEMBERSHIP_HI** (0x0024)
+
+Bit i of MEMBERSHIP_LO is node i, and bit i of MEMBERSHIP_HI is node 32 + i,
+of the membership vector M of the last cycle end (*Stanger-TTCC protocol*,
+section Membership and clique avoidance). Both reset to 0. A read of
+MEMBERSHIP_LO also copies the upper half into a holding register, and
+MEMBERSHIP_HI returns that copy, so read LO first and then HI to get one
+vector whole even when a cycle ends between the two reads.
+
+**WAKEUP_STATUS** (0x0028)
+
+====== =========== ====== ===== ===============================================
+Bits   Field       Access Reset Description
+====== =========== ====== ===== ===============================================
+1:0    result      RO     0     Outcome of the last WAKEUP: 0 none, 1 sent,
+                                2 aborted by traffic, 3 collision
+8      wus_rx_a    W1C    0     A wakeup pattern was received on channel A
+9      wus_rx_b    W1C    0     A wakeup pattern was received on channel B
+====== =========== ====== ===== ===============================================
+
+**CHAN_ERR_A** (0x002C) and **CHAN_ERR_B** (0x0030)
+
+====== ========= ====== ===== ==================================================
+Bits   Field     Access Reset Description
+====== ========= ====== ===== ==================================================
+7:0    syntax    RO     0     Slots with syntax_err set on the channel
+15:8   content   RO     0     Slots with content_err set on the channel
+23:16  boundary  RO     0     Slots with boundary_err set on the channel
+====== ========= ====== ===== ==================================================
+
+Each counter counts static slot ends while the schedule runs and saturates at
+255. A write clears the counters whose byte lanes are enabled, whatever the
+data, and answers OKAY.
+
 Protocol configuration
 ----------------------
 
@@ -422,7 +462,10 @@ Bits   Field         Reset Description
 7:4    halt_limit    0     Failed corrections that halt the node, 0 never
                            acts
 11:8   active_return 0     Good double cycles before a passive node
-                           returns to active, no effect yet
+                           returns to active
+15:12  recovery      0     Cycles without a valid frame from another node
+                           after which a passive node restarts
+16     wakeup_ch     0     Channel that WAKEUP wakes, 0 A, 1 B
 ====== ============= ===== ===================================================
 
 **MA_CFG** (0x0128)
@@ -430,7 +473,9 @@ Bits   Field         Reset Description
 ====== ============ ===== ===================================================
 Bits   Field        Reset Description
 ====== ============ ===== ===================================================
-7:0    shadow_delay 0     Shadow takeover delay, bit times, no effect yet
+7:0    shadow_delay 0     Shadow takeover delay, bit times
+20:8   bg_margin    0     Guardian window margin in microticks, used only
+                          by the configuration check
 ====== ============ ===== ===================================================
 
 Interrupts
@@ -456,11 +501,21 @@ Bit    Source            Set when
 7      obf_done          An output transfer completes, or a FIFO pop finds the
                          FIFO empty
 8      correction_failed A clock correction fails
+9      timer0            Absolute timer 0 fires
+10     timer1            Absolute timer 1 fires
+11     rel_timer         The relative timer fires
+12     membership        M changes at a cycle end
+13     minority          Clique avoidance finds the node in a minority clique
+14     wakeup_rx         A wakeup pattern is received on either channel
+15     wakeup_done       A WAKEUP ends, with its outcome in WAKEUP_STATUS
+16     bg_violation      The guardian counts a violation
+17     bg_stuck          The guardian flags a channel stuck
+18     bg_babble         The guardian flags a channel babbling
+19     sync_flags        A cycle ends with few_readings, missing_sync or a clamp
+20     chan_error        A CHAN_ERR_A or CHAN_ERR_B counter increments
 ====== ================= ===========================================================
 
-All three registers reset to 0. The absolute and relative timers are not
-built yet, and neither are the interrupt sources of membership, received
-wakeup and the guardian.
+All three registers reset to 0.
 
 Clock synchronization status
 ----------------------------
@@ -595,6 +650,103 @@ Bits   Field       Access Reset Description
 15     fifo_empty  RO     0     The FIFO was empty at the last pop. Only a pop
                                     changes this bit
 ====== =========== ====== ===== ==================================================
+
+Guardian registers
+==================
+
+The guardian registers live in the bg_clk_i domain. An access crosses to it
+through a handshake and takes about ten clk_i and bg_clk_i cycles longer than
+an access to the other registers. While the bg_clk_i domain is in reset, every
+access to 0x0800 to 0x0BFC answers SLVERR and changes nothing, and the rest of
+the host port works as usual. Unlisted offsets in the range answer SLVERR.
+
+The configuration registers (GD_LINE_CFG to GD_RATE_CFG and GD_SLOT_TABLE) are
+RW while the guardian is unarmed. Once armed they are read-only, a write answers
+SLVERR and changes nothing, and only a reset of the bg_clk_i domain unlocks them
+and returns every guardian register to its reset value.
+
+=============== ================ ============ ===========================================
+Offset          Name             Access       Content
+=============== ================ ============ ===========================================
+0x0800          GD_CTRL          WO           Arm, clear flags
+0x0804          GD_STATUS        RO           State, flags and violation count
+0x0808          GD_MEASURED      RO           Length of the last accepted cycle
+0x080C          GD_RATE          RO           Length of the last accepted rate interval
+0x0810          GD_LINE_CFG      RW, unarmed  Rate, TSS length, ticks per macrotick
+0x0814          GD_CYCLE_CFG     RW, unarmed  Cycle length, static slots
+0x0818          GD_STATIC_CFG    RW, unarmed  Static slot length, D, takeover delay
+0x081C          GD_SEG_CFG       RW, unarmed  Dynamic segment and symbol window
+0x0820          GD_WINDOW_CFG    RW, unarmed  Window margin, key slot
+0x0824          GD_LISTEN_CFG    RW, unarmed  Listen timeout, stuck limit
+0x0828          GD_LIMIT_CFG     RW, unarmed  Babble limit, cycle tolerance
+0x082C          GD_RATE_CFG      RW, unarmed  Rate bound
+0x0A00..0x0BFC  GD_SLOT_TABLE    RW, unarmed  Permission of every static slot
+=============== ================ ============ ===========================================
+
+**GD_CTRL** (0x0800)
+
+====== ============= ====== ==================================================
+Bits   Field         Access Description
+====== ============= ====== ==================================================
+0      arm           WO     Arm the guardian. Ignored when it is armed already
+8      clear_babble  WO     Clear the babble flag of channel A and unblock it
+9      clear_babble  WO     Clear the babble flag of channel B and unblock it
+10     clear_stuck   WO     Clear the stuck flag of channel A
+11     clear_stuck   WO     Clear the stuck flag of channel B
+====== ============= ====== ==================================================
+
+Arming checks the configuration first. When the margin is not smaller than
+D x ticks_per_mt, or a slot is marked shadow and the takeover delay in ticks
+is shorter than D x ticks_per_mt plus twice the margin, the write answers
+SLVERR and the guardian stays unarmed.
+
+**GD_STATUS** (0x0804)
+
+====== ============== ====== ===== ================================================
+Bits   Field          Access Reset Description
+====== ============== ====== ===== ================================================
+2:0    state          RO     0     0 UNARMED, 1 UNSYNC, 2 PROVISIONAL, 3 SYNC,
+                                   4 BLOCKED
+8      stuck_a        RO     0     Channel A was low for longer than the stuck limit
+9      stuck_b        RO     0     Channel B was low for longer than the stuck limit
+10     babble_a       RO     0     Channel A is blocked for babbling
+11     babble_b       RO     0     Channel B is blocked for babbling
+12     startup_window RO     0     The startup window is open
+31:16  violations     RO     0     Violations counted, saturating at 65,535
+====== ============== ====== ===== ================================================
+
+**GD_MEASURED** (0x0808) and **GD_RATE** (0x080C) hold in bits 20:0 the
+bg_clk_i ticks of the last accepted cycle and of the last accepted interval of
+1,024 nominal engine macroticks. Both read 0 until the first is accepted.
+
+**GD_LINE_CFG** (0x0810): rate in 1:0 (as LINE_CFG), tss_len in 7:4,
+ticks_per_mt in 14:8 (bg_clk_i ticks per nominal macrotick, 80 for 1 us).
+
+**GD_CYCLE_CFG** (0x0814): cycle_len in 13:0 (macroticks), static_slots in
+25:16.
+
+**GD_STATIC_CFG** (0x0818): static_slot_len in 10:0 (macroticks),
+action_point (D) in 21:16 (macroticks), shadow_delay in 31:24 (bit times).
+
+**GD_SEG_CFG** (0x081C): dynamic segment length in 13:0 (macroticks), symbol
+window in 23:16 (macroticks), and the permissions dynamic A (24), dynamic B
+(25), symbol A (26) and symbol B (27).
+
+**GD_WINDOW_CFG** (0x0820): margin in 12:0 (bg_clk_i ticks), key_slot in
+25:16.
+
+**GD_LISTEN_CFG** (0x0824): listen timeout in 15:0 and stuck limit in 31:16,
+both in nominal macroticks.
+
+**GD_LIMIT_CFG** (0x0828): babble limit in 15:0 (nominal macroticks) and cycle
+tolerance in 31:16 (bg_clk_i ticks).
+
+**GD_RATE_CFG** (0x082C): rate bound in 15:0, in ppm of the nominal rate.
+
+**GD_SLOT_TABLE** (0x0A00 to 0x0BFC) holds four bits for every static slot.
+Bits 4j + 3 to 4j of word w belong to slot 8w + j + 1, with channel A in the
+lower two bits and channel B in the upper two: 0 closed, 1 owner, 2 shadow,
+3 closed. The word of slot 1,024 exists, and that slot never opens.
 
 Message buffers
 ===============

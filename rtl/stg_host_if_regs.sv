@@ -110,8 +110,8 @@ module stg_host_if_regs
       32'hFFFF_FFFF,
       32'h0000_000F,
       32'hFFFF_FFFF,
-      32'h0000_0FFF,
-      32'h0000_00FF
+      32'h0001_FFFF,
+      32'h001F_FFFF
   };
   localparam logic [31:0] CfgReset[NumCfgRegs] = '{
       32'h0,
@@ -411,7 +411,10 @@ module stg_host_if_regs
     cfg_o.passive_limit = cfg_q[9][3:0];
     cfg_o.halt_limit = cfg_q[9][7:4];
     cfg_o.active_return = cfg_q[9][11:8];
+    cfg_o.recovery_cycles = cfg_q[9][15:12];
+    cfg_o.wakeup_channel = cfg_q[9][16];
     cfg_o.shadow_delay = cfg_q[10][7:0];
+    cfg_o.bg_margin = cfg_q[10][20:8];
   end
 
   // Leave out fields the registers do not show

@@ -128,8 +128,11 @@ package stg_pkg;
     logic [3:0]             passive_limit;
     logic [3:0]             halt_limit;
     logic [3:0]             active_return;
+    logic [3:0]             recovery_cycles;
+    logic                   wakeup_channel;
     // media access
     logic [7:0]             shadow_delay;
+    logic [12:0]            bg_margin;
   } stg_cfg_t;
 
   // Decoder frame error flags, valid with frame_end
@@ -395,6 +398,52 @@ package stg_pkg;
     logic lock_late;
   } stg_mh_evt_t;
 
+  // Wakeup outcome
+  typedef enum logic [1:0] {
+    WU_NONE      = 2'd0,
+    WU_SENT      = 2'd1,
+    WU_TRAFFIC   = 2'd2,
+    WU_COLLISION = 2'd3
+  } stg_wakeup_e;
+
+  // Protocol operation control events to the host interface, strobes
+  typedef struct packed {
+    logic        wakeup_done;
+    stg_wakeup_e wakeup_result;
+    logic [1:0]  wus_rx;
+  } stg_poc_evt_t;
+
+  // Membership to the host interface, members held between updates
+  typedef struct packed {
+    logic        update;
+    logic        changed;
+    logic        minority;
+    logic [63:0] members;
+  } stg_mem_status_t;
+
+  // Guardian events, strobes on clk_i
+  typedef struct packed {
+    logic       violation;
+    logic [1:0] stuck;
+    logic [1:0] babble;
+  } stg_bg_evt_t;
+
+  // Guardian state as the host reads it
+  typedef enum logic [2:0] {
+    BG_UNARMED     = 3'd0,
+    BG_UNSYNC      = 3'd1,
+    BG_PROVISIONAL = 3'd2,
+    BG_SYNC        = 3'd3,
+    BG_BLOCKED     = 3'd4
+  } stg_bg_state_e;
+
+  // Guardian permission of one static slot and channel
+  typedef enum logic [1:0] {
+    BG_SLOT_CLOSED = 2'd0,
+    BG_SLOT_OWNER  = 2'd1,
+    BG_SLOT_SHADOW = 2'd2
+  } stg_bg_slot_e;
+
   // Register map, byte offsets
   localparam logic [15:0] RegId           = 16'h0000;
   localparam logic [15:0] RegPocCmd       = 16'h0004;
@@ -404,6 +453,11 @@ package stg_pkg;
   localparam logic [15:0] RegErrorCount   = 16'h0014;
   localparam logic [15:0] RegChanStatus   = 16'h0018;
   localparam logic [15:0] RegSlotStatus   = 16'h001C;
+  localparam logic [15:0] RegMemberLo     = 16'h0020;
+  localparam logic [15:0] RegMemberHi     = 16'h0024;
+  localparam logic [15:0] RegWakeupStatus = 16'h0028;
+  localparam logic [15:0] RegChanErrA     = 16'h002C;
+  localparam logic [15:0] RegChanErrB     = 16'h0030;
   localparam logic [15:0] RegNodeCfg      = 16'h0100;
   localparam logic [15:0] RegLineCfg      = 16'h0104;
   localparam logic [15:0] RegCycleCfg     = 16'h0108;
@@ -427,6 +481,20 @@ package stg_pkg;
   localparam logic [15:0] RegFifoFilter   = 16'h0424;
   localparam logic [15:0] RegFifoCfg      = 16'h0428;
   localparam logic [15:0] RegGuardianBase = 16'h0800;
+  localparam logic [15:0] RegGuardianLast = 16'h0BFC;
+  localparam logic [15:0] RegGdCtrl       = 16'h0800;
+  localparam logic [15:0] RegGdStatus     = 16'h0804;
+  localparam logic [15:0] RegGdMeasured   = 16'h0808;
+  localparam logic [15:0] RegGdRate       = 16'h080C;
+  localparam logic [15:0] RegGdLineCfg    = 16'h0810;
+  localparam logic [15:0] RegGdCycleCfg   = 16'h0814;
+  localparam logic [15:0] RegGdStaticCfg  = 16'h0818;
+  localparam logic [15:0] RegGdSegCfg     = 16'h081C;
+  localparam logic [15:0] RegGdWindowCfg  = 16'h0820;
+  localparam logic [15:0] RegGdListenCfg  = 16'h0824;
+  localparam logic [15:0] RegGdLimitCfg   = 16'h0828;
+  localparam logic [15:0] RegGdRateCfg    = 16'h082C;
+  localparam logic [15:0] RegGdSlotTable  = 16'h0A00;
   localparam logic [15:0] RegIbfBase      = 16'h1000;
   localparam logic [15:0] RegIbfCfg       = 16'h1000;
   localparam logic [15:0] RegIbfPtr       = 16'h1004;
