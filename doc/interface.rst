@@ -164,6 +164,7 @@ Offset          Name             Access       Content
 0x0028          WAKEUP_STATUS    RO, W1C      Wakeup outcome and received wakeup patterns
 0x002C          CHAN_ERR_A       RO, clear    Error counters of channel A
 0x0030          CHAN_ERR_B       RO, clear    Error counters of channel B
+0x0034          MTS_CTRL         RW, W1C      Media test symbol request and reception
 0x0100          NODE_CFG         RW, CONFIG   Node ID, coldstart, sync node, key slot
 0x0104          LINE_CFG         RW, CONFIG   Rate, TSS length, channels, delay compensation
 0x0108          CYCLE_CFG        RW, CONFIG   Cycle length, static slots
@@ -351,6 +352,23 @@ Bits   Field     Access Reset Description
 Each counter counts static slot ends while the schedule runs and saturates at
 255. A write clears the counters whose byte lanes are enabled, whatever the
 data, and answers OKAY.
+
+**MTS_CTRL** (0x0034)
+
+====== =========== ====== ===== ===============================================
+Bits   Field       Access Reset Description
+====== =========== ====== ===== ===============================================
+0      request_a   W1S    0     Send a media test symbol on channel A in the
+                                next symbol window. Reads 1 until it is sent
+1      request_b   W1S    0     The same for channel B
+2      refused     W1C    0     A request was written while the node was not
+                                in NORMAL_ACTIVE, and was dropped
+8      mts_rx_a    W1C    0     A media test symbol was received on channel A
+                                in the symbol window
+9      mts_rx_b    W1C    0     The same for channel B
+====== =========== ====== ===== ===============================================
+
+Pending requests are dropped when the node leaves NORMAL_ACTIVE.
 
 Protocol configuration
 ----------------------

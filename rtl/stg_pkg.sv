@@ -458,6 +458,7 @@ package stg_pkg;
   localparam logic [15:0] RegWakeupStatus = 16'h0028;
   localparam logic [15:0] RegChanErrA     = 16'h002C;
   localparam logic [15:0] RegChanErrB     = 16'h0030;
+  localparam logic [15:0] RegMtsCtrl      = 16'h0034;
   localparam logic [15:0] RegNodeCfg      = 16'h0100;
   localparam logic [15:0] RegLineCfg      = 16'h0104;
   localparam logic [15:0] RegCycleCfg     = 16'h0108;
