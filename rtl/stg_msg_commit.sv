@@ -40,6 +40,7 @@ module stg_msg_commit
     COMMIT_COMPARE,
     COMMIT_ENCODE,
     COMMIT_DECIDE,
+    COMMIT_TARGET,
     COMMIT_LOCK,
     COMMIT_COPY,
     COMMIT_HEADER,
@@ -76,6 +77,8 @@ module stg_msg_commit
   logic             [MsgRamAddrW-1:0] target_pointer_q;
   logic             [    LengthW-1:0] target_length_q;
   logic                               target_irq_q;
+  logic                               target_new_data_q;
+  logic                               target_pending_q;
 
   // Port A of each transient buffer only writes
   /* verilator lint_off UNUSEDSIGNAL */
@@ -160,12 +163,15 @@ module stg_msg_commit
         if (changed_q) begin
           state_d = COMMIT_COMPARE;
         end else if (encode_found) begin
-          state_d = COMMIT_LOCK;
+          state_d = COMMIT_TARGET;
         end else if (!fifo_accepts) begin
           state_d = COMMIT_IDLE;
         end else if (fifo_ready_i) begin
-          state_d = new_data_i[fifo_buffer_i] ? COMMIT_IDLE : COMMIT_LOCK;
+          state_d = new_data_i[fifo_buffer_i] ? COMMIT_IDLE : COMMIT_TARGET;
         end
+      end
+      COMMIT_TARGET: begin
+        state_d = COMMIT_LOCK;
       end
       COMMIT_LOCK: begin
         if (changed_q || table_wr_i) begin
@@ -229,12 +235,18 @@ module stg_msg_commit
       target_pointer_q <= '0;
       target_length_q  <= '0;
       target_irq_q     <= 1'b0;
+      target_new_data_q <= 1'b0;
+      target_pending_q <= 1'b0;
       read_valid_q     <= 1'b0;
     end else begin
       state_q        <= state_d;
       encode_start_q <= state_q == COMMIT_COMPARE;
       index_q        <= index_d;
       read_valid_q   <= read_valid_d;
+
+      // Sample the target flags, which stay put while the commit holds the lock
+      target_new_data_q <= new_data_i[target_q];
+      target_pending_q <= pending_i[target_q];
       if (slot_result_ready_o && slot_result_valid_i) begin
         result_q <= slot_result_i;
       end
@@ -251,16 +263,22 @@ module stg_msg_commit
         to_fifo_q <= !encode_found;
       end
 
-      // Copy the shorter of the received and the configured payload
-      if (state_q == COMMIT_LOCK) begin
-        index_q          <= '0;
-        words_q          <= '0;
+      // Read the target entry a clock ahead of the lock request
+      // A table write after this read sets changed_q, and the lookup then starts again before the
+      // lock is taken, so the copy never uses a stale pointer or length.
+      if (state_q == COMMIT_TARGET) begin
         target_pointer_q <= entries_i[target_q].pointer;
         target_length_q  <= entries_i[target_q].length;
         target_irq_q     <= entries_i[target_q].irq_enable;
+      end
+
+      // Copy the shorter of the received and the configured payload
+      if (state_q == COMMIT_LOCK) begin
+        index_q <= '0;
+        words_q <= '0;
         if (result_q.delivered) begin
-          words_q <= data_words(result_q.header.length) < data_words(entries_i[target_q].length) ?
-              data_words(result_q.header.length) : data_words(entries_i[target_q].length);
+          words_q <= data_words(result_q.header.length) < data_words(target_length_q) ?
+              data_words(result_q.header.length) : data_words(target_length_q);
         end
       end
     end
@@ -276,8 +294,8 @@ module stg_msg_commit
     rx_header.slot_id = result_q.header.slot_id;
 
     slot_status = '0;
-    slot_status.new_data = result_q.delivered || new_data_i[target_q];
-    slot_status.tx_pending = pending_i[target_q];
+    slot_status.new_data = result_q.delivered || target_new_data_q;
+    slot_status.tx_pending = target_pending_q;
     slot_status.length_mismatch = result_q.delivered && result_q.header.length != target_length_q;
     slot_status.cycle = result_q.cycle;
     slot_status.channel = result_q.channel;
