@@ -36,14 +36,16 @@ module stg_time_base_init
   localparam int unsigned PosW = 22;
   localparam int unsigned RecipShift = 18;
 
-  typedef enum logic [2:0] {
+  typedef enum logic [3:0] {
     INIT_IDLE,
     INIT_SCALE,
+    INIT_DIVIDE,
     INIT_SPLIT,
     INIT_CORRECT,
     INIT_NORMALIZE,
     INIT_PLACE,
     INIT_FINISH,
+    INIT_CONVERT,
     INIT_WAIT
   } init_state_e;
 
@@ -56,6 +58,10 @@ module stg_time_base_init
   logic [RemW-1:0] remainder_q, remainder_d;
   logic [PosW-1:0] mt_in_slot_q, mt_in_slot_d;
   logic [PosW-1:0] position_q, position_d;
+  logic [ScaledW+16-1:0] times_33_q;
+  logic [StepW-1:0] step_q;
+  logic [StepW-1:0] acc_q;
+  logic [StepW-1:0] step;
 
   logic [StampW-1:0] target;
   logic [StampW-1:0] elapsed_full;
@@ -84,13 +90,15 @@ module stg_time_base_init
   end
 
   // Divide by five through the reciprocal 0xCCCC / 2^18, low by at most one
+  // The product takes two clocks, with the register after the factor 0x33, to keep the three
+  // adders off one path.
   logic [ScaledW+16-1:0] times_three;
   logic [ScaledW+16-1:0] times_33;
   logic [ScaledW+16-1:0] times_3333;
 
   assign times_three = (ScaledW + 16)'(scaled) + ((ScaledW + 16)'(scaled) << 1);
   assign times_33 = times_three + (times_three << 4);
-  assign times_3333 = times_33 + (times_33 << 8);
+  assign times_3333 = times_33_q + (times_33_q << 8);
   assign product = times_3333 << 2;
 
   // Multiply the quotient back by the macrotick length
@@ -116,6 +124,9 @@ module stg_time_base_init
 
     unique case (state_q)
       INIT_SCALE: begin
+        state_d = INIT_DIVIDE;
+      end
+      INIT_DIVIDE: begin
         quotient_d = MtCountW'(product >> RecipShift);
         state_d = INIT_SPLIT;
       end
@@ -156,8 +167,11 @@ module stg_time_base_init
           state_d = INIT_NORMALIZE;
         end else begin
           position_d = position_q + mt_in_slot_q;
-          state_d = INIT_WAIT;
+          state_d = INIT_CONVERT;
         end
+      end
+      INIT_CONVERT: begin
+        state_d = INIT_WAIT;
       end
       INIT_WAIT: begin
         if (deadline) begin
@@ -196,6 +210,9 @@ module stg_time_base_init
       remainder_q <= '0;
       mt_in_slot_q <= '0;
       position_q <= '0;
+      times_33_q <= '0;
+      step_q <= '0;
+      acc_q <= '0;
     end else begin
       state_q <= state_d;
       target_q <= target_d;
@@ -206,6 +223,15 @@ module stg_time_base_init
       remainder_q <= remainder_d;
       mt_in_slot_q <= mt_in_slot_d;
       position_q <= position_d;
+      if (state_q == INIT_SCALE) begin
+        times_33_q <= times_33;
+      end
+
+      // Register the load values once the position is final
+      if (state_q == INIT_CONVERT) begin
+        step_q <= step;
+        acc_q  <= StepW'(remainder_q) * StepW'(cfg_i.cycle_len);
+      end
     end
   end
 
@@ -220,13 +246,13 @@ module stg_time_base_init
   // Convert the position to DDA steps and phase at nominal rate
   always_comb begin
     unique case (cfg_i.rate)
-      RATE_5M: step_o = (StepW'(position_q) << 5) + (StepW'(position_q) << 3) + StepW'(remainder_q);
-      RATE_2M5:
-      step_o = (StepW'(position_q) << 4) + (StepW'(position_q) << 2) + StepW'(remainder_q);
-      default: step_o = (StepW'(position_q) << 6) + (StepW'(position_q) << 4) + StepW'(remainder_q);
+      RATE_5M: step = (StepW'(position_q) << 5) + (StepW'(position_q) << 3) + StepW'(remainder_q);
+      RATE_2M5: step = (StepW'(position_q) << 4) + (StepW'(position_q) << 2) + StepW'(remainder_q);
+      default: step = (StepW'(position_q) << 6) + (StepW'(position_q) << 4) + StepW'(remainder_q);
     endcase
   end
-  assign acc_o = StepW'(remainder_q) * StepW'(cfg_i.cycle_len);
+  assign step_o = step_q;
+  assign acc_o  = acc_q;
 
   logic unused_cfg;
   assign unused_cfg = ^cfg_i;
