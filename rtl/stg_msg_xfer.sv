@@ -42,10 +42,7 @@ module stg_msg_xfer
     XFER_POP,
     XFER_EMPTY,
     XFER_LOCK,
-    XFER_CFG,
-    XFER_PTR,
-    XFER_CLEAR_RX,
-    XFER_CLEAR_STATUS,
+    XFER_HEADER_IN,
     XFER_DATA_IN,
     XFER_HEADER_OUT,
     XFER_DATA_OUT,
@@ -74,6 +71,8 @@ module stg_msg_xfer
   logic                           take_input;
   logic                           take_output;
   logic         [ WordCountW-1:0] header_words;
+  logic                           header_last;
+  logic         [           31:0] header_word;
 
   // Alternate between waiting input and output commands
   assign take_input  = state_q == XFER_IDLE && ibf_wait_q.valid &&
@@ -81,6 +80,7 @@ module stg_msg_xfer
   assign take_output = state_q == XFER_IDLE && obf_wait_q.valid && !take_input;
 
   assign header_words = WordCountW'(4);
+  assign header_last  = issue_q == header_words - 1'b1;
 
   always_comb begin
     state_d = state_q;
@@ -100,29 +100,14 @@ module stg_msg_xfer
       XFER_LOCK: begin
         if (lock_gnt_i) begin
           if (input_q) begin
-            state_d = ibf_q.write_cfg ? XFER_CFG : XFER_DATA_IN;
+            state_d = ibf_q.write_cfg ? XFER_HEADER_IN : XFER_DATA_IN;
           end else begin
             state_d = obf_q.read_header ? XFER_HEADER_OUT : XFER_DATA_OUT;
           end
         end
       end
-      XFER_CFG: begin
-        if (ram_gnt_i) begin
-          state_d = XFER_PTR;
-        end
-      end
-      XFER_PTR: begin
-        if (ram_gnt_i) begin
-          state_d = XFER_CLEAR_RX;
-        end
-      end
-      XFER_CLEAR_RX: begin
-        if (ram_gnt_i) begin
-          state_d = XFER_CLEAR_STATUS;
-        end
-      end
-      XFER_CLEAR_STATUS: begin
-        if (ram_gnt_i) begin
+      XFER_HEADER_IN: begin
+        if (ram_gnt_i && header_last) begin
           state_d = XFER_DATA_IN;
         end
       end
@@ -156,7 +141,7 @@ module stg_msg_xfer
           issue_d = issue_q + 1'b1;
         end
       end
-      XFER_HEADER_OUT, XFER_DATA_OUT: begin
+      XFER_HEADER_IN, XFER_HEADER_OUT, XFER_DATA_OUT: begin
         if (ram_gnt_i) begin
           issue_d = issue_q + 1'b1;
         end
@@ -233,6 +218,9 @@ module stg_msg_xfer
         end
       end
 
+      if (state_q == XFER_HEADER_IN && state_d == XFER_DATA_IN) begin
+        issue_q <= '0;
+      end
       if (state_q == XFER_HEADER_OUT && state_d == XFER_DATA_OUT) begin
         issue_q   <= '0;
         capture_q <= '0;
@@ -242,32 +230,26 @@ module stg_msg_xfer
     end
   end
 
+  // Pick the header word of a configuration write
+  // The received header and status words are cleared, because they hold no defined value after
+  // reset.
+  always_comb begin
+    unique case (issue_q[1:0])
+      2'(HdrCfg): header_word = ibf_q.cfg;
+      2'(HdrPtr): header_word = ibf_q.ptr;
+      default:    header_word = '0;
+    endcase
+  end
+
   // Drive the message RAM
   always_comb begin
     ram_req_o = '0;
     unique case (state_q)
-      XFER_CFG: begin
+      XFER_HEADER_IN: begin
         ram_req_o.req   = 1'b1;
         ram_req_o.write = 1'b1;
-        ram_req_o.addr  = header_addr(buffer_q, 2'(HdrCfg));
-        ram_req_o.wdata = ibf_q.cfg;
-      end
-      XFER_PTR: begin
-        ram_req_o.req   = 1'b1;
-        ram_req_o.write = 1'b1;
-        ram_req_o.addr  = header_addr(buffer_q, 2'(HdrPtr));
-        ram_req_o.wdata = ibf_q.ptr;
-      end
-      // Clear the received header and status words, which hold no defined value after reset
-      XFER_CLEAR_RX: begin
-        ram_req_o.req   = 1'b1;
-        ram_req_o.write = 1'b1;
-        ram_req_o.addr  = header_addr(buffer_q, 2'(HdrRx));
-      end
-      XFER_CLEAR_STATUS: begin
-        ram_req_o.req   = 1'b1;
-        ram_req_o.write = 1'b1;
-        ram_req_o.addr  = header_addr(buffer_q, 2'(HdrStatus));
+        ram_req_o.addr  = header_addr(buffer_q, issue_q[1:0]);
+        ram_req_o.wdata = header_word;
       end
       XFER_DATA_IN: begin
         ram_req_o.req   = read_valid_q && issue_q != words_q;
