@@ -12,7 +12,8 @@ module stg_clock_sync
     output stg_corr_t      corr_o,
     output logic           corr_ok_o,
     output logic           corr_fail_o,
-    output stg_cs_status_t status_o
+    output stg_cs_status_t status_o,
+    output stg_sync_evt_t  reading_o
 );
 
   `include "stg_assert.svh"
@@ -470,6 +471,12 @@ module stg_clock_sync
   assign corr_ok_o = corr_ok_q;
   assign corr_fail_o = corr_fail_q;
   assign status_o = status_q;
+
+  // Show each reading as it enters the midpoint, the own reading under the key slot
+  assign reading_o.valid = reading_valid_q;
+  assign reading_o.slot = reading_own_q ? cfg_i.key_slot : reading_slot_q;
+  assign reading_o.odd = reading_odd_q;
+  assign reading_o.deviation = reading_value_q;
 
   logic unused_inputs;
   assign unused_inputs = ^{

@@ -33,6 +33,7 @@ module stg_host_if
     input  logic             [ 3:0] fail_count_i,
     input  stg_tb_t                 tb_i,
     input  stg_cs_status_t          cs_status_i,
+    input  stg_sync_evt_t           cs_reading_i,
     input  logic                    corr_fail_i,
     input  stg_slot_result_t        slot_result_i,
     input  logic                    slot_result_valid_i,
@@ -40,6 +41,12 @@ module stg_host_if
     input  logic             [ 1:0] enc_underrun_i,
     input  logic                    lock_late_i,
     input  stg_mh_evt_t             mh_evt_i,
+    input  stg_poc_evt_t            poc_evt_i,
+    input  stg_mem_status_t         mem_status_i,
+    input  stg_bg_evt_t             bg_evt_i,
+    output logic             [ 1:0] mts_pending_o,
+    input  logic             [ 1:0] mts_sent_i,
+    input  logic             [ 1:0] mts_rx_i,
     output stg_rbus_req_t           rbus_req_o,
     input  stg_rbus_rsp_t           rbus_rsp_i,
     output logic             [ 1:0] irq_o
@@ -116,6 +123,7 @@ module stg_host_if
       .fail_count_i       (fail_count_i),
       .tb_i               (tb_i),
       .cs_status_i        (cs_status_i),
+      .cs_reading_i       (cs_reading_i),
       .corr_fail_i        (corr_fail_i),
       .slot_result_i      (slot_result_i),
       .slot_result_valid_i(slot_result_valid_i),
@@ -123,6 +131,12 @@ module stg_host_if
       .enc_underrun_i     (enc_underrun_i),
       .lock_late_i        (lock_late_i),
       .mh_evt_i           (mh_evt_i),
+      .poc_evt_i          (poc_evt_i),
+      .mem_status_i       (mem_status_i),
+      .bg_evt_i           (bg_evt_i),
+      .mts_pending_o      (mts_pending_o),
+      .mts_sent_i         (mts_sent_i),
+      .mts_rx_i           (mts_rx_i),
       .irq_o              (irq_o)
   );
 

@@ -27,6 +27,7 @@ module stg_host_if_regs
     input  logic             [ 3:0] fail_count_i,
     input  stg_tb_t                 tb_i,
     input  stg_cs_status_t          cs_status_i,
+    input  stg_sync_evt_t           cs_reading_i,
     input  logic                    corr_fail_i,
     input  stg_slot_result_t        slot_result_i,
     input  logic                    slot_result_valid_i,
@@ -34,13 +35,21 @@ module stg_host_if_regs
     input  logic             [ 1:0] enc_underrun_i,
     input  logic                    lock_late_i,
     input  stg_mh_evt_t             mh_evt_i,
+    input  stg_poc_evt_t            poc_evt_i,
+    input  stg_mem_status_t         mem_status_i,
+    input  stg_bg_evt_t             bg_evt_i,
+    output logic             [ 1:0] mts_pending_o,
+    input  logic             [ 1:0] mts_sent_i,
+    input  logic             [ 1:0] mts_rx_i,
     output logic             [ 1:0] irq_o
 );
 
   `include "stg_assert.svh"
 
+  localparam int unsigned SyncIdWords = 8;
+
   // Register index
-  typedef enum logic [4:0] {
+  typedef enum logic [5:0] {
     IdxId,
     IdxPocCmd,
     IdxPocStatus,
@@ -49,6 +58,14 @@ module stg_host_if_regs
     IdxErrorCount,
     IdxChanStatus,
     IdxSlotStatus,
+    IdxMemberLo,
+    IdxMemberHi,
+    IdxWakeupStatus,
+    IdxChanErrA,
+    IdxChanErrB,
+    IdxMtsCtrl,
+    IdxTimeLo,
+    IdxTimeHi,
     IdxNodeCfg,
     IdxLineCfg,
     IdxCycleCfg,
@@ -63,41 +80,113 @@ module stg_host_if_regs
     IdxIrqStatus,
     IdxIrqEnable,
     IdxIrqLine,
+    IdxTimer0,
+    IdxTimer1,
+    IdxRelTimer,
+    IdxRelCount,
     IdxSyncStatus,
-    IdxSyncFlags
+    IdxSyncFlags,
+    IdxChanSlotA,
+    IdxChanSlotB,
+    IdxSyncCount,
+    IdxOffsetHistory,
+    IdxSyncIdEven,
+    IdxSyncIdOdd = IdxSyncIdEven + 6'(SyncIdWords),
+    IdxLast = IdxSyncIdOdd + 6'(SyncIdWords) - 6'd1
   } reg_index_e;
 
-  localparam int unsigned NumRegs = 24;
+  localparam int unsigned NumRegs = int'(IdxLast) + 1;
   localparam int unsigned NumCfgRegs = 11;
+  localparam int unsigned NumTimers = 3;
+  localparam int unsigned RelCountW = 24;
   localparam int unsigned ErrW = 14;
-  localparam int unsigned IrqW = 9;
+  localparam int unsigned IrqW = 21;
 
-  localparam logic [15:0] RegOffset[NumRegs] = '{
-      RegId,
-      RegPocCmd,
-      RegPocStatus,
-      RegErrorFlags,
-      RegCycleStatus,
-      RegErrorCount,
-      RegChanStatus,
-      RegSlotStatus,
-      RegNodeCfg,
-      RegLineCfg,
-      RegCycleCfg,
-      RegStaticCfg,
-      RegDynCfg,
-      RegSegCfg,
-      RegSyncLimits,
-      RegSyncCfg,
-      RegStartupCfg,
-      RegPocCfg,
-      RegMaCfg,
-      RegIrqStatus,
-      RegIrqEnable,
-      RegIrqLine,
-      RegSyncStatus,
-      RegSyncFlags
-  };
+  // Offsets of the registers that the shared package does not list
+  localparam logic [15:0] RegTimeLo = 16'h0038;
+  localparam logic [15:0] RegTimeHi = 16'h003C;
+  localparam logic [15:0] RegTimer0 = 16'h0210;
+  localparam logic [15:0] RegTimer1 = 16'h0214;
+  localparam logic [15:0] RegRelTimer = 16'h0218;
+  localparam logic [15:0] RegRelCount = 16'h021C;
+  localparam logic [15:0] RegChanSlotA = 16'h0308;
+  localparam logic [15:0] RegChanSlotB = 16'h030C;
+  localparam logic [15:0] RegSyncCount = 16'h0310;
+  localparam logic [15:0] RegOffsetHistory = 16'h0314;
+  localparam logic [15:0] RegSyncIdEven = 16'h0320;
+  localparam logic [15:0] RegSyncIdOdd = 16'h0340;
+
+  // Byte offset of each register index
+  function automatic logic [15:0] reg_offset(input int unsigned index);
+    if (index >= int'(IdxSyncIdOdd)) begin
+      return RegSyncIdOdd + 16'(4 * (index - int'(IdxSyncIdOdd)));
+    end
+    if (index >= int'(IdxSyncIdEven)) begin
+      return RegSyncIdEven + 16'(4 * (index - int'(IdxSyncIdEven)));
+    end
+    unique case (index)
+      int'(IdxId):            return RegId;
+      int'(IdxPocCmd):        return RegPocCmd;
+      int'(IdxPocStatus):     return RegPocStatus;
+      int'(IdxErrorFlags):    return RegErrorFlags;
+      int'(IdxCycleStatus):   return RegCycleStatus;
+      int'(IdxErrorCount):    return RegErrorCount;
+      int'(IdxChanStatus):    return RegChanStatus;
+      int'(IdxSlotStatus):    return RegSlotStatus;
+      int'(IdxMemberLo):      return RegMemberLo;
+      int'(IdxMemberHi):      return RegMemberHi;
+      int'(IdxWakeupStatus):  return RegWakeupStatus;
+      int'(IdxChanErrA):      return RegChanErrA;
+      int'(IdxChanErrB):      return RegChanErrB;
+      int'(IdxMtsCtrl):       return RegMtsCtrl;
+      int'(IdxTimeLo):        return RegTimeLo;
+      int'(IdxTimeHi):        return RegTimeHi;
+      int'(IdxNodeCfg):       return RegNodeCfg;
+      int'(IdxLineCfg):       return RegLineCfg;
+      int'(IdxCycleCfg):      return RegCycleCfg;
+      int'(IdxStaticCfg):     return RegStaticCfg;
+      int'(IdxDynCfg):        return RegDynCfg;
+      int'(IdxSegCfg):        return RegSegCfg;
+      int'(IdxSyncLimits):    return RegSyncLimits;
+      int'(IdxSyncCfg):       return RegSyncCfg;
+      int'(IdxStartupCfg):    return RegStartupCfg;
+      int'(IdxPocCfg):        return RegPocCfg;
+      int'(IdxMaCfg):         return RegMaCfg;
+      int'(IdxIrqStatus):     return RegIrqStatus;
+      int'(IdxIrqEnable):     return RegIrqEnable;
+      int'(IdxIrqLine):       return RegIrqLine;
+      int'(IdxTimer0):        return RegTimer0;
+      int'(IdxTimer1):        return RegTimer1;
+      int'(IdxRelTimer):      return RegRelTimer;
+      int'(IdxRelCount):      return RegRelCount;
+      int'(IdxSyncStatus):    return RegSyncStatus;
+      int'(IdxSyncFlags):     return RegSyncFlags;
+      int'(IdxChanSlotA):     return RegChanSlotA;
+      int'(IdxChanSlotB):     return RegChanSlotB;
+      int'(IdxSyncCount):     return RegSyncCount;
+      int'(IdxOffsetHistory): return RegOffsetHistory;
+      default:                return 16'hFFFF;
+    endcase
+  endfunction
+
+  // Registers that refuse every write
+  function automatic logic read_only(input int unsigned index);
+    return index == int'(IdxId) || index == int'(IdxPocStatus) ||
+        index == int'(IdxCycleStatus) || index == int'(IdxErrorCount) ||
+        index == int'(IdxChanStatus) || index == int'(IdxSlotStatus) ||
+        index == int'(IdxMemberLo) || index == int'(IdxMemberHi) || index == int'(IdxTimeLo) ||
+        index == int'(IdxTimeHi) || index == int'(IdxRelCount) || index >= int'(IdxSyncStatus);
+  endfunction
+
+  function automatic logic [NumRegs-1:0] read_only_mask();
+    logic [NumRegs-1:0] mask;
+    for (int unsigned index = 0; index < NumRegs; index++) begin
+      mask[index] = read_only(index);
+    end
+    return mask;
+  endfunction
+
+  localparam logic [NumRegs-1:0] ReadOnly = read_only_mask();
 
   // Writable bits and reset values of the configuration words
   localparam logic [31:0] CfgMask[NumCfgRegs] = '{
@@ -153,12 +242,31 @@ module stg_host_if_regs
   localparam int unsigned IrqIbfDone = 6;
   localparam int unsigned IrqObfDone = 7;
   localparam int unsigned IrqCorrFail = 8;
+  localparam int unsigned IrqTimer0 = 9;
+  localparam int unsigned IrqTimer1 = 10;
+  localparam int unsigned IrqRelTimer = 11;
+  localparam int unsigned IrqMembership = 12;
+  localparam int unsigned IrqMinority = 13;
+  localparam int unsigned IrqWakeupRx = 14;
+  localparam int unsigned IrqWakeupDone = 15;
+  localparam int unsigned IrqBgViolation = 16;
+  localparam int unsigned IrqBgStuck = 17;
+  localparam int unsigned IrqBgBabble = 18;
+  localparam int unsigned IrqSyncFlags = 19;
+  localparam int unsigned IrqChanError = 20;
+
+  // MTS_CTRL bits
+  localparam int unsigned MtsRefused = 2;
+  localparam int unsigned MtsRxA = 8;
+
+  // WAKEUP_STATUS bits
+  localparam int unsigned WusRxA = 8;
 
   // Decode one aligned byte address into a one-hot register select
   function automatic logic [NumRegs-1:0] decode(input logic [15:0] addr);
     logic [NumRegs-1:0] select;
-    for (int index = 0; index < NumRegs; index++) begin
-      select[index] = addr == RegOffset[index];
+    for (int unsigned index = 0; index < NumRegs; index++) begin
+      select[index] = addr == reg_offset(index);
     end
     return select;
   endfunction
@@ -169,6 +277,7 @@ module stg_host_if_regs
   endfunction
 
   logic [NumRegs-1:0] rd_select_q;
+  logic rd_take_q;
   logic [NumRegs-1:0] aw_select_q;
   logic [NumRegs-1:0] wr_select;
   logic [31:0] wr_mask;
@@ -201,15 +310,49 @@ module stg_host_if_regs
   logic cs_sample;
   logic cs_pending_d;
   logic cs_pending_q;
+  logic cs_flagged;
   logic [31:0] read_value[NumRegs];
   logic unused_inputs;
+
+  // Holding registers for reads in two parts
+  logic [31:0] member_hi_q;
+  logic [31:0] time_hi_q;
+
+  // Wakeup and media test symbol state
+  stg_wakeup_e wakeup_result_q;
+  logic [1:0] wus_rx_d;
+  logic [1:0] wus_rx_q;
+  logic [1:0] mts_request_d;
+  logic [1:0] mts_request_q;
+  logic mts_refused_d;
+  logic mts_refused_q;
+  logic [1:0] mts_rx_d;
+  logic [1:0] mts_rx_q;
+  logic mts_write;
+  logic [1:0] mts_set;
+
+  // Timers and status vectors
+  logic [NumTimers-1:0] timer_wr;
+  logic [31:0] timer_cfg[NumTimers];
+  logic [RelCountW-1:0] rel_count;
+  logic [NumTimers-1:0] timer_fire;
+  logic [2:0] chan_err_clear[NumChannels];
+  logic [31:0] chan_err[NumChannels];
+  logic chan_err_inc;
+  logic [31:0] chan_slot[NumChannels];
+  logic [31:0] sync_count;
+  logic [31:0] offset_history;
+  logic [31:0] sync_id_even[SyncIdWords];
+  logic [31:0] sync_id_odd[SyncIdWords];
 
   // Capture address decodes
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
       rd_select_q <= '0;
+      rd_take_q   <= 1'b0;
       aw_select_q <= '0;
     end else begin
+      rd_take_q <= rd_capture_i;
       if (rd_capture_i) begin
         rd_select_q <= rd_addr_i[1:0] == 2'b00 ? decode(rd_addr_i) : '0;
       end
@@ -221,10 +364,7 @@ module stg_host_if_regs
 
   // Check write access
   assign wr_mask = byte_mask(wr_strb_i);
-  assign wr_read_only = aw_select_q[IdxId] || aw_select_q[IdxPocStatus] ||
-      aw_select_q[IdxCycleStatus] || aw_select_q[IdxErrorCount] ||
-      aw_select_q[IdxChanStatus] || aw_select_q[IdxSlotStatus] ||
-      aw_select_q[IdxSyncStatus] || aw_select_q[IdxSyncFlags];
+  assign wr_read_only = |(aw_select_q & ReadOnly);
   assign wr_locked = |aw_select_q[IdxMaCfg:IdxNodeCfg] && poc_i.state != POC_CONFIG;
   assign wr_err_o = !(|aw_select_q) || wr_read_only || wr_locked;
   assign wr_commit = wr_valid_i && !wr_err_o;
@@ -250,6 +390,8 @@ module stg_host_if_regs
   // to avoid counting a stale result again.
   assign cs_sample = cs_pending_q && (tb_i.cycle_start || !tb_i.running);
   assign cs_pending_d = tb_i.running && tb_i.static_end || cs_pending_q && !cs_sample;
+  assign cs_flagged = cs_status_i.few_readings || cs_status_i.missing_sync ||
+      cs_status_i.offset_clamped || cs_status_i.rate_clamped;
 
   // Collect error events
   always_comb begin
@@ -274,6 +416,77 @@ module stg_host_if_regs
   assign err_clear = wr_select[IdxErrorFlags] ? wr_data_i[ErrW-1:0] & wr_mask[ErrW-1:0] : '0;
   assign err_d = err_q & ~err_clear | err_set;
 
+  // Write the timers
+  assign timer_wr = {wr_select[IdxRelTimer], wr_select[IdxTimer1], wr_select[IdxTimer0]};
+
+  stg_host_if_timers #(
+      .NumTimers(NumTimers),
+      .RelCountW(RelCountW)
+  ) u_timers (
+      .clk_i      (clk_i),
+      .rst_n_i    (rst_n_i),
+      .tb_i       (tb_i),
+      .wr_i       (timer_wr),
+      .wr_data_i  (wr_data_i),
+      .wr_mask_i  (wr_mask),
+      .cfg_o      (timer_cfg),
+      .rel_count_o(rel_count),
+      .fire_o     (timer_fire)
+  );
+
+  // Clear channel error counters by byte lane
+  assign chan_err_clear[ChA] = wr_select[IdxChanErrA] ? wr_strb_i[2:0] : '0;
+  assign chan_err_clear[ChB] = wr_select[IdxChanErrB] ? wr_strb_i[2:0] : '0;
+
+  stg_host_if_status #(
+      .SyncIdWords(SyncIdWords)
+  ) u_status (
+      .clk_i              (clk_i),
+      .rst_n_i            (rst_n_i),
+      .tb_i               (tb_i),
+      .static_slots_i     (cfg_o.static_slots),
+      .slot_result_i      (slot_result_i),
+      .slot_result_valid_i(slot_result_valid_i),
+      .reading_i          (cs_reading_i),
+      .cs_sample_i        (cs_sample),
+      .cs_status_i        (cs_status_i),
+      .chan_err_clear_i   (chan_err_clear),
+      .chan_err_o         (chan_err),
+      .chan_err_inc_o     (chan_err_inc),
+      .chan_slot_o        (chan_slot),
+      .sync_count_o       (sync_count),
+      .offset_history_o   (offset_history),
+      .sync_id_even_o     (sync_id_even),
+      .sync_id_odd_o      (sync_id_odd)
+  );
+
+  // Record wakeup outcomes and received patterns
+  assign wus_rx_d = wus_rx_q & ~(wr_select[IdxWakeupStatus] ?
+      wr_data_i[WusRxA+:2] & wr_mask[WusRxA+:2] : 2'b00) | poc_evt_i.wus_rx;
+
+  // Hold media test symbol requests while the node is active
+  // A request written outside NORMAL_ACTIVE is dropped and flagged, and a request meeting its
+  // sent strobe in one clock stays set, so the write is served in a later symbol window.
+  assign mts_write = wr_select[IdxMtsCtrl] && wr_strb_i[0];
+  assign mts_set = mts_write ? wr_data_i[1:0] : 2'b00;
+  always_comb begin
+    mts_request_d = mts_request_q & ~mts_sent_i;
+    mts_refused_d = mts_refused_q;
+    if (mts_write && wr_data_i[MtsRefused]) begin
+      mts_refused_d = 1'b0;
+    end
+    if (poc_i.state != POC_NORMAL_ACTIVE) begin
+      mts_request_d = 2'b00;
+      if (|mts_set) begin
+        mts_refused_d = 1'b1;
+      end
+    end else begin
+      mts_request_d = mts_request_d | mts_set;
+    end
+  end
+  assign mts_rx_d = mts_rx_q & ~(wr_select[IdxMtsCtrl] ?
+      wr_data_i[MtsRxA+:2] & wr_mask[MtsRxA+:2] : 2'b00) | mts_rx_i;
+
   // Collect interrupt events
   always_comb begin
     irq_set = '0;
@@ -286,6 +499,18 @@ module stg_host_if_regs
     irq_set[IrqIbfDone] = mh_evt_i.ibf_done;
     irq_set[IrqObfDone] = mh_evt_i.obf_done;
     irq_set[IrqCorrFail] = corr_fail_i;
+    irq_set[IrqTimer0] = timer_fire[0];
+    irq_set[IrqTimer1] = timer_fire[1];
+    irq_set[IrqRelTimer] = timer_fire[2];
+    irq_set[IrqMembership] = mem_status_i.update && mem_status_i.changed;
+    irq_set[IrqMinority] = mem_status_i.update && mem_status_i.minority;
+    irq_set[IrqWakeupRx] = |poc_evt_i.wus_rx;
+    irq_set[IrqWakeupDone] = poc_evt_i.wakeup_done;
+    irq_set[IrqBgViolation] = bg_evt_i.violation;
+    irq_set[IrqBgStuck] = |bg_evt_i.stuck;
+    irq_set[IrqBgBabble] = |bg_evt_i.babble;
+    irq_set[IrqSyncFlags] = cs_sample && cs_flagged;
+    irq_set[IrqChanError] = chan_err_inc;
   end
 
   // Update interrupt registers
@@ -316,6 +541,13 @@ module stg_host_if_regs
       cs_pending_q <= 1'b0;
       cmd_valid_q <= 1'b0;
       cmd_q <= CMD_NOP;
+      member_hi_q <= '0;
+      time_hi_q <= '0;
+      wakeup_result_q <= WU_NONE;
+      wus_rx_q <= '0;
+      mts_request_q <= '0;
+      mts_refused_q <= 1'b0;
+      mts_rx_q <= '0;
     end else begin
       cfg_q <= cfg_d;
       err_q <= err_d;
@@ -327,6 +559,13 @@ module stg_host_if_regs
       cs_pending_q <= cs_pending_d;
       cmd_valid_q <= cmd_valid_d;
       cmd_q <= cmd_d;
+      wus_rx_q <= wus_rx_d;
+      mts_request_q <= mts_request_d;
+      mts_refused_q <= mts_refused_d;
+      mts_rx_q <= mts_rx_d;
+      if (poc_evt_i.wakeup_done) begin
+        wakeup_result_q <= poc_evt_i.wakeup_result;
+      end
       if (slot_result_valid_i) begin
         slot_status_q <= {
           1'b0,
@@ -337,6 +576,14 @@ module stg_host_if_regs
           slot_result_i.status_a,
           slot_result_i.slot_id
         };
+      end
+
+      // Copy the second half in the clock that reads the first
+      if (rd_take_q && rd_select_q[IdxMemberLo]) begin
+        member_hi_q <= mem_status_i.members[63:32];
+      end
+      if (rd_take_q && rd_select_q[IdxTimeLo]) begin
+        time_hi_q <= read_value[IdxCycleStatus];
       end
     end
   end
@@ -355,12 +602,24 @@ module stg_host_if_regs
     read_value[IdxErrorCount] = 32'(fail_count_i);
     read_value[IdxChanStatus] = 32'(dec_idle_i);
     read_value[IdxSlotStatus] = slot_status_q;
+    read_value[IdxMemberLo] = mem_status_i.members[31:0];
+    read_value[IdxMemberHi] = member_hi_q;
+    read_value[IdxWakeupStatus] = {22'b0, wus_rx_q, 6'b0, wakeup_result_q};
+    read_value[IdxChanErrA] = chan_err[ChA];
+    read_value[IdxChanErrB] = chan_err[ChB];
+    read_value[IdxMtsCtrl] = {22'b0, mts_rx_q, 5'b0, mts_refused_q, mts_request_q};
+    read_value[IdxTimeLo] = 32'(tb_i.ut_in_cycle);
+    read_value[IdxTimeHi] = time_hi_q;
     for (int index = 0; index < NumCfgRegs; index++) begin
       read_value[int'(IdxNodeCfg)+index] = cfg_q[index];
     end
     read_value[IdxIrqStatus] = 32'(irq_status_q);
     read_value[IdxIrqEnable] = 32'(irq_enable_q);
     read_value[IdxIrqLine] = 32'(irq_line_q);
+    read_value[IdxTimer0] = timer_cfg[0];
+    read_value[IdxTimer1] = timer_cfg[1];
+    read_value[IdxRelTimer] = timer_cfg[2];
+    read_value[IdxRelCount] = 32'(rel_count);
     read_value[IdxSyncStatus] = {cs_status_i.rate, cs_status_i.offset};
     read_value[IdxSyncFlags] = {
       24'b0,
@@ -370,6 +629,14 @@ module stg_host_if_regs
       cs_status_i.few_readings,
       cs_status_i.readings
     };
+    read_value[IdxChanSlotA] = chan_slot[ChA];
+    read_value[IdxChanSlotB] = chan_slot[ChB];
+    read_value[IdxSyncCount] = sync_count;
+    read_value[IdxOffsetHistory] = offset_history;
+    for (int word = 0; word < SyncIdWords; word++) begin
+      read_value[int'(IdxSyncIdEven)+word] = sync_id_even[word];
+      read_value[int'(IdxSyncIdOdd)+word] = sync_id_odd[word];
+    end
   end
 
   // Select read data from the registered decode
@@ -424,6 +691,7 @@ module stg_host_if_regs
 
   assign cmd_valid_o = cmd_valid_q;
   assign cmd_o = cmd_q;
+  assign mts_pending_o = mts_request_q;
   assign irq_o = irq_q;
 
   // Check register rules
@@ -431,5 +699,24 @@ module stg_host_if_regs
   `STG_ASSERT(AwSelectOneHot, $onehot0(aw_select_q))
   `STG_ASSERT(CmdStrobeOneClock, cmd_valid_q |=> !cmd_valid_q)
   `STG_ASSERT(CfgLockedOutsideConfig, poc_i.state != POC_CONFIG |=> $stable(cfg_o))
+  `STG_ASSERT(MtsOnlyWhenActive, |mts_request_q |-> poc_state_q == POC_NORMAL_ACTIVE)
+  `STG_ASSERT(IrqLinesFollowStatus, irq_q == {
+              |(irq_status_q & irq_enable_q & irq_line_q),
+              |(irq_status_q & irq_enable_q & ~irq_line_q)})
+
+  // Check that every register has its own offset
+  `STG_ASSERT_INIT(RegOffsetsDistinct, distinct_offsets())
+
+  function automatic logic distinct_offsets();
+    logic [15:0] offset;
+    for (int unsigned first = 0; first < NumRegs; first++) begin
+      offset = reg_offset(first);
+      if (offset == 16'hFFFF || offset[1:0] != 2'b00) return 1'b0;
+      for (int unsigned second = first + 1; second < NumRegs; second++) begin
+        if (offset == reg_offset(second)) return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
 
 endmodule

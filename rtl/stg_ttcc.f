@@ -32,6 +32,8 @@ ${STG_ROOT}/rtl/stg_msg_xfer.sv
 ${STG_ROOT}/rtl/stg_msg_host.sv
 ${STG_ROOT}/rtl/stg_msg_handler.sv
 ${STG_ROOT}/rtl/stg_host_if_axi.sv
+${STG_ROOT}/rtl/stg_host_if_timers.sv
+${STG_ROOT}/rtl/stg_host_if_status.sv
 ${STG_ROOT}/rtl/stg_host_if_regs.sv
 ${STG_ROOT}/rtl/stg_host_if.sv
 ${STG_ROOT}/rtl/stg_ttcc.sv

@@ -79,6 +79,13 @@ module stg_ttcc
   stg_rbus_rsp_t    rbus_rsp;
   stg_mh_evt_t      mh_evt;
   logic [63:0]      tx_vector;
+  stg_sync_evt_t    cs_reading;
+  stg_poc_evt_t     poc_evt;
+  stg_mem_status_t  mem_status;
+  stg_bg_evt_t      bg_evt;
+  logic [1:0]       mts_pending;
+  logic [1:0]       mts_sent;
+  logic [1:0]       mts_rx;
 
   // Release the engine reset synchronously
   stg_rst_sync u_rst_sync (
@@ -119,6 +126,7 @@ module stg_ttcc
     .fail_count_i       (fail_count),
     .tb_i               (tb),
     .cs_status_i        (cs_status),
+    .cs_reading_i       (cs_reading),
     .corr_fail_i        (corr_fail),
     .slot_result_i      (slot_result),
     .slot_result_valid_i(slot_result_valid && slot_result_ready),
@@ -126,6 +134,12 @@ module stg_ttcc
     .enc_underrun_i     (enc_underrun),
     .lock_late_i        (lock_late),
     .mh_evt_i           (mh_evt),
+    .poc_evt_i          (poc_evt),
+    .mem_status_i       (mem_status),
+    .bg_evt_i           (bg_evt),
+    .mts_pending_o      (mts_pending),
+    .mts_sent_i         (mts_sent),
+    .mts_rx_i           (mts_rx),
     .rbus_req_o         (rbus_req),
     .rbus_rsp_i         (rbus_rsp),
     .irq_o              (irq_o)
@@ -173,7 +187,8 @@ module stg_ttcc
     .corr_o     (corr),
     .corr_ok_o  (corr_ok),
     .corr_fail_o(corr_fail),
-    .status_o   (cs_status)
+    .status_o   (cs_status),
+    .reading_o  (cs_reading)
   );
 
   // Channel decoders and encoders
@@ -268,6 +283,17 @@ module stg_ttcc
 
   // Membership vector for transmitted frames, sent once membership exists
   assign tx_vector = '0;
+
+  // Host interface sources of units not yet in this build
+  assign poc_evt = '0;
+  assign mem_status = '0;
+  assign bg_evt = '0;
+  assign mts_sent = 2'b00;
+  assign mts_rx = 2'b00;
+
+  // Keep media test symbol requests until the encoders take them
+  logic unused_mts_pending;
+  assign unused_mts_pending = ^mts_pending;
 
   // Guardian enables, held open until the guardian exists
   assign bgen_n_o = 2'b00;
