@@ -165,6 +165,8 @@ Offset          Name             Access       Content
 0x002C          CHAN_ERR_A       RO, clear    Error counters of channel A
 0x0030          CHAN_ERR_B       RO, clear    Error counters of channel B
 0x0034          MTS_CTRL         RW, W1C      Media test symbol request and reception
+0x0038          TIME_LO          RO           Microtick in the cycle
+0x003C          TIME_HI          RO           Macrotick and cycle copied by a TIME_LO read
 0x0100          NODE_CFG         RW, CONFIG   Node ID, coldstart, sync node, key slot
 0x0104          LINE_CFG         RW, CONFIG   Rate, TSS length, channels, delay compensation
 0x0108          CYCLE_CFG        RW, CONFIG   Cycle length, static slots
@@ -179,8 +181,18 @@ Offset          Name             Access       Content
 0x0200          IRQ_STATUS       W1C          Interrupt status
 0x0204          IRQ_ENABLE       RW           Interrupt enables
 0x0208          IRQ_LINE         RW           Interrupt line select
+0x0210          TIMER0_CFG       RW           Absolute timer 0
+0x0214          TIMER1_CFG       RW           Absolute timer 1
+0x0218          REL_TIMER_CFG    RW           Relative timer
+0x021C          REL_TIMER_COUNT  RO           Macroticks left on the relative timer
 0x0300          SYNC_STATUS      RO           Last corrections
 0x0304          SYNC_FLAGS       RO           Readings and flags of the last cycle
+0x0308          CHAN_SLOT_A      RO           Last static slot with a status on channel A
+0x030C          CHAN_SLOT_B      RO           Last static slot with a status on channel B
+0x0310          SYNC_COUNT       RO           Sync frames listed for the last even and odd cycles
+0x0314          OFFSET_HISTORY   RO           Offset corrections of the last even and odd cycles
+0x0320..0x033C  SYNC_ID_EVEN0..7 RO           Sync frame slot IDs of the last even cycle
+0x0340..0x035C  SYNC_ID_ODD0..7  RO           Sync frame slot IDs of the last odd cycle
 0x0400..0x040C  NEW_DATA0..3     RO           New-data bits
 0x0410..0x041C  TX_PENDING0..3   RO           Transmit-pending bits
 0x0420          FIFO_STATUS      RO, W1C      FIFO fill and overflow
@@ -351,7 +363,10 @@ Bits   Field     Access Reset Description
 
 Each counter counts static slot ends while the schedule runs and saturates at
 255. A write clears the counters whose byte lanes are enabled, whatever the
-data, and answers OKAY.
+data, and answers OKAY. Byte lane 3 clears nothing. A slot end in the clock in
+which a clearing write takes effect is counted after the clear, so that counter
+then reads 1. Each increment sets IRQ_STATUS[20]. A saturated counter does not
+increment and sets nothing.
 
 **MTS_CTRL** (0x0034)
 
@@ -368,7 +383,20 @@ Bits   Field       Access Reset Description
 9      mts_rx_b    W1C    0     The same for channel B
 ====== =========== ====== ===== ===============================================
 
-Pending requests are dropped when the node leaves NORMAL_ACTIVE.
+Pending requests are dropped when the node leaves NORMAL_ACTIVE. The media
+access sends a symbol for each set request_a or request_b bit and clears the
+bit when the symbol has been sent. A write of 1 to a request bit in the clock
+in which its symbol is reported sent leaves the bit set, so the new request is
+served in a later symbol window. A reception in the clock of a W1C write sets
+its bit. A write sets and clears bits only through byte lanes 0 and 1.
+
+**TIME_LO** (0x0038) and **TIME_HI** (0x003C)
+
+TIME_LO returns in bits 20:0 the microtick in the cycle, 0 while the schedule is
+not running. A read of TIME_LO also copies CYCLE_STATUS, as it stands at the
+same instant, into a holding register that TIME_HI returns. Read TIME_LO first
+and TIME_HI second to get the cycle count, macrotick and microtick of one
+instant. TIME_HI has the layout of CYCLE_STATUS and resets to 0.
 
 Protocol configuration
 ----------------------
@@ -504,6 +532,12 @@ share one bit layout. A status bit is set by its event and cleared by writing
 1 to it. IRQ_LINE routes a bit to irq_o[0] when 0 and to irq_o[1] when 1. Each
 line is high while any status bit routed to it is both set and enabled.
 
+An event sets its status bit at the first clk_i edge after the clock in which
+the event occurs, and irq_o follows the three registers at that same edge. The
+line therefore rises one clock after the event when the bit is enabled, and
+falls at the edge at which the W1C write, or the IRQ_ENABLE or IRQ_LINE write,
+takes effect. irq_o comes straight from flops.
+
 ====== ================= ===========================================================
 Bit    Source            Set when
 ====== ================= ===========================================================
@@ -534,6 +568,92 @@ Bit    Source            Set when
 ====== ================= ===========================================================
 
 All three registers reset to 0.
+
+Timers
+------
+
+The node has two absolute timers and one relative timer. An absolute timer
+fires at one macrotick of the cycle, in the cycles that its cycle base and
+repetition select. The relative timer fires after a number of macroticks. Each
+timer is single-shot or continuous, and each sets its own bit in IRQ_STATUS
+when it fires (bits 9, 10 and 11). The timer registers can be written in every
+POC state.
+
+**TIMER0_CFG** (0x0210) and **TIMER1_CFG** (0x0214)
+
+====== ========== ====== ===== ==================================================
+Bits   Field      Access Reset Description
+====== ========== ====== ===== ==================================================
+13:0   macrotick  RW     0     Macrotick in the cycle at which the timer fires
+21:16  cycle_base RW     0     Cycle count of the first cycle that fires
+26:24  repetition RW     0     r, the timer fires every 2^r cycles
+30     continuous RW     0     Stay enabled after firing
+31     enable     RW     0     The timer is armed. A single-shot timer clears
+                               this bit when it fires
+====== ========== ====== ===== ==================================================
+
+A timer selects cycle c when (c & (2^r - 1)) equals (cycle_base & (2^r - 1)),
+as in `Matching`_, and a repetition of 7 behaves as 6. The timer fires when the
+time base starts its macrotick in a selected cycle while the schedule runs
+(POC_STATUS[8]). Macrotick m starts at the clk_i edge after which CYCLE_STATUS
+shows m, and the timer's IRQ_STATUS bit is set at the next edge, one clock
+later, with irq_o as described in `Interrupts`_. A macrotick that is not
+smaller than cycle_len never fires.
+
+* The schedule runs in STARTUP once the node has started or integrated, and in
+  NORMAL_ACTIVE and NORMAL_PASSIVE, so the timers fire there alike. In startup
+  the cycle count is the one the node has started or taken on integration.
+* When the node integrates, its time base is loaded in mid-cycle. The
+  macrotick it is loaded with does not fire a timer, and the timers fire from
+  the next macrotick on.
+* While the schedule does not run (CONFIG, READY, WAKEUP, HALT, and STARTUP
+  before the node starts or integrates) an absolute timer never fires. It
+  keeps its register, so a single-shot timer that has not fired stays enabled
+  and fires at its next selected macrotick once the schedule runs again.
+* A write takes effect one clock after its last handshake, like every write.
+  Whether the timer fires in that clock is decided from the register as it
+  stood before the write, so a timer due in that clock still fires. The
+  written value then stands, enable bit included. A timer enabled by a write
+  fires at its next selected macrotick, which can be in the running cycle.
+
+**REL_TIMER_CFG** (0x0218)
+
+====== ========== ====== ===== ==================================================
+Bits   Field      Access Reset Description
+====== ========== ====== ===== ==================================================
+23:0   count      RW     0     Macroticks from the start to the firing. 0 acts
+                               as 1
+30     continuous RW     0     Start again from count after firing
+31     enable     RW     0     The timer runs. A single-shot timer clears this
+                               bit when it fires
+====== ========== ====== ===== ==================================================
+
+**REL_TIMER_COUNT** (0x021C)
+
+====== ========== ====== ===== ==================================================
+Bits   Field      Access Reset Description
+====== ========== ====== ===== ==================================================
+23:0   left       RO     0     Macroticks left until the timer fires, the firing
+                               one included, 0 while the timer is disabled
+====== ========== ====== ===== ==================================================
+
+Every write to REL_TIMER_CFG that leaves enable set starts the timer again:
+REL_TIMER_COUNT takes the count from the clock edge at which the write takes
+effect, and the timer fires at the count-th macrotick start from that edge
+on, a macrotick starting at that edge included. Each macrotick start lowers REL_TIMER_COUNT by 1, and the one that finds
+1 (or 0) fires the timer instead. A continuous timer then reloads count, so it
+fires every count macroticks. A single-shot timer clears enable and
+REL_TIMER_COUNT. A write that clears enable stops the timer and clears
+REL_TIMER_COUNT. The IRQ_STATUS[11] latency is that of the absolute timers.
+
+The relative timer counts in every POC state. While the schedule runs it counts
+the corrected macroticks of the time base. While it does not run, the time base
+still makes macroticks at the nominal rate (*Stanger-TTCC protocol*, section
+Macrotick generation), and the timer counts those. One macrotick can be
+shorter or longer than nominal where the schedule starts or stops, and the
+load on integration is no macrotick start. A firing in the clock in which a
+write takes effect is decided from the old register, as for the absolute
+timers.
 
 Clock synchronization status
 ----------------------------
@@ -566,6 +686,56 @@ Bits   Field          Access Reset Description
 7      rate_clamped   RO     0     The rate correction was clamped, always 0
                                    after an even cycle
 ====== ============== ====== ===== =========================================
+
+**CHAN_SLOT_A** (0x0308) and **CHAN_SLOT_B** (0x030C)
+
+Each holds the last static slot in which its channel had a status that is not
+0, that is, activity, a frame or an error on that channel. It is updated at the
+static slot end, like SLOT_STATUS, and keeps its value through slots in which
+the channel saw nothing.
+
+====== ======== ====== ===== =====================================================
+Bits   Field    Access Reset Description
+====== ======== ====== ===== =====================================================
+10:0   slot_id  RO     0     Slot number
+16:11  status   RO     0     Channel status, bits as in `Channel status`_
+22:17  cycle    RO     0     Cycle count of the slot
+====== ======== ====== ===== =====================================================
+
+**SYNC_COUNT** (0x0310), **SYNC_ID_EVEN0..7** (0x0320 to 0x033C) and
+**SYNC_ID_ODD0..7** (0x0340 to 0x035C)
+
+These list the slot IDs of the sync frames whose deviations entered the clock
+synchronization in the last even and the last odd cycle, in the order the
+readings were taken. The own reading of a sync
+node is listed under its key slot. A list holds at most 15 entries. Entry 2i
+is in bits 9:0 of word i and entry 2i + 1 in bits 25:16, and entries past the
+count read 0. A list and its count are replaced together, at the same moment
+as SYNC_FLAGS is taken into ERROR_FLAGS, which is the start of the next cycle
+or the stop of the schedule.
+
+====== ========== ====== ===== =====================================================
+Bits   Field      Access Reset Description
+====== ========== ====== ===== =====================================================
+3:0    even       RO     0     Entries in the even list
+11:8   odd        RO     0     Entries in the odd list
+21:16  even_cycle RO     0     Cycle count of the even list
+29:24  odd_cycle  RO     0     Cycle count of the odd list
+====== ========== ====== ===== =====================================================
+
+**OFFSET_HISTORY** (0x0314)
+
+====== ====== ====== ===== ===========================================================
+Bits   Field  Access Reset Description
+====== ====== ====== ===== ===========================================================
+15:0   even   RO     0     Offset correction of the last even cycle, signed microticks
+31:16  odd    RO     0     Offset correction of the last odd cycle, signed microticks
+====== ====== ====== ===== ===========================================================
+
+OFFSET_HISTORY is updated with the sync lists. Together with SYNC_STATUS it
+gives the corrections that the node measured and applied in both cycles of the
+last pair. The values are after the limits of SYNC_LIMITS, and SYNC_FLAGS
+tells whether a limit acted in the last cycle.
 
 Buffer status and FIFO
 ----------------------
@@ -1040,6 +1210,20 @@ software must accept both.
    * - A second IBF_CMD, or a second OBF_CMD, while the shadow is busy
      - The second command answers SLVERR and sets ERROR_FLAGS[10] or [11].
        Nothing else changes, and the first transfer completes.
+   * - Timer register write and a firing of the same timer in one clock
+     - The firing is decided from the old register and sets its IRQ_STATUS
+       bit. The written value stands, enable bit included. A relative timer
+       restarts from the written count.
+   * - CHAN_ERR_A or CHAN_ERR_B clear and a counted slot end in one clock
+     - The counter is cleared first and then counts the slot, so it reads 1.
+   * - MTS_CTRL request written in the clock in which that symbol is sent
+     - The request bit stays set, and a new symbol is sent in a later symbol
+       window.
+   * - Cycle end during a read of MEMBERSHIP_LO and MEMBERSHIP_HI, or of
+       TIME_LO and TIME_HI
+     - The second register returns the copy taken by the read of the first,
+       so you read one vector, or one instant, whole when you read the first
+       register first.
    * - POC command and configuration write
      - The port takes one write at a time, so they never meet in one cycle. A
        command is taken before its B response, so a configuration write
@@ -1057,6 +1241,6 @@ software must accept both.
      - Fixed priority, word by word: encoder fetch, transmit header read,
        host transfer, receive commit. Within one level, channel A goes before
        channel B. A host transfer waits only for fetches and header reads,
-       under 1 us in all. A commit of 64 words takes 76 clk_i cycles when
+       under 1 us in all. A commit of 64 words takes 77 clk_i cycles when
        nothing else uses the RAM, and longer behind host transfers. It has
        9 us before the next frame on its channel needs the transient buffer.
