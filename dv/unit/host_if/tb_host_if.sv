@@ -136,6 +136,13 @@ module tb_host_if;
       .enc_underrun_i     (enc_underrun),
       .lock_late_i        (lock_late),
       .mh_evt_i           (mh_evt),
+      .cs_reading_i       ('0),
+      .poc_evt_i          ('0),
+      .mem_status_i       ('0),
+      .bg_evt_i           ('0),
+      .mts_pending_o      (),
+      .mts_sent_i         (2'b00),
+      .mts_rx_i           (2'b00),
       .rbus_req_o         (rbus_req),
       .rbus_rsp_i         (rbus_rsp),
       .irq_o              (irq)
