@@ -635,7 +635,7 @@ module stg_host_if_regs
     read_value[IdxOffsetHistory] = offset_history;
     for (int word = 0; word < SyncIdWords; word++) begin
       read_value[int'(IdxSyncIdEven)+word] = sync_id_even[word];
-      read_value[int'(IdxSyncIdOdd)+word] = sync_id_odd[word];
+      read_value[int'(IdxSyncIdOdd)+word]  = sync_id_odd[word];
     end
   end
 
@@ -700,9 +700,9 @@ module stg_host_if_regs
   `STG_ASSERT(CmdStrobeOneClock, cmd_valid_q |=> !cmd_valid_q)
   `STG_ASSERT(CfgLockedOutsideConfig, poc_i.state != POC_CONFIG |=> $stable(cfg_o))
   `STG_ASSERT(MtsOnlyWhenActive, |mts_request_q |-> poc_state_q == POC_NORMAL_ACTIVE)
-  `STG_ASSERT(IrqLinesFollowStatus, irq_q == {
-              |(irq_status_q & irq_enable_q & irq_line_q),
-              |(irq_status_q & irq_enable_q & ~irq_line_q)})
+  `STG_ASSERT(
+      IrqLinesFollowStatus,
+      irq_q == {|(irq_status_q & irq_enable_q & irq_line_q), |(irq_status_q & irq_enable_q & ~irq_line_q)})
 
   // Check that every register has its own offset
   `STG_ASSERT_INIT(RegOffsetsDistinct, distinct_offsets())

@@ -5,24 +5,24 @@ module stg_host_if_status
 #(
     parameter int unsigned SyncIdWords = 8
 ) (
-    input  logic                                clk_i,
-    input  logic                                rst_n_i,
-    input  stg_tb_t                             tb_i,
+    input  logic                               clk_i,
+    input  logic                               rst_n_i,
+    input  stg_tb_t                            tb_i,
     input  logic             [StaticSlotW-1:0] static_slots_i,
-    input  stg_slot_result_t                    slot_result_i,
-    input  logic                                slot_result_valid_i,
-    input  stg_sync_evt_t                       reading_i,
-    input  logic                                cs_sample_i,
-    input  stg_cs_status_t                      cs_status_i,
+    input  stg_slot_result_t                   slot_result_i,
+    input  logic                               slot_result_valid_i,
+    input  stg_sync_evt_t                      reading_i,
+    input  logic                               cs_sample_i,
+    input  stg_cs_status_t                     cs_status_i,
     // counter clears, one per channel and byte lane
-    input  logic             [            2:0] chan_err_clear_i [NumChannels],
-    output logic             [           31:0] chan_err_o       [NumChannels],
-    output logic                                chan_err_inc_o,
-    output logic             [           31:0] chan_slot_o      [NumChannels],
+    input  logic             [            2:0] chan_err_clear_i   [NumChannels],
+    output logic             [           31:0] chan_err_o         [NumChannels],
+    output logic                               chan_err_inc_o,
+    output logic             [           31:0] chan_slot_o        [NumChannels],
     output logic             [           31:0] sync_count_o,
     output logic             [           31:0] offset_history_o,
-    output logic             [           31:0] sync_id_even_o   [SyncIdWords],
-    output logic             [           31:0] sync_id_odd_o    [SyncIdWords]
+    output logic             [           31:0] sync_id_even_o     [SyncIdWords],
+    output logic             [           31:0] sync_id_odd_o      [SyncIdWords]
 );
 
   `include "stg_assert.svh"
@@ -70,8 +70,8 @@ module stg_host_if_status
   // Count errors per channel, a clear in the same clock counting first
   always_comb begin
     for (int ch = 0; ch < NumChannels; ch++) begin
-      hit[ch][KindSyntax] = static_result && chan_status[ch].syntax_err;
-      hit[ch][KindContent] = static_result && chan_status[ch].content_err;
+      hit[ch][KindSyntax]   = static_result && chan_status[ch].syntax_err;
+      hit[ch][KindContent]  = static_result && chan_status[ch].content_err;
       hit[ch][KindBoundary] = static_result && chan_status[ch].boundary_err;
       for (int kind = 0; kind < NumKinds; kind++) begin
         err_count_d[ch][kind] = chan_err_clear_i[ch][kind] ? '0 : err_count_q[ch][kind];
@@ -104,19 +104,17 @@ module stg_host_if_status
       for (int index = 0; index < MaxSyncSlots; index++) begin
         work_id_q[index] <= '0;
         even_id_q[index] <= '0;
-        odd_id_q[index] <= '0;
+        odd_id_q[index]  <= '0;
       end
       even_offset_q <= '0;
-      odd_offset_q <= '0;
+      odd_offset_q  <= '0;
     end else begin
       err_count_q <= err_count_d;
 
       // Keep the last static slot with a status on each channel
       for (int ch = 0; ch < NumChannels; ch++) begin
         if (static_result && chan_status[ch] != '0) begin
-          chan_slot_q[ch] <= {
-            9'b0, slot_result_i.cycle, chan_status[ch], slot_result_i.slot_id
-          };
+          chan_slot_q[ch] <= {9'b0, slot_result_i.cycle, chan_status[ch], slot_result_i.slot_id};
         end
       end
 
@@ -136,12 +134,12 @@ module stg_host_if_status
           end
         end
         if (collect_odd_q) begin
-          odd_count_q <= work_count_q;
-          odd_cycle_q <= collect_cycle_q;
+          odd_count_q  <= work_count_q;
+          odd_cycle_q  <= collect_cycle_q;
           odd_offset_q <= cs_status_i.offset;
         end else begin
-          even_count_q <= work_count_q;
-          even_cycle_q <= collect_cycle_q;
+          even_count_q  <= work_count_q;
+          even_cycle_q  <= collect_cycle_q;
           even_offset_q <= cs_status_i.offset;
         end
       end
@@ -173,7 +171,7 @@ module stg_host_if_status
       sync_id_odd_o[word][StaticSlotW-1:0] = odd_id_q[2*word];
       if (2 * word + 1 < MaxSyncSlots) begin
         sync_id_even_o[word][16+:StaticSlotW] = even_id_q[2*word+1];
-        sync_id_odd_o[word][16+:StaticSlotW] = odd_id_q[2*word+1];
+        sync_id_odd_o[word][16+:StaticSlotW]  = odd_id_q[2*word+1];
       end
     end
   end

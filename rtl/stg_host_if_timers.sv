@@ -6,17 +6,17 @@ module stg_host_if_timers
     parameter int unsigned NumTimers = 3,
     parameter int unsigned RelCountW = 24
 ) (
-    input  logic                       clk_i,
-    input  logic                       rst_n_i,
-    input  stg_tb_t                    tb_i,
+    input  logic                    clk_i,
+    input  logic                    rst_n_i,
+    input  stg_tb_t                 tb_i,
     // register writes, one strobe per timer register
-    input  logic       [NumTimers-1:0] wr_i,
-    input  logic       [         31:0] wr_data_i,
-    input  logic       [         31:0] wr_mask_i,
+    input  logic    [NumTimers-1:0] wr_i,
+    input  logic    [         31:0] wr_data_i,
+    input  logic    [         31:0] wr_mask_i,
     // register contents
-    output logic       [         31:0] cfg_o      [NumTimers],
-    output logic       [RelCountW-1:0] rel_count_o,
-    output logic       [NumTimers-1:0] fire_o
+    output logic    [         31:0] cfg_o      [NumTimers],
+    output logic    [RelCountW-1:0] rel_count_o,
+    output logic    [NumTimers-1:0] fire_o
 );
 
   `include "stg_assert.svh"

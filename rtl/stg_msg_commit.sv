@@ -69,9 +69,9 @@ module stg_msg_commit
   stg_rx_hdr_t                        rx_header;
   stg_slot_status_t                   slot_status;
 
-  logic                               tbuf_read_en     [NumChannels];
+  logic                               tbuf_read_en      [NumChannels];
   logic             [  TbufAddrW-1:0] tbuf_read_addr;
-  logic             [           31:0] tbuf_rdata       [NumChannels];
+  logic             [           31:0] tbuf_rdata        [NumChannels];
   logic                               tbuf_collision;
   logic                               active_q;
   logic             [MsgRamAddrW-1:0] target_pointer_q;
@@ -82,7 +82,7 @@ module stg_msg_commit
 
   // Port A of each transient buffer only writes
   /* verilator lint_off UNUSEDSIGNAL */
-  logic             [           31:0] tbuf_unused      [NumChannels];
+  logic             [           31:0] tbuf_unused       [NumChannels];
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Transient buffers, written by frame processing and read by the copy
@@ -224,29 +224,29 @@ module stg_msg_commit
 
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
-      state_q          <= COMMIT_IDLE;
-      result_q         <= '0;
-      encode_start_q   <= 1'b0;
-      target_q         <= '0;
-      to_fifo_q        <= 1'b0;
-      changed_q        <= 1'b0;
-      words_q          <= '0;
-      index_q          <= '0;
-      target_pointer_q <= '0;
-      target_length_q  <= '0;
-      target_irq_q     <= 1'b0;
+      state_q           <= COMMIT_IDLE;
+      result_q          <= '0;
+      encode_start_q    <= 1'b0;
+      target_q          <= '0;
+      to_fifo_q         <= 1'b0;
+      changed_q         <= 1'b0;
+      words_q           <= '0;
+      index_q           <= '0;
+      target_pointer_q  <= '0;
+      target_length_q   <= '0;
+      target_irq_q      <= 1'b0;
       target_new_data_q <= 1'b0;
-      target_pending_q <= 1'b0;
-      read_valid_q     <= 1'b0;
+      target_pending_q  <= 1'b0;
+      read_valid_q      <= 1'b0;
     end else begin
-      state_q        <= state_d;
-      encode_start_q <= state_q == COMMIT_COMPARE;
-      index_q        <= index_d;
-      read_valid_q   <= read_valid_d;
+      state_q           <= state_d;
+      encode_start_q    <= state_q == COMMIT_COMPARE;
+      index_q           <= index_d;
+      read_valid_q      <= read_valid_d;
 
       // Sample the target flags, which stay put while the commit holds the lock
       target_new_data_q <= new_data_i[target_q];
-      target_pending_q <= pending_i[target_q];
+      target_pending_q  <= pending_i[target_q];
       if (slot_result_ready_o && slot_result_valid_i) begin
         result_q <= slot_result_i;
       end

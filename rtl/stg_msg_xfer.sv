@@ -80,7 +80,7 @@ module stg_msg_xfer
   assign take_output = state_q == XFER_IDLE && obf_wait_q.valid && !take_input;
 
   assign header_words = WordCountW'(4);
-  assign header_last  = issue_q == header_words - 1'b1;
+  assign header_last = issue_q == header_words - 1'b1;
 
   always_comb begin
     state_d = state_q;

@@ -246,9 +246,9 @@ module stg_time_base_init
   // Convert the position to DDA steps and phase at nominal rate
   always_comb begin
     unique case (cfg_i.rate)
-      RATE_5M: step = (StepW'(position_q) << 5) + (StepW'(position_q) << 3) + StepW'(remainder_q);
+      RATE_5M:  step = (StepW'(position_q) << 5) + (StepW'(position_q) << 3) + StepW'(remainder_q);
       RATE_2M5: step = (StepW'(position_q) << 4) + (StepW'(position_q) << 2) + StepW'(remainder_q);
-      default: step = (StepW'(position_q) << 6) + (StepW'(position_q) << 4) + StepW'(remainder_q);
+      default:  step = (StepW'(position_q) << 6) + (StepW'(position_q) << 4) + StepW'(remainder_q);
     endcase
   end
   assign step_o = step_q;
