@@ -634,7 +634,8 @@ Bits   Field      Access Reset Description
 Bits   Field      Access Reset Description
 ====== ========== ====== ===== ==================================================
 23:0   left       RO     0     Macroticks left until the timer fires, the firing
-                               one included, 0 while the timer is disabled
+                               one included. It reads 0 while the timer is
+                               disabled, and after a start with count 0
 ====== ========== ====== ===== ==================================================
 
 Every write to REL_TIMER_CFG that leaves enable set starts the timer again:
