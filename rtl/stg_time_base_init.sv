@@ -72,13 +72,18 @@ module stg_time_base_init
   logic [PosW-1:0] cycle_len;
   logic [PosW-1:0] slot_len;
   logic deadline;
+  logic at_target_q;
 
   assign mt_ut = ut_per_mt(cfg_i.rate);
   assign cycle_len = PosW'(cfg_i.cycle_len);
   assign slot_len = PosW'(cfg_i.static_slot_len);
   assign target = stamp_i + StampW'(LeadUt);
   assign elapsed_full = target - init_i.ap_stamp;
-  assign deadline = utick_i && stamp_next_i == target_q;
+
+  // Compare the stamp with the target a clock ahead
+  // at_target_q holds whether the current stamp is one short of the current target, so the load
+  // decision on the microtick is a single gate after the prescaler.
+  assign deadline = utick_i && at_target_q;
 
   // Scale to multiples of five microticks
   always_comb begin
@@ -203,6 +208,7 @@ module stg_time_base_init
     if (!rst_n_i) begin
       state_q <= INIT_IDLE;
       target_q <= '0;
+      at_target_q <= 1'b0;
       elapsed_q <= '0;
       cycle_q <= '0;
       slot_q <= '0;
@@ -216,6 +222,7 @@ module stg_time_base_init
     end else begin
       state_q <= state_d;
       target_q <= target_d;
+      at_target_q <= stamp_next_i == target_d - 1'b1;
       elapsed_q <= elapsed_d;
       cycle_q <= cycle_d;
       slot_q <= slot_d;
