@@ -7,7 +7,7 @@ BUILD := $(CURDIR)/build
 UNITS := $(sort $(notdir $(wildcard dv/unit/*)))
 FILELISTS := rtl/stg_ttcc.f
 
-.PHONY: all lint elab test test-unit test-top mutants synth clean ci
+.PHONY: all lint elab test test-unit test-top test-cluster mutants synth clean ci
 
 all: lint elab test
 
@@ -29,13 +29,16 @@ elab:
 
 # Unit testbenches and top-level tests
 test:
-	@bash scripts/test_all.sh $(UNITS)
+	@BUILD=$(BUILD) bash scripts/test_all.sh $(UNITS)
 
 test-unit:
 	@bash scripts/run_tests.sh dv/unit/$(UNIT) tb_$(UNIT) $(BUILD)/$(UNIT) $(TEST)
 
 test-top:
 	@bash scripts/run_tests.sh dv/top tb_top $(BUILD)/top $(TEST)
+
+test-cluster:
+	@bash scripts/run_tests.sh dv/cluster tb_top $(BUILD)/cluster $(TEST)
 
 mutants:
 	@python3 scripts/mutants.py run

@@ -1,7 +1,8 @@
 #!/usr/bin/env bash
-# Run one test: <binary> TAB <log> TAB <name and plusargs>
+# Run one test: <binary> TAB <log> TAB <test|known> TAB <name and plusargs>
+# A known failure prints KNOWN-FAIL while it fails, and FAIL once it passes, so its mark is removed
 set -u
-IFS=$'\t' read -r binary log line <<<"$1"
+IFS=$'\t' read -r binary log mark line <<<"$1"
 name=${line%% *}
 args=${line#"$name"}
 timeout_s=${STG_TEST_TIMEOUT:-3600}
@@ -12,9 +13,17 @@ rc=$?
 secs=$(( $(date +%s) - start ))
 if [ $rc -eq 0 ] && tail -n 5 "$log" | grep -q "TEST PASSED" &&
     ! grep -q "%Error\|Assertion failed\|assertion .* failed" "$log"; then
-  echo "PASS $name (${secs}s)"
+  if [ "$mark" = known ]; then
+    echo "FAIL $name (${secs}s): marked known: in its test list but passes now, remove the mark"
+  else
+    echo "PASS $name (${secs}s)"
+  fi
 else
   [ $rc -eq 124 ] && echo "time-out after ${timeout_s}s" >>"$log"
-  echo "FAIL $name (${secs}s, exit $rc), log $log"
-  tail -n 15 "$log" | sed 's/^/    /'
+  if [ "$mark" = known ]; then
+    echo "KNOWN-FAIL $name (${secs}s, exit $rc), log $log"
+  else
+    echo "FAIL $name (${secs}s, exit $rc), log $log"
+    tail -n 15 "$log" | sed 's/^/    /'
+  fi
 fi

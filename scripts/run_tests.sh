@@ -13,12 +13,9 @@ jobs=${STG_JOBS:-1}
 
 bash "$root/scripts/build_tb.sh" "$dir" "$top" "$build" || { echo "0 passed, 1 failed"; exit 1; }
 
-# Run the selected lines of the list
-grep -v '^\s*\(#.*\)\?$' "$dir/tests.txt" | while read -r name args; do
-  if [ -z "$filter" ] || [ "$name" = "$filter" ]; then
-    printf '%s\t%s\t%s\n' "$build/obj/$top" "$build/$name.log" "$name $args"
-  fi
-done >"$build/runs.tsv"
+# Run the selected lines of the list, longest first
+bash "$root/scripts/test_list.sh" "$dir" "$top" "$build" "$filter" | sort -t $'\t' -k1,1nr |
+  cut -f 2- >"$build/runs.tsv"
 if [ ! -s "$build/runs.tsv" ]; then
   echo "no test named '$filter' in $dir/tests.txt"
   echo "0 passed, 1 failed"
@@ -28,5 +25,7 @@ xargs -P "$jobs" -d '\n' -n 1 bash "$root/scripts/run_one.sh" <"$build/runs.tsv"
 cat "$build/results.txt"
 pass=$(grep -c '^PASS' "$build/results.txt")
 fail=$(grep -c '^FAIL' "$build/results.txt")
+known=$(grep -c '^KNOWN-FAIL' "$build/results.txt")
+[ "$known" -gt 0 ] && echo "$known known failures"
 echo "$pass passed, $fail failed"
 [ "$fail" -eq 0 ]

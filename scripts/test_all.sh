@@ -1,36 +1,41 @@
 #!/usr/bin/env bash
 # Build every testbench, run every test list in parallel, then print one summary line
+#   test_all.sh <unit>...   (BUILD sets the build folder)
 set -u
 root=$(cd "$(dirname "$0")/.." && pwd)
 export STG_ROOT=$root
+out=${BUILD:-$root/build}
+mkdir -p "$out"
 jobs=$(nproc)
 builds=()
 for unit in "$@"; do
-  builds+=("$root/dv/unit/$unit tb_$unit $root/build/$unit")
+  builds+=("$root/dv/unit/$unit tb_$unit $out/$unit")
 done
-[ -f "$root/dv/top/tests.txt" ] && builds+=("$root/dv/top tb_top $root/build/top")
+[ -f "$root/dv/top/tests.txt" ] && builds+=("$root/dv/top tb_top $out/top")
+[ -f "$root/dv/cluster/tests.txt" ] && builds+=("$root/dv/cluster tb_top $out/cluster")
 
 # Build the testbenches, a few at a time
 printf '%s\n' "${builds[@]}" | STG_BUILD_JOBS=2 xargs -P "$(( (jobs + 1) / 2 ))" -L 1 bash "$root/scripts/build_tb.sh" \
-  >"$root/build/test-build.log" 2>&1
-cat "$root/build/test-build.log"
+  >"$out/test-build.log" 2>&1
+cat "$out/test-build.log"
 
-# Collect and run every test line
-: >"$root/build/test-runs.tsv"
+# Collect every test line, and run the longest expected first
+: >"$out/test-runs.tsv"
 fail_builds=0
 for entry in "${builds[@]}"; do
   read -r dir top build <<<"$entry"
-  if [ ! -x "$build/obj/$top" ] || grep -q "FAIL build $top" "$root/build/test-build.log"; then
-    echo "FAIL build $top"
+  if [ ! -x "$build/obj/$top" ] || grep -q "FAIL build $top .*$build\$" "$out/test-build.log"; then
+    echo "FAIL build $dir"
     fail_builds=$((fail_builds + 1))
     continue
   fi
-  grep -v '^\s*\(#.*\)\?$' "$dir/tests.txt" | while read -r name args; do
-    printf '%s\t%s\t%s\n' "$build/obj/$top" "$build/$name.log" "$name $args"
-  done >>"$root/build/test-runs.tsv"
+  bash "$root/scripts/test_list.sh" "$dir" "$top" "$build" >>"$out/test-runs.tsv"
 done
-xargs -P "$jobs" -d '\n' -n 1 bash "$root/scripts/run_one.sh" <"$root/build/test-runs.tsv" | tee "$root/build/test-results.txt"
-pass=$(grep -c '^PASS' "$root/build/test-results.txt")
-fail=$(( $(grep -c '^FAIL' "$root/build/test-results.txt") + fail_builds ))
+sort -t $'\t' -k1,1nr "$out/test-runs.tsv" | cut -f 2- |
+  xargs -P "$jobs" -d '\n' -n 1 bash "$root/scripts/run_one.sh" | tee "$out/test-results.txt"
+pass=$(grep -c '^PASS' "$out/test-results.txt")
+fail=$(( $(grep -c '^FAIL' "$out/test-results.txt") + fail_builds ))
+known=$(grep -c '^KNOWN-FAIL' "$out/test-results.txt")
+echo "known failures: $known"
 echo "test: $pass passed, $fail failed"
 [ "$fail" -eq 0 ] && [ "$pass" -gt 0 ]

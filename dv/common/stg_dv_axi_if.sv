@@ -26,6 +26,21 @@ interface stg_dv_axi_if (
   logic        [31:0] rdata;
   logic        [ 1:0] rresp;
 
+  // The manager drives one packed word, so the simulator watches one member per interface
+  stg_dv_pkg::axi_req_t req;
+
+  assign awvalid = req.awvalid;
+  assign awaddr  = req.awaddr;
+  assign awprot  = req.awprot;
+  assign wvalid  = req.wvalid;
+  assign wdata   = req.wdata;
+  assign wstrb   = req.wstrb;
+  assign bready  = req.bready;
+  assign arvalid = req.arvalid;
+  assign araddr  = req.araddr;
+  assign arprot  = req.arprot;
+  assign rready  = req.rready;
+
   // Check the subordinate side of every handshake
   logic               bvalid_q;
   logic               bready_q;
@@ -36,10 +51,18 @@ interface stg_dv_axi_if (
   logic        [ 1:0] rresp_q;
   int unsigned        violations;
 
-  initial violations = 0;
+  int unsigned        reset_edges;
 
+  initial begin
+    violations  = 0;
+    reset_edges = 0;
+  end
+
+  // Skip the first two edges in reset. Flops that start at random and lie behind the reset
+  // synchronizer see no falling reset edge in simulation, so they reset only at the first clock.
   always @(posedge clk) begin
-    if (!rst_n && (awready || wready || arready || bvalid || rvalid)) begin
+    reset_edges <= rst_n ? 0 : (reset_edges < 3 ? reset_edges + 1 : reset_edges);
+    if (!rst_n && reset_edges >= 2 && (awready || wready || arready || bvalid || rvalid)) begin
       violations++;
       $error("AXI: ready or valid high during reset");
     end

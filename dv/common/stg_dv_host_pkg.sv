@@ -38,17 +38,17 @@ package stg_dv_host_pkg;
     endfunction
 
     task automatic reset_signals();
-      vif.awvalid <= 1'b0;
-      vif.awaddr  <= '0;
-      vif.awprot  <= '0;
-      vif.wvalid  <= 1'b0;
-      vif.wdata   <= '0;
-      vif.wstrb   <= '0;
-      vif.bready  <= 1'b0;
-      vif.arvalid <= 1'b0;
-      vif.araddr  <= '0;
-      vif.arprot  <= '0;
-      vif.rready  <= 1'b0;
+      vif.req.awvalid <= 1'b0;
+      vif.req.awaddr  <= '0;
+      vif.req.awprot  <= '0;
+      vif.req.wvalid  <= 1'b0;
+      vif.req.wdata   <= '0;
+      vif.req.wstrb   <= '0;
+      vif.req.bready  <= 1'b0;
+      vif.req.arvalid <= 1'b0;
+      vif.req.araddr  <= '0;
+      vif.req.arprot  <= '0;
+      vif.req.rready  <= 1'b0;
       write_busy = 1'b0;
       read_busy  = 1'b0;
     endtask
@@ -72,27 +72,27 @@ package stg_dv_host_pkg;
       fork
         begin
           repeat (random_delay()) @(posedge vif.clk);
-          vif.awvalid <= 1'b1;
-          vif.awaddr  <= addr;
-          vif.awprot  <= 3'(random_below(8));
+          vif.req.awvalid <= 1'b1;
+          vif.req.awaddr  <= addr;
+          vif.req.awprot  <= 3'(random_below(8));
           count = 0;
           do begin
             @(posedge vif.clk);
             if (++count > timeout) timed_out("write address");
           end while (!vif.awready);
-          vif.awvalid <= 1'b0;
+          vif.req.awvalid <= 1'b0;
         end
         begin
           repeat (random_delay()) @(posedge vif.clk);
-          vif.wvalid <= 1'b1;
-          vif.wdata  <= data;
-          vif.wstrb  <= strb;
+          vif.req.wvalid <= 1'b1;
+          vif.req.wdata  <= data;
+          vif.req.wstrb  <= strb;
           count = 0;
           do begin
             @(posedge vif.clk);
             if (++count > timeout) timed_out("write data");
           end while (!vif.wready);
-          vif.wvalid <= 1'b0;
+          vif.req.wvalid <= 1'b0;
         end
       join
 
@@ -102,12 +102,12 @@ package stg_dv_host_pkg;
       forever begin
         if (ready_q && vif.bvalid) break;
         ready_q = (random_delay() == 0);
-        vif.bready <= ready_q;
+        vif.req.bready <= ready_q;
         @(posedge vif.clk);
         if (++count > timeout) timed_out("write response");
       end
       resp = vif.bresp;
-      vif.bready <= 1'b0;
+      vif.req.bready <= 1'b0;
       writes++;
       if (resp != RespOkay) slverrs++;
       if (verbose) $display("%t %s: write %04h = %08h resp %0d", $realtime, name, addr, data, resp);
@@ -121,15 +121,15 @@ package stg_dv_host_pkg;
       read_busy = 1'b1;
       @(posedge vif.clk);
       repeat (random_delay()) @(posedge vif.clk);
-      vif.arvalid <= 1'b1;
-      vif.araddr  <= addr;
-      vif.arprot  <= 3'(random_below(8));
+      vif.req.arvalid <= 1'b1;
+      vif.req.araddr  <= addr;
+      vif.req.arprot  <= 3'(random_below(8));
       count = 0;
       do begin
         @(posedge vif.clk);
         if (++count > timeout) timed_out("read address");
       end while (!vif.arready);
-      vif.arvalid <= 1'b0;
+      vif.req.arvalid <= 1'b0;
 
       // Accept the data with random backpressure
       ready_q = 1'b0;
@@ -137,13 +137,13 @@ package stg_dv_host_pkg;
       forever begin
         if (ready_q && vif.rvalid) break;
         ready_q = (random_delay() == 0);
-        vif.rready <= ready_q;
+        vif.req.rready <= ready_q;
         @(posedge vif.clk);
         if (++count > timeout) timed_out("read data");
       end
       data = vif.rdata;
       resp = vif.rresp;
-      vif.rready <= 1'b0;
+      vif.req.rready <= 1'b0;
       reads++;
       if (resp != RespOkay) slverrs++;
       if (verbose) $display("%t %s: read %04h = %08h resp %0d", $realtime, name, addr, data, resp);

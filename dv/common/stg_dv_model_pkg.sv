@@ -64,6 +64,9 @@ package stg_dv_model_pkg;
     int injected_rejected;
     chan_expect_t expect_chan[2];
 
+    // A channel whose status the test cannot predict, near the edge of a line fault
+    bit dont_care[2];
+
     function new(string name);
       this.name = name;
       frames_checked = 0;
@@ -80,6 +83,7 @@ package stg_dv_model_pkg;
       injected_rejected = 0;
       expect_chan[0].enabled = 1'b0;
       expect_chan[1].enabled = 1'b0;
+      dont_care = '{1'b0, 1'b0};
     endfunction
 
     function automatic void add_node(node_cfg_t c);
@@ -174,7 +178,7 @@ package stg_dv_model_pkg;
       p.buffer = tx_buffer(sender, slot, cycle, ch);
       p.header.sync = c.sync_node && slot == c.key_slot;
       p.header.startup = c.coldstart && slot == c.key_slot;
-      p.header.membership = 1'b0;
+      p.header.membership = membership_flag(sender, cycle);
       p.header.slot_id = slot;
       p.header.cycle = cycle;
       p.header.node_id = c.node_id;
@@ -191,6 +195,12 @@ package stg_dv_model_pkg;
         p.header.null_frame = 1'b1;
       end
       return p;
+    endfunction
+
+    // Membership flag and vector a sender carries. Membership is not built, so no frame carries
+    // a vector. Its prediction from the received sets belongs here.
+    function automatic bit membership_flag(int sender, int cycle);
+      return 1'b0;
     endfunction
 
     // Find the sender of a slot, the node that plans a frame on either channel
@@ -274,7 +284,9 @@ package stg_dv_model_pkg;
           if (expect_chan[ch].syntax_any) got.syntax_err = e.syntax_err;
           if (expect_chan[ch].content_any) got.content_err = e.content_err;
         end
-        if (lenient) begin
+        if (dont_care[ch]) begin
+          e.valid_frame = got.valid_frame;
+        end else if (lenient) begin
           if (injected[ch]) begin
             if (got.valid_frame)
               report($sformatf("%s: corrupted frame on channel %s accepted", where, ch ? "B" : "A"
@@ -335,8 +347,13 @@ package stg_dv_model_pkg;
                s.null_frame,
                p[chosen].header.null_frame
                ));
-      if (s.membership != 1'b0)
-        report($sformatf("%s: status membership flag set, no sender carries a vector", where));
+      if (s.membership != p[chosen].header.membership)
+        report($sformatf(
+               "%s: status membership flag %0d, expected %0d",
+               where,
+               s.membership,
+               p[chosen].header.membership
+               ));
       if (s.tx_pending)
         report($sformatf("%s: status of a receive buffer shows transmit pending", where));
       if (p[chosen].header.null_frame) begin

@@ -52,6 +52,21 @@ package stg_dv_pkg;
   localparam logic [1:0] RespOkay = 2'b00;
   localparam logic [1:0] RespSlverr = 2'b10;
 
+  // AXI4-Lite manager outputs
+  typedef struct packed {
+    logic        awvalid;
+    logic [15:0] awaddr;
+    logic [2:0]  awprot;
+    logic        wvalid;
+    logic [31:0] wdata;
+    logic [3:0]  wstrb;
+    logic        bready;
+    logic        arvalid;
+    logic [15:0] araddr;
+    logic [2:0]  arprot;
+    logic        rready;
+  } axi_req_t;
+
   // POC commands and states
   typedef enum int {
     CmdNop = 0,

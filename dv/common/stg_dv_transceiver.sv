@@ -3,7 +3,8 @@
 `timescale 1ns / 1ps
 
 module stg_dv_transceiver #(
-    parameter longint unsigned Salt = 1
+    parameter longint unsigned Salt  = 1,
+    parameter bit              Noise = 1
 ) (
     input  logic              clk_i,
     input  logic              txd_i,
@@ -59,26 +60,29 @@ module stg_dv_transceiver #(
 
   // Invert one sample period at a time, changing at the falling clock edge. The gap to the next
   // inverted period is drawn from the geometric distribution, so quiet periods cost no events.
-  initial begin
-    forever begin
-      real p;
-      real u;
-      longint unsigned gap;
-      if (noise_threshold_i == 0) begin
-        @(noise_threshold_i);
-        continue;
+  // A build without noise leaves the process out, as its waits slow every simulation step.
+  if (Noise) begin : g_noise
+    initial begin
+      forever begin
+        real p;
+        real u;
+        longint unsigned gap;
+        if (noise_threshold_i == 0) begin
+          @(noise_threshold_i);
+          continue;
+        end
+        p   = real'(noise_threshold_i) / 4294967296.0;
+        u   = (real'(rand_next(rng) >> 11) + 1.0) / 9007199254740992.0;
+        gap = longint'($floor($ln(u) / $ln(1.0 - p)));
+        samples += gap + 1;
+        if (gap > 2) #(real'(gap - 2) * 12.4);
+        @(negedge clk_i);
+        if (noise_threshold_i == 0) continue;
+        noise = 1'b1;
+        flips++;
+        @(negedge clk_i);
+        noise = 1'b0;
       end
-      p   = real'(noise_threshold_i) / 4294967296.0;
-      u   = (real'(rand_next(rng) >> 11) + 1.0) / 9007199254740992.0;
-      gap = longint'($floor($ln(u) / $ln(1.0 - p)));
-      samples += gap + 1;
-      if (gap > 2) #(real'(gap - 2) * 12.4);
-      @(negedge clk_i);
-      if (noise_threshold_i == 0) continue;
-      noise = 1'b1;
-      flips++;
-      @(negedge clk_i);
-      noise = 1'b0;
     end
   end
 

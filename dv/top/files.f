@@ -6,6 +6,7 @@ ${STG_ROOT}/dv/common/stg_dv_model_pkg.sv
 ${STG_ROOT}/dv/common/stg_dv_delay.sv
 ${STG_ROOT}/dv/common/stg_dv_osc.sv
 ${STG_ROOT}/dv/common/stg_dv_transceiver.sv
+${STG_ROOT}/dv/common/stg_dv_star_gate.sv
 ${STG_ROOT}/dv/common/stg_dv_star.sv
 ${STG_ROOT}/dv/common/stg_dv_wire_mon.sv
 ${STG_ROOT}/dv/common/stg_dv_axi_mem.sv

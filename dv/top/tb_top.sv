@@ -2,15 +2,20 @@
 
 `timescale 1ns / 1ps
 
-module tb_top;
+// Nodes are built for the largest cluster, and a test activates the first +nodes of them.
+// Receive noise can be left out of a build, which speeds up a large cluster.
+module tb_top #(
+    parameter int MaxNodes = 2,
+    parameter bit ReceiveNoise = 1
+);
   import stg_dv_pkg::*;
   import stg_dv_host_pkg::*;
   import stg_dv_model_pkg::*;
 
-  localparam int Nodes = 2;
-  localparam int Drivers = Nodes + 1;
+  localparam int Drivers = MaxNodes + 1;
 
   // Run control
+  int nodes;
   string test_name;
   int seed;
   int errors;
@@ -20,49 +25,60 @@ module tb_top;
   realtime run_start;
 
   // Oscillators and resets
-  int clk_ppb[Nodes];
-  int bg_ppb[Nodes];
-  int jitter_ps[Nodes];
+  int clk_ppb[MaxNodes];
+  int bg_ppb[MaxNodes];
+  int jitter_ps[MaxNodes];
   logic osc_start;
-  logic [Nodes-1:0] rst_n;
-  logic [Nodes-1:0] bg_rst_n;
-  logic [Nodes-1:0] clk;
-  logic [Nodes-1:0] bg_clk;
-  longint unsigned clk_count[Nodes];
+  logic [MaxNodes-1:0] node_on;
+  logic [MaxNodes-1:0] clk_hold;
+  logic [MaxNodes-1:0] bg_clk_hold;
+  logic [MaxNodes-1:0] rst_n;
+  logic [MaxNodes-1:0] bg_rst_n;
+  logic [MaxNodes-1:0] clk;
+  logic [MaxNodes-1:0] bg_clk;
+  longint unsigned clk_count[MaxNodes];
 
   // Line models
-  int tx_rise_ps[Nodes][2];
-  int tx_fall_ps[Nodes][2];
-  int rx_rise_ps[Nodes][2];
-  int rx_fall_ps[Nodes][2];
-  int unsigned noise_threshold[Nodes][2];
-  logic [1:0] rx_force[Nodes][2];
-  logic [Nodes-1:0] tx_block;
+  int tx_rise_ps[MaxNodes][2];
+  int tx_fall_ps[MaxNodes][2];
+  int rx_rise_ps[MaxNodes][2];
+  int rx_fall_ps[MaxNodes][2];
+  int unsigned noise_threshold[MaxNodes][2];
+  logic [1:0] rx_force[MaxNodes][2];
+  logic [MaxNodes-1:0] tx_block;
   logic ignore_bgen;
   int star_delay_ps[2];
   int star_truncate_bits[2];
   int star_bit_ps;
   logic [1:0] star_force[2];
+  int star_skew_input[2];
+  int star_skew_ps[2][MaxNodes];
   logic [1:0] inject;
   logic [Drivers-1:0] star_in[2];
   logic [1:0] star_out;
-  logic node_bus[Nodes][2];
-  logic [1:0] driving[Nodes];
-  logic [1:0] txen_n_all[Nodes];
-  logic [1:0] bgen_n_all[Nodes];
-  logic [1:0] irq_all[Nodes];
+  logic [MaxNodes-1:0] star_rx[2];
+  logic node_bus[MaxNodes][2];
+  logic [1:0] driving[MaxNodes];
+  logic [2*MaxNodes-1:0] driving_flat;
+  logic [1:0] txen_n_all[MaxNodes];
+  logic [1:0] bgen_n_all[MaxNodes];
+  logic [1:0] irq_all[MaxNodes];
   bit check_drivers;
   int driver_overlaps;
 
+  // Engine outputs forced by the testbench, as a babbling node
+  logic [MaxNodes-1:0] babble;
+  logic [1:0] babble_txd[MaxNodes];
+
   // Transmit start times seen at each node's own pins
-  realtime txen_fall[Nodes][2][$];
-  longint unsigned txen_fall_clk[Nodes][2][$];
+  realtime txen_fall[MaxNodes][2][$];
+  longint unsigned txen_fall_clk[MaxNodes][2][$];
 
   // Host models and the reference model
-  virtual stg_dv_axi_if axi_vif[Nodes];
-  stg_dv_host host[Nodes];
+  virtual stg_dv_axi_if axi_vif[MaxNodes];
+  stg_dv_host host[MaxNodes];
   stg_dv_slot_model model;
-  node_cfg_t node_cfg[Nodes];
+  node_cfg_t node_cfg[MaxNodes];
 
   // Self-test memory behind its own host
   logic self_rst_n;
@@ -76,12 +92,14 @@ module tb_top;
   );
 
   // Nodes with oscillators and transceivers
-  for (genvar n = 0; n < Nodes; n++) begin : g_node
+  for (genvar n = 0; n < MaxNodes; n++) begin : g_node
     logic [1:0] rxd;
     logic [1:0] txd;
     logic [1:0] txen_n;
     logic [1:0] bgen_n;
     logic [1:0] irq;
+    logic [1:0] pad_txd;
+    logic [1:0] pad_txen_n;
 
     stg_dv_osc #(
         .Salt(10 + n)
@@ -89,7 +107,8 @@ module tb_top;
         .ppb_i      (clk_ppb[n]),
         .jitter_ps_i(jitter_ps[n]),
         .seed_i     (seed),
-        .start_i    (osc_start),
+        .start_i    (osc_start && node_on[n]),
+        .hold_i     (clk_hold[n]),
         .clk_o      (clk[n])
     );
 
@@ -99,7 +118,8 @@ module tb_top;
         .ppb_i      (bg_ppb[n]),
         .jitter_ps_i(jitter_ps[n]),
         .seed_i     (seed),
-        .start_i    (osc_start),
+        .start_i    (osc_start && node_on[n]),
+        .hold_i     (bg_clk_hold[n]),
         .clk_o      (bg_clk[n])
     );
 
@@ -139,18 +159,23 @@ module tb_top;
         .bgen_n_o     (bgen_n)
     );
 
+    // Replace the engine outputs while the node babbles
+    assign pad_txd    = babble[n] ? babble_txd[n] : txd;
+    assign pad_txen_n = babble[n] ? 2'b00 : txen_n | {2{tx_block[n]}};
+
     for (genvar ch = 0; ch < 2; ch++) begin : g_chan
       logic bus;
       logic drive;
 
       stg_dv_transceiver #(
-          .Salt(100 + 2 * n + ch)
+          .Salt (100 + 2 * n + ch),
+          .Noise(ReceiveNoise)
       ) u_trx (
           .clk_i            (clk[n]),
-          .txd_i            (txd[ch]),
-          .txen_n_i         (txen_n[ch] | tx_block[n]),
+          .txd_i            (pad_txd[ch]),
+          .txen_n_i         (pad_txen_n[ch]),
           .bgen_n_i         (bgen_n[ch]),
-          .bus_i            (star_out[ch]),
+          .bus_i            (star_rx[ch][n]),
           .bus_o            (bus),
           .rxd_o            (rxd[ch]),
           .driving_o        (drive),
@@ -166,6 +191,7 @@ module tb_top;
 
       assign node_bus[n][ch] = bus;
       assign driving[n][ch]  = drive;
+      assign driving_flat[2*n+ch] = drive;
 
       // Record transmit starts at the pins
       always @(negedge txen_n[ch]) begin
@@ -191,21 +217,25 @@ module tb_top;
   // Star couplers, with the testbench as an extra driver
   always_comb begin
     for (int ch = 0; ch < 2; ch++) begin
-      for (int n = 0; n < Nodes; n++) star_in[ch][n] = node_bus[n][ch];
-      star_in[ch][Nodes] = inject[ch];
+      for (int n = 0; n < MaxNodes; n++) star_in[ch][n] = node_bus[n][ch];
+      star_in[ch][MaxNodes] = inject[ch];
     end
   end
 
   for (genvar ch = 0; ch < 2; ch++) begin : g_star
     stg_dv_star #(
-        .Inputs(Drivers)
+        .Inputs   (Drivers),
+        .Receivers(MaxNodes)
     ) u_star (
         .bus_i          (star_in[ch]),
         .bus_o          (star_out[ch]),
+        .rx_o           (star_rx[ch]),
         .delay_ps_i     (star_delay_ps[ch]),
         .truncate_bits_i(star_truncate_bits[ch]),
         .bit_ps_i       (star_bit_ps),
-        .force_i        (star_force[ch])
+        .force_i        (star_force[ch]),
+        .skew_input_i   (star_skew_input[ch]),
+        .skew_ps_i      (star_skew_ps[ch])
     );
   end
 
@@ -224,11 +254,11 @@ module tb_top;
   );
 
   // Flag two nodes driving one channel at once
-  always @(driving[0] or driving[1]) begin
+  always @(driving_flat) begin
     for (int ch = 0; ch < 2; ch++) begin
       int count;
       count = 0;
-      for (int n = 0; n < Nodes; n++) count += int'(driving[n][ch]);
+      for (int n = 0; n < MaxNodes; n++) count += int'(driving[n][ch]);
       if (check_drivers && count > 1) begin
         driver_overlaps++;
         if (driver_overlaps <= 5)
@@ -279,7 +309,7 @@ module tb_top;
   task automatic finish_test();
     int total;
     total = errors + model.errors + driver_overlaps;
-    for (int n = 0; n < Nodes; n++) total += int'(axi_vif[n].violations);
+    for (int n = 0; n < nodes; n++) total += int'(axi_vif[n].violations);
     total += int'(self_axi.violations);
     $display(
         "%t %s: %0d errors (testbench %0d, model %0d, driver overlaps %0d), %0.1f ms simulated",
@@ -310,6 +340,8 @@ module tb_top;
   `include "tb_top_drift.svh"
   `include "tb_top_host.svh"
   `include "tb_top_faults.svh"
+  `include "tb_top_cluster.svh"
+  `include "tb_top_targets.svh"
 
   // Test selection
   initial begin
@@ -321,6 +353,8 @@ module tb_top;
     self_rst_n = 1'b0;
     if (!$value$plusargs("test=%s", test_name)) test_name = "";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("nodes=%d", nodes)) nodes = 2;
+    if (nodes < 2 || nodes > MaxNodes) fail_now($sformatf("+nodes=%0d is outside 2 to %0d", nodes, MaxNodes));
     rng = rand_seed(longint'(seed), 3);
     watchdog_cycles = 80_000_000;
     set_defaults();
@@ -333,7 +367,7 @@ module tb_top;
     rst_n = '0;
     bg_rst_n = '0;
     #0.5;
-    for (int n = 0; n < Nodes; n++) host[n] = new($sformatf("node%0d", n), axi_vif[n], seed + n);
+    for (int n = 0; n < nodes; n++) host[n] = new($sformatf("node%0d", n), axi_vif[n], seed + n);
     run_start = $realtime;
     $display("%t test %s seed %0d", $realtime, test_name, seed);
     case (test_name)
@@ -346,6 +380,11 @@ module tb_top;
       "cut_frame": test_cut_frame();
       "reset_clk": test_reset_clk();
       "noise": test_noise();
+      "precision": test_precision();
+      "restart": test_restart();
+      "collision": test_collision();
+      "stuck": test_stuck();
+      "three_sync": test_three_sync();
       default: fail_now($sformatf("unknown or missing test name \"%s\" (+test=<name>)", test_name));
     endcase
     finish_test();

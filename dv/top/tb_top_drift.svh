@@ -81,7 +81,7 @@ task automatic collect_transmissions(realtime from_ns, realtime to_ns);
     slot   = int'(f.header[35:25]);
     cycle  = int'(f.header[24:19]);
     sender = int'(f.header[11:6]) - 1;
-    if (sender < 0 || sender >= Nodes) continue;
+    if (sender < 0 || sender >= nodes) continue;
     if (last_cycle >= 0 && cycle != last_cycle) abs_cycle += (cycle - last_cycle + 64) % 64;
     last_cycle = cycle;
     cycle_number[abs_cycle] = cycle;
@@ -128,7 +128,7 @@ function automatic bit action_point(int n, int abs_cycle, int slot, output realt
   longint unsigned c1;
   longint unsigned c2;
   first  = node_cfg[n].key_slot;
-  second = first + Nodes;
+  second = first + nodes;
   if (!tx_time(abs_cycle, first, t1, c1) || !tx_time(abs_cycle, second, t2, c2)) return 1'b0;
 
   // The encoder starts one clock after the action point
@@ -201,7 +201,7 @@ task automatic check_sync(int first_abs, int last_abs);
       sync_cycles++;
     end
 
-    for (int n = 0; n < Nodes; n++) begin
+    for (int n = 0; n < nodes; n++) begin
       int j;
       real deviation;
       real deviation_even;
@@ -212,7 +212,7 @@ task automatic check_sync(int first_abs, int last_abs);
       realtime t1;
       longint unsigned k0;
       longint unsigned k1;
-      j = (n + 1) % Nodes;
+      j = (n + 1) % nodes;
       if (!model_deviation(n, j, c, deviation)) continue;
       if (!sample_after(n, c, now_sample)) continue;
       compared++;
@@ -307,8 +307,8 @@ endtask
 task automatic check_rate_learned();
   real mean;
   mean = 0;
-  for (int n = 0; n < Nodes; n++) mean += (1.0 + real'(clk_ppb[n]) * 1.0e-9) / real'(Nodes);
-  for (int n = 0; n < Nodes; n++) begin
+  for (int n = 0; n < nodes; n++) mean += (1.0 + real'(clk_ppb[n]) * 1.0e-9) / real'(nodes);
+  for (int n = 0; n < nodes; n++) begin
     real expected;
     int  rate_now;
     expected = real'(node_cfg[n].cycle_len * ut_per_mt(rate)) *

@@ -183,21 +183,21 @@ task automatic access_at_release(int n, logic [15:0] read_addr, logic [1:0] read
   virtual stg_dv_axi_if bus;
   int count;
   bus = axi_vif[n];
-  bus.arvalid = 1'b0;
-  bus.awvalid = 1'b0;
-  bus.wvalid = 1'b0;
-  bus.rready = 1'b1;
-  bus.bready = 1'b1;
+  bus.req.arvalid = 1'b0;
+  bus.req.awvalid = 1'b0;
+  bus.req.wvalid = 1'b0;
+  bus.req.rready = 1'b1;
+  bus.req.bready = 1'b1;
   @(negedge clk[n]);
   if (bg) bg_rst_n[n] = 1'b1;
   else rst_n[n] = 1'b1;
-  bus.arvalid = 1'b1;
-  bus.araddr  = read_addr;
-  bus.awvalid = 1'b1;
-  bus.awaddr  = write_addr;
-  bus.wvalid  = 1'b1;
-  bus.wdata   = write_value;
-  bus.wstrb   = 4'hF;
+  bus.req.arvalid = 1'b1;
+  bus.req.araddr  = read_addr;
+  bus.req.awvalid = 1'b1;
+  bus.req.awaddr  = write_addr;
+  bus.req.wvalid  = 1'b1;
+  bus.req.wdata   = write_value;
+  bus.req.wstrb   = 4'hF;
   fork
     begin
       count = 0;
@@ -205,7 +205,7 @@ task automatic access_at_release(int n, logic [15:0] read_addr, logic [1:0] read
         @(posedge clk[n]);
         count++;
       end while (!bus.arready && count < 1000);
-      bus.arvalid <= 1'b0;
+      bus.req.arvalid <= 1'b0;
       do @(posedge clk[n]); while (!bus.rvalid && count++ < 1000);
       if (!bus.rvalid) error($sformatf("node %0d: read at reset release never answered", n));
       else if (bus.rresp != read_resp || (read_resp == RespOkay && bus.rdata !== read_value))
@@ -225,7 +225,7 @@ task automatic access_at_release(int n, logic [15:0] read_addr, logic [1:0] read
             bus.rdata,
             bus.rresp
         );
-      bus.rready <= 1'b0;
+      bus.req.rready <= 1'b0;
     end
     begin
       int aw;
@@ -235,8 +235,8 @@ task automatic access_at_release(int n, logic [15:0] read_addr, logic [1:0] read
       while ((bus.awvalid || bus.wvalid) && aw < 1000) begin
         @(posedge clk[n]);
         aw++;
-        if (bus.awready) bus.awvalid <= 1'b0;
-        if (bus.wready) bus.wvalid <= 1'b0;
+        if (bus.awready) bus.req.awvalid <= 1'b0;
+        if (bus.wready) bus.req.wvalid <= 1'b0;
         #0.001;
       end
       w = 0;
@@ -253,7 +253,7 @@ task automatic access_at_release(int n, logic [15:0] read_addr, logic [1:0] read
             write_addr,
             bus.bresp
         );
-      bus.bready <= 1'b0;
+      bus.req.bready <= 1'b0;
     end
   join
   @(posedge clk[n]);
@@ -376,8 +376,9 @@ task automatic test_noise();
   real acceptance;
   realtime started;
   if (!$value$plusargs("frames=%d", frames)) frames = 5000;
+  if (!ReceiveNoise) fail_now("this build leaves out the receive noise");
   setup_schedule(8, 4);
-  for (int n = 0; n < Nodes; n++)
+  for (int n = 0; n < nodes; n++)
     for (int ch = 0; ch < 2; ch++) noise_threshold[n][ch] = 32'd4294967;
   watchdog_cycles = longint'(frames / 6 + 200) * longint'(node_cfg[0].cycle_len) * 80;
   model.lenient   = 1'b1;

@@ -3,18 +3,18 @@
 // Schedule with one rewritten transmit buffer (node 0, slot 3) received by node 1
 task automatic setup_handoff(int payload_words, int extra_mt);
   buffer_t b;
-  for (int n = 0; n < Nodes; n++) begin
-    node_cfg[n] = make_cfg(n, payload_words, 2 * Nodes, extra_mt);
+  for (int n = 0; n < nodes; n++) begin
+    node_cfg[n] = make_cfg(n, payload_words, 2 * nodes, extra_mt);
     model.add_node(node_cfg[n]);
   end
-  for (int n = 0; n < Nodes; n++) begin
+  for (int n = 0; n < nodes; n++) begin
     b = make_buffer(0, 1'b1, n + 1, 0, 0, 1'b1, 1'b1, 4);
     b.continuous = 1'b1;
     model.add_buffer(n, b);
     b = make_buffer(1, 1'b1, n + 3, 0, 0, 1'b1, 1'b1, n == 0 ? payload_words : 4);
     b.continuous = 1'b1;
     model.add_buffer(n, b);
-    b = make_buffer(8, 1'b0, (n + 1) % Nodes + 3, 0, 0, 1'b1, 1'b1, payload_words);
+    b = make_buffer(8, 1'b0, (n + 1) % nodes + 3, 0, 0, 1'b1, 1'b1, payload_words);
     model.add_buffer(n, b);
   end
   $display("slot %0d MT, cycle %0d MT", node_cfg[0].slot_len, node_cfg[0].cycle_len);

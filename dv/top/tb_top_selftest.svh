@@ -202,7 +202,7 @@ task automatic test_selftest();
   if (flip_rate < 0.75e-3 || flip_rate > 1.25e-3) error($sformatf("noise rate %0.2e", flip_rate));
 
   // Show the nodes' line outputs in reset
-  for (int n = 0; n < Nodes; n++)
+  for (int n = 0; n < nodes; n++)
     $display(
         "selftest: node %0d in reset drives txen_n %b bgen_n %b", n, txen_n_all[n], bgen_n_all[n]
     );

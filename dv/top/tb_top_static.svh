@@ -3,11 +3,11 @@
 // Node n owns slots n+1 and n+3, one transmit buffer per slot and cycle class of four cycles,
 // and one receive buffer per remote slot and class.
 task automatic setup_schedule(int payload_words, int extra_mt);
-  for (int n = 0; n < Nodes; n++) begin
-    node_cfg[n] = make_cfg(n, payload_words, 2 * Nodes, extra_mt);
+  for (int n = 0; n < nodes; n++) begin
+    node_cfg[n] = make_cfg(n, payload_words, 2 * nodes, extra_mt);
     model.add_node(node_cfg[n]);
   end
-  for (int n = 0; n < Nodes; n++) begin
+  for (int n = 0; n < nodes; n++) begin
     for (int k = 0; k < 2; k++) begin
       for (int m = 0; m < 4; m++) begin
         buffer_t b;
@@ -29,14 +29,14 @@ task automatic setup_schedule(int payload_words, int extra_mt);
         model.add_buffer(n, b);
 
         // Receive the other node's slot, one buffer shorter than the frames it gets
-        b = make_buffer(8 + 4 * k + m, 1'b0, (n + 1) % Nodes + 1 + 2 * k, m, 2, 1'b1, 1'b1,
+        b = make_buffer(8 + 4 * k + m, 1'b0, (n + 1) % nodes + 1 + 2 * k, m, 2, 1'b1, 1'b1,
                         payload_words);
         if (k == 1 && m == 2) b.length = payload_words / 3;
         model.add_buffer(n, b);
       end
     end
   end
-  for (int n = 0; n < Nodes; n++) begin
+  for (int n = 0; n < nodes; n++) begin
     $display(
         "node %0d: slot %0d MT, cycle %0d MT, action point %0d MT, delay compensation A %0d B %0d uT",
         n, node_cfg[n].slot_len, node_cfg[n].cycle_len, node_cfg[n].action_point,
@@ -47,14 +47,17 @@ endtask
 // Start both nodes and the host services
 task automatic start_cluster(bit write, bit read);
   power_up();
-  for (int n = 0; n < Nodes; n++) begin
+  for (int n = 0; n < nodes; n++) begin
     service_write[n] = write;
     service_read[n]  = read;
   end
-  fork
-    bring_up(0, 1'b1);
-    bring_up(1, 1'b1);
-  join
+  for (int n = 0; n < nodes; n++) begin
+    fork
+      automatic int node = n;
+      bring_up(node, node_cfg[node].coldstart);
+    join_none
+  end
+  wait fork;
   start_services();
 endtask
 
@@ -83,10 +86,10 @@ task automatic test_two_nodes_static();
   check_wire(check_from + real'(cycle_ns(0)), $realtime - real'(cycle_ns(0)), frames);
   report_model(lengths);
   $display("wire: %0d frames checked against the schedule", frames);
-  if (model.frames_checked < 2 * Nodes * cycles)
+  if (model.frames_checked < 2 * nodes * cycles)
     error(
         $sformatf(
-        "only %0d delivered frames checked, %0d expected", model.frames_checked, 2 * Nodes * cycles
+        "only %0d delivered frames checked, %0d expected", model.frames_checked, 2 * nodes * cycles
         ));
   if (model.length_seen[0] == 0 || model.length_seen[127] == 0)
     error("payloads of 0 and 254 bytes were not both delivered");

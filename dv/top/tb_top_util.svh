@@ -12,13 +12,25 @@ typedef struct {
 int rate;
 int poll_ns;
 bit service_stop;
-bit service_write[Nodes];
-bit service_read[Nodes];
+bit service_write[MaxNodes];
+bit service_read[MaxNodes];
 bit check_new_data_reg;
-realtime normal_since[Nodes];
-int frames_read[Nodes];
+realtime normal_since[MaxNodes];
+realtime reset_release;
+
+// Faulty nodes are left out of every expectation, crashed ones out of the host services too
+bit faulty[MaxNodes];
+bit crashed[MaxNodes];
+bit run_issued[MaxNodes];
+bit quick_bring_up;
+int stuck_reads;
+
+// Per-channel windows around line faults, in which the receive checks accept any status
+realtime dont_care_from[2][$];
+realtime dont_care_to[2][$];
+int frames_read[MaxNodes];
 int service_loops;
-cycle_sample_t samples[Nodes][$];
+cycle_sample_t samples[MaxNodes][$];
 realtime inject_from[2][$];
 realtime inject_to[2][$];
 bit injected_frames[2][int];
@@ -28,11 +40,19 @@ task automatic set_defaults();
   int ppm;
   if (!$value$plusargs("rate=%d", rate)) rate = 0;
   poll_ns = 3000;
-  for (int n = 0; n < Nodes; n++) begin
+  for (int n = 0; n < MaxNodes; n++) begin
+    node_on[n] = n < nodes;
+    clk_hold[n] = 1'b0;
+    bg_clk_hold[n] = 1'b0;
+    babble[n] = 1'b0;
+    babble_txd[n] = 2'b11;
     clk_ppb[n] = 0;
     bg_ppb[n] = 0;
     jitter_ps[n] = 20;
-    tx_block[n] = 1'b0;
+    tx_block[n] = !node_on[n];
+    faulty[n] = 1'b0;
+    crashed[n] = 1'b0;
+    run_issued[n] = 1'b0;
     normal_since[n] = -1;
     frames_read[n] = 0;
     service_write[n] = 1'b0;
@@ -50,6 +70,8 @@ task automatic set_defaults();
     star_delay_ps[ch] = 100_000;
     star_truncate_bits[ch] = 1;
     star_force[ch] = 2'd0;
+    star_skew_input[ch] = -1;
+    for (int n = 0; n < MaxNodes; n++) star_skew_ps[ch][n] = 0;
   end
   if ($value$plusargs("truncate=%d", star_truncate_bits[0]))
     star_truncate_bits[1] = star_truncate_bits[0];
@@ -59,6 +81,8 @@ task automatic set_defaults();
   service_stop = 1'b0;
   check_new_data_reg = 1'b0;
   service_loops = 0;
+  quick_bring_up = 1'b0;
+  stuck_reads = 0;
   if ($value$plusargs("ppm=%d", ppm)) begin
     clk_ppb[0] = ppm * 1000;
     clk_ppb[1] = -ppm * 1000;
@@ -69,7 +93,9 @@ endtask
 
 // Falling-edge propagation from one node's pin to another's, in nanoseconds
 function automatic real line_delay_ns(int from, int to, int ch);
-  return real'(tx_fall_ps[from][ch] + star_delay_ps[ch] + rx_fall_ps[to][ch]) / 1000.0;
+  int skew;
+  skew = (from == star_skew_input[ch]) ? star_skew_ps[ch][to] : 0;
+  return real'(tx_fall_ps[from][ch] + star_delay_ps[ch] + skew + rx_fall_ps[to][ch]) / 1000.0;
 endfunction
 
 // Delay compensation covers the line and the sender's output register
@@ -90,7 +116,9 @@ function automatic node_cfg_t make_cfg(int n, int payload_words, int slots, int 
   c.rate = rate;
   c.tss_len = 5;
   c.channels = 3;
-  other = (n + 1) % Nodes;
+  other = (n + 1) % nodes;
+  if (other == star_skew_input[0]) other = (other + 1) % nodes;
+  if (other == n) other = (other + 1) % nodes;
   c.delay_comp_a = delay_comp_ut(other, n, 0);
   c.delay_comp_b = delay_comp_ut(other, n, 1);
   c.action_point = 8;
@@ -269,13 +297,14 @@ task automatic power_up();
   rst_n = '0;
   bg_rst_n = '0;
   #(500.0);
-  for (int n = 0; n < Nodes; n++) begin
+  for (int n = 0; n < nodes; n++) begin
     host[n].reset_signals();
   end
   #(real'(random_below(100)));
-  bg_rst_n = '1;
+  bg_rst_n = node_on;
   #(real'(random_below(100)));
-  rst_n = '1;
+  rst_n = node_on;
+  reset_release = $realtime;
   #(200.0);
 endtask
 
@@ -306,12 +335,12 @@ task automatic wait_all_normal(int max_cycles);
   forever begin
     bit all;
     all = 1'b1;
-    for (int n = 0; n < Nodes; n++) if (normal_since[n] < 0) all = 1'b0;
+    for (int n = 0; n < nodes; n++) if (normal_since[n] < 0) all = 1'b0;
     if (all) break;
     if ($realtime - start > real'(max_cycles) * real'(cycle_ns(0))) begin
       string states;
       states = "";
-      for (int n = 0; n < Nodes; n++) begin
+      for (int n = 0; n < nodes; n++) begin
         logic [31:0] poc;
         logic [31:0] channel;
         logic [31:0] flags;
@@ -381,6 +410,33 @@ function automatic realtime lookahead_ns(int n, int slot);
   return real'(((slot == 1) ? c.nit_len : c.slot_len) + c.action_point + 2) * 1000.0;
 endfunction
 
+function automatic bit in_fault_window(realtime from_q[$], realtime to_q[$], realtime from_ns,
+                                       realtime to_ns);
+  foreach (from_q[i]) if (from_ns <= to_q[i] && to_ns >= from_q[i]) return 1'b1;
+  return 1'b0;
+endfunction
+
+function automatic bit covered(int ch, realtime from_ns, realtime to_ns);
+  foreach (inject_from[ch][i])
+  if (from_ns >= inject_from[ch][i] && to_ns <= inject_to[ch][i]) return 1'b1;
+  return 1'b0;
+endfunction
+
+// Status of a slot on a channel held low: activity, and no frame
+function automatic chan_expect_t stuck_status();
+  chan_expect_t e;
+  e.enabled = 1'b1;
+  e.status.valid_frame = 1'b0;
+  e.status.syntax_err = 1'b0;
+  e.status.content_err = 1'b0;
+  e.status.boundary_err = 1'b0;
+  e.status.tx_conflict = 1'b0;
+  e.status.activity = 1'b1;
+  e.syntax_any = 1'b0;
+  e.content_any = 1'b0;
+  return e;
+endfunction
+
 // Read one receive buffer and check it against the model
 task automatic read_rx(int n, buffer_t b, int cycle, bit check);
   logic [31:0] header[4];
@@ -396,14 +452,29 @@ task automatic read_rx(int n, buffer_t b, int cycle, bit check);
   frames_read[n]++;
   if (!check) return;
   for (int ch = 0; ch < 2; ch++) begin
+    realtime slot_from;
+    realtime slot_to;
     seen[ch] = wire_view(ch, b.slot_id, cycle, $realtime, 2.0 * real'(cycle_ns(n)));
     model.injected[ch] = injected_frames[ch].exists(64 * b.slot_id + cycle);
+
+    // A slot inside a held channel shows activity alone, one near a fault edge may show anything
+    slot_from = $realtime - real'(cycle_ns(n)) +
+        real'((b.slot_id - 1) * node_cfg[n].slot_len) * 1000.0 - 40_000.0;
+    slot_to = slot_from + real'(node_cfg[n].slot_len) * 1000.0 + 45_000.0;
+    model.dont_care[ch] = in_fault_window(dont_care_from[ch], dont_care_to[ch], slot_from, slot_to);
+    model.expect_chan[ch].enabled = 1'b0;
+    if (!model.dont_care[ch] && covered(ch, slot_from, slot_to) && star_force[ch] == 2'd1) begin
+      model.expect_chan[ch] = stuck_status();
+      stuck_reads++;
+    end
   end
   model.check_receive(n, b.number, cycle, header, data, seen, lookahead_ns(n, b.slot_id));
   for (int ch = 0; ch < 2; ch++) begin
     if (injected_frames[ch].exists(64 * b.slot_id + cycle))
       injected_frames[ch].delete(64 * b.slot_id + cycle);
     model.injected[ch] = 1'b0;
+    model.dont_care[ch] = 1'b0;
+    model.expect_chan[ch].enabled = 1'b0;
   end
   if (check_new_data_reg) begin
     host[n].read_ok(RegNewData + 16'(4 * (b.number / 32)), value);
@@ -446,7 +517,8 @@ task automatic on_cycle(int n, int cycle, poc_state_e state);
   if (service_read[n]) begin
     latest_normal = 0;
     check = 1'b1;
-    for (int m = 0; m < Nodes; m++) begin
+    for (int m = 0; m < nodes; m++) begin
+      if (faulty[m]) continue;
       if (normal_since[m] < 0) check = 1'b0;
       else if (normal_since[m] > latest_normal) latest_normal = normal_since[m];
     end
@@ -472,6 +544,7 @@ task automatic node_service(int n);
   last_cycle = -1;
   while (!service_stop) begin
     #(real'(poll_ns));
+    if (crashed[n]) break;
     if (!rst_n[n]) begin
       last_cycle = -1;
       continue;
@@ -508,7 +581,7 @@ endtask
 
 task automatic start_services();
   service_stop = 1'b0;
-  for (int n = 0; n < Nodes; n++) begin
+  for (int n = 0; n < nodes; n++) begin
     fork
       automatic int node = n;
       node_service(node);
@@ -566,7 +639,7 @@ function automatic void check_wire(realtime from_ns, realtime to_ns, output int 
       slot   = int'(f.header[35:25]);
       cycle  = int'(f.header[24:19]);
       sender = int'(f.header[11:6]) - 1;
-      if (sender < 0 || sender >= Nodes) begin
+      if (sender < 0 || sender >= nodes) begin
         error($sformatf(
               "channel %s: frame of unknown node %0d in slot %0d",
               ch ? "B" : "A",
@@ -587,7 +660,7 @@ function automatic void check_wire(realtime from_ns, realtime to_ns, output int 
         continue;
       end
       if (f.header[39] != p.header.sync || f.header[38] != p.header.startup ||
-          f.header[37] != p.header.null_frame || f.header[36] != 1'b0 ||
+          f.header[37] != p.header.null_frame || f.header[36] != p.header.membership ||
           int'(f.header[18:12]) != p.header.length || f.header[5:0] != 0)
         error($sformatf(
               "channel %s slot %0d cycle %0d: header %010h, expected flags %0d%0d%0d0 length %0d",

@@ -1,0 +1,3 @@
+-GMaxNodes=8
+-GReceiveNoise=0
+-f ${STG_ROOT}/dv/top/files.f
