@@ -63,8 +63,8 @@ yet. *Stanger-TTCC verification* describes each test.
        correction.
      - Unit testbench clock_sync, tests pure_offset (no rate learned) and
        pure_drift_fast and pure_drift_slow (drift learned within 3 double
-       cycles). Top-level test drift. The 8-node precision target test:
-       planned.
+       cycles). Top-level test drift. Cluster test precision (the 8-node
+       precision target).
    * - DR-05
      - A guardian counting a fixed 80 ticks per macrotick and realigned only
        at cycle start is 2 to 48 us off late in a cycle at 1,500 ppm, and cuts
@@ -128,8 +128,10 @@ yet. *Stanger-TTCC verification* describes each test.
      - Fewer than 4 readings raises a flag only, with k = 0. Only no reading
        or a clamp fails a correction.
      - Unit testbench clock_sync, test directed, in which 3 readings raise
-       the flag and no failure. The restart target test with exactly 3 live
-       sync nodes, continued for 20 cycles in normal operation: planned.
+       the flag and no failure. Cluster tests restart_before_cas (the restart
+       target with exactly 3 live sync nodes, continued for 20 cycles in
+       normal operation) and three_sync (three of six sync nodes crashed, 20
+       cycles).
    * - SR-1
      - A faulty engine withholds its cycle start until the guardian drops to
        unsynchronized, then sends one shifted by a few slots, which the

@@ -5,16 +5,15 @@ Stanger-TTCC verification
 Stanger-TTCC is verified in simulation at two levels. Each unit with a
 protocol of its own has a testbench that drives its ports clock by clock and
 compares every output with a model written into that testbench. The cluster
-testbench then runs two complete nodes, with their own oscillators, across
-behavioural transceivers and a star coupler per channel, and checks what
-reaches the wire and the hosts against a slot-level reference model. Both
+testbench then runs up to eight complete nodes, with their own oscillators,
+across behavioural transceivers and a star coupler per channel, and checks
+what reaches the wire and the hosts against a slot-level reference model. Both
 models are written from *Stanger-TTCC protocol* and *Stanger-TTCC interface*,
 never from the RTL. Where a model and the RTL disagree, the specification
 decides which one is fixed.
 
 Lint, elaboration and one-line RTL mutants complete the flow. Proofs, model
-checking, coverage and the larger cluster targets are listed under
-`Planned`_.
+checking and coverage are listed under `Planned`_.
 
 Running the tests
 =================
@@ -32,6 +31,15 @@ are fixed in the test lists.
 
 The concurrent assertions in the RTL are on in every run.
 
+A line of a test list gives the test name, optionally its expected run time
+in seconds on an idle core (for example ``900s``, 30 when absent), and the
+plusargs. ``make test`` runs the lines of all lists longest first, so the long
+target tests start at once and the short ones fill the other cores. A name
+prefixed ``known:`` marks a known failure. It still runs and prints
+``KNOWN-FAIL`` without failing the run, and it prints ``FAIL`` once it passes,
+so that the mark is removed. The number of known failures is printed on its
+own line before the summary line ``test: N passed, M failed``.
+
 =============================== ================================================================
 Command                         What it runs
 =============================== ================================================================
@@ -42,7 +50,10 @@ Command                         What it runs
 ``make test``                   Builds every testbench and runs every unit and top-level test
                                 list in parallel, then prints one summary line
 ``make test-unit UNIT=<name>``  One unit test list. ``TEST=<test>`` runs one line of it
-``make test-top``               The top-level test list. ``TEST=<test>`` runs one line of it
+``make test-top``               The two-node top-level test list. ``TEST=<test>`` runs one line
+                                of it
+``make test-cluster``           The cluster test list, on the eight-node build. ``TEST=<test>``
+                                runs one line of it
 ``make mutants``                Every row of the mutant table, each applied to a copy of the
                                 design and run against its test
 ``make synth``                  Full-size synthesis with the SRAM macros in the OpenROAD flow,
@@ -283,42 +294,60 @@ Time base (time_base)
 The model computes the position of every macrotick from the configuration and
 the corrections, and checks every field and strobe at every macrotick.
 
-==================== ==========================================================================
-Test                 Checks
-==================== ==========================================================================
-coldstart_10m        Cycle 0 at once, corrections every cycle, the 63 to 0 wrap and a stop
-coldstart_5m         The coldstart case at 5 Mbit/s with a static segment straight into the NIT
-coldstart_2m5        The coldstart case at 2.5 Mbit/s with a small NIT
-nominal_10m          The coldstart case without corrections
-integrate_10m        Integration at many distances from the sender's action point
-integrate_5m         The integration case at 5 Mbit/s
-integrate_2m5        The integration case at 2.5 Mbit/s
-integrate_edges_10m  Integration landing on both sides of every boundary after the static
-                     segment
-integrate_edges_2m5  The boundary landing case at 2.5 Mbit/s
-reset_10m            A reset in mid-cycle, a coldstart and an integration in the first clock
-                     after it
-reset_2m5            The reset case at 2.5 Mbit/s
-extreme_rate_10m     Rate corrections up to 6,000 uT per cycle
-==================== ==========================================================================
+======================== ======================================================================
+Test                     Checks
+======================== ======================================================================
+coldstart_10m            Cycle 0 at once, corrections every cycle, the 63 to 0 wrap and a stop
+coldstart_5m             The coldstart case at 5 Mbit/s with a static segment straight into the NIT
+coldstart_2m5            The coldstart case at 2.5 Mbit/s with a small NIT
+nominal_10m              The coldstart case without corrections
+integrate_10m            Integration at many distances from the sender's action point
+integrate_5m             The integration case at 5 Mbit/s
+integrate_2m5            The integration case at 2.5 Mbit/s
+integrate_edges_10m      Integration landing on both sides of every boundary after the static
+                         segment
+integrate_edges_2m5      The boundary landing case at 2.5 Mbit/s
+reset_10m                A reset in mid-cycle, a coldstart and an integration in the first clock
+                         after it
+reset_2m5                The reset case at 2.5 Mbit/s
+extreme_rate_10m         Rate corrections up to 6,000 uT per cycle
+big_negative_offset_10m  Offsets down to -550 uT in a NIT of 15 MT (known failure, see below)
+======================== ======================================================================
 
-The time base list keeps one case out of the run: a negative offset above
-half the NIT, which trips the assertion that the offset fits the NIT. The
-configuration check refuses an offset limit that allows it (*Stanger-TTCC
-protocol*, section Configuration check).
+big_negative_offset_10m drives offset corrections down to -550 uT with a
+NIT of 15 MT, past the 520 uT that the configuration check allows for that
+NIT (*Stanger-TTCC protocol*, section Configuration check). It trips the
+assertion that the offset fits the NIT and is marked as a known failure
+until its stimulus is settled.
 
 Top-level tests
 ===============
 
-The cluster testbench instantiates two nodes, each with its own clk_i and
-bg_clk_i oscillator (ppm offset and jitter), transceivers with asymmetric edge
-delays, a star coupler per channel that can delay, truncate and force the
-line, noise injection on every receiver, and an AXI4-Lite host model per node.
-A wire monitor decodes every frame on both channels. The reference model holds
-the schedule and every buffer version the hosts committed, and predicts the
-frames on the wire, the slot status and the delivered content. Most tests also
-check every frame on the wire against the schedule, and a driver monitor flags
-two nodes driving a channel at once.
+The cluster testbench instantiates up to eight nodes, each with its own clk_i
+and bg_clk_i oscillator (ppm offset and jitter), transceivers with asymmetric
+edge delays, and an AXI4-Lite host model. A transceiver drives the line only
+while both txen_n_o and bgen_n_o are low, as the pad does. A star coupler per
+channel can delay one sender differently towards each receiver (a two-faced
+node), truncate, hold the line low or high, and inject noise bursts, and noise
+can be injected on every receiver. Each node has a role (coldstart, sync or
+plain), and any node can babble (its engine outputs forced by the
+testbench), crash (its reset held or its clocks stopped at a chosen moment),
+or be two-faced. A wire monitor decodes every frame on both channels. The
+reference model holds the schedule and every buffer version the hosts
+committed, and predicts for every non-faulty node the frames on the wire, the
+slot status and the delivered content. Its prediction of membership is kept
+apart for when membership is built. Most tests also check every frame on the
+wire against the schedule, and a driver monitor flags two nodes driving a
+channel at once.
+
+The testbench is built twice from one source. The two-node build (dv/top)
+runs the tests below, and the eight-node build (dv/cluster) the cluster tests
+of the next section, where a test activates the first nodes it needs with
+``+nodes``. Every oscillator edge costs a whole simulation step of every node,
+so a node costs more the larger the build is. The eight-node build therefore
+leaves out receive noise, and the long cluster runs hold bg_clk_i
+(``+bg_clk_idle``), which the engine does not use while the guardian is not
+built.
 
 ===================== =========================================================================
 Test                  Checks
@@ -342,7 +371,64 @@ reset_clk             A clk_i reset of one node in its own frame, an access in t
                       after it, and its return, then a bg_clk_i reset of the other node
 noise                 Every receive sample inverted at 1e-3 and injected cut and corrupted
                       frames, 5,000 frames with at least 99.9% accepted and no wrong content
+noise_254             The noise case with payloads spread from 0 to 254 bytes, the longest
+                      included
 ===================== =========================================================================
+
+Cluster tests
+-------------
+
+The cluster tests measure the targets of the cluster and its corner cases.
+Each prints its figure and fails when the figure misses the target.
+
+The precision test places the clk_i oscillators evenly across -1,500 to
++1,500 ppm in a shuffled order, with 40 ps of jitter, and makes one sync node
+two-faced: its frames reach half of the receivers 400 ns early and the other
+half 400 ns late, on both channels. The cycle start of each live node is taken
+where the testbench sees it, as the start of its transmission at its own pins
+less one clock and its slot offset. The slot offset is converted with the
+node's own macrotick in that cycle, from its oscillator and the rate
+correction it reported at the cycle start, because the offset corrections in
+the NIT make the period between cycles a poor measure of the macrotick. The
+measured cycles are the 200 that follow the moment every live node is in
+normal operation, and the simulation stops after them.
+From the same transmissions the test computes each reading that every live
+node takes, and it checks in every cycle that the offset correction, read
+from SYNC_STATUS, lies within the range of the non-faulty readings and within
+its limit, that every odd cycle's rate step lies within the range of the
+non-faulty rate readings, that the rate lies within its limit, and that
+SYNC_FLAGS counts every sync frame sent.
+
+The restart test releases every reset at once with 1 ms cycles and four
+coldstart nodes. The coldstart node with the lowest key slot is started first,
+so that it leads, and crashes at the point of its startup that the line
+names. The figure is the time from the reset release to the last live node in
+NORMAL_ACTIVE, host configuration included. The cluster then runs on with
+exactly three live sync nodes, and every correction must be flagged as having
+few readings but never counted as failed.
+
+======================== ======================================================================
+Test                     Checks
+======================== ======================================================================
+precision                Eight nodes, six sync nodes of which one is two-faced, 200 cycles of
+                         250 us: live cycle starts within 1 us, every correction within its
+                         limit and every midpoint within the non-faulty readings
+restart_before_cas       Restart within 10 ms, the leader's reset held before its CAS, then 20
+                         cycles with three live sync nodes
+restart_after_cas        Restart with the leader's clocks stopped just after its CAS
+restart_cycle0           Restart with the leader's reset held after its first startup frame
+restart_cycle2           Restart with the leader's clocks stopped in cycle 2, while the others
+                         join
+three_sync               Six sync nodes configured, three crash in normal operation: 20 cycles
+                         of corrections flagged as few readings, none failed, all live nodes
+                         active
+collision                Two coldstart nodes started together send their CAS at once, the lower
+                         key slot leads from cycle 0 and the other joins from cycle 2
+stuck_from_start         Channel A held low from before the reset release: startup on channel
+                         B, every slot on A with activity alone
+stuck_mid                Channel B held low for 8 cycles of normal operation and released: no
+                         node leaves normal operation, status and delivery against the model
+======================== ======================================================================
 
 Mutants
 =======
@@ -361,7 +447,7 @@ Planned
 =======
 
 These cases are specified but cannot be tested yet, because the part they
-need is not built or the testbench does not yet reach that size.
+need is not built.
 
 Bus guardian
     A top-level test with guardian and engine oscillators at opposite ppm
@@ -387,17 +473,6 @@ Shadow takeover
     A shadow's delayed full-length frame in a minimum-length slot ends before
     the slot end, and the configuration check refuses a shadow slot one
     macrotick too short.
-
-Precision target
-    An 8-node cluster with 6 sync nodes, oscillators across 1,500 ppm either
-    way with jitter, and one two-faced sync node. Non-faulty cycle starts must
-    agree within 1 us over 200 cycles of 250 us. The cluster testbench has two
-    nodes so far.
-
-Restart target
-    From all nodes reset, with 1 ms cycles, 4 coldstart nodes and one crashed
-    coldstart node, every non-faulty node reaches normal operation within
-    10 ms. The run then continues 20 cycles with exactly 3 live sync nodes.
 
 Formal proofs
     SymbiYosys proofs that a single flipped sample never changes a decoded

@@ -168,7 +168,8 @@ package stg_dv_model_pkg;
     endfunction
 
     // Plan the frame a node sends on a channel in a static slot during normal operation
-    function automatic frame_plan_t plan(int sender, int slot, int cycle, int ch);
+    function automatic frame_plan_t plan(int sender, int slot, int cycle, int ch,
+                                         bit even_if_silent = 1'b0);
       frame_plan_t p;
       node_cfg_t c;
       buffer_t b;
@@ -184,7 +185,7 @@ package stg_dv_model_pkg;
       p.header.node_id = c.node_id;
       p.header.null_frame = 1'b0;
       p.header.length = 0;
-      if (!normal[sender]) return p;
+      if (!normal[sender] && !even_if_silent) return p;
       if (p.buffer >= 0) begin
         void'(find_buffer(sender, p.buffer, b));
         p.sent = 1'b1;
@@ -203,15 +204,18 @@ package stg_dv_model_pkg;
       return 1'b0;
     endfunction
 
-    // Find the sender of a slot, the node that plans a frame on either channel
+    // Find the sender of a slot, the node that plans a frame on either channel, or else the
+    // silent node that would send in it
     function automatic int sender_of(int receiver, int slot, int cycle);
-      for (int n = 0; n < cfg.size(); n++) begin
-        frame_plan_t a;
-        frame_plan_t b;
-        if (n == receiver) continue;
-        a = plan(n, slot, cycle, 0);
-        b = plan(n, slot, cycle, 1);
-        if (a.sent || b.sent) return n;
+      for (int silent = 0; silent < 2; silent++) begin
+        for (int n = 0; n < cfg.size(); n++) begin
+          frame_plan_t a;
+          frame_plan_t b;
+          if (n == receiver) continue;
+          a = plan(n, slot, cycle, 0, silent != 0);
+          b = plan(n, slot, cycle, 1, silent != 0);
+          if (a.sent || b.sent) return n;
+        end
       end
       return -1;
     endfunction

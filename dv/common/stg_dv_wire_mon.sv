@@ -64,8 +64,9 @@ module stg_dv_wire_mon #(
     wait_fall(2.5 * bit_ns, seen, edge_ns);
     f.byte_start_ns = edge_ns;
     while (seen) begin
-      // Sample eight data bits at their centres from the byte start edge
-      #(edge_ns + 1.5 * bit_ns - $realtime);
+      // Sample eight data bits at their centres from the byte start edge. A line held low
+      // reports an old edge, and a delay into the past stops the simulator.
+      if (edge_ns + 1.5 * bit_ns > $realtime) #(edge_ns + 1.5 * bit_ns - $realtime);
       value = 0;
       for (int b = 0; b < 8; b++) begin
         value = {value[6:0], bus_i};

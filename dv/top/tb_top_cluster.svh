@@ -137,7 +137,8 @@ task automatic configure_node(int n);
   if (!quick_bring_up) read_back_buffers(n);
 endtask
 
-task automatic run_node(int n);
+// Take a configured node to READY and allow the coldstart where its role says so
+task automatic ready_node(int n);
   poc_state_e state;
   bit running;
   host[n].poc_command(CmdReady);
@@ -153,12 +154,16 @@ task automatic run_node(int n);
              ));
   end
   if (node_cfg[n].coldstart) host[n].poc_command(CmdAllowColdstart);
+endtask
+
+task automatic run_node(int n);
   host[n].poc_command(CmdRun);
   run_issued[n] = 1'b1;
   $display("%t node %0d: running the startup", $realtime, n);
 endtask
 
-// Power up, configure every node, then issue READY and RUN after each node's run delay
+// Power up, configure every node and make it ready, then issue RUN to all together, each after
+// its own run delay
 task automatic start_nodes(bit write, bit read);
   realtime configured;
   power_up();
@@ -170,6 +175,13 @@ task automatic start_nodes(bit write, bit read);
     fork
       automatic int node = n;
       configure_node(node);
+    join_none
+  end
+  wait fork;
+  for (int n = 0; n < nodes; n++) begin
+    fork
+      automatic int node = n;
+      ready_node(node);
     join_none
   end
   wait fork;
@@ -264,6 +276,8 @@ endtask
 // Hold a channel low from now on, or for a given time
 task automatic stick_channel(int ch, realtime at_ns, realtime length_ns);
   force_star(ch, 2'd1, at_ns, length_ns);
+  stuck_from[ch].push_back(at_ns);
+  stuck_to[ch].push_back(at_ns + length_ns);
   dont_care_from[ch].push_back(at_ns - 20_000.0);
   dont_care_to[ch].push_back(at_ns + 20_000.0);
   dont_care_from[ch].push_back(at_ns + length_ns - 20_000.0);

@@ -375,9 +375,11 @@ task automatic test_noise();
   int cycles;
   real acceptance;
   realtime started;
+  int payload;
   if (!$value$plusargs("frames=%d", frames)) frames = 5000;
+  if (!$value$plusargs("payload=%d", payload)) payload = 8;
   if (!ReceiveNoise) fail_now("this build leaves out the receive noise");
-  setup_schedule(8, 4);
+  setup_schedule(payload, 4);
   for (int n = 0; n < nodes; n++)
     for (int ch = 0; ch < 2; ch++) noise_threshold[n][ch] = 32'd4294967;
   watchdog_cycles = longint'(frames / 6 + 200) * longint'(node_cfg[0].cycle_len) * 80;
@@ -406,7 +408,7 @@ task automatic test_noise();
                    real'(290 - cut) * 100.0 * real'(1 << rate));
 
       // Name the frame by its intact header once it has ended
-      #(30_000.0 * real'(1 << rate));
+      #(real'(frame_mt(payload, 1'b0, 15, rate) + 30) * 1000.0);
       for (int i = wire_frames[ch].size() - 1; i >= 0; i--) begin
         if (wire_frames[ch][i].byte_start_ns < at - 1000.0) break;
         if (wire_frames[ch][i].byte_start_ns <= at + 1000.0 && wire_frames[ch][i].bytes.size() >= 7 &&

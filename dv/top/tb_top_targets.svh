@@ -29,12 +29,21 @@ function automatic real cluster_mt_ns(int abs_cycle);
   return periods[periods.size()/2] / real'(node_cfg[0].cycle_len);
 endfunction
 
-// Cycle start of a node seen from the wire: its transmit start less one clock and its slot offset
+// Cycle start of a node seen from the wire: its transmit start less one clock and its slot
+// offset. The offset is converted with the node's own macrotick in that cycle, from its
+// oscillator and the rate correction it reported at the cycle start, because the NIT offset
+// corrections make the period between cycles a poor measure of the macrotick.
 function automatic bit wire_cycle_start(int n, int abs_cycle, real mt_ns, output realtime at);
   realtime tx;
+  cycle_sample_t s;
+  real own_mt_ns;
   if (!key_tx(n, abs_cycle, tx)) return 1'b0;
+  own_mt_ns = mt_ns;
+  if (sample_after(n, abs_cycle - 1, s))
+    own_mt_ns = ut_ns_of(n) * real'(node_cfg[n].cycle_len * ut_per_mt(rate) + s.rate) /
+        real'(node_cfg[n].cycle_len);
   at = tx - clk_period_ns(n) - real'((node_cfg[n].key_slot - 1) * node_cfg[n].slot_len +
-                                     node_cfg[n].action_point) * mt_ns;
+                                     node_cfg[n].action_point) * own_mt_ns;
   return 1'b1;
 endfunction
 
@@ -376,7 +385,13 @@ task automatic check_few_readings(int cycles, int want_readings);
   int checked;
   bad = 0;
   checked = 0;
-  for (int n = 0; n < nodes; n++) samples[n].delete();
+
+  // Clear the sticky flags of the startup, then let the cycles run
+  for (int n = 0; n < nodes; n++) begin
+    if (faulty[n]) continue;
+    host[n].write_ok(RegErrorFlags, 32'hFFFF_FFFF);
+    samples[n].delete();
+  end
   #(real'(cycles) * real'(cycle_ns(0)));
   for (int n = 0; n < nodes; n++) begin
     logic [31:0] count;
@@ -421,6 +436,7 @@ task automatic check_few_readings(int cycles, int want_readings);
   $display("few readings: %0d node cycles with %0d sync readings checked, %0d wrong", checked,
            want_readings, bad);
   if (checked < (cycles - 2) * 2) error($sformatf("only %0d node cycles checked", checked));
+  if (cycles < 3) error("too few cycles to check the readings");
 endtask
 
 // Restart: four coldstart nodes, the leader crashes at a chosen point of its startup
@@ -430,10 +446,12 @@ task automatic test_restart();
   int victim;
   int frames;
   int lengths;
+  int continue_cycles;
   realtime all_at;
   real took_ms;
   if (!$value$plusargs("crash_phase=%d", phase)) phase = 1;
   if (!$value$plusargs("crash_mode=%d", how)) how = 0;
+  if (!$value$plusargs("continue=%d", continue_cycles)) continue_cycles = 20;
   set_roles("ccccpppp");
   spread_oscillators(1500, 40);
   setup_cluster(4, 1000, 4, 1'b0);
@@ -458,7 +476,7 @@ task automatic test_restart();
   check_drivers = 1'b1;
 
   // Continue with exactly three live sync nodes, flagged but not failed (DR-10)
-  check_few_readings(20, 3);
+  check_few_readings(continue_cycles, 3);
   stop_services();
   check_wire(all_at + real'(cycle_ns(0)), $realtime - real'(cycle_ns(0)), frames);
   report_model(lengths);

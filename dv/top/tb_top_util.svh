@@ -28,6 +28,10 @@ int stuck_reads;
 // Per-channel windows around line faults, in which the receive checks accept any status
 realtime dont_care_from[2][$];
 realtime dont_care_to[2][$];
+
+// Windows in which a channel is held low
+realtime stuck_from[2][$];
+realtime stuck_to[2][$];
 int frames_read[MaxNodes];
 int service_loops;
 cycle_sample_t samples[MaxNodes][$];
@@ -83,6 +87,9 @@ task automatic set_defaults();
   service_loops = 0;
   quick_bring_up = 1'b0;
   stuck_reads = 0;
+  // The engine never uses bg_clk_i while the guardian is not built, and every oscillator edge
+  // costs a full simulation step, so long runs may hold the guardian clocks
+  if ($test$plusargs("bg_clk_idle")) bg_clk_hold = '1;
   if ($value$plusargs("ppm=%d", ppm)) begin
     clk_ppb[0] = ppm * 1000;
     clk_ppb[1] = -ppm * 1000;
@@ -416,9 +423,8 @@ function automatic bit in_fault_window(realtime from_q[$], realtime to_q[$], rea
   return 1'b0;
 endfunction
 
-function automatic bit covered(int ch, realtime from_ns, realtime to_ns);
-  foreach (inject_from[ch][i])
-  if (from_ns >= inject_from[ch][i] && to_ns <= inject_to[ch][i]) return 1'b1;
+function automatic bit held_low(int ch, realtime from_ns, realtime to_ns);
+  foreach (stuck_from[ch][i]) if (from_ns >= stuck_from[ch][i] && to_ns <= stuck_to[ch][i]) return 1'b1;
   return 1'b0;
 endfunction
 
@@ -463,7 +469,7 @@ task automatic read_rx(int n, buffer_t b, int cycle, bit check);
     slot_to = slot_from + real'(node_cfg[n].slot_len) * 1000.0 + 45_000.0;
     model.dont_care[ch] = in_fault_window(dont_care_from[ch], dont_care_to[ch], slot_from, slot_to);
     model.expect_chan[ch].enabled = 1'b0;
-    if (!model.dont_care[ch] && covered(ch, slot_from, slot_to) && star_force[ch] == 2'd1) begin
+    if (!model.dont_care[ch] && held_low(ch, slot_from, slot_to)) begin
       model.expect_chan[ch] = stuck_status();
       stuck_reads++;
     end
