@@ -64,6 +64,9 @@ package stg_dv_model_pkg;
     int injected_rejected;
     chan_expect_t expect_chan[2];
 
+    // A channel whose status the test cannot predict, near the edge of a line fault
+    bit dont_care[2];
+
     function new(string name);
       this.name = name;
       frames_checked = 0;
@@ -80,6 +83,7 @@ package stg_dv_model_pkg;
       injected_rejected = 0;
       expect_chan[0].enabled = 1'b0;
       expect_chan[1].enabled = 1'b0;
+      dont_care = '{1'b0, 1'b0};
     endfunction
 
     function automatic void add_node(node_cfg_t c);
@@ -164,7 +168,8 @@ package stg_dv_model_pkg;
     endfunction
 
     // Plan the frame a node sends on a channel in a static slot during normal operation
-    function automatic frame_plan_t plan(int sender, int slot, int cycle, int ch);
+    function automatic frame_plan_t plan(int sender, int slot, int cycle, int ch,
+                                         bit even_if_silent = 1'b0);
       frame_plan_t p;
       node_cfg_t c;
       buffer_t b;
@@ -174,13 +179,13 @@ package stg_dv_model_pkg;
       p.buffer = tx_buffer(sender, slot, cycle, ch);
       p.header.sync = c.sync_node && slot == c.key_slot;
       p.header.startup = c.coldstart && slot == c.key_slot;
-      p.header.membership = 1'b0;
+      p.header.membership = membership_flag(sender, cycle);
       p.header.slot_id = slot;
       p.header.cycle = cycle;
       p.header.node_id = c.node_id;
       p.header.null_frame = 1'b0;
       p.header.length = 0;
-      if (!normal[sender]) return p;
+      if (!normal[sender] && !even_if_silent) return p;
       if (p.buffer >= 0) begin
         void'(find_buffer(sender, p.buffer, b));
         p.sent = 1'b1;
@@ -193,15 +198,24 @@ package stg_dv_model_pkg;
       return p;
     endfunction
 
-    // Find the sender of a slot, the node that plans a frame on either channel
+    // Membership flag and vector a sender carries. Membership is not built, so no frame carries
+    // a vector. Its prediction from the received sets belongs here.
+    function automatic bit membership_flag(int sender, int cycle);
+      return 1'b0;
+    endfunction
+
+    // Find the sender of a slot, the node that plans a frame on either channel, or else the
+    // silent node that would send in it
     function automatic int sender_of(int receiver, int slot, int cycle);
-      for (int n = 0; n < cfg.size(); n++) begin
-        frame_plan_t a;
-        frame_plan_t b;
-        if (n == receiver) continue;
-        a = plan(n, slot, cycle, 0);
-        b = plan(n, slot, cycle, 1);
-        if (a.sent || b.sent) return n;
+      for (int silent = 0; silent < 2; silent++) begin
+        for (int n = 0; n < cfg.size(); n++) begin
+          frame_plan_t a;
+          frame_plan_t b;
+          if (n == receiver) continue;
+          a = plan(n, slot, cycle, 0, silent != 0);
+          b = plan(n, slot, cycle, 1, silent != 0);
+          if (a.sent || b.sent) return n;
+        end
       end
       return -1;
     endfunction
@@ -274,7 +288,9 @@ package stg_dv_model_pkg;
           if (expect_chan[ch].syntax_any) got.syntax_err = e.syntax_err;
           if (expect_chan[ch].content_any) got.content_err = e.content_err;
         end
-        if (lenient) begin
+        if (dont_care[ch]) begin
+          e.valid_frame = got.valid_frame;
+        end else if (lenient) begin
           if (injected[ch]) begin
             if (got.valid_frame)
               report($sformatf("%s: corrupted frame on channel %s accepted", where, ch ? "B" : "A"
@@ -335,8 +351,13 @@ package stg_dv_model_pkg;
                s.null_frame,
                p[chosen].header.null_frame
                ));
-      if (s.membership != 1'b0)
-        report($sformatf("%s: status membership flag set, no sender carries a vector", where));
+      if (s.membership != p[chosen].header.membership)
+        report($sformatf(
+               "%s: status membership flag %0d, expected %0d",
+               where,
+               s.membership,
+               p[chosen].header.membership
+               ));
       if (s.tx_pending)
         report($sformatf("%s: status of a receive buffer shows transmit pending", where));
       if (p[chosen].header.null_frame) begin
