@@ -371,9 +371,18 @@ reset_clk             A clk_i reset of one node in its own frame, an access in t
                       after it, and its return, then a bg_clk_i reset of the other node
 noise                 Every receive sample inverted at 1e-3 and injected cut and corrupted
                       frames, 5,000 frames with at least 99.9% accepted and no wrong content
-noise_254             The noise case with payloads spread from 0 to 254 bytes, the longest
-                      included
+noise_254_a           The noise case with payloads spread from 0 to 254 bytes, the longest
+                      included, 1,250 frames with at least 99.9% accepted
+noise_254_b           The long-payload noise case with another seed
+noise_254_c           The long-payload noise case with another seed
+noise_254_d           The long-payload noise case with another seed
 ===================== =========================================================================
+
+The noise target with long payloads simulates about 0.75 s of two nodes for
+its 5,000 frames, because every static slot must hold the longest frame. It
+runs as four parts of 1,250 frames on their own seeds, so that it shares the
+cores of ``make test`` instead of setting its length, and the figure is the
+sum of the four parts.
 
 Cluster tests
 -------------
@@ -422,8 +431,10 @@ restart_cycle2           Restart with the leader's clocks stopped in cycle 2, wh
 three_sync               Six sync nodes configured, three crash in normal operation: 20 cycles
                          of corrections flagged as few readings, none failed, all live nodes
                          active
-collision                Two coldstart nodes started together send their CAS at once, the lower
-                         key slot leads from cycle 0 and the other joins from cycle 2
+collision                Two coldstart nodes started together and blinded to the line around
+                         the end of their listen timeout, as by a long wire, send their CAS at
+                         once: the lower key slot leads from cycle 0 and the other joins from
+                         cycle 2
 stuck_from_start         Channel A held low from before the reset release: startup on channel
                          B, every slot on A with activity alone
 stuck_mid                Channel B held low for 8 cycles of normal operation and released: no

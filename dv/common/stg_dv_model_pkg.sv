@@ -261,8 +261,9 @@ package stg_dv_model_pkg;
         report($sformatf("%s: no sender planned, the test configuration is wrong", where));
         return;
       end
-      p[0]   = plan(sender, b.slot_id, cycle, 0);
-      p[1]   = plan(sender, b.slot_id, cycle, 1);
+      // Near a fault edge a sender that has just gone silent may still have sent its frame
+      p[0]   = plan(sender, b.slot_id, cycle, 0, dont_care[0]);
+      p[1]   = plan(sender, b.slot_id, cycle, 1, dont_care[1]);
       chosen = p[0].sent ? 0 : 1;
       if (rx_buffer(receiver, b.slot_id, cycle, chosen) != number) begin
         report($sformatf(

@@ -113,7 +113,7 @@ task automatic setup_cluster(int payload_words, int cycle_mt, int action_point, 
     $display(
         "node %0d: %s, key slot %0d, clk_i %0d ppm, bg_clk_i %0d ppm, delay compensation %0d uT%s",
         n, role_name(n), node_cfg[n].key_slot, clk_ppb[n] / 1000, bg_ppb[n] / 1000,
-        node_cfg[n].delay_comp_a, faulty[n] ? ", faulty" : "");
+        node_cfg[n].delay_comp_a, faulty[n] ? string'(", faulty") : string'(""));
 endtask
 
 // Configure a node and load its buffers, without the run command
@@ -171,33 +171,46 @@ task automatic start_nodes(bit write, bit read);
     service_write[n] = write;
     service_read[n]  = read;
   end
-  for (int n = 0; n < nodes; n++) begin
-    fork
-      automatic int node = n;
-      configure_node(node);
-    join_none
-  end
-  wait fork;
-  for (int n = 0; n < nodes; n++) begin
-    fork
-      automatic int node = n;
-      ready_node(node);
-    join_none
-  end
-  wait fork;
+  // Keep each wait to the processes of its own step, not the faults a test has forked
+  fork
+    begin
+      for (int n = 0; n < nodes; n++) begin
+        fork
+          automatic int node = n;
+          configure_node(node);
+        join_none
+      end
+      wait fork;
+    end
+  join
+  fork
+    begin
+      for (int n = 0; n < nodes; n++) begin
+        fork
+          automatic int node = n;
+          ready_node(node);
+        join_none
+      end
+      wait fork;
+    end
+  join
   configured = $realtime;
   $display("%t all nodes configured, %0.3f ms after the reset release", $realtime,
            (configured - reset_release) / 1.0e6);
-  for (int n = 0; n < nodes; n++) begin
-    fork
-      automatic int node = n;
-      begin
-        if (run_delay_ns[node] > 0) #(run_delay_ns[node]);
-        if (!crashed[node]) run_node(node);
+  fork
+    begin
+      for (int n = 0; n < nodes; n++) begin
+        fork
+          automatic int node = n;
+          begin
+            if (run_delay_ns[node] > 0) #(run_delay_ns[node]);
+            if (!crashed[node]) run_node(node);
+          end
+        join_none
       end
-    join_none
-  end
-  wait fork;
+      wait fork;
+    end
+  join
   start_services();
 endtask
 
@@ -220,8 +233,8 @@ task automatic crash_node(int n, crash_e how);
     clk_hold[n] = 1'b1;
     bg_clk_hold[n] = 1'b1;
   end
-  $display("%t node %0d: crashed (%s)", $realtime, n, how == CrashReset ? "reset held" :
-                                                                             "clocks stopped");
+  $display("%t node %0d: crashed (%s)", $realtime, n,
+           how == CrashReset ? string'("reset held") : string'("clocks stopped"));
 endtask
 
 // Make a node's frames reach some receivers early and others late on both channels

@@ -51,13 +51,17 @@ task automatic start_cluster(bit write, bit read);
     service_write[n] = write;
     service_read[n]  = read;
   end
-  for (int n = 0; n < nodes; n++) begin
-    fork
-      automatic int node = n;
-      bring_up(node, node_cfg[node].coldstart);
-    join_none
-  end
-  wait fork;
+  fork
+    begin
+      for (int n = 0; n < nodes; n++) begin
+        fork
+          automatic int node = n;
+          bring_up(node, node_cfg[node].coldstart);
+        join_none
+      end
+      wait fork;
+    end
+  join
   start_services();
 endtask
 

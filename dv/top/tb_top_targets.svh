@@ -317,7 +317,7 @@ task automatic test_precision();
   if (!$value$plusargs("cycles=%d", cycles)) cycles = 200;
   if (!$value$plusargs("ppm=%d", ppm)) ppm = 1500;
   if (!$value$plusargs("skew_ns=%d", skew_ns)) skew_ns = 400;
-  set_roles(nodes == 8 ? "cccssspp" : "ccsp");
+  set_roles(nodes == 8 ? string'("cccssspp") : string'("ccsp"));
   two_faced = nodes == 8 ? 5 : 2;
   spread_oscillators(ppm, 40);
   set_two_faced(two_faced, skew_ns * 1000, skew_ns * 1000 + 100_000);
@@ -439,6 +439,26 @@ task automatic check_few_readings(int cycles, int want_readings);
   if (cycles < 3) error("too few cycles to check the readings");
 endtask
 
+// Print the startup on one channel, one line per symbol or frame
+function automatic void print_startup(int ch, realtime to_ns);
+  foreach (wire_frames[ch][i]) begin
+    wire_frame_t f;
+    f = wire_frames[ch][i];
+    if (f.start_ns > to_ns) break;
+    if (f.is_symbol)
+      $display("startup %s: %0.3f ms symbol, %0d bits low", ch ? "B" : "A", f.start_ns / 1.0e6,
+               f.low_bits);
+    else if (f.bytes.size() >= 7 && f.header_crc_ok)
+      $display("startup %s: %0.3f ms node %0d slot %0d cycle %0d%s%s", ch ? "B" : "A",
+               f.start_ns / 1.0e6, int'(f.header[11:6]) - 1, f.header[35:25], f.header[24:19],
+               f.header[38] ? string'(" startup") : string'(""),
+               f.complete && f.frame_crc_ok ? string'("") : string'(" broken"));
+    else
+      $display("startup %s: %0.3f ms activity of %0d bytes", ch ? "B" : "A", f.start_ns / 1.0e6,
+               f.bytes.size());
+  end
+endfunction
+
 // Restart: four coldstart nodes, the leader crashes at a chosen point of its startup
 task automatic test_restart();
   int phase;
@@ -470,8 +490,9 @@ task automatic test_restart();
   join_any
   wait_live_normal(14.0e6, all_at);
   took_ms = (all_at - reset_release) / 1.0e6;
+  print_startup(0, all_at);
   $display("restart: crash phase %0d (%s), every live node in NORMAL_ACTIVE %0.3f ms after the reset release (target 10 ms)",
-           phase, how ? "clocks stopped" : "reset held", took_ms);
+           phase, how ? string'("clocks stopped") : string'("reset held"), took_ms);
   if (took_ms > 10.0) error($sformatf("restart took %0.3f ms, more than 10 ms", took_ms));
   check_drivers = 1'b1;
 
@@ -493,6 +514,23 @@ task automatic test_collision();
   for (int n = 0; n < nodes; n++) clk_ppb[n] = (n % 2 ? -50_000 : 50_000);
   setup_cluster(4, 250, 4, 1'b0);
   watchdog_cycles = longint'(80) * longint'(node_cfg[0].cycle_len) * 80;
+
+  // Blind both coldstart nodes to the line around the end of their listen timeout, as a long
+  // wire does. Their listen timers count macroticks of free-running phase, up to 1 us apart,
+  // while either node notices the other's CAS within a few samples.
+  fork
+    begin
+      while (!run_issued[0] || !run_issued[1]) #(1000.0);
+      #(real'(node_cfg[0].listen_timeout - 5) * 1000.0);
+      for (int n = 0; n < 2; n++) for (int ch = 0; ch < 2; ch++) rx_force[n][ch] = 2'd2;
+      for (int wait_ns = 0; wait_ns < 20_000; wait_ns += 100) begin
+        if (txen_fall[0][0].size() > 0 && txen_fall[1][0].size() > 0) break;
+        #(100.0);
+      end
+      #(3500.0);
+      for (int n = 0; n < 2; n++) for (int ch = 0; ch < 2; ch++) rx_force[n][ch] = 2'd0;
+    end
+  join_none
   start_nodes(1'b1, 1'b1);
   wait_live_normal(40.0 * real'(cycle_ns(0)), all_at);
   check_drivers = 1'b1;
@@ -516,7 +554,7 @@ task automatic test_collision();
   end
   $display("collision: CAS of nodes 0 and 1 %0.1f ns apart, first frames in cycles %0d and %0d",
            magnitude(cas[0] - cas[1]), first_cycle[0], first_cycle[1]);
-  if (magnitude(cas[0] - cas[1]) > 2000.0)
+  if (magnitude(cas[0] - cas[1]) > 1500.0)
     error("the two coldstart nodes did not send their CAS together, no collision was tested");
   if (first_cycle[0] != 0) error("node 0 with the lower key slot did not lead from cycle 0");
   if (first_cycle[1] < 2) error("node 1 sent in the cycles of collision resolution");
@@ -541,7 +579,8 @@ task automatic test_stuck();
   wait_live_normal(40.0 * real'(cycle_ns(0)), all_at);
   took = all_at - reset_release;
   $display("stuck: channel %s %s, every node normal %0.3f ms after the reset release",
-           ch ? "B" : "A", from_start ? "low from before the startup" : "free", took / 1.0e6);
+           ch ? "B" : "A", from_start ? string'("low from before the startup") : string'("free"),
+           took / 1.0e6);
   check_drivers = 1'b1;
   if (!from_start) begin
     #(4.0 * real'(cycle_ns(0)));
