@@ -5,8 +5,9 @@ Design review
 The plan of Stanger-TTCC was reviewed before design work by reviewers who had
 only the requirements and the plan. They worked concrete cases through it and
 reported each fault with its failing case. Rows DR-01 to DR-10 come from the
-review of the whole plan, and rows SR-1 to SR-5 from a second review of the
-parts not built yet. Every fix is in the plan and in *Stanger-TTCC protocol* or
+review of the whole plan, rows SR-1 to SR-5 from a second review of the parts
+not built yet, and rows TR-1 to TR-5 from a review of the guardian, membership,
+dynamic segment and shadow takeover rules before they were built. Every fix is in the plan and in *Stanger-TTCC protocol* or
 *Stanger-TTCC interface*. The last column names the unit and top-level tests
 that exist, as their test lists name them, and says planned where none exists
 yet. *Stanger-TTCC verification* describes each test.
@@ -182,3 +183,76 @@ yet. *Stanger-TTCC verification* describes each test.
      - Planned: a configuration check case with a shadow slot one macrotick
        too short, and a top-level test of a delayed full-length shadow frame
        in a minimum-length slot.
+   * - TR-1
+     - The guardian's first cycle after an unchecked start runs at the nominal
+       rate. With 16 ms cycles, the guardian at -1,500 ppm and the engine at
+       +1,500 ppm, the window of key slot 20 at 2,853 us opens 8.6 us late and
+       cuts the startup frame's TSS and header, and the next cycle start is
+       48 us off its prediction. The leader never completes startup, and with
+       1 ms cycles neither does one with a key slot after about 0.8 ms.
+     - High
+     - The engine side sends a rate mark every 1,024 nominal macroticks in
+       every state. The guardian times the marks in its own ticks, accepts the
+       rate only within the ppm bound, and runs its first cycle at that rate.
+       Without a learned rate it opens nothing and accepts no cycle start.
+     - Planned: guardian unit tests tr1_* with guardian and engine at opposite
+       ppm extremes, 1 ms and 16 ms cycles and late key slots. Top-level
+       startup test with the same oscillators and guardians armed.
+   * - TR-2
+     - A faulty engine whose guardian reaches its listen timeout first gets an
+       unchecked cycle start, then sends non-startup frames in its key slot
+       every 1 ms cycle. They restart every good node's 1.1 ms listen timer, and
+       no cluster ever forms.
+     - High
+     - An unchecked start is provisional. Only the key slot opens, and the
+       guardian stays synchronized past cycle 3 only if it decoded a startup
+       frame from another node in cycles 2 and 3. Otherwise it blocks, and
+       grants no startup window or unchecked start until the channels have
+       been idle for twice the listen timeout.
+     - Planned: guardian unit tests tr2_*. Top-level test of a faulty engine
+       that starts alone before the others, after which the good nodes reach
+       normal operation.
+   * - TR-3
+     - The guardian's bus estimate trusts the last decoded frame. A shadow
+       frame 4 us late puts every guardian's estimate 4 us off, every engine
+       start is refused and the cluster stops. A faulty engine can also forge
+       a frame that its own guardian then follows, and a two-faced sync node
+       can do the same to good guardians.
+     - High
+     - Only sync frames from other nodes give deviations against the
+       guardian's own schedule, kept for the cycle, at most 15. A frame sent
+       while the node's own txen_n_o and bgen_n_o are both low is its own. A
+       synchronized guardian accepts a start within its tolerance and
+       consistent with more than half of the deviations, or with the
+       prediction alone when it has none. A frame whose slot ID differs from
+       the guardian's slot count is a violation.
+     - Planned: guardian unit tests tr3_* with a forged own frame, a late
+       shadow frame and a two-faced sync frame. Top-level shadow takeover and
+       precision tests with guardians armed.
+   * - TR-4
+     - A 1 us noise burst on one receiver in an empty minislot makes that node
+       count a frame and end the dynamic slot a minislot late. It sends its
+       slot 10 frame where every other node counts slot 11 and collides with
+       that slot's owner. The guardian opens the dynamic segment whole and
+       stops neither.
+     - High
+     - A node that sees activity in the dynamic segment that does not end as a
+       frame with a correct header and its own slot count sends nothing more
+       on that channel for the rest of the dynamic segment.
+     - Planned: top-level dynamic segment test with noise bursts on one
+       receiver, in empty minislots and on frames, in which no two nodes drive
+       a channel at once.
+   * - TR-5
+     - The guardian opens a shadow's window at D minus the margin like an
+       owner's, so a faulty shadow engine that sends at the action point
+       destroys the healthy master's frame every cycle. With a 10-bit takeover
+       delay and a master lagging by 0.9 us plus 0.5 us of line delay, two
+       correct nodes collide.
+     - High
+     - A shadow's window opens only at the action point plus the takeover
+       delay minus the margin, and only if the guardian's monitor has seen the
+       channel idle since the slot start. Arming and the configuration check
+       require the takeover delay to be at least D plus twice the margin.
+     - Planned: guardian unit tests tr5_* with a shadow engine that sends at
+       the action point. Top-level test of a master lagging by the precision
+       with a healthy shadow, without collision.

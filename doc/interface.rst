@@ -51,8 +51,9 @@ bgen_n_o      out   2     bg_clk_i  Guardian enable, active low
 ============= ===== ===== ========= ==================================================
 
 The pad enables a channel's line driver only while both txen_n_o and bgen_n_o
-of that channel are low. The guardian is not built yet, so bgen_n_o is held low
-at all times and bg_clk_i and bg_rst_n_i have no effect.
+of that channel are low. bgen_n_o comes from flops of the bg_clk_i domain. It
+is high in reset and while the guardian blocks the channel (*Stanger-TTCC
+protocol*, section Bus guardian).
 
 rxd_i is synchronized inside the block. txd_o and txen_n_o come straight from
 flops.
@@ -74,19 +75,19 @@ reset either domain alone, at any time, including in mid-traffic.
 Reset                        Outcome
 ============================ ==================================================================
 rst_n_i alone                The protocol engine, the message handler and the host port
-                             reset. Every register returns to its reset value and the POC
-                             enters CONFIG. The message RAM keeps no defined content, so
+                             reset. Every register outside the guardian returns to its
+                             reset value and the POC enters CONFIG. The message RAM keeps no defined content, so
                              you must write every buffer you use again. txd_o and txen_n_o
                              go high and irq_o low at once. All AXI ready and valid
                              outputs are low during reset, and a transfer in flight when
-                             the reset came gets no response. As specified, the
-                             guardian then sees no more cycle starts, drops to
-                             unsynchronized and blocks both channels.
-bg_rst_n_i alone             No effect at present (see `Ports`_). As specified, the
-                             guardian becomes unarmed, drives both bgen_n_o high and
-                             loses its configuration, and AXI accesses to the guardian
-                             registers answer SLVERR until it has left reset. The
-                             protocol engine carries on.
+                             the reset came gets no response. The guardian keeps its
+                             state and registers, sees no more cycle starts, and so
+                             drops from SYNC to UNSYNC and blocks both channels.
+bg_rst_n_i alone             The guardian becomes unarmed, drives both bgen_n_o high at
+                             once and loses its configuration and its learned rate. AXI
+                             accesses to the guardian registers answer SLVERR until the
+                             bg_clk_i domain has left reset, and the rest of the host
+                             port and the protocol engine carry on.
 ============================ ==================================================================
 
 The host port accepts a transfer from the first clk_i cycle after the internal
@@ -122,13 +123,15 @@ data. Keep in mind the following rules.
   partial write to IBF_DATA takes one clock more. An IBF_CMD that writes a
   configuration or data answers about 11 clocks later than the other
   registers, because the buffer range is checked first.
+* Registers from 0x0800 to 0x0BFC sit in the guardian, in the bg_clk_i
+  domain. The response comes about 12 clk_i plus 6 bg_clk_i cycles after the
+  handshake, and an arming write takes a few bg_clk_i cycles more.
 * While rst_n_i is in reset, AWREADY, WREADY and ARREADY are low.
 
 The port answers SLVERR, and nothing changes, in these cases:
 
 * an address that is not a multiple of 4,
-* an address that no register occupies, including the guardian region
-  0x0800 to 0x0BFC,
+* an address that no register occupies,
 * a write to a read-only register, even with no byte lane enabled,
 * a write to a configuration register while the POC is not in CONFIG, even
   with no byte lane enabled,
@@ -658,12 +661,17 @@ The guardian registers live in the bg_clk_i domain. An access crosses to it
 through a handshake and takes about ten clk_i and bg_clk_i cycles longer than
 an access to the other registers. While the bg_clk_i domain is in reset, every
 access to 0x0800 to 0x0BFC answers SLVERR and changes nothing, and the rest of
-the host port works as usual. Unlisted offsets in the range answer SLVERR.
+the host port works as usual. Unlisted offsets in the range answer SLVERR, and
+so does a write to a read-only register. A read of GD_CTRL returns 0. Every
+guardian register but GD_SLOT_TABLE resets to 0, and only a reset of the
+bg_clk_i domain resets them. The rules they configure are in *Stanger-TTCC protocol*, section Bus
+guardian.
 
 The configuration registers (GD_LINE_CFG to GD_RATE_CFG and GD_SLOT_TABLE) are
-RW while the guardian is unarmed. Once armed they are read-only, a write answers
-SLVERR and changes nothing, and only a reset of the bg_clk_i domain unlocks them
-and returns every guardian register to its reset value.
+RW while the guardian is unarmed, and WSTRB is honoured on them. Once armed they
+are read-only: a write answers SLVERR and changes nothing, even with no byte
+lane enabled, and only a reset of the bg_clk_i domain unlocks them and returns
+the guardian registers to their reset values.
 
 =============== ================ ============ ===========================================
 Offset          Name             Access       Content
@@ -695,10 +703,13 @@ Bits   Field         Access Description
 11     clear_stuck   WO     Clear the stuck flag of channel B
 ====== ============= ====== ==================================================
 
-Arming checks the configuration first. When the margin is not smaller than
-D x ticks_per_mt, or a slot is marked shadow and the takeover delay in ticks
-is shorter than D x ticks_per_mt plus twice the margin, the write answers
-SLVERR and the guardian stays unarmed.
+A bit acts only when its byte lane is enabled, and a write answers OKAY unless
+arming fails. Clearing a flag that is not set does nothing. Arming checks the
+configuration first. When the margin is not smaller than D x ticks_per_mt, or a
+slot from 1 to 1,023 is marked shadow on either channel and the takeover delay
+in ticks (shadow_delay x 8 x 2^rate) is shorter than D x ticks_per_mt plus
+twice the margin, the write answers SLVERR and the guardian stays unarmed. The clear bits of
+the same write act in either case.
 
 **GD_STATUS** (0x0804)
 
@@ -712,6 +723,7 @@ Bits   Field          Access Reset Description
 10     babble_a       RO     0     Channel A is blocked for babbling
 11     babble_b       RO     0     Channel B is blocked for babbling
 12     startup_window RO     0     The startup window is open
+13     rate_known     RO     0     A rate interval has been accepted
 31:16  violations     RO     0     Violations counted, saturating at 65,535
 ====== ============== ====== ===== ================================================
 
@@ -719,8 +731,9 @@ Bits   Field          Access Reset Description
 bg_clk_i ticks of the last accepted cycle and of the last accepted interval of
 1,024 nominal engine macroticks. Both read 0 until the first is accepted.
 
-**GD_LINE_CFG** (0x0810): rate in 1:0 (as LINE_CFG), tss_len in 7:4,
-ticks_per_mt in 14:8 (bg_clk_i ticks per nominal macrotick, 80 for 1 us).
+**GD_LINE_CFG** (0x0810): rate in 1:0 (as LINE_CFG, code 3 behaves as 0),
+tss_len in 7:4, ticks_per_mt in 14:8 (bg_clk_i ticks per nominal macrotick, 80
+for 1 us).
 
 **GD_CYCLE_CFG** (0x0814): cycle_len in 13:0 (macroticks), static_slots in
 25:16.
@@ -746,7 +759,9 @@ tolerance in 31:16 (bg_clk_i ticks).
 **GD_SLOT_TABLE** (0x0A00 to 0x0BFC) holds four bits for every static slot.
 Bits 4j + 3 to 4j of word w belong to slot 8w + j + 1, with channel A in the
 lower two bits and channel B in the upper two: 0 closed, 1 owner, 2 shadow,
-3 closed. The word of slot 1,024 exists, and that slot never opens.
+3 closed. The word of slot 1,024 exists, and that slot never opens. The table
+is a RAM and holds no defined value after reset, so write every word you use
+before arming.
 
 Message buffers
 ===============

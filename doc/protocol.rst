@@ -604,6 +604,9 @@ These rules join the check when their parts are built:
 * For passive recovery, the recovery count is at least 1 and the passive limit
   plus the recovery count is less than the halt limit, so recovery comes
   before the halt.
+* For a static slot with a shadow, 8 x shadow_delay >= D x ut_per_mt + 2 x
+  bg_margin, so that a shadow's guardian window opens after the master's frame
+  has started (see `Windows`_).
 * For the guardian, the window margin is smaller than D and covers the CDC
   latency, the offset correction limit and the residual drift within a cycle.
 
@@ -623,6 +626,12 @@ one in which it saw that rising edge. With the minislot action point at least
 D from both ends of the minislot, every node sees the edge in the same
 minislot, so all nodes agree on the dynamic slot number.
 
+A node that sees activity on a channel in the dynamic segment that does not
+end as a frame with a correct header whose slot ID equals its own dynamic slot
+count sends nothing more on that channel for the rest of that dynamic segment.
+Noise in an empty minislot, or on another node's frame, would otherwise shift
+its slot count against the other nodes.
+
 Shadow takeover
 ===============
 
@@ -631,7 +640,11 @@ backs up a master's static slot. When the channel is still idle a configured
 delay (MA_CFG shadow_delay, bit times) after the action point, the shadow node
 sends its own frame in the slot. A shadow frame never carries the sync flag.
 The slot rule for a shadow in `Configuration check`_ sizes the slot so that a
-full-length shadow frame still ends D before the slot end.
+full-length shadow frame still ends D before the slot end. The guardian opens a
+shadow's window only at the action point plus the takeover delay minus its
+margin, and only while its own monitor has seen the channel idle since the
+slot start (see `Windows`_), so a faulty shadow cannot overwrite a healthy
+master.
 
 Membership and clique avoidance
 ===============================
@@ -661,58 +674,296 @@ clique and enters NORMAL_PASSIVE.
 Bus guardian
 ============
 
-The guardian is not built yet, and bgen_n_o is held low. The rules below are
-specified for when it is. The guardian runs on bg_clk_i with its own copy of
-the schedule, configured by the host through its own registers, which lock
-when the host arms it. Only a guardian reset unlocks them.
+The guardian decides, apart from the protocol engine, when the node may drive a
+channel. It runs on bg_clk_i with its own copy of the schedule, its own time
+base and its own monitor of both rxd_i, and it drives bgen_n_o from flops of
+that domain. You configure it through the guardian registers (*Stanger-TTCC
+interface*, section Guardian registers). They lock when you arm the guardian,
+and only a reset of the bg_clk_i domain unlocks them.
+
+In this section a tick is one bg_clk_i period and T is ticks_per_mt
+(GD_LINE_CFG), the ticks of one nominal macrotick. The listen timeout, the
+stuck limit and the babble limit count nominal macroticks of a free-running
+prescaler of T ticks. The monitor samples rxd_i once every 1, 2 or 4 ticks for
+rate code 0, 1 or 2 of GD_LINE_CFG, so a bit lasts b = 8, 16 or 32 ticks.
+Other names below are the fields of the guardian registers: N is
+static_slots, L is static_slot_len, D the action point, m the margin and tol
+the cycle tolerance.
+
+States
+------
+
+============ ==================================================================
+State        The guardian
+============ ==================================================================
+UNARMED      holds its configuration writable and keeps both channels blocked
+UNSYNC       has no checked schedule. Only the startup window can open
+PROVISIONAL  runs on an unchecked cycle start. Only the key slot opens
+SYNC         runs on checked cycle starts and opens every permitted window
+BLOCKED      has seen a provisional start fail. Nothing opens, and no startup
+             window or unchecked start is granted
+============ ==================================================================
+
+================= ================================================= =============
+From              Event                                             To
+================= ================================================= =============
+UNARMED           Arm accepted                                      UNSYNC
+UNSYNC, BLOCKED   Cycle start that agrees with the candidate        SYNC
+UNSYNC            Cycle start without a candidate while the startup PROVISIONAL
+                  window is open
+PROVISIONAL       Accepted start of cycle 4, with startup frames    SYNC
+                  from another node seen in cycles 2 and 3
+PROVISIONAL       Accepted start of cycle 4 otherwise, or cycle     BLOCKED
+                  starts missing
+SYNC              Cycle starts missing                              UNSYNC
+BLOCKED           Both channels idle for twice the listen timeout   UNSYNC
+================= ================================================= =============
+
+GD_STATUS shows the state. Each rule below names the states in which it
+applies.
+
+Rate learning
+-------------
+
+The engine side of the guardian sends a rate mark every 81,920 clk_i cycles,
+that is every 1,024 nominal macroticks of the engine, counted from the release
+of rst_n_i, in every state. The guardian counts the ticks R between two
+consecutive marks and accepts R when
+
+    \|R - 1,024 x T\| <= B_r, with B_r = floor(T x rate_bound x 1,074 / 2^20)
+
+where 1,074 / 2^20 stands for 1,024 / 10^6 and rate_bound is in ppm
+(GD_RATE_CFG). Marks are timed in every state, UNARMED included, against the
+register values of the moment, and GD_RATE shows the last accepted R. An
+interval that spans a reset of either domain is too short or too long and is
+refused by the bound.
+
+Until an interval has been accepted the guardian has no rate. It then opens no
+window, not even the startup window, and refuses every cycle start. Because the
+first interval ends with the second mark, this lasts up to 2 x 81,920 clk_i
+cycles after both resets, so start the cluster at least 2.1 ms after reset.
+
+Time base
+---------
+
+The guardian time base counts guardian microticks, nominally one per tick and
+T to a macrotick. A digital differential analyzer produces them at the rate
+the guardian has measured. Every tick it adds a numerator to an accumulator,
+and it emits one microtick for each time it can subtract the denominator, so a
+tick carries 0, 1 or 2 microticks. The pair is (1,024 x T, R) of the last
+accepted rate interval until the first cycle length has been accepted, and
+(cycle_len x T, M) of the last accepted cycle length M from then on.
+
+The position p counts microticks from the accepted cycle start, where it is 0.
+With S = L x T and C = cycle_len x T:
+
+======================= ==============================================
+Part of the cycle       Position p
+======================= ==============================================
+Static slot s (1 to N)  (s - 1) x S <= p < s x S
+Dynamic segment         N x S <= p < N x S + dynamic_len x T
+Symbol window           the next symbol_window x T microticks
+NIT                     from there to C
+======================= ==============================================
+
+The next cycle start is predicted at p = C. The position counts on past C
+until the guardian accepts a cycle start or finds cycle starts missing.
 
 Windows
 -------
 
-A window for a permitted static slot is open from D minus the margin after the
-slot start to D minus the margin before the slot end. Dynamic segment and
-symbol window permissions open those segments whole. bgen_n_o of a channel is
-low only inside an open window for that channel, and never before the guardian
-is armed and synchronized, except for the startup window below.
+Each static slot has a code per channel in GD_SLOT_TABLE: closed, owner or
+shadow. Slots above N never open. With t = shadow_delay x b, the takeover
+delay in ticks, a window of static slot s is open on a channel while
 
-Before its first cycle start the guardian opens one window, long enough for a
-CAS or a wakeup pattern (480 bits), only after its own monitor of rxd_i has
-seen both channels idle for its listen timeout, and only once per idle period.
+==================== ============================================================
+Code                 Window
+==================== ============================================================
+Owner                (s - 1) x S + D x T - m <= p < s x S - D x T + m
+Shadow               (s - 1) x S + D x T + t - m <= p < s x S - D x T + m, and the
+                     monitor has seen the channel idle at every tick since
+                     p = (s - 1) x S
+==================== ============================================================
+
+The dynamic permission of a channel opens the whole dynamic segment, and the
+symbol permission the whole symbol window. Because m is smaller than D x T,
+the windows of adjacent slots never meet.
+
+bgen_n_o of a channel is low exactly while the channel is not blocked for
+babbling and one of these holds:
+
+* the guardian is in SYNC and a window of the channel is open,
+* the guardian is in PROVISIONAL and the owner window of the key slot
+  (GD_WINDOW_CFG key_slot) is open on the channel,
+* the startup window is open.
+
+bgen_n_o follows these conditions 2 ticks later. It is high in every other
+case, in UNARMED and in BLOCKED in particular, and high at once while the
+bg_clk_i domain is in reset.
+
+Note that the shadow rule needs the channel idle at the slot start. The
+monitor calls a channel idle 11 bits after a frame has ended, so a slot that
+follows a frame ending at its owner window's close needs D x T - m of at least
+11 x b plus a few ticks.
+
+Startup window
+--------------
+
+The idle timer counts nominal macroticks while both channels are idle and
+restarts at 0 whenever either is active. A channel flagged stuck counts as
+idle, so a stuck channel does not prevent a coldstart. An idle period lasts
+from the moment both channels are idle until either is active again.
+
+In UNSYNC, once a rate has been learned, the startup window opens when the
+idle timer reaches the listen timeout (GD_LISTEN_CFG), and at most once in an
+idle period. It opens both channels, and GD_STATUS startup_window shows it. It
+closes at the first of these:
+
+* 480 x b ticks after the first tick at which the guardian sees txen_n_o low
+  on either channel while it is open, which covers a CAS or a whole wakeup
+  pattern,
+* either channel becoming active before the engine has pulled txen_n_o low,
+* a cycle start accepted as unchecked,
+* the guardian leaving UNSYNC.
+
 Traffic keeps the channels busy, so a faulty engine cannot use this window to
-disturb it.
+disturb a running cluster.
 
-Synchronization
----------------
+Bus evidence
+------------
 
-The guardian decodes frames on both channels itself, on bg_clk_i. Each frame
-with a correct header CRC in a static slot gives an estimate of the cycle
-start: its first byte-start falling edge, less (slot ID - 1) x L + D
-macroticks and (tss_len + 3) bits.
+The monitor on each channel filters and samples rxd_i as in `Frame
+reception`_, with its own strobe realignment, and reads the header of every
+frame. Only frames with a correct header CRC count. A frame is this node's own
+when, at the tick the guardian decodes its header, txen_n_o (as the guardian
+sees it) and bgen_n_o of that channel are both low. The time of a frame is
+its first byte-start falling edge at rxd_i, and the guardian takes the
+position p_e of that edge.
 
-#. A synchronized guardian accepts a cycle start from the engine only when it
-   lies within the tolerance of its own predicted cycle start and, when the
-   guardian decoded a frame in the cycle before, within the tolerance of the
-   estimate from the last such frame. A cycle start outside either is counted
-   as a violation and ignored.
-#. An unsynchronized guardian accepts a cycle start only when it agrees with
-   the estimate from a frame decoded within the last cycle length. It accepts
-   a cycle start without this check only after its own monitor has seen both
-   channels idle for its listen timeout, once per idle period, which is the
-   case of a coldstart.
-#. The guardian measures each accepted cycle in its own ticks, checks it
-   against the nominal length within a configured ppm bound, and drives its
-   macrotick from a DDA at the measured rate. Until it has measured a cycle it
-   runs at the nominal rate.
-#. Missing cycle starts for a cycle length plus the tolerance drop the
-   guardian to unsynchronized.
+In SYNC and PROVISIONAL every frame whose edge falls in the static segment is
+checked against the guardian's own schedule, with s the slot that holds p_e:
+
+#. A frame whose slot ID differs from s is a violation and is used for nothing
+   else.
+#. A sync frame that is not the node's own gives the deviation
+
+       d = p_e - ((s - 1) x S + D x T + (tss_len + 3) x b)
+
+   where a positive d means that the bus is late against the guardian. Only
+   the first such frame of a slot counts, so a frame on both channels counts
+   once. Up to 15 deviations are kept for the cycle, and later ones are
+   dropped.
+#. A startup frame that is not the node's own marks the cycle as one with a
+   startup frame from another node.
+
+d includes the delay from the sender's pins to this node's rxd_i, which the
+guardian does not compensate.
+
+In UNSYNC and BLOCKED every sync frame that is not the node's own, with a
+slot ID from 1 to N, becomes the candidate. The guardian sets its time base to
+the position that the frame gives, p = (slot ID - 1) x S + D x T + (tss_len +
+3) x b at the frame's edge, and counts on from there with the windows closed.
+A later candidate replaces it. The candidate lapses when p passes C + tol.
+
+Cycle start check
+-----------------
+
+The engine's cycle start (the time base's cycle start strobe) reaches the
+guardian 2 to 5 ticks after the clk_i edge that shows it, and the guardian
+takes it at that tick. Its error is e = p - C, in microticks, at that tick.
+
+============== ===================================================================
+State          The cycle start is accepted when
+============== ===================================================================
+SYNC,          p >= N x S, \|e\| <= tol, and, if n deviations are kept for the
+PROVISIONAL    cycle with n > 0, more than n / 2 of them meet \|e - d\| <= tol
+UNSYNC,        a candidate is held, p >= N x S and \|e\| <= tol. The guardian
+BLOCKED        enters SYNC
+UNSYNC         no candidate is held and the startup window is open. This is an
+               unchecked start, and the guardian enters PROVISIONAL
+============== ===================================================================
+
+A cycle start that is not accepted while the guardian is armed is a violation
+and changes nothing else. In UNARMED cycle starts are ignored.
+
+An accepted start sets p to 0 as of the tick at which the guardian took it,
+although the decision can take up to 20 ticks, and clears the deviations and
+the startup mark of the cycle. When the previous accepted start was in the
+same run of SYNC and PROVISIONAL, the ticks M' between the two are the
+measured cycle length. It is accepted, and shown in GD_MEASURED, when
+
+    \|M' - C\| <= B_c, with B_c = floor(cycle_len x B_r / 1,024)
+
+Cycle starts are missing when p passes C + tol. SYNC then drops to UNSYNC,
+PROVISIONAL to BLOCKED, and both channels are blocked.
 
 A faulty engine that withholds or shifts its cycle start therefore cannot move
-the windows onto other nodes' slots, because the bus itself contradicts it.
+the windows onto other nodes' slots, because the bus contradicts it, and a
+frame that the engine forges is its own and moves nothing.
+
+Provisional start
+-----------------
+
+An unchecked start is cycle 0 of a provisional run. Each later accepted start
+begins the next cycle. Only the key slot opens, as above. At the accepted
+start of cycle 4 the guardian enters SYNC if it marked a startup frame from
+another node in both cycle 2 and cycle 3, and BLOCKED otherwise. A coldstart
+leader whose cluster forms thus keeps its guardian, while a faulty engine that
+starts alone loses it after 4 cycles.
+
+BLOCKED leaves for UNSYNC when the idle timer reaches twice the listen
+timeout. The startup window then opens at once, because that idle period has
+not used it. A checked start (with a candidate) is accepted in BLOCKED as in
+UNSYNC.
 
 Stuck and babbling channels
 ---------------------------
 
-The guardian flags a channel stuck when rxd_i has been low for longer than
-the stuck limit. It flags a channel babbling when the engine has held
-txen_n_o low for longer than the longest frame, and then keeps that channel
-blocked until the host clears the flag.
+While the guardian is armed:
+
+* a channel is flagged stuck when rxd_i (synchronized, before the glitch
+  filter) has been low for more than the stuck limit in nominal macroticks,
+  with no other effect,
+* a channel is flagged babbling when the engine's txen_n_o, synchronized into
+  bg_clk_i, has been low for more than the babble limit in nominal
+  macroticks, and the channel stays blocked until you clear the flag.
+
+Clearing a flag through GD_CTRL restarts its count, so a channel still low is
+flagged again after another limit. Each flag raises its interrupt bit when it
+is set, and each violation raises bg_violation and counts in GD_STATUS.
+
+Configuration
+-------------
+
+Arming checks that m < D x T and, when any slot from 1 to 1,023 is marked
+shadow on either channel, that t >= D x T + 2 x m (see *Stanger-TTCC
+interface*, GD_CTRL). The following rules are yours to keep, and the guardian
+does not check them:
+
+* m covers the CDC latency (5 ticks), the offset correction limit and the
+  drift within a cycle,
+* tol covers the offset correction limit, the cluster precision and the line
+  delay, and is smaller than C - N x S,
+* the segments add up to the cycle length as in `Configuration check`_, and
+  the guardian registers describe the same schedule as the engine's.
+
+Resets
+------
+
+=============================== ================================================
+Reset                           Guardian
+=============================== ================================================
+bg_rst_n_i alone                Both bgen_n_o go high at once. Every guardian
+                                register returns to its reset value, the
+                                guardian is UNARMED and forgets its rate, and
+                                accesses to its registers answer SLVERR until
+                                the bg_clk_i domain has left reset. The engine
+                                carries on.
+rst_n_i alone                   The guardian keeps its state and configuration.
+                                Cycle starts stop, so SYNC drops to UNSYNC and
+                                PROVISIONAL to BLOCKED after C + tol. Rate marks
+                                restart from the release, and the interval
+                                across the reset is refused. An access in flight
+                                gets no response, and one accepted after the
+                                reset completes normally.
+=============================== ================================================
