@@ -1,6 +1,4 @@
 `verilator_config
-// The guardian domain has no logic until the guardian is built; its clock and reset are ports of the final top
-lint_off -rule UNUSEDSIGNAL -file "*/stg_ttcc.sv" -match "*bg_*"
 // AXI PROT is accepted and ignored, as the interface specification states
 lint_off -rule UNUSEDSIGNAL -file "*/stg_host_if.sv" -match "*prot*"
 // Package constants are shared by all units, and no single unit uses every one

@@ -42,6 +42,8 @@ module stg_host_if
     input  stg_mh_evt_t             mh_evt_i,
     output stg_rbus_req_t           rbus_req_o,
     input  stg_rbus_rsp_t           rbus_rsp_i,
+    output stg_rbus_req_t           gd_rbus_req_o,
+    input  stg_rbus_rsp_t           gd_rbus_rsp_i,
     output logic             [ 1:0] irq_o
 );
 
@@ -90,7 +92,9 @@ module stg_host_if
       .wr_strb_o    (wr_strb),
       .wr_err_i     (wr_err),
       .rbus_req_o   (rbus_req_o),
-      .rbus_rsp_i   (rbus_rsp_i)
+      .rbus_rsp_i   (rbus_rsp_i),
+      .gd_rbus_req_o(gd_rbus_req_o),
+      .gd_rbus_rsp_i(gd_rbus_rsp_i)
   );
 
   // Registers, configuration and interrupts

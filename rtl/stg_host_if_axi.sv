@@ -36,7 +36,10 @@ module stg_host_if_axi
     input  logic                 wr_err_i,
     // message handler register bus
     output stg_rbus_req_t        rbus_req_o,
-    input  stg_rbus_rsp_t        rbus_rsp_i
+    input  stg_rbus_rsp_t        rbus_rsp_i,
+    // guardian register bus
+    output stg_rbus_req_t        gd_rbus_req_o,
+    input  stg_rbus_rsp_t        gd_rbus_rsp_i
 );
 
   `include "stg_assert.svh"
@@ -47,10 +50,15 @@ module stg_host_if_axi
   localparam logic [15:0] MhCtrlLast = 16'h04FF;
   localparam logic [15:0] MhBufLast = 16'h13FF;
 
-  // Forward aligned accesses in the message handler windows
+  // Forward aligned accesses in the message handler and guardian windows
+  function automatic logic is_guardian(input logic [15:0] addr);
+    return addr >= RegGuardianBase && addr <= RegGuardianLast;
+  endfunction
+
   function automatic logic is_forwarded(input logic [15:0] addr);
     return addr[1:0] == 2'b00 &&
-        (addr >= RegMhBase && addr <= MhCtrlLast || addr >= RegIbfBase && addr <= MhBufLast);
+        (addr >= RegMhBase && addr <= MhCtrlLast || addr >= RegIbfBase && addr <= MhBufLast ||
+         is_guardian(addr));
   endfunction
 
   logic ready_enable_q;
@@ -75,6 +83,8 @@ module stg_host_if_axi
 
   stg_rbus_req_t rbus_q;
   logic rbus_read_q;
+  logic rbus_guardian;
+  stg_rbus_rsp_t rbus_rsp;
 
   logic aw_fire;
   logic w_fire;
@@ -111,7 +121,11 @@ module stg_host_if_axi
   assign rbus_idle = !rbus_q.valid;
   assign rbus_issue_read = rbus_idle && rd_forward_q;
   assign rbus_issue_write = rbus_idle && !rd_forward_q && wr_forward;
-  assign rbus_done = rbus_q.valid && rbus_rsp_i.valid;
+  assign rbus_done = rbus_q.valid && rbus_rsp.valid;
+
+  // Route the held request by its address, and take the answer from the same target
+  assign rbus_guardian = is_guardian(rbus_q.addr);
+  assign rbus_rsp = rbus_guardian ? gd_rbus_rsp_i : rbus_rsp_i;
 
   // Hand accesses to the register file
   assign rd_capture_o = ar_fire;
@@ -167,7 +181,7 @@ module stg_host_if_axi
         w_full_q <= 1'b0;
         wr_issued_q <= 1'b0;
         bvalid_q <= 1'b1;
-        bresp_q <= rbus_rsp_i.err ? RespSlvErr : RespOkay;
+        bresp_q <= rbus_rsp.err ? RespSlvErr : RespOkay;
       end else if (b_fire) begin
         bvalid_q <= 1'b0;
       end
@@ -201,8 +215,8 @@ module stg_host_if_axi
         rresp_q <= rd_err_i ? RespSlvErr : RespOkay;
       end else if (rbus_done && rbus_read_q) begin
         rvalid_q <= 1'b1;
-        rdata_q  <= rbus_rsp_i.err ? '0 : rbus_rsp_i.rdata;
-        rresp_q  <= rbus_rsp_i.err ? RespSlvErr : RespOkay;
+        rdata_q  <= rbus_rsp.err ? '0 : rbus_rsp.rdata;
+        rresp_q  <= rbus_rsp.err ? RespSlvErr : RespOkay;
       end else if (r_fire) begin
         rvalid_q  <= 1'b0;
         rd_busy_q <= 1'b0;
@@ -241,7 +255,12 @@ module stg_host_if_axi
   assign s_axi_rvalid = rvalid_q;
   assign s_axi_rdata  = rdata_q;
   assign s_axi_rresp  = rresp_q;
-  assign rbus_req_o   = rbus_q;
+  always_comb begin
+    rbus_req_o          = rbus_q;
+    rbus_req_o.valid    = rbus_q.valid && !rbus_guardian;
+    gd_rbus_req_o       = rbus_q;
+    gd_rbus_req_o.valid = rbus_q.valid && rbus_guardian;
+  end
 
   // Check AXI response handshakes
   `STG_ASSERT(BValidHeld, s_axi_bvalid && !s_axi_bready |=> s_axi_bvalid)
@@ -261,6 +280,9 @@ module stg_host_if_axi
   `STG_ASSERT(RbusHeld, rbus_req_o.valid && !rbus_rsp_i.valid |=> rbus_req_o.valid && $stable
                         (rbus_req_o))
   `STG_ASSERT(RbusRspOnlyToRequest, rbus_rsp_i.valid |-> rbus_req_o.valid)
+  `STG_ASSERT(GdRbusHeld, gd_rbus_req_o.valid && !gd_rbus_rsp_i.valid |=> gd_rbus_req_o.valid &&
+                          $stable(gd_rbus_req_o))
+  `STG_ASSERT(GdRbusRspOnlyToRequest, gd_rbus_rsp_i.valid |-> gd_rbus_req_o.valid)
   `STG_ASSERT(RbusOneUser, !(rbus_issue_read && rbus_issue_write))
 
   // Check that no port is ready in reset, evaluated also while reset is low

@@ -31,6 +31,15 @@ ${STG_ROOT}/rtl/stg_msg_commit.sv
 ${STG_ROOT}/rtl/stg_msg_xfer.sv
 ${STG_ROOT}/rtl/stg_msg_host.sv
 ${STG_ROOT}/rtl/stg_msg_handler.sv
+${STG_ROOT}/rtl/stg_guardian_pkg.sv
+${STG_ROOT}/rtl/stg_guardian_pulse.sv
+${STG_ROOT}/rtl/stg_guardian_mon.sv
+${STG_ROOT}/rtl/stg_guardian_watch.sv
+${STG_ROOT}/rtl/stg_guardian_time.sv
+${STG_ROOT}/rtl/stg_guardian_sync.sv
+${STG_ROOT}/rtl/stg_guardian_window.sv
+${STG_ROOT}/rtl/stg_guardian_regs.sv
+${STG_ROOT}/rtl/stg_guardian.sv
 ${STG_ROOT}/rtl/stg_host_if_axi.sv
 ${STG_ROOT}/rtl/stg_host_if_regs.sv
 ${STG_ROOT}/rtl/stg_host_if.sv

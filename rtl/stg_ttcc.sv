@@ -77,6 +77,9 @@ module stg_ttcc
   stg_fetch_rsp_t   fetch_rsp [NumChannels];
   stg_rbus_req_t    rbus_req;
   stg_rbus_rsp_t    rbus_rsp;
+  stg_rbus_req_t    gd_rbus_req;
+  stg_rbus_rsp_t    gd_rbus_rsp;
+  stg_bg_evt_t      bg_evt;
   stg_mh_evt_t      mh_evt;
   logic [63:0]      tx_vector;
 
@@ -128,6 +131,8 @@ module stg_ttcc
     .mh_evt_i           (mh_evt),
     .rbus_req_o         (rbus_req),
     .rbus_rsp_i         (rbus_rsp),
+    .gd_rbus_req_o      (gd_rbus_req),
+    .gd_rbus_rsp_i      (gd_rbus_rsp),
     .irq_o              (irq_o)
   );
 
@@ -269,7 +274,24 @@ module stg_ttcc
   // Membership vector for transmitted frames, sent once membership exists
   assign tx_vector = '0;
 
-  // Guardian enables, held open until the guardian exists
-  assign bgen_n_o = 2'b00;
+  // Local bus guardian on its own clock
+  stg_guardian u_guardian (
+    .clk_i        (clk_i),
+    .rst_n_i      (rst_n),
+    .bg_clk_i     (bg_clk_i),
+    .bg_rst_n_i   (bg_rst_n_i),
+    .rbus_req_i   (gd_rbus_req),
+    .rbus_rsp_o   (gd_rbus_rsp),
+    .cycle_start_i(tb.cycle_start),
+    .txen_n_i     (txen_n_o),
+    .rxd_i        (rxd_i),
+    .bgen_n_o     (bgen_n_o),
+    .evt_o        (bg_evt)
+  );
+
+  // Guardian events reach the interrupt bits once the host interface takes them
+  logic unused_bg_evt;
+
+  assign unused_bg_evt = ^bg_evt;
 
 endmodule
