@@ -7,7 +7,7 @@ BUILD := $(CURDIR)/build
 UNITS := $(sort $(notdir $(wildcard dv/unit/*)))
 FILELISTS := rtl/stg_ttcc.f
 
-.PHONY: all lint elab test test-unit test-top mutants synth clean ci
+.PHONY: all lint elab test test-unit test-top formal mutants synth clean ci
 
 all: lint elab test
 
@@ -36,6 +36,17 @@ test-unit:
 
 test-top:
 	@bash scripts/run_tests.sh dv/top tb_top $(BUILD)/top $(TEST)
+
+# SymbiYosys proofs: decoder single flipped sample, guardian windows
+formal:
+	@mkdir -p $(BUILD)/formal
+	@echo "== formal chan_dec_flip"
+	@cd dv/unit/chan_dec/formal && sby -f --prefix $(BUILD)/formal/chan_dec_flip chan_dec_flip.sby >$(BUILD)/formal/chan_dec_flip.log 2>&1 || { tail -20 $(BUILD)/formal/chan_dec_flip.log; exit 1; }
+	@grep -h "DONE" $(BUILD)/formal/chan_dec_flip.log
+	@echo "== formal guardian_window"
+	@cd dv/formal/guardian && sby -f --prefix $(BUILD)/formal/guardian_window guardian_window.sby >$(BUILD)/formal/guardian_window.log 2>&1 || { tail -20 $(BUILD)/formal/guardian_window.log; exit 1; }
+	@grep -h "DONE" $(BUILD)/formal/guardian_window.log
+	@echo "formal passed"
 
 mutants:
 	@python3 scripts/mutants.py run

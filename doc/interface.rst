@@ -661,10 +661,14 @@ The guardian registers live in the bg_clk_i domain. An access crosses to it
 through a handshake and takes about ten clk_i and bg_clk_i cycles longer than
 an access to the other registers. While the bg_clk_i domain is in reset, every
 access to 0x0800 to 0x0BFC answers SLVERR and changes nothing, and the rest of
-the host port works as usual. Unlisted offsets in the range answer SLVERR, and
+the host port works as usual. The host port learns that the domain has left
+reset through a synchronizer, so these accesses answer SLVERR until about 4
+clk_i cycles after its internal release. After a reset of rst_n_i alone, an
+access waits a few cycles for the handshake to restart and then completes
+normally. Unlisted offsets in the range answer SLVERR, and
 so does a write to a read-only register. A read of GD_CTRL returns 0. Every
-guardian register but GD_SLOT_TABLE resets to 0, and only a reset of the
-bg_clk_i domain resets them. The rules they configure are in *Stanger-TTCC protocol*, section Bus
+guardian register resets to 0, and only a reset of the bg_clk_i domain resets
+them. The rules they configure are in *Stanger-TTCC protocol*, section Bus
 guardian.
 
 The configuration registers (GD_LINE_CFG to GD_RATE_CFG and GD_SLOT_TABLE) are
@@ -759,9 +763,9 @@ tolerance in 31:16 (bg_clk_i ticks).
 **GD_SLOT_TABLE** (0x0A00 to 0x0BFC) holds four bits for every static slot.
 Bits 4j + 3 to 4j of word w belong to slot 8w + j + 1, with channel A in the
 lower two bits and channel B in the upper two: 0 closed, 1 owner, 2 shadow,
-3 closed. The word of slot 1,024 exists, and that slot never opens. The table
-is a RAM and holds no defined value after reset, so write every word you use
-before arming.
+3 closed. The word of slot 1,024 exists, and that slot never opens. After a
+reset of the bg_clk_i domain the guardian clears the table to closed in its
+first 128 bg_clk_i cycles, and an access in that time waits.
 
 Message buffers
 ===============

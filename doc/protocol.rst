@@ -911,9 +911,9 @@ another node in both cycle 2 and cycle 3, and BLOCKED otherwise. A coldstart
 leader whose cluster forms thus keeps its guardian, while a faulty engine that
 starts alone loses it after 4 cycles.
 
-BLOCKED leaves for UNSYNC when the idle timer reaches twice the listen
-timeout. The startup window then opens at once, because that idle period has
-not used it. A checked start (with a candidate) is accepted in BLOCKED as in
+The idle timer restarts when the guardian enters BLOCKED, and BLOCKED leaves
+for UNSYNC when the timer reaches twice the listen timeout. The startup window
+then opens at once, because that idle period has not used it. A checked start (with a candidate) is accepted in BLOCKED as in
 UNSYNC.
 
 Stuck and babbling channels

@@ -62,6 +62,30 @@ module stg_guardian
       .q_o    (bridge_up)
   );
 
+  // Tell the engine side whether the guardian domain is out of reset
+  // The synchronizer starts at 1 after an engine reset, so that an access in the first cycles
+  // waits for the bridge instead of being refused while the guardian runs.
+  logic bg_alive_q;
+  logic bg_up;
+
+  always_ff @(posedge bg_clk_i or negedge bg_rst_n) begin
+    if (!bg_rst_n) begin
+      bg_alive_q <= 1'b0;
+    end else begin
+      bg_alive_q <= 1'b1;
+    end
+  end
+
+  stg_sync #(
+      .Stages    (2),
+      .ResetValue(1'b1)
+  ) u_sync_bg_up (
+      .clk_i  (clk_i),
+      .rst_n_i(rst_n_i),
+      .d_i    (bg_alive_q),
+      .q_o    (bg_up)
+  );
+
   // Rate marks every 1,024 nominal macroticks of the engine
   logic [RateMarkW-1:0] mark_count_q;
   logic rate_mark;
@@ -156,7 +180,7 @@ module stg_guardian
       .dst_data_o (rsp_dst_data)
   );
 
-  // Answer SLVERR at once while the guardian domain is in reset
+  // Answer SLVERR while the guardian domain is in reset, and wait while the bridge starts
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
       bridge_q <= BridgeIdle;
@@ -165,7 +189,7 @@ module stg_guardian
       rsp_q.valid <= 1'b0;
       unique case (bridge_q)
         BridgeIdle: begin
-          if (rbus_req_i.valid && !bridge_up) begin
+          if (rbus_req_i.valid && !bg_up) begin
             rsp_q    <= '{valid: 1'b1, err: 1'b1, rdata: '0};
             bridge_q <= BridgeDone;
           end else if (req_src_valid && req_src_ready) begin
@@ -176,7 +200,7 @@ module stg_guardian
           if (rsp_dst_valid) begin
             rsp_q    <= '{valid: 1'b1, err: rsp_dst_data[RspW-1], rdata: rsp_dst_data[31:0]};
             bridge_q <= BridgeDone;
-          end else if (!bridge_up) begin
+          end else if (!bg_up || !bridge_up) begin
             rsp_q    <= '{valid: 1'b1, err: 1'b1, rdata: '0};
             bridge_q <= BridgeDone;
           end
@@ -283,6 +307,7 @@ module stg_guardian
   end
 
   // Idle timer, stuck and babbling channels
+  logic restart_idle;
   logic both_idle;
   logic listen_done;
   logic listen_twice;
@@ -297,6 +322,7 @@ module stg_guardian
       .txen_n_i      (bg_txen_n),
       .clear_stuck_i (clear_stuck),
       .clear_babble_i(clear_babble),
+      .restart_idle_i(restart_idle),
       .both_idle_o   (both_idle),
       .listen_done_o (listen_done),
       .listen_twice_o(listen_twice),
@@ -373,6 +399,7 @@ module stg_guardian
       .load_ch_o     (load_ch),
       .load_slot_o   (load_slot),
       .stop_o        (stop),
+      .blocking_o    (restart_idle),
       .startup_open_o(startup_open),
       .violation_o   (violation),
       .violations_o  (violations)
@@ -425,6 +452,8 @@ module stg_guardian
   `STG_ASSERT(response_once, rbus_rsp_o.valid |=> !rbus_rsp_o.valid)
   `STG_ASSERT(response_to_request, rbus_rsp_o.valid |-> rbus_req_i.valid)
   `STG_ASSERT(request_held, rbus_req_i.valid && !rbus_rsp_o.valid |=> rbus_req_i.valid)
-  `STG_ASSERT_CLK(enables_high_in_reset, bg_clk_i, 1'b1, !bg_rst_n |-> bgen_n_o == '1)
+  // Check the enables in reset, evaluated also while reset is low
+  `STG_ASSERT_CLK(enables_high_in_reset, bg_clk_i, 1'b1,
+                  !bg_rst_n ##1 !bg_rst_n |-> bgen_n_o == '1)
 
 endmodule

@@ -28,6 +28,7 @@ module stg_guardian_sync
     output logic                                load_ch_o,
     output logic            [     GdSlotW-1:0]  load_slot_o,
     output logic                                stop_o,
+    output logic                                blocking_o,
     output logic                                startup_open_o,
     output logic                                violation_o,
     output logic            [              15:0] violations_o
@@ -269,6 +270,9 @@ module stg_guardian_sync
   assign load_ch_o = header_ch;
   assign load_slot_o = header.slot_id[GdSlotW-1:0];
   assign stop_o = stop;
+
+  // Entering BLOCKED restarts the idle timer, so only a fresh idle period unblocks
+  assign blocking_o = (state_d == BG_BLOCKED) && (state_q != BG_BLOCKED);
 
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin

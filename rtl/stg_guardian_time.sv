@@ -82,7 +82,9 @@ module stg_guardian_time
   assign sum = acc_q + {2'b00, num_q};
 
   always_comb begin
-    if (sum >= den_twice) begin
+    if (!rate_known_q) begin
+      inc = 2'd0;
+    end else if (sum >= den_twice) begin
       inc = 2'd2;
     end else if (sum >= den_ext) begin
       inc = 2'd1;

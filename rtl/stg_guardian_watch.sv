@@ -13,6 +13,7 @@ module stg_guardian_watch
     input  logic       [NumChannels-1:0]  txen_n_i,
     input  logic       [NumChannels-1:0]  clear_stuck_i,
     input  logic       [NumChannels-1:0]  clear_babble_i,
+    input  logic                          restart_idle_i,
     output logic                          both_idle_o,
     output logic                          listen_done_o,
     output logic                          listen_twice_o,
@@ -58,7 +59,7 @@ module stg_guardian_watch
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
       idle_timer_q <= '0;
-    end else if (!both_idle) begin
+    end else if (!both_idle || restart_idle_i) begin
       idle_timer_q <= '0;
     end else if (mt_strobe && idle_timer_q != TimerMax) begin
       idle_timer_q <= idle_timer_q + 1'b1;
