@@ -403,9 +403,14 @@ Formal proofs
     SymbiYosys proofs that a single flipped sample never changes a decoded
     bit, that the guardian stays within its windows, that the midpoint lies
     within the non-faulty readings and its bounds, and that buffer handoff is
-    atomic, each also written as a concurrent assertion for Verilator. A
-    bounded check of the first property on the decoder bit layer is kept
-    beside the decoder testbench, but no make target runs it yet.
+    atomic, each also written as a concurrent assertion for Verilator.
+    ``make formal`` runs two of them outside CI. The decoder check is bounded
+    at 330 steps on the bit layer. The guardian window proof (abc pdr,
+    unbounded) takes the window unit with every input free, the time base
+    position, state, slot codes, permissions and flags, and shows that
+    bgen_n_o is low exactly two ticks after the window condition of
+    *Stanger-TTCC protocol*, section Windows, holds, and high otherwise. It
+    does not cover the time base or the state machine that feed that unit.
 
 Model checking
     A rumur model of coldstart, integration and clique avoidance for four

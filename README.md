@@ -41,7 +41,8 @@ verification*, all in `doc/`. Software uses the C register header in
                                          |           |              |
                                     txd_o[1:0]  txen_n_o[1:0]   rxd_i[1:0]
 
- Bus guardian on bg_clk_i: not built yet, bgen_n_o[1:0] is held low
+ Bus guardian on bg_clk_i: own registers, rate-learned time base, bus monitor
+ and slot table, drives bgen_n_o[1:0]
 ```
 
 ## What works now
@@ -99,8 +100,11 @@ layout.
 
 The following is not built yet, and the tests that need it are planned.
 
-- Bus guardian. bgen_n_o is held low, bg_clk_i and bg_rst_n_i have no effect,
-  and the guardian registers answer SLVERR.
+- Bus guardian tests. The guardian is built, but its unit testbench is not
+  complete, and the cluster testbench does not program it. An unarmed guardian
+  holds bgen_n_o high, so the top-level tests pass only with the testbench's
+  +ignore_bgen option. The guardian's events do not reach the interrupt bits
+  16 to 18 yet.
 - Membership and clique avoidance. Frames carry the membership flag as 0 and
   no vector, and the minority input of the protocol operation control is tied
   off, so no node goes passive for a minority clique.
@@ -114,8 +118,9 @@ The following is not built yet, and the tests that need it are planned.
   received wakeup and the guardian.
 - The 8-node precision target and the restart target. The cluster testbench
   has two nodes so far.
-- SymbiYosys proofs, the rumur model of startup and clique avoidance, and
-  coverage.
+- The SymbiYosys proofs of the midpoint bounds and of buffer handoff, the rumur
+  model of startup and clique avoidance, and coverage. `make formal` runs the
+  decoder's single-flip check and the guardian window proof, outside CI.
 
 In what is built, these issues are open.
 
