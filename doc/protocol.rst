@@ -838,7 +838,8 @@ frame. Only frames with a correct header CRC count. A frame is this node's own
 when, at the tick the guardian decodes its header, txen_n_o (as the guardian
 sees it) and bgen_n_o of that channel are both low. The time of a frame is
 its first byte-start falling edge at rxd_i, and the guardian takes the
-position p_e of that edge.
+position p_e of that edge, corrected for its own filter latency to within 2
+ticks.
 
 In SYNC and PROVISIONAL every frame whose edge falls in the static segment is
 checked against the guardian's own schedule, with s the slot that holds p_e:
