@@ -453,7 +453,6 @@ module stg_guardian
   `STG_ASSERT(response_to_request, rbus_rsp_o.valid |-> rbus_req_i.valid)
   `STG_ASSERT(request_held, rbus_req_i.valid && !rbus_rsp_o.valid |=> rbus_req_i.valid)
   // Check the enables in reset, evaluated also while reset is low
-  `STG_ASSERT_CLK(enables_high_in_reset, bg_clk_i, 1'b1,
-                  !bg_rst_n ##1 !bg_rst_n |-> bgen_n_o == '1)
+  `STG_ASSERT_CLK(enables_high_in_reset, bg_clk_i, 1'b1, !bg_rst_n ##1 !bg_rst_n |-> bgen_n_o == '1)
 
 endmodule

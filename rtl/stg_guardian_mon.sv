@@ -4,15 +4,15 @@ module stg_guardian_mon
   import stg_pkg::*;
   import stg_guardian_pkg::*;
 (
-    input  logic           clk_i,
-    input  logic           rst_n_i,
-    input  stg_rate_e      rate_i,
-    input  logic    [ 3:0] tss_len_i,
-    input  logic           rxd_i,
-    output logic           idle_o,
-    output logic           low_o,
-    output logic           edge_o,
-    output stg_gd_header_t header_o
+    input  logic                 clk_i,
+    input  logic                 rst_n_i,
+    input  stg_rate_e            rate_i,
+    input  logic           [3:0] tss_len_i,
+    input  logic                 rxd_i,
+    output logic                 idle_o,
+    output logic                 low_o,
+    output logic                 edge_o,
+    output stg_gd_header_t       header_o
 );
 
   `include "stg_assert.svh"
@@ -29,9 +29,9 @@ module stg_guardian_mon
 
   always_comb begin
     unique case (rate_i)
-      RATE_5M: prescale_last = 2'd1;
+      RATE_5M:  prescale_last = 2'd1;
       RATE_2M5: prescale_last = 2'd3;
-      default: prescale_last = 2'd0;
+      default:  prescale_last = 2'd0;
     endcase
   end
 

@@ -38,25 +38,25 @@ package stg_guardian_pkg;
 
   // Configuration registers as the host writes them
   typedef struct packed {
-    stg_rate_e          rate;
-    logic [3:0]         tss_len;
-    logic [6:0]         ticks_per_mt;
+    stg_rate_e           rate;
+    logic [3:0]          tss_len;
+    logic [6:0]          ticks_per_mt;
     logic [MtCycleW-1:0] cycle_len;
-    logic [GdSlotW-1:0] static_slots;
+    logic [GdSlotW-1:0]  static_slots;
     logic [SlotLenW-1:0] slot_len;
-    logic [5:0]         action_point;
-    logic [7:0]         shadow_delay;
+    logic [5:0]          action_point;
+    logic [7:0]          shadow_delay;
     logic [MtCycleW-1:0] dyn_len;
-    logic [7:0]         symbol_len;
-    logic [1:0]         dyn_perm;
-    logic [1:0]         symbol_perm;
-    logic [12:0]        margin;
-    logic [GdSlotW-1:0] key_slot;
-    logic [15:0]        listen_timeout;
-    logic [15:0]        stuck_limit;
-    logic [15:0]        babble_limit;
-    logic [15:0]        tolerance;
-    logic [15:0]        rate_bound;
+    logic [7:0]          symbol_len;
+    logic [1:0]          dyn_perm;
+    logic [1:0]          symbol_perm;
+    logic [12:0]         margin;
+    logic [GdSlotW-1:0]  key_slot;
+    logic [15:0]         listen_timeout;
+    logic [15:0]         stuck_limit;
+    logic [15:0]         babble_limit;
+    logic [15:0]         tolerance;
+    logic [15:0]         rate_bound;
   } stg_gd_cfg_t;
 
   // Schedule figures derived from the configuration, in guardian microticks or ticks
@@ -79,10 +79,10 @@ package stg_guardian_pkg;
 
   // Header of a frame read by the guardian monitor
   typedef struct packed {
-    logic               valid;
-    logic               sync;
-    logic               startup;
-    logic [SlotW-1:0]   slot_id;
+    logic             valid;
+    logic             sync;
+    logic             startup;
+    logic [SlotW-1:0] slot_id;
   } stg_gd_header_t;
 
   // Position of the first byte-start edge of a frame in the guardian schedule

@@ -15,8 +15,8 @@ module stg_guardian_regs
     input  logic                                rsp_ready_i,
     output logic            [         RspW-1:0] rsp_data_o,
     input  stg_bg_state_e                       state_i,
-    input  logic            [NumChannels-1:0]   stuck_i,
-    input  logic            [NumChannels-1:0]   babble_i,
+    input  logic            [  NumChannels-1:0] stuck_i,
+    input  logic            [  NumChannels-1:0] babble_i,
     input  logic                                startup_open_i,
     input  logic                                rate_known_i,
     input  logic            [             15:0] violations_i,
@@ -26,8 +26,8 @@ module stg_guardian_regs
     output stg_gd_derived_t                     derived_o,
     output logic                                armed_o,
     output logic                                arm_o,
-    output logic            [NumChannels-1:0]   clear_stuck_o,
-    output logic            [NumChannels-1:0]   clear_babble_o,
+    output logic            [  NumChannels-1:0] clear_stuck_o,
+    output logic            [  NumChannels-1:0] clear_babble_o,
     output logic                                table_en_o,
     output logic                                table_we_o,
     output logic            [TableRamAddrW-1:0] table_addr_o,
@@ -75,26 +75,26 @@ module stg_guardian_regs
   stg_gd_cfg_t cfg;
 
   always_comb begin
-    cfg                = '0;
-    cfg.rate           = (cfg_words_q[0][1:0] == 2'd3) ? RATE_10M : stg_rate_e'(cfg_words_q[0][1:0]);
-    cfg.tss_len        = cfg_words_q[0][7:4];
-    cfg.ticks_per_mt   = cfg_words_q[0][14:8];
-    cfg.cycle_len      = cfg_words_q[1][13:0];
-    cfg.static_slots   = cfg_words_q[1][25:16];
-    cfg.slot_len       = cfg_words_q[2][10:0];
-    cfg.action_point   = cfg_words_q[2][21:16];
-    cfg.shadow_delay   = cfg_words_q[2][31:24];
-    cfg.dyn_len        = cfg_words_q[3][13:0];
-    cfg.symbol_len     = cfg_words_q[3][23:16];
-    cfg.dyn_perm       = cfg_words_q[3][25:24];
-    cfg.symbol_perm    = cfg_words_q[3][27:26];
-    cfg.margin         = cfg_words_q[4][12:0];
-    cfg.key_slot       = cfg_words_q[4][25:16];
+    cfg = '0;
+    cfg.rate = (cfg_words_q[0][1:0] == 2'd3) ? RATE_10M : stg_rate_e'(cfg_words_q[0][1:0]);
+    cfg.tss_len = cfg_words_q[0][7:4];
+    cfg.ticks_per_mt = cfg_words_q[0][14:8];
+    cfg.cycle_len = cfg_words_q[1][13:0];
+    cfg.static_slots = cfg_words_q[1][25:16];
+    cfg.slot_len = cfg_words_q[2][10:0];
+    cfg.action_point = cfg_words_q[2][21:16];
+    cfg.shadow_delay = cfg_words_q[2][31:24];
+    cfg.dyn_len = cfg_words_q[3][13:0];
+    cfg.symbol_len = cfg_words_q[3][23:16];
+    cfg.dyn_perm = cfg_words_q[3][25:24];
+    cfg.symbol_perm = cfg_words_q[3][27:26];
+    cfg.margin = cfg_words_q[4][12:0];
+    cfg.key_slot = cfg_words_q[4][25:16];
     cfg.listen_timeout = cfg_words_q[5][15:0];
-    cfg.stuck_limit    = cfg_words_q[5][31:16];
-    cfg.babble_limit   = cfg_words_q[6][15:0];
-    cfg.tolerance      = cfg_words_q[6][31:16];
-    cfg.rate_bound     = cfg_words_q[7][15:0];
+    cfg.stuck_limit = cfg_words_q[5][31:16];
+    cfg.babble_limit = cfg_words_q[6][15:0];
+    cfg.tolerance = cfg_words_q[6][31:16];
+    cfg.rate_bound = cfg_words_q[7][15:0];
   end
 
   assign cfg_o = cfg;
@@ -148,22 +148,22 @@ module stg_guardian_regs
       tss_ticks_q    <= 10'({6'd0, cfg.tss_len} + 10'd3) << bit_shift;
       shadow_ticks_q <= 13'({5'd0, cfg.shadow_delay} << bit_shift);
       unique case (cfg.rate)
-        RATE_5M: latency_q <= 5'd8;
+        RATE_5M:  latency_q <= 5'd8;
         RATE_2M5: latency_q <= 5'd14;
-        default: latency_q <= 5'd6;
+        default:  latency_q <= 5'd6;
       endcase
 
       // Window edges, the rest of the cycle and the rate bound product
-      derived_q.slot_ticks   <= slot_ticks_q;
+      derived_q.slot_ticks <= slot_ticks_q;
       derived_q.owner_open   <= (SlotPosW'(dt_q) > SlotPosW'(cfg.margin)) ?
           SlotPosW'(dt_q) - SlotPosW'(cfg.margin) : '0;
       derived_q.window_close <= slot_ticks_q - SlotPosW'(dt_q) + SlotPosW'(cfg.margin);
-      derived_q.shadow_open  <= SlotPosW'(dt_q) + SlotPosW'(shadow_ticks_q) - SlotPosW'(cfg.margin);
+      derived_q.shadow_open <= SlotPosW'(dt_q) + SlotPosW'(shadow_ticks_q) - SlotPosW'(cfg.margin);
       derived_q.frame_offset <= SlotPosW'(dt_q) + SlotPosW'(tss_ticks_q) + SlotPosW'(latency_q);
-      derived_q.cycle_ticks  <= cycle_ticks_q;
+      derived_q.cycle_ticks <= cycle_ticks_q;
       derived_q.rate_nominal <= TickW'({cfg.ticks_per_mt, 10'd0});
-      derived_q.dyn_end      <= PosW'(dyn_ticks_q);
-      derived_q.symbol_end   <= PosW'(dyn_ticks_q) + PosW'(symbol_ticks_q);
+      derived_q.dyn_end <= PosW'(dyn_ticks_q);
+      derived_q.symbol_end <= PosW'(dyn_ticks_q) + PosW'(symbol_ticks_q);
       derived_q.startup_ticks <= TimerW'(StartupBits) << bit_shift;
       rest_mt_q <= ({7'd0, cfg.cycle_len} > static_mt_q) ?
           (MtCycleW + 1)'({7'd0, cfg.cycle_len} - static_mt_q) : '0;
@@ -172,13 +172,13 @@ module stg_guardian_regs
           ({11'd0, tpm_ppm_q} << 4) + ({11'd0, tpm_ppm_q} << 1);
 
       // Rest of the cycle in microticks and the rate bound in ticks
-      rest_len_q   <= TickW'(rest_mt_q * cfg.ticks_per_mt);
+      rest_len_q <= TickW'(rest_mt_q * cfg.ticks_per_mt);
       rate_bound_q <= TickW'(bound_product_q >> 20);
 
       // Overdue point and cycle bound
-      derived_q.rest_len    <= PosW'(rest_len_q);
-      derived_q.overdue_at  <= PosW'(rest_len_q) + PosW'(cfg.tolerance);
-      derived_q.rate_bound  <= rate_bound_q;
+      derived_q.rest_len <= PosW'(rest_len_q);
+      derived_q.overdue_at <= PosW'(rest_len_q) + PosW'(cfg.tolerance);
+      derived_q.rate_bound <= rate_bound_q;
       derived_q.cycle_bound <= TickW'((cfg.cycle_len * rate_bound_q[13:0]) >> 10);
     end
   end
@@ -346,7 +346,7 @@ module stg_guardian_regs
   end
 
   assign rsp_valid_o = (reg_state_q == RegRespond);
-  assign rsp_data_o = {rsp_err_q, rsp_rdata_q};
+  assign rsp_data_o  = {rsp_err_q, rsp_rdata_q};
 
   // Drive the table port, the sweep first
   always_comb begin

@@ -4,34 +4,34 @@ module stg_guardian_sync
   import stg_pkg::*;
   import stg_guardian_pkg::*;
 (
-    input  logic                                clk_i,
-    input  logic                                rst_n_i,
-    input  stg_gd_cfg_t                         cfg_i,
-    input  stg_gd_derived_t                     derived_i,
-    input  logic                                arm_i,
-    input  logic                                take_i,
-    input  stg_gd_pos_t                         pos_i,
-    input  logic            [        ErrW-1:0]  error_i,
-    input  logic                                overdue_i,
-    input  logic                                rate_known_i,
-    input  stg_gd_edge_t    [NumChannels-1:0]   edge_i,
-    input  stg_gd_header_t  [NumChannels-1:0]   header_i,
-    input  logic            [NumChannels-1:0]   txen_n_i,
-    input  logic            [NumChannels-1:0]   bgen_n_i,
-    input  logic                                both_idle_i,
-    input  logic                                listen_done_i,
-    input  logic                                listen_twice_i,
-    output stg_bg_state_e                       state_o,
-    output logic                                restart_o,
-    output logic                                measure_o,
-    output logic                                load_o,
-    output logic                                load_ch_o,
-    output logic            [     GdSlotW-1:0]  load_slot_o,
-    output logic                                stop_o,
-    output logic                                blocking_o,
-    output logic                                startup_open_o,
-    output logic                                violation_o,
-    output logic            [              15:0] violations_o
+    input  logic                              clk_i,
+    input  logic                              rst_n_i,
+    input  stg_gd_cfg_t                       cfg_i,
+    input  stg_gd_derived_t                   derived_i,
+    input  logic                              arm_i,
+    input  logic                              take_i,
+    input  stg_gd_pos_t                       pos_i,
+    input  logic            [       ErrW-1:0] error_i,
+    input  logic                              overdue_i,
+    input  logic                              rate_known_i,
+    input  stg_gd_edge_t    [NumChannels-1:0] edge_i,
+    input  stg_gd_header_t  [NumChannels-1:0] header_i,
+    input  logic            [NumChannels-1:0] txen_n_i,
+    input  logic            [NumChannels-1:0] bgen_n_i,
+    input  logic                              both_idle_i,
+    input  logic                              listen_done_i,
+    input  logic                              listen_twice_i,
+    output stg_bg_state_e                     state_o,
+    output logic                              restart_o,
+    output logic                              measure_o,
+    output logic                              load_o,
+    output logic                              load_ch_o,
+    output logic            [    GdSlotW-1:0] load_slot_o,
+    output logic                              stop_o,
+    output logic                              blocking_o,
+    output logic                              startup_open_o,
+    output logic                              violation_o,
+    output logic            [           15:0] violations_o
 );
 
   `include "stg_assert.svh"
@@ -137,9 +137,13 @@ module stg_guardian_sync
   logic [DevCountW:0] agree_total;
 
   assign scan_agree = within_tolerance(
-      $signed({take_error_q[ErrW-1], take_error_q}) -
-      $signed({{(ErrW + 1 - GdDevW) {dev_q[scan_index_q][GdDevW-1]}}, dev_q[scan_index_q]}),
-      cfg_i.tolerance);
+      $signed(
+          {take_error_q[ErrW-1], take_error_q}
+      ) - $signed(
+          {{(ErrW + 1 - GdDevW) {dev_q[scan_index_q][GdDevW-1]}}, dev_q[scan_index_q]}
+      ),
+      cfg_i.tolerance
+  );
   assign agree_total = {1'b0, agree_q} + (DevCountW + 1)'(scan_agree);
 
   assign dev_write = frame_in_static && !slot_mismatch && header.sync && !own && !scan_q &&
@@ -171,8 +175,9 @@ module stg_guardian_sync
   logic scan_start;
   logic scan_last;
 
-  assign take_error_ok = within_tolerance($signed({take_error_q[ErrW-1], take_error_q}),
-                                          cfg_i.tolerance);
+  assign take_error_ok = within_tolerance(
+      $signed({take_error_q[ErrW-1], take_error_q}), cfg_i.tolerance
+  );
   assign scan_last = scan_q && (scan_index_q + 1'b1 >= dev_count_q);
 
   always_comb begin
@@ -218,7 +223,7 @@ module stg_guardian_sync
   logic overdue;
   logic stop;
 
-  assign accept = accept_synced || accept_candidate || accept_unchecked;
+  assign accept  = accept_synced || accept_candidate || accept_unchecked;
   assign overdue = overdue_i && !take_q && !scan_q && !take_i;
 
   always_comb begin
@@ -296,7 +301,7 @@ module stg_guardian_sync
       state_q <= state_d;
 
       // Snapshot the position at the cycle start
-      take_q <= take_i && !scan_q;
+      take_q  <= take_i && !scan_q;
       if (take_i && !scan_q) begin
         take_error_q   <= error_i;
         take_static_q  <= pos_i.in_static;

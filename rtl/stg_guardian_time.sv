@@ -4,30 +4,30 @@ module stg_guardian_time
   import stg_pkg::*;
   import stg_guardian_pkg::*;
 (
-    input  logic                                 clk_i,
-    input  logic                                 rst_n_i,
-    input  stg_gd_cfg_t                          cfg_i,
-    input  stg_gd_derived_t                      derived_i,
-    input  logic                                 armed_i,
-    input  logic                                 rate_mark_i,
-    input  logic                                 take_i,
-    input  logic                                 restart_i,
-    input  logic                                 measure_i,
-    input  logic                                 load_i,
-    input  logic                                 load_ch_i,
-    input  logic            [     GdSlotW-1:0]   load_slot_i,
-    input  logic                                 stop_i,
-    input  logic            [NumChannels-1:0]    edge_i,
-    output stg_gd_edge_t    [NumChannels-1:0]    edge_o,
-    output stg_gd_pos_t                          pos_o,
-    output logic            [        ErrW-1:0]   error_o,
-    output logic                                 overdue_o,
-    output logic                                 rate_known_o,
-    output logic            [       TickW-1:0]   measured_o,
-    output logic            [       TickW-1:0]   rate_o,
-    output logic                                 table_en_o,
-    output logic            [TableRamAddrW-1:0]  table_addr_o,
-    input  logic            [              31:0] table_rdata_i
+    input  logic                                clk_i,
+    input  logic                                rst_n_i,
+    input  stg_gd_cfg_t                         cfg_i,
+    input  stg_gd_derived_t                     derived_i,
+    input  logic                                armed_i,
+    input  logic                                rate_mark_i,
+    input  logic                                take_i,
+    input  logic                                restart_i,
+    input  logic                                measure_i,
+    input  logic                                load_i,
+    input  logic                                load_ch_i,
+    input  logic            [      GdSlotW-1:0] load_slot_i,
+    input  logic                                stop_i,
+    input  logic            [  NumChannels-1:0] edge_i,
+    output stg_gd_edge_t    [  NumChannels-1:0] edge_o,
+    output stg_gd_pos_t                         pos_o,
+    output logic            [         ErrW-1:0] error_o,
+    output logic                                overdue_o,
+    output logic                                rate_known_o,
+    output logic            [        TickW-1:0] measured_o,
+    output logic            [        TickW-1:0] rate_o,
+    output logic                                table_en_o,
+    output logic            [TableRamAddrW-1:0] table_addr_o,
+    input  logic            [             31:0] table_rdata_i
 );
 
   `include "stg_assert.svh"
@@ -293,7 +293,7 @@ module stg_guardian_time
   logic [2:0] nibble_q;
   logic table_valid_q;
 
-  assign table_en_o = armed_i;
+  assign table_en_o   = armed_i;
   assign table_addr_o = in_static_q ? {1'b0, slot_q[GdSlotW-1:3]} : '0;
 
   always_ff @(posedge clk_i or negedge rst_n_i) begin

@@ -8,19 +8,19 @@ module stg_guardian_watch
     input  logic                          rst_n_i,
     input  stg_gd_cfg_t                   cfg_i,
     input  logic                          armed_i,
-    input  logic       [NumChannels-1:0]  idle_i,
-    input  logic       [NumChannels-1:0]  low_i,
-    input  logic       [NumChannels-1:0]  txen_n_i,
-    input  logic       [NumChannels-1:0]  clear_stuck_i,
-    input  logic       [NumChannels-1:0]  clear_babble_i,
+    input  logic        [NumChannels-1:0] idle_i,
+    input  logic        [NumChannels-1:0] low_i,
+    input  logic        [NumChannels-1:0] txen_n_i,
+    input  logic        [NumChannels-1:0] clear_stuck_i,
+    input  logic        [NumChannels-1:0] clear_babble_i,
     input  logic                          restart_idle_i,
     output logic                          both_idle_o,
     output logic                          listen_done_o,
     output logic                          listen_twice_o,
-    output logic       [NumChannels-1:0]  stuck_o,
-    output logic       [NumChannels-1:0]  babble_o,
-    output logic       [NumChannels-1:0]  stuck_set_o,
-    output logic       [NumChannels-1:0]  babble_set_o
+    output logic        [NumChannels-1:0] stuck_o,
+    output logic        [NumChannels-1:0] babble_o,
+    output logic        [NumChannels-1:0] stuck_set_o,
+    output logic        [NumChannels-1:0] babble_set_o
 );
 
   `include "stg_assert.svh"

@@ -4,22 +4,22 @@ module stg_guardian_window
   import stg_pkg::*;
   import stg_guardian_pkg::*;
 (
-    input  logic                               clk_i,
-    input  logic                               rst_n_i,
-    input  stg_bg_state_e                      state_i,
-    input  stg_gd_pos_t                        pos_i,
-    input  logic            [     GdSlotW-1:0] key_slot_i,
-    input  logic            [NumChannels-1:0]  dyn_perm_i,
-    input  logic            [NumChannels-1:0]  symbol_perm_i,
-    input  logic            [    SlotPosW-1:0] owner_open_i,
-    input  logic            [    SlotPosW-1:0] shadow_open_i,
-    input  logic            [    SlotPosW-1:0] window_close_i,
-    input  logic            [        PosW-1:0] dyn_end_i,
-    input  logic            [        PosW-1:0] symbol_end_i,
-    input  logic            [NumChannels-1:0]  idle_i,
-    input  logic                               startup_open_i,
-    input  logic            [NumChannels-1:0]  babble_i,
-    output logic            [NumChannels-1:0]  bgen_n_o
+    input  logic                            clk_i,
+    input  logic                            rst_n_i,
+    input  stg_bg_state_e                   state_i,
+    input  stg_gd_pos_t                     pos_i,
+    input  logic          [    GdSlotW-1:0] key_slot_i,
+    input  logic          [NumChannels-1:0] dyn_perm_i,
+    input  logic          [NumChannels-1:0] symbol_perm_i,
+    input  logic          [   SlotPosW-1:0] owner_open_i,
+    input  logic          [   SlotPosW-1:0] shadow_open_i,
+    input  logic          [   SlotPosW-1:0] window_close_i,
+    input  logic          [       PosW-1:0] dyn_end_i,
+    input  logic          [       PosW-1:0] symbol_end_i,
+    input  logic          [NumChannels-1:0] idle_i,
+    input  logic                            startup_open_i,
+    input  logic          [NumChannels-1:0] babble_i,
+    output logic          [NumChannels-1:0] bgen_n_o
 );
 
   `include "stg_assert.svh"
@@ -108,7 +108,7 @@ module stg_guardian_window
     `STG_ASSERT(bgen_in_window, !bgen_n_o[ch] |-> $past(window, 2))
   end
 
-  `STG_ASSERT(blocked_unarmed, state_i inside {BG_UNARMED, BG_BLOCKED} && !startup_open_i
-                               |-> ##2 bgen_n_o == '1)
+  `STG_ASSERT(blocked_unarmed,
+              state_i inside {BG_UNARMED, BG_BLOCKED} && !startup_open_i |-> ##2 bgen_n_o == '1)
 
 endmodule

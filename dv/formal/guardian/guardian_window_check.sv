@@ -4,27 +4,27 @@ module guardian_window_check
   import stg_pkg::*;
   import stg_guardian_pkg::*;
 (
-    input logic                         clk_i,
-    input logic                         rst_n_i,
-    input logic [                  2:0] state_i,
-    input logic                         running_i,
-    input logic                         in_static_i,
-    input logic [          GdSlotW-1:0] slot_i,
-    input logic [         SlotPosW-1:0] slot_pos_i,
-    input logic [             PosW-1:0] rest_pos_i,
-    input logic                         slot_start_i,
-    input logic [            CodeW-1:0] code_i,
-    input logic [          GdSlotW-1:0] key_slot_i,
-    input logic [      NumChannels-1:0] dyn_perm_i,
-    input logic [      NumChannels-1:0] symbol_perm_i,
-    input logic [         SlotPosW-1:0] owner_open_i,
-    input logic [         SlotPosW-1:0] shadow_open_i,
-    input logic [         SlotPosW-1:0] window_close_i,
-    input logic [             PosW-1:0] dyn_end_i,
-    input logic [             PosW-1:0] symbol_end_i,
-    input logic [      NumChannels-1:0] idle_i,
-    input logic                         startup_open_i,
-    input logic [      NumChannels-1:0] babble_i
+    input logic                   clk_i,
+    input logic                   rst_n_i,
+    input logic [            2:0] state_i,
+    input logic                   running_i,
+    input logic                   in_static_i,
+    input logic [    GdSlotW-1:0] slot_i,
+    input logic [   SlotPosW-1:0] slot_pos_i,
+    input logic [       PosW-1:0] rest_pos_i,
+    input logic                   slot_start_i,
+    input logic [      CodeW-1:0] code_i,
+    input logic [    GdSlotW-1:0] key_slot_i,
+    input logic [NumChannels-1:0] dyn_perm_i,
+    input logic [NumChannels-1:0] symbol_perm_i,
+    input logic [   SlotPosW-1:0] owner_open_i,
+    input logic [   SlotPosW-1:0] shadow_open_i,
+    input logic [   SlotPosW-1:0] window_close_i,
+    input logic [       PosW-1:0] dyn_end_i,
+    input logic [       PosW-1:0] symbol_end_i,
+    input logic [NumChannels-1:0] idle_i,
+    input logic                   startup_open_i,
+    input logic [NumChannels-1:0] babble_i
 );
 
   // Start in reset, then let the reset move freely
