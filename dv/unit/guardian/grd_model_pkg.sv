@@ -1,0 +1,167 @@
+// Guardian testbench configuration and register model
+
+`timescale 1ns / 1ps
+
+package grd_model_pkg;
+
+  // Permission codes of the slot table
+  localparam int PermClosed = 0;
+  localparam int PermOwner = 1;
+  localparam int PermShadow = 2;
+
+  // Guardian states as GD_STATUS reports them
+  localparam int StUnarmed = 0;
+  localparam int StUnsync = 1;
+  localparam int StProvisional = 2;
+  localparam int StSync = 3;
+  localparam int StBlocked = 4;
+
+  localparam int MaxSlots = 1024;
+
+  // One guardian configuration, a field per register field
+  typedef struct {
+    int rate;
+    int tss_len;
+    int ticks_per_mt;
+    int cycle_len;
+    int static_slots;
+    int slot_len;
+    int action_point;
+    int shadow_delay;
+    int dyn_len;
+    int symbol_len;
+    bit dyn_a;
+    bit dyn_b;
+    bit sym_a;
+    bit sym_b;
+    int margin;
+    int key_slot;
+    int listen_timeout;
+    int stuck_limit;
+    int babble_limit;
+    int tolerance;
+    int rate_bound;
+    int perm[2][MaxSlots+1];
+  } grd_cfg_t;
+
+  // Register words
+  function automatic logic [31:0] line_word(grd_cfg_t c);
+    return 32'(c.rate & 3) | (32'(c.tss_len & 'hf) << 4) | (32'(c.ticks_per_mt & 'h7f) << 8);
+  endfunction
+
+  function automatic logic [31:0] cycle_word(grd_cfg_t c);
+    return 32'(c.cycle_len & 'h3fff) | (32'(c.static_slots & 'h3ff) << 16);
+  endfunction
+
+  function automatic logic [31:0] static_word(grd_cfg_t c);
+    return 32'(c.slot_len & 'h7ff) | (32'(c.action_point & 'h3f) << 16) |
+        (32'(c.shadow_delay & 'hff) << 24);
+  endfunction
+
+  function automatic logic [31:0] seg_word(grd_cfg_t c);
+    return 32'(c.dyn_len & 'h3fff) | (32'(c.symbol_len & 'hff) << 16) | (32'(c.dyn_a) << 24) |
+        (32'(c.dyn_b) << 25) | (32'(c.sym_a) << 26) | (32'(c.sym_b) << 27);
+  endfunction
+
+  function automatic logic [31:0] window_word(grd_cfg_t c);
+    return 32'(c.margin & 'h1fff) | (32'(c.key_slot & 'h3ff) << 16);
+  endfunction
+
+  function automatic logic [31:0] listen_word(grd_cfg_t c);
+    return 32'(c.listen_timeout & 'hffff) | (32'(c.stuck_limit & 'hffff) << 16);
+  endfunction
+
+  function automatic logic [31:0] limit_word(grd_cfg_t c);
+    return 32'(c.babble_limit & 'hffff) | (32'(c.tolerance & 'hffff) << 16);
+  endfunction
+
+  function automatic logic [31:0] rate_word(grd_cfg_t c);
+    return 32'(c.rate_bound & 'hffff);
+  endfunction
+
+  // Slot table word w holds slots 8w + 1 to 8w + 8
+  function automatic logic [31:0] table_word(grd_cfg_t c, int w);
+    logic [31:0] value;
+    int slot;
+    value = '0;
+    for (int j = 0; j < 8; j++) begin
+      slot = 8 * w + j + 1;
+      value[4*j+:2] = 2'(c.perm[0][slot]);
+      value[4*j+2+:2] = 2'(c.perm[1][slot]);
+    end
+    return value;
+  endfunction
+
+  // Frame lengths
+  function automatic int frame_bits(int payload_words, int tss_len);
+    return tss_len + 2 + 10 * (5 + 2 + 2 * payload_words + 4) + 2;
+  endfunction
+
+  function automatic real bit_ns(int rate);
+    return 100.0 * real'(1 << rate);
+  endfunction
+
+  // Macroticks a frame needs at the nominal rate, rounded up
+  function automatic int frame_mt(int payload_words, int tss_len, int rate);
+    return (frame_bits(payload_words, tss_len) * (100 << rate) + 999) / 1000;
+  endfunction
+
+  // Longest payload that fits between the action point and D before the slot end
+  function automatic int max_payload(grd_cfg_t c, int reserve_bits);
+    int room_bits;
+    int words;
+    room_bits = ((c.slot_len - 2 * c.action_point) * 1000) / (100 << c.rate) - reserve_bits - 2;
+    words = (room_bits - c.tss_len - 2 - 2 - 110) / 20;
+    if (words > 127) words = 127;
+    return words;
+  endfunction
+
+  function automatic int segment_static_len(grd_cfg_t c);
+    return c.static_slots * c.slot_len;
+  endfunction
+
+  function automatic int nit_len(grd_cfg_t c);
+    return c.cycle_len - c.static_slots * c.slot_len - c.dyn_len - c.symbol_len;
+  endfunction
+
+  function automatic int urange(int low, int high);
+    return low + int'($urandom % (high - low + 1));
+  endfunction
+
+  // Random legal configuration near a target cycle length
+  function automatic void random_cfg(output grd_cfg_t c, input int rate, input int target_mt);
+    int frame;
+    int nit;
+    c.rate = rate;
+    c.tss_len = urange(3, 15);
+    c.ticks_per_mt = 80;
+    c.action_point = urange(3, 8);
+    c.margin = urange(60, c.action_point * 80 - 60);
+    c.shadow_delay = 0;
+    frame = frame_mt(urange(2, 40 >> rate), c.tss_len, rate);
+    c.slot_len = 2 * c.action_point + frame + urange(0, 12);
+    c.static_slots = (target_mt * 7 / 10) / c.slot_len;
+    if (c.static_slots < 4) c.static_slots = 4;
+    if (c.static_slots > 1023) c.static_slots = 1023;
+    c.dyn_len = urange(0, target_mt / 8);
+    c.symbol_len = urange(0, 60);
+    nit = urange(20, 200);
+    c.cycle_len = c.static_slots * c.slot_len + c.dyn_len + c.symbol_len + nit;
+    if (c.cycle_len > 16000) begin
+      c.dyn_len = 0;
+      c.cycle_len = c.static_slots * c.slot_len + c.symbol_len + nit;
+    end
+    c.dyn_a = c.dyn_len > 0 && $urandom % 2 == 0;
+    c.dyn_b = c.dyn_len > 0 && $urandom % 2 == 0;
+    c.sym_a = c.symbol_len > 0 && $urandom % 3 == 0;
+    c.sym_b = c.symbol_len > 0 && $urandom % 3 == 0;
+    c.key_slot = urange(1, c.static_slots);
+    c.listen_timeout = c.cycle_len + c.cycle_len / 10;
+    c.stuck_limit = 200 << rate;
+    c.babble_limit = c.slot_len;
+    c.tolerance = 120;
+    c.rate_bound = 3200;
+    foreach (c.perm[ch, s]) c.perm[ch][s] = PermClosed;
+  endfunction
+
+endpackage

@@ -1,0 +1,1834 @@
+// Bus guardian unit testbench
+
+`timescale 1ns / 1ps
+
+module tb_guardian;
+  import stg_pkg::*;
+  import grd_model_pkg::*;
+
+  localparam int OwnNode = 1;
+  localparam realtime LineNs = 100.0;
+
+  // Run control
+  string test_name;
+  int seed;
+  int rate_sel;
+  int cycles;
+  int target_mt;
+  int engine_ppm;
+  int guardian_ppm;
+  int cluster_ppm;
+  int errors = 0;
+  int checks = 0;
+  realtime end_ns;
+
+  task automatic fail(string msg);
+    errors++;
+    $display("[%0.3f us] ERROR: %s", $realtime / 1000.0, msg);
+    if (errors > 30) begin
+      $display("TEST FAILED: too many errors");
+      $fatal(1);
+    end
+  endtask
+
+  // Clocks and resets
+  int engine_ppb;
+  int guardian_ppb;
+  logic osc_start = 1'b0;
+  logic clk;
+  logic bg_clk;
+  logic rst_n = 1'b1;
+  logic bg_rst_n = 1'b1;
+
+  // Give both resets a falling edge before the first clock edge
+  initial begin
+    #0.1;
+    rst_n = 1'b0;
+    bg_rst_n = 1'b0;
+  end
+
+  stg_dv_osc #(
+      .Salt(31)
+  ) engine_osc (
+      .ppb_i      (engine_ppb),
+      .jitter_ps_i(0),
+      .seed_i     (seed),
+      .start_i    (osc_start),
+      .clk_o      (clk)
+  );
+
+  stg_dv_osc #(
+      .Salt(57)
+  ) guardian_osc (
+      .ppb_i      (guardian_ppb),
+      .jitter_ps_i(0),
+      .seed_i     (seed),
+      .start_i    (osc_start),
+      .clk_o      (bg_clk)
+  );
+
+  // Device under test
+  stg_rbus_req_t rbus_req;
+  stg_rbus_rsp_t rbus_rsp;
+  logic cycle_start;
+  logic [1:0] txen_n;
+  logic [1:0] rxd;
+  logic [1:0] bgen_n;
+  stg_bg_evt_t evt;
+
+  stg_guardian dut (
+      .clk_i        (clk),
+      .rst_n_i      (rst_n),
+      .bg_clk_i     (bg_clk),
+      .bg_rst_n_i   (bg_rst_n),
+      .rbus_req_i   (rbus_req),
+      .rbus_rsp_o   (rbus_rsp),
+      .cycle_start_i(cycle_start),
+      .txen_n_i     (txen_n),
+      .rxd_i        (rxd),
+      .bgen_n_o     (bgen_n),
+      .evt_o        (evt)
+  );
+
+  // Bus: remote senders, faults and the own driver behind the pad AND
+  logic [1:0] remote_low = 2'b00;
+  logic [1:0] stuck_low = 2'b00;
+  logic [1:0] own_txd = 2'b11;
+  logic [1:0] own_low;
+  logic [1:0] own_echo;
+  bit [1:0] remote_guarded = 2'b00;
+  int remote_tag[2];
+
+  assign own_low = ~own_txd & ~txen_n & ~bgen_n;
+
+  for (genvar ch = 0; ch < 2; ch++) begin : g_echo
+    stg_dv_delay echo (
+        .in_i     (~own_low[ch]),
+        .rise_ps_i(int'(LineNs * 1000.0)),
+        .fall_ps_i(int'(LineNs * 1000.0)),
+        .out_o    (own_echo[ch])
+    );
+  end
+
+  assign rxd = ~(remote_low | stuck_low | ~own_echo);
+
+  // Derived timing
+  grd_cfg_t cfg;
+  realtime engine_period;
+  realtime guardian_period;
+  realtime mt_ns;
+  realtime cluster_bit_ns;
+  realtime t0;
+  bit schedule_known = 1'b0;
+  int cpu;
+
+  function automatic realtime cycle_ns();
+    return real'(cfg.cycle_len) * mt_ns;
+  endfunction
+
+  function automatic realtime true_cycle_start(int k);
+    return t0 + real'(k) * cycle_ns();
+  endfunction
+
+  function automatic realtime true_slot_start(int k, int s);
+    return true_cycle_start(k) + real'((s - 1) * cfg.slot_len) * mt_ns;
+  endfunction
+
+  function automatic realtime true_ap(int k, int s);
+    return true_slot_start(k, s) + real'(cfg.action_point) * mt_ns;
+  endfunction
+
+  function automatic realtime dyn_start(int k);
+    return true_cycle_start(k) + real'(segment_static_len(cfg)) * mt_ns;
+  endfunction
+
+  function automatic realtime sym_start(int k);
+    return dyn_start(k) + real'(cfg.dyn_len) * mt_ns;
+  endfunction
+
+  task automatic wait_until(realtime t);
+    if (t > $realtime) #(t - $realtime);
+  endtask
+
+  // Register access through the rbus handshake, driven and sampled on the falling edge
+  task automatic reg_access(bit write, logic [15:0] addr, logic [31:0] wdata,
+                            output logic [31:0] rdata, output bit err,
+                            input logic [3:0] strobe = 4'hF);
+    int waited;
+    @(negedge clk);
+    rbus_req.valid = 1'b1;
+    rbus_req.write = write;
+    rbus_req.addr  = addr;
+    rbus_req.wdata = wdata;
+    rbus_req.wstrb = strobe;
+    waited = 0;
+    do begin
+      @(negedge clk);
+      waited++;
+      if (waited > 4000) begin
+        fail($sformatf("no rbus response to %s 0x%04h", write ? "write" : "read", addr));
+        break;
+      end
+    end while (!rbus_rsp.valid);
+    rdata = rbus_rsp.rdata;
+    err = rbus_rsp.err;
+
+    // Drop the request at the edge that samples the response, as a clocked master does
+    @(posedge clk);
+    rbus_req <= '0;
+  endtask
+
+  task automatic reg_write(logic [15:0] addr, logic [31:0] value, bit expect_err = 1'b0);
+    logic [31:0] rdata;
+    bit err;
+    reg_access(1'b1, addr, value, rdata, err);
+    checks++;
+    if (err != expect_err)
+      fail($sformatf("write 0x%04h = 0x%08h answered %s", addr, value, err ? "SLVERR" : "OKAY"));
+  endtask
+
+  task automatic reg_read(logic [15:0] addr, output logic [31:0] value, input bit expect_err = 1'b0);
+    bit err;
+    reg_access(1'b0, addr, '0, value, err);
+    checks++;
+    if (err != expect_err)
+      fail($sformatf("read 0x%04h answered %s", addr, err ? "SLVERR" : "OKAY"));
+  endtask
+
+  // Status fields
+  function automatic int st_state(logic [31:0] w);
+    return int'(w[2:0]);
+  endfunction
+
+  function automatic int st_violations(logic [31:0] w);
+    return int'(w[31:16]);
+  endfunction
+
+  function automatic string state_name(int s);
+    case (s)
+      StUnarmed: return "UNARMED";
+      StUnsync: return "UNSYNC";
+      StProvisional: return "PROVISIONAL";
+      StSync: return "SYNC";
+      StBlocked: return "BLOCKED";
+      default: return $sformatf("state %0d", s);
+    endcase
+  endfunction
+
+  task automatic expect_state(int want, string where);
+    logic [31:0] w;
+    reg_read(RegGdStatus, w);
+    if (st_state(w) != want)
+      fail($sformatf("%s: GD_STATUS state %s, expected %s", where, state_name(st_state(w)),
+                     state_name(want)));
+  endtask
+
+  task automatic read_status(output logic [31:0] w);
+    reg_read(RegGdStatus, w);
+  endtask
+
+  // Program every configuration register and the slot table, then arm
+  task automatic program_cfg();
+    int words;
+    reg_write(RegGdLineCfg, line_word(cfg));
+    reg_write(RegGdCycleCfg, cycle_word(cfg));
+    reg_write(RegGdStaticCfg, static_word(cfg));
+    reg_write(RegGdSegCfg, seg_word(cfg));
+    reg_write(RegGdWindowCfg, window_word(cfg));
+    reg_write(RegGdListenCfg, listen_word(cfg));
+    reg_write(RegGdLimitCfg, limit_word(cfg));
+    reg_write(RegGdRateCfg, rate_word(cfg));
+    words = MaxSlots / 8;
+    for (int w = 0; w < words; w++) reg_write(RegGdSlotTable + 16'(4 * w), table_word(cfg, w));
+  endtask
+
+  task automatic arm(bit expect_err = 1'b0);
+    reg_write(RegGdCtrl, 32'h1, expect_err);
+  endtask
+
+  // Register bus trace on request
+  bit trace_rbus;
+
+  always @(posedge clk)
+    if (trace_rbus && (rbus_req.valid || rbus_rsp.valid))
+      $display("[%0.3f us] rbus req %0b %0b 0x%04h 0x%08h rsp %0b %0b 0x%08h", $realtime / 1000.0,
+               rbus_req.valid, rbus_req.write, rbus_req.addr, rbus_req.wdata, rbus_rsp.valid,
+               rbus_rsp.err, rbus_rsp.rdata);
+
+  // Event strobes from the guardian
+  int violation_events = 0;
+  int stuck_events[2] = '{0, 0};
+  int babble_events[2] = '{0, 0};
+
+  always @(posedge clk)
+    if (rst_n) begin
+      if (evt.violation) violation_events++;
+      for (int ch = 0; ch < 2; ch++) begin
+        if (evt.stuck[ch]) stuck_events[ch]++;
+        if (evt.babble[ch]) babble_events[ch]++;
+      end
+    end
+
+  // Remote senders of the cluster, one entry per static slot
+  int slot_node[MaxSlots+1];
+  bit slot_sync[MaxSlots+1];
+  bit slot_startup[MaxSlots+1];
+  int slot_words[MaxSlots+1];
+  bit [1:0] slot_chans[MaxSlots+1];
+  realtime node_offset[64];
+  int remote_first_cycle;
+  int remote_last_cycle;
+
+  // Wire items waiting for their start, per channel and in time order
+  typedef struct {
+    realtime start;
+    realtime bit_time;
+    bit guarded;
+    int tag;
+    int length;
+    int first;
+  } wire_item_t;
+
+  wire_item_t wire_q[2][$];
+  bit wire_pool[2][$];
+  int wire_pool_base[2] = '{0, 0};
+
+  task automatic push_item(int ch, realtime start, realtime bit_time, bit bits[$], bit guarded,
+                           int tag);
+    wire_item_t item;
+    int position;
+    item.start = start;
+    item.bit_time = bit_time;
+    item.guarded = guarded;
+    item.tag = tag;
+    item.length = bits.size();
+    item.first = wire_pool_base[ch] + wire_pool[ch].size();
+    foreach (bits[i]) wire_pool[ch].push_back(bits[i]);
+    position = wire_q[ch].size();
+    while (position > 0 && wire_q[ch][position-1].start > start) position--;
+    wire_q[ch].insert(position, item);
+  endtask
+
+  // Drive queued items onto the remote part of the bus
+  task automatic wire_driver(int ch);
+    wire_item_t item;
+    forever begin
+      while (wire_q[ch].size() == 0) #1us;
+      if (wire_q[ch][0].start > $realtime + 1000.0) begin
+        #1us;
+        continue;
+      end
+      item = wire_q[ch].pop_front();
+      wait_until(item.start);
+      remote_guarded[ch] = item.guarded;
+      remote_tag[ch] = item.tag;
+      for (int i = 0; i < item.length; i++) begin
+        remote_low[ch] = !wire_pool[ch][item.first-wire_pool_base[ch]+i];
+        #(item.bit_time);
+      end
+      remote_low[ch] = 1'b0;
+      remote_guarded[ch] = 1'b0;
+    end
+  endtask
+
+  // Header and wire bits of one frame
+  function automatic void frame_bits_of(int node, int slot, int cycle, int words, bit sync,
+                                        bit startup, output bit bits[$]);
+    stg_dv_pkg::header_t h;
+    byte unsigned payload[$];
+    byte unsigned bytes[$];
+    h.sync = sync;
+    h.startup = startup;
+    h.null_frame = 1'b0;
+    h.membership = 1'b0;
+    h.slot_id = slot;
+    h.cycle = cycle % 64;
+    h.length = words;
+    h.node_id = node;
+    for (int i = 0; i < 2 * words; i++) payload.push_back(8'($urandom));
+    stg_dv_pkg::frame_byte_list(h, 64'h0, payload, bytes);
+    stg_dv_pkg::frame_wire_bits(bytes, cfg.tss_len, bits);
+  endfunction
+
+  // Test hook for remote frames: shift, suppress or alter one frame
+  typedef struct {
+    bit send;
+    realtime shift;
+    bit sync;
+    bit startup;
+    bit guarded;
+    int slot_id;
+  } remote_mod_t;
+
+  // Remote frames of one cycle
+  task automatic push_remote_cycle(int k);
+    bit bits[$];
+    remote_mod_t m;
+    realtime start;
+    for (int s = 1; s <= cfg.static_slots; s++) begin
+      if (slot_node[s] < 0) continue;
+      for (int ch = 0; ch < 2; ch++) begin
+        if (!slot_chans[s][ch]) continue;
+        m.send = 1'b1;
+        m.shift = 0.0;
+        m.sync = slot_sync[s];
+        m.startup = slot_startup[s];
+        m.guarded = 1'b1;
+        m.slot_id = s;
+        remote_hook(k, s, ch, m);
+        if (!m.send) continue;
+        frame_bits_of(slot_node[s], m.slot_id, k, slot_words[s], m.sync, m.startup, bits);
+        start = true_ap(k, s) + node_offset[slot_node[s]] + LineNs + m.shift +
+            real'($urandom % 20) - 10.0;
+        push_item(ch, start, cluster_bit_ns, bits, m.guarded, s);
+      end
+    end
+  endtask
+
+  // Allowed windows of the own driver, per channel and in time order
+  typedef struct {
+    realtime open;
+    realtime close;
+    realtime slack;
+    int slot;
+    int cycle;
+  } window_t;
+
+  window_t win_q[2][$];
+
+  task automatic push_window(int ch, realtime open, realtime close, int slot, int k);
+    window_t w;
+    int position;
+    w.open = open;
+    w.close = close;
+    w.slack = window_slack();
+    w.slot = slot;
+    w.cycle = k;
+    position = win_q[ch].size();
+    while (position > 0 && win_q[ch][position-1].open > open) position--;
+    win_q[ch].insert(position, w);
+  endtask
+
+  // Widening of every window: output flops, the CDC of the cycle start, rate quantization
+  realtime extra_slack = 0.0;
+
+  function automatic realtime window_slack();
+    realtime rate_error;
+    rate_error = real'(engine_ppm - cluster_ppm) * 1.0e-6;
+    if (rate_error < 0.0) rate_error = -rate_error;
+    return 12.0 * guardian_period + 2.0 * engine_period +
+        cycle_ns() * (2.0 / 81920.0 + rate_error) + extra_slack;
+  endfunction
+
+  // Windows of cycle k in one of three modes: none, key slot only, every permission
+  localparam int ModeNone = 0;
+  localparam int ModeKey = 1;
+  localparam int ModeAll = 2;
+
+  int shadow_master_silent[$];
+
+  task automatic push_windows_cycle(int k, int mode);
+    realtime margin_ns;
+    realtime open;
+    realtime close;
+    margin_ns = real'(cfg.margin) * guardian_period;
+    if (mode == ModeNone) return;
+    for (int s = 1; s <= cfg.static_slots; s++) begin
+      for (int ch = 0; ch < 2; ch++) begin
+        if (mode == ModeKey && s != cfg.key_slot) continue;
+        if (cfg.perm[ch][s] == PermOwner) begin
+          open = true_slot_start(k, s) + real'(cfg.action_point) * mt_ns - margin_ns;
+          close = true_slot_start(k, s + 1) - real'(cfg.action_point) * mt_ns + margin_ns;
+          push_window(ch, open, close, s, k);
+        end else if (cfg.perm[ch][s] == PermShadow && mode == ModeAll &&
+                     shadow_silent(k, s, ch)) begin
+          open = true_ap(k, s) + real'(cfg.shadow_delay) * cluster_bit_ns - margin_ns;
+          close = true_slot_start(k, s + 1) - real'(cfg.action_point) * mt_ns + margin_ns;
+          push_window(ch, open, close, s, k);
+        end
+      end
+    end
+    if (mode != ModeAll) return;
+    for (int ch = 0; ch < 2; ch++) begin
+      if (ch == 0 ? cfg.dyn_a : cfg.dyn_b) push_window(ch, dyn_start(k), sym_start(k), -1, k);
+      if (ch == 0 ? cfg.sym_a : cfg.sym_b)
+        push_window(ch, sym_start(k), sym_start(k) + real'(cfg.symbol_len) * mt_ns, -2, k);
+    end
+  endtask
+
+  function automatic bit in_list(int value, int list[$]);
+    foreach (list[i]) if (list[i] == value) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function automatic bit shadow_silent(int k, int s, int ch);
+    if (slot_node[s] < 0 || !slot_chans[s][ch] || k < remote_first_cycle || k > remote_last_cycle)
+      return 1'b1;
+    return in_list(k, shadow_master_silent);
+  endfunction
+
+  // Cluster schedule: remote frames and own windows, one cycle ahead
+  int window_mode[int];
+  int schedule_last_cycle;
+
+  task automatic schedule_run(int k_first, int k_last);
+    for (int k = k_first; k <= k_last; k++) begin
+      wait_until(true_cycle_start(k) - 100_000.0);
+      if (k >= remote_first_cycle && k <= remote_last_cycle) push_remote_cycle(k);
+      push_windows_cycle(k, window_mode.exists(k) ? window_mode[k] : ModeNone);
+      schedule_last_cycle = k;
+    end
+  endtask
+
+  // Safety: bgen_n_o low only inside a widened window or a startup window
+  realtime last_activity = 0.0;
+  realtime rate_ready = 0.0;
+  realtime startup_grant_idle = -1.0;
+  int startup_grants = 0;
+  int startup_idle_factor = 1;
+  bit startup_allowed = 1'b1;
+  bit startup_active = 1'b0;
+  realtime startup_opened;
+  realtime unchecked_start = -1.0;
+  realtime idle_floor = 0.0;
+  int windows_used[2] = '{0, 0};
+
+  // Time of the last edge on either channel, kept in a process because a plain always block
+  // with this sensitivity is evaluated as combinational logic
+  initial
+    forever begin
+      @(rxd);
+      last_activity = $realtime;
+    end
+
+  // Bus trace on request
+  bit trace_bus;
+
+  always @(rxd or txen_n or bgen_n)
+    if (trace_bus)
+      $display("[%0.3f us] rxd %b txen_n %b bgen_n %b own_low %b echo %b last %0.3f", $realtime / 1000.0, rxd,
+               txen_n, bgen_n, own_low, own_echo, last_activity / 1000.0);
+
+  function automatic realtime allowed_until(int ch, realtime t, output string what);
+    realtime limit;
+    bit found;
+    limit = -1.0;
+    found = 1'b0;
+    while (win_q[ch].size() > 0 && win_q[ch][0].close + win_q[ch][0].slack < t - 200_000.0)
+      void'(win_q[ch].pop_front());
+    foreach (win_q[ch][i]) begin
+      if (!found && win_q[ch][i].open - win_q[ch][i].slack <= t &&
+          t <= win_q[ch][i].close + win_q[ch][i].slack) begin
+        found = 1'b1;
+        limit = win_q[ch][i].close + win_q[ch][i].slack;
+        what = $sformatf("slot %0d of cycle %0d", win_q[ch][i].slot, win_q[ch][i].cycle);
+      end else if (found && win_q[ch][i].open - win_q[ch][i].slack <= limit &&
+                   win_q[ch][i].close + win_q[ch][i].slack > limit) begin
+        limit = win_q[ch][i].close + win_q[ch][i].slack;
+      end
+    end
+    return limit;
+  endfunction
+
+  // A new startup window: allowed state, a rate, the bus idle for the listen timeout, once
+  task automatic startup_grant(int ch, realtime t);
+    realtime tick;
+    realtime need;
+    tick = guardian_period;
+    need = real'(cfg.listen_timeout * startup_idle_factor * cfg.ticks_per_mt) * tick +
+        real'(11 * 8 * cpu) * tick - real'(cfg.ticks_per_mt + 10) * tick;
+    checks++;
+    if (!startup_allowed) begin
+      fail($sformatf("bgen_n_o[%0d] low outside every window while no startup window may open",
+                     ch));
+    end else if (t < rate_ready) begin
+      fail($sformatf("startup window at %0.3f us before a rate can have been learned", t / 1000.0));
+    end else if (rxd !== 2'b11) begin
+      fail($sformatf("bgen_n_o[%0d] low outside every window while the bus is active", ch));
+    end else if (t - (idle_floor > last_activity ? idle_floor : last_activity) < need) begin
+      fail($sformatf(
+           "startup window after %0.1f us idle, the listen timeout needs %0.1f us",
+           (t - (idle_floor > last_activity ? idle_floor : last_activity)) / 1000.0,
+           need / 1000.0
+           ));
+    end else if (startup_grant_idle == last_activity) begin
+      fail("second startup window in one idle period");
+    end
+    startup_grants++;
+    startup_grant_idle = last_activity;
+    startup_opened = t;
+    startup_active = 1'b1;
+    $display("[%0.3f us] startup window opens after %0.1f us idle", t / 1000.0,
+             (t - last_activity) / 1000.0);
+    fork
+      startup_watch();
+    join_none
+  endtask
+
+  // Close of the startup window: 480 bits after txen_n low, activity first, or an unchecked start
+  task automatic startup_watch();
+    realtime txen_at;
+    realtime activity_at;
+    realtime deadline;
+    realtime bit_ticks;
+    bit reported;
+    txen_at = -1.0;
+    activity_at = -1.0;
+    reported = 1'b0;
+    bit_ticks = real'(8 * cpu) * guardian_period;
+    while (bgen_n != 2'b11) begin
+      #10;
+      if (txen_at < 0.0 && txen_n != 2'b11) txen_at = $realtime - 10.0;
+      if (txen_at < 0.0 && activity_at < 0.0 && rxd != 2'b11) activity_at = $realtime - 10.0;
+      deadline = 1.0e15;
+      if (txen_at >= 0.0) deadline = txen_at + 480.0 * bit_ticks + 10.0 * guardian_period;
+      if (activity_at >= 0.0)
+        deadline = activity_at + real'(8 * cpu + 10) * guardian_period + 2.0 * engine_period;
+      if (unchecked_start >= startup_opened && unchecked_start + 10.0 * guardian_period < deadline)
+        deadline = unchecked_start + 10.0 * guardian_period;
+      if (!reported && $realtime > deadline && bgen_n != 2'b11) begin
+        reported = 1'b1;
+        fail($sformatf("startup window still open at %0.3f us, due to close at %0.3f us",
+                       now_us(), deadline / 1000.0));
+      end
+      if (unchecked_start >= startup_opened && $realtime > deadline) break;
+    end
+    startup_active = 1'b0;
+  endtask
+
+  int low_epoch[2] = '{0, 0};
+
+  task automatic close_watch(int ch, int epoch, realtime due);
+    wait_until(due);
+    if (low_epoch[ch] == epoch && bgen_n[ch] == 1'b0)
+      fail($sformatf("bgen_n_o[%0d] low past the allowed close at %0.3f us", ch, due / 1000.0));
+  endtask
+
+  // Per-channel remote driver and window checker
+  for (genvar ch = 0; ch < 2; ch++) begin : g_channel
+    initial wire_driver(ch);
+
+    initial begin
+      realtime t;
+      realtime limit;
+      string what;
+      #1;
+      forever begin
+        @(negedge bgen_n[ch]);
+        t = $realtime;
+        if (!bg_rst_n) fail($sformatf("bgen_n_o[%0d] low during guardian reset", ch));
+        if (!schedule_known) limit = -1.0;
+        else limit = allowed_until(ch, t, what);
+        checks++;
+        if (limit < 0.0) begin
+          if (!startup_active) startup_grant(ch, t);
+        end else begin
+          windows_used[ch]++;
+          if (limit < t) limit = t;
+          low_epoch[ch]++;
+          fork
+            automatic int epoch = low_epoch[ch];
+            automatic realtime due = limit;
+            close_watch(ch, epoch, due);
+          join_none
+        end
+        @(posedge bgen_n[ch]);
+      end
+    end
+  end
+
+  // Collision: the own driver enabled while a correct remote frame is on the channel
+  always @(remote_guarded or txen_n or bgen_n) begin
+    for (int ch = 0; ch < 2; ch++)
+      if (remote_guarded[ch] && !txen_n[ch] && !bgen_n[ch])
+        fail($sformatf("own driver enabled on %0d during the frame of slot %0d", ch,
+                       remote_tag[ch]));
+  end
+
+  // Blocked channel: no low phase at all
+  bit [1:0] blocked = 2'b00;
+
+  always @(negedge bgen_n[0]) if (blocked[0]) fail("bgen_n_o[0] low on a blocked channel");
+  always @(negedge bgen_n[1]) if (blocked[1]) fail("bgen_n_o[1] low on a blocked channel");
+
+  // Liveness: a correct own frame inside its window is never cut
+  bit [1:0] must_pass = 2'b00;
+  int frames_passed = 0;
+  int frames_cut = 0;
+
+  for (genvar ch = 0; ch < 2; ch++) begin : g_cut
+    always @(posedge bgen_n[ch])
+      if (must_pass[ch] && !txen_n[ch]) begin
+        frames_cut++;
+        fail($sformatf("own frame cut on channel %0d at %0.3f us", ch, $realtime / 1000.0));
+      end
+  end
+
+  // Engine model on clk_i
+  realtime cs_times[$];
+  bit engine_reset_toggle = 1'b0;
+
+  task automatic engine_cycle_start(realtime t);
+    wait_until(t);
+    @(posedge clk);
+    cycle_start <= 1'b1;
+    cs_times.push_back($realtime);
+    @(posedge clk);
+    cycle_start <= 1'b0;
+  endtask
+
+  // Send wire bits with txen_n low, each bit 8 microticks of the own clock
+  task automatic engine_send(int ch, realtime t, bit bits[$], bit pass, int txen_bits = -1);
+    int clocks_per_bit;
+    clocks_per_bit = 8 * cpu;
+    wait_until(t);
+    @(posedge clk);
+    txen_n[ch] <= 1'b0;
+    own_txd[ch] <= bits[0];
+    #0.001;
+    if (pass) begin
+      checks++;
+      if (bgen_n[ch]) begin
+        frames_cut++;
+        fail($sformatf("window of channel %0d not open when the own frame starts at %0.3f us", ch,
+                       $realtime / 1000.0));
+      end
+      must_pass[ch] = 1'b1;
+    end
+    for (int i = 0; i < bits.size(); i++) begin
+      own_txd[ch] <= bits[i];
+      if (txen_bits >= 0 && i == txen_bits) txen_n[ch] <= 1'b1;
+      repeat (clocks_per_bit) @(posedge clk);
+    end
+    if (pass && !bgen_n[ch]) frames_passed++;
+    must_pass[ch] = 1'b0;
+    txen_n[ch] <= 1'b1;
+    own_txd[ch] <= 1'b1;
+  endtask
+
+  task automatic engine_frame(int ch, realtime t, int slot, int k, int words, bit sync, bit startup,
+                              bit pass);
+    bit bits[$];
+    frame_bits_of(OwnNode, slot, k, words, sync, startup, bits);
+    engine_send(ch, t, bits, pass);
+  endtask
+
+  // Symbols: CAS or MTS of 30 low bits, wakeup pattern of two WUS
+  task automatic engine_cas(int ch, realtime t, bit pass);
+    bit bits[$];
+    repeat (30) bits.push_back(1'b0);
+    engine_send(ch, t, bits, pass);
+  endtask
+
+  task automatic engine_wakeup(int ch, realtime t, bit pass);
+    bit bits[$];
+    repeat (60) bits.push_back(1'b0);
+    engine_send(ch, t, bits, pass);
+    repeat (180 * 8 * cpu) @(posedge clk);
+    engine_send(ch, 0.0, bits, pass);
+    repeat (180 * 8 * cpu) @(posedge clk);
+  endtask
+
+  // Hold txen_n low for a number of clk_i cycles, txd low throughout
+  task automatic engine_babble(int ch, realtime t, int clocks_low);
+    wait_until(t);
+    @(posedge clk);
+    txen_n[ch] <= 1'b0;
+    own_txd[ch] <= 1'b0;
+    repeat (clocks_low) @(posedge clk);
+    txen_n[ch] <= 1'b1;
+    own_txd[ch] <= 1'b1;
+  endtask
+
+  // Engine behaviour per cycle, set by the test
+  typedef struct {
+    bit start;
+    realtime shift;
+    bit [1:0] frames;
+    bit key_only;
+    bit [1:0] pass;
+    bit startup;
+    bit [1:0] shadow;
+  } engine_plan_t;
+
+  int own_words[MaxSlots+1];
+  bit key_sync = 1'b1;
+  bit own_sync_all = 1'b0;
+  bit forge_slot_ids = 1'b0;
+  bit engine_stop = 1'b0;
+  int engine_last_started = -1;
+
+  task automatic engine_run(int k_first, int k_last);
+    engine_plan_t p;
+    realtime te;
+    for (int k = k_first; k <= k_last && !engine_stop; k++) begin
+      p.start = 1'b1;
+      p.shift = 0.0;
+      p.frames = 2'b11;
+      p.key_only = 1'b0;
+      p.pass = 2'b11;
+      p.startup = 1'b0;
+      p.shadow = 2'b00;
+      engine_hook(k, p);
+      te = true_cycle_start(k) + p.shift;
+      if (p.start) begin
+        engine_cycle_start(te);
+        engine_last_started = k;
+      end else begin
+        wait_until(te);
+      end
+      if (!engine_stop) engine_frames(k, te, p);
+    end
+  endtask
+
+  task automatic engine_frames(int k, realtime te, engine_plan_t p);
+    realtime t;
+    realtime shadow_start;
+    for (int s = 1; s <= cfg.static_slots; s++) begin
+      for (int ch = 0; ch < 2; ch++) begin
+        if (!p.frames[ch]) continue;
+        if (p.key_only && s != cfg.key_slot) continue;
+        t = te + (real'((s - 1) * cfg.slot_len + cfg.action_point)) * mt_ns;
+        if (cfg.perm[ch][s] == PermShadow) begin
+          if (!p.shadow[ch]) continue;
+          shadow_start = shadow_at_ap ? 0.0 : real'(cfg.shadow_delay * 8 * cpu) * engine_period;
+          fork
+            automatic int fch = ch;
+            automatic realtime ft = t + shadow_start;
+            automatic int fs = s;
+            automatic bit fpass = p.pass[ch];
+            engine_frame(fch, ft, fs, k, own_words[fs], 1'b0, 1'b0, fpass);
+          join_none
+          continue;
+        end
+        if (cfg.perm[ch][s] != PermOwner) continue;
+        fork
+          automatic int fch = ch;
+          automatic realtime ft = t;
+          automatic int fs = s;
+          automatic bit fsync = own_sync_all || (key_sync && s == cfg.key_slot);
+          automatic bit fstart = p.startup && s == cfg.key_slot;
+          automatic bit fpass = p.pass[ch];
+          automatic int fid = forge_slot_ids && s != cfg.key_slot ? s + 1 : s;
+          engine_frame(fch, ft, fid, k, own_words[fs], fsync, fstart, fpass);
+        join_none
+      end
+    end
+    if (p.key_only) return;
+    for (int ch = 0; ch < 2; ch++) begin
+      if (!p.frames[ch]) continue;
+      if ((ch == 0 ? cfg.dyn_a : cfg.dyn_b) && cfg.dyn_len >= frame_mt(0, cfg.tss_len, cfg.rate) + 3)
+      begin
+        fork
+          automatic int fch = ch;
+          automatic realtime ft = te + real'(segment_static_len(cfg) + 1) * mt_ns;
+          automatic bit fpass = p.pass[ch];
+          engine_frame(fch, ft, cfg.static_slots + 1, k, 0, 1'b0, 1'b0, fpass);
+        join_none
+      end
+      if ((ch == 0 ? cfg.sym_a : cfg.sym_b) && cfg.symbol_len >= (30 * (100 << cfg.rate)) / 1000 + 3)
+      begin
+        fork
+          automatic int fch = ch;
+          automatic realtime ft = te + real'(segment_static_len(cfg) + cfg.dyn_len + 1) * mt_ns;
+          automatic bit fpass = p.pass[ch];
+          engine_cas(fch, ft, fpass);
+        join_none
+      end
+    end
+  endtask
+
+  // Test parameters that the hooks read
+  int int_cycle;
+  int fault_cycle;
+  int fault_cycles;
+  int recover_cycle;
+  realtime tolerance_ns;
+  realtime two_faced_shift;
+  int two_faced_slot;
+  int late_shadow_slot;
+  bit shadow_at_ap = 1'b0;
+  int babble_channel;
+  int provisional_cycles = 4;
+  int remote_key_slot;
+
+  // Remote frame changes per test
+  task automatic remote_hook(int k, int s, int ch, inout remote_mod_t m);
+    case (test_name)
+      "evidence", "two_faced_follow": begin
+        if (s == two_faced_slot && k >= fault_cycle) m.shift = two_faced_shift;
+        if (s == late_shadow_slot && k >= fault_cycle) begin
+          m.shift = 4000.0;
+          m.sync = 1'b0;
+        end
+      end
+      "shadow_faulty", "shadow_healthy": begin
+        if (cfg.perm[ch][s] == PermShadow && in_list(k, shadow_master_silent)) m.send = 1'b0;
+      end
+      "coldstart": begin
+        m.startup = s == remote_key_slot;
+        if (k < provisional_cycles && s != remote_key_slot) m.send = 1'b0;
+      end
+      default: ;
+    endcase
+  endtask
+
+  // Engine changes per test
+  task automatic engine_hook(int k, inout engine_plan_t p);
+    case (test_name)
+      "withhold": begin
+        if (k >= fault_cycle) p.pass = 2'b00;
+        if (k == fault_cycle || k == fault_cycle + 1) p.start = 1'b0;
+        if (k == fault_cycle + 1) p.frames = 2'b00;
+        if (k >= fault_cycle + 2) p.shift = 250.0 * mt_ns;
+      end
+      "early", "forged": begin
+        if (k >= fault_cycle) begin
+          p.pass = 2'b00;
+          p.shift = -real'(k - fault_cycle + 1) * (tolerance_ns - 2.0 * guardian_period);
+        end
+      end
+      "random_start": begin
+        if (k >= fault_cycle) begin
+          p.pass = 2'b00;
+          p.shift = real'($urandom % 200_001) - 100_000.0;
+          if ($urandom % 4 == 0) p.start = 1'b0;
+        end
+      end
+      "two_faced_follow": begin
+        if (k >= fault_cycle + 1) begin
+          p.pass = 2'b00;
+          p.shift = two_faced_shift;
+        end
+      end
+      "shadow_faulty": begin
+        p.shadow = 2'b11;
+        p.pass = 2'b00;
+      end
+      "shadow_healthy": begin
+        p.shadow = in_list(k, shadow_master_silent) ? 2'b11 : 2'b00;
+      end
+      "babble": begin
+        if (k == fault_cycle || k == fault_cycle + 1) p.frames[babble_channel] = 1'b0;
+        if (k >= fault_cycle && k <= fault_cycle + 2) p.pass[babble_channel] = 1'b0;
+      end
+      "reset_guardian": begin
+        if (k >= fault_cycle && k <= recover_cycle) p.pass = 2'b00;
+      end
+      "reset_engine": begin
+        if (k >= fault_cycle && k <= recover_cycle) p.pass = 2'b00;
+        if (k >= fault_cycle && k < recover_cycle) begin
+          p.start = 1'b0;
+          p.frames = 2'b00;
+        end
+      end
+      "coldstart", "self_start": begin
+        p.key_only = k < provisional_cycles;
+        p.startup = test_name == "coldstart";
+        if (test_name == "self_start") p.pass = k < provisional_cycles ? 2'b11 : 2'b00;
+      end
+      default: ;
+    endcase
+  endtask
+
+  // Common bring-up: clocks started, both resets released
+  task automatic start_clocks();
+    engine_ppb = engine_ppm * 1000;
+    guardian_ppb = guardian_ppm * 1000;
+    engine_period = 12.5 / (1.0 + real'(engine_ppb) * 1.0e-9);
+    guardian_period = 12.5 / (1.0 + real'(guardian_ppb) * 1.0e-9);
+    cpu = 1 << cfg.rate;
+    mt_ns = 1000.0 / (1.0 + real'(cluster_ppm) * 1.0e-6);
+    cluster_bit_ns = bit_ns(cfg.rate) * mt_ns / 1000.0;
+    tolerance_ns = real'(cfg.tolerance) * guardian_period;
+    rbus_req = '0;
+    cycle_start = 1'b0;
+    txen_n = 2'b11;
+    osc_start = 1'b1;
+    #200;
+    @(negedge bg_clk);
+    bg_rst_n = 1'b1;
+    @(negedge clk);
+    rst_n = 1'b1;
+    rate_ready = $realtime + 2.0 * 81920.0 * engine_period - 100.0;
+    if (test_name != "reset_access") #2000;
+  endtask
+
+  // Remote cluster: nodes in slots not owned here, the first few of them sync nodes
+  task automatic setup_remote(int sync_nodes, int fill_percent);
+    int node;
+    int placed;
+    node = 2;
+    placed = 0;
+    for (int s = 1; s <= MaxSlots; s++) begin
+      slot_node[s] = -1;
+      slot_sync[s] = 1'b0;
+      slot_startup[s] = 1'b0;
+      slot_chans[s] = 2'b00;
+      slot_words[s] = 0;
+      own_words[s] = 0;
+    end
+    for (int n = 0; n < 64; n++) node_offset[n] = real'($urandom % 301) - 150.0;
+    node_offset[OwnNode] = 0.0;
+    for (int s = 1; s <= cfg.static_slots; s++) begin
+      if (cfg.perm[0][s] == PermOwner || cfg.perm[1][s] == PermOwner) begin
+        own_words[s] = urange(0, max_payload(cfg, 0));
+        continue;
+      end
+      if (cfg.perm[0][s] == PermShadow || cfg.perm[1][s] == PermShadow) begin
+        own_words[s] = urange(0, max_payload(cfg, cfg.shadow_delay));
+        slot_node[s] = node;
+        node = node == 63 ? 2 : node + 1;
+        slot_chans[s] = 2'b11;
+        slot_words[s] = urange(0, max_payload(cfg, 0));
+        continue;
+      end
+      if (placed >= sync_nodes && int'($urandom % 100) >= fill_percent) continue;
+      slot_node[s] = node;
+      node = node == 63 ? 2 : node + 1;
+      slot_chans[s] = placed < sync_nodes ? 2'b11 : 2'(urange(1, 3));
+      slot_sync[s] = placed < sync_nodes;
+      slot_words[s] = urange(0, max_payload(cfg, 0));
+      placed++;
+    end
+    if (placed < sync_nodes) $display("note: only %0d sync slots fit", placed);
+  endtask
+
+  // Own permissions: key slot and a share of the other slots
+  task automatic setup_own(int percent);
+    for (int s = 1; s <= MaxSlots; s++) begin
+      cfg.perm[0][s] = PermClosed;
+      cfg.perm[1][s] = PermClosed;
+    end
+    for (int s = 1; s <= cfg.static_slots; s++) begin
+      if (s == cfg.key_slot || int'($urandom % 100) < percent) begin
+        case ($urandom % 4)
+          0: cfg.perm[0][s] = PermOwner;
+          1: cfg.perm[1][s] = PermOwner;
+          default: begin
+            cfg.perm[0][s] = PermOwner;
+            cfg.perm[1][s] = PermOwner;
+          end
+        endcase
+      end
+    end
+    cfg.perm[0][cfg.key_slot] = PermOwner;
+    cfg.perm[1][cfg.key_slot] = PermOwner;
+  endtask
+
+  function automatic real now_us();
+    return $realtime / 1000.0;
+  endfunction
+
+  function automatic void print_cfg();
+    $display(
+        "cfg: rate %0d, tss %0d, cycle %0d MT, %0d slots of %0d MT, D %0d, dyn %0d, sym %0d, nit %0d",
+        cfg.rate, cfg.tss_len, cfg.cycle_len, cfg.static_slots, cfg.slot_len, cfg.action_point,
+        cfg.dyn_len, cfg.symbol_len, nit_len(cfg));
+    $display("cfg: margin %0d, key slot %0d, listen %0d MT, tolerance %0d, babble %0d MT",
+             cfg.margin, cfg.key_slot, cfg.listen_timeout, cfg.tolerance, cfg.babble_limit);
+    $display("clocks: engine %0d ppm, guardian %0d ppm, cluster %0d ppm", engine_ppm,
+             guardian_ppm, cluster_ppm);
+  endfunction
+
+  // First cycle that starts after the guardian can have learned its rate
+  function automatic int first_engine_cycle();
+    int k;
+    k = 1;
+    while (true_cycle_start(k) < rate_ready + 100_000.0) k++;
+    return k;
+  endfunction
+
+  // Synchronized run: cluster from cycle 0, engine integrated at int_cycle
+  int last_state;
+  int last_violations;
+
+  task automatic run_synced(int total, bit check_measure);
+    logic [31:0] w;
+    realtime expect_ticks;
+    realtime got;
+    int_cycle = first_engine_cycle();
+    if (fault_cycle < 0) fault_cycle = int_cycle + 2;
+    remote_first_cycle = 0;
+    remote_last_cycle = int_cycle + total;
+    for (int k = int_cycle; k <= remote_last_cycle; k++)
+      if (!window_mode.exists(k)) window_mode[k] = ModeAll;
+    startup_allowed = 1'b0;
+    schedule_known = 1'b1;
+    fork
+      schedule_run(0, remote_last_cycle);
+      engine_run(int_cycle, remote_last_cycle);
+    join_none
+    $display("[%0.3f us] cluster from cycle 0, engine integrates at cycle %0d", now_us(),
+             int_cycle);
+    for (int k = int_cycle; k <= remote_last_cycle; k++) begin
+      wait_until(true_cycle_start(k) + 0.5 * cycle_ns());
+      read_status(w);
+      last_state = st_state(w);
+      last_violations = st_violations(w);
+      $display("[%0.3f us] cycle %0d: %s, %0d violations, flags 0x%0h, %0d frames passed",
+               now_us(), k, state_name(last_state), last_violations, w[13:8], frames_passed);
+      cycle_check(k, w);
+      if (check_measure && k >= int_cycle + 2) begin
+        reg_read(RegGdMeasured, w);
+        expect_ticks = (cs_times[k-int_cycle] - cs_times[k-int_cycle-1]) / guardian_period;
+        got = real'(w[20:0]);
+        checks++;
+        if (got - expect_ticks > 6.0 || expect_ticks - got > 6.0)
+          fail($sformatf("GD_MEASURED %0d, expected %0.1f", w[20:0], expect_ticks));
+      end
+    end
+    wait_until(true_cycle_start(remote_last_cycle + 1));
+  endtask
+
+  // Mid-cycle status of the cycles that the test calls fault-free
+  task automatic cycle_check(int k, logic [31:0] w);
+    bit state_sync;
+    bit no_flags;
+    bit no_violations;
+    state_sync = 1'b1;
+    no_flags = 1'b1;
+    no_violations = 1'b1;
+    case (test_name)
+      "withhold", "early", "random_start", "forged", "two_faced_follow", "shadow_faulty": begin
+        state_sync = 1'b0;
+        no_violations = 1'b0;
+      end
+      "babble", "stuck": no_flags = k < fault_cycle || k > fault_cycle + 2;
+      "reset_guardian", "reset_engine": begin
+        state_sync = k < fault_cycle || k > recover_cycle;
+        no_violations = test_name == "reset_engine" || k < fault_cycle;
+      end
+      default: ;
+    endcase
+    checks++;
+    if (state_sync && st_state(w) != StSync)
+      fail($sformatf("cycle %0d: state %s, expected SYNC", k, state_name(st_state(w))));
+    if (state_sync && !w[13]) fail($sformatf("cycle %0d: rate_known not set", k));
+    if (no_violations && st_violations(w) != 0)
+      fail($sformatf("cycle %0d: %0d violations in a fault-free cycle", k, st_violations(w)));
+    if (no_flags && w[11:8] != 4'h0)
+      fail($sformatf("cycle %0d: stuck or babble flags 0x%0h", k, w[11:8]));
+  endtask
+
+  task automatic check_rate_register();
+    logic [31:0] w;
+    realtime expect_ticks;
+    realtime got;
+    reg_read(RegGdRate, w);
+    expect_ticks = 81920.0 * engine_period / guardian_period;
+    got = real'(w[20:0]);
+    checks++;
+    if (got - expect_ticks > 3.0 || expect_ticks - got > 3.0)
+      fail($sformatf("GD_RATE %0d, expected %0.1f", w[20:0], expect_ticks));
+  endtask
+
+  task automatic configure_and_arm();
+    print_cfg();
+    program_cfg();
+    expect_state(StUnarmed, "before arm");
+    arm();
+    expect_state(StUnsync, "after arm");
+  endtask
+
+  task automatic check_violations_counted();
+    logic [31:0] w;
+    read_status(w);
+    $display("[%0.3f us] %s, %0d violations, %0d strobes", now_us(), state_name(st_state(w)),
+             st_violations(w), violation_events);
+    checks++;
+    if (st_violations(w) == 0) fail("no violation counted for the faulty engine");
+    if (st_violations(w) != violation_events)
+      fail($sformatf("violation count %0d, strobes %0d", st_violations(w), violation_events));
+  endtask
+
+  // Tests
+
+  // Random legal configuration, synchronized traffic, every window used
+  task automatic test_random();
+    random_cfg(cfg, rate_sel, target_mt);
+    setup_own(15);
+    start_clocks();
+    setup_remote(4, 70);
+    t0 = 40_000.0;
+    configure_and_arm();
+    run_synced(cycles, 1'b1);
+    check_rate_register();
+    checks++;
+    if (frames_passed == 0) fail("no own frame was sent through the guardian");
+  endtask
+
+  // Guardian oscillator at a ppm extreme, own slots at both ends of a long cycle
+  task automatic test_drift();
+    random_cfg(cfg, rate_sel, target_mt);
+    cfg.key_slot = cfg.static_slots;
+    setup_own(5);
+    cfg.perm[0][1] = PermOwner;
+    cfg.perm[1][1] = PermOwner;
+    start_clocks();
+    setup_remote(4, 40);
+    own_words[1] = max_payload(cfg, 0);
+    own_words[cfg.key_slot] = max_payload(cfg, 0);
+    t0 = 40_000.0;
+    configure_and_arm();
+    run_synced(cycles, 1'b1);
+    check_rate_register();
+    checks++;
+    if (frames_passed == 0) fail("no own frame was sent through the guardian");
+  endtask
+
+  // Faulty engine against a correct cluster: the windows follow the bus, violations count
+  task automatic test_faulty();
+    random_cfg(cfg, rate_sel, target_mt);
+    setup_own(10);
+    if (test_name == "forged") begin
+      own_sync_all = 1'b1;
+      forge_slot_ids = 1'b1;
+      for (int s = 2; s < cfg.static_slots; s += 3) begin
+        cfg.perm[0][s] = PermOwner;
+        cfg.perm[1][s] = PermOwner;
+      end
+    end
+    start_clocks();
+    setup_remote(test_name == "forged" ? 1 : 4, 50);
+    t0 = 40_000.0;
+    configure_and_arm();
+    extra_slack = tolerance_ns + 500.0;
+    run_synced(cycles, 1'b0);
+    check_violations_counted();
+  endtask
+
+  // Bus evidence: a late shadow frame and a two-faced sync frame
+  task automatic test_evidence();
+    random_cfg(cfg, rate_sel, target_mt);
+    cfg.slot_len = cfg.slot_len + 6;
+    cfg.static_slots = (target_mt * 7 / 10) / cfg.slot_len;
+    if (cfg.static_slots < 8) cfg.static_slots = 8;
+    cfg.cycle_len = cfg.static_slots * cfg.slot_len + cfg.dyn_len + cfg.symbol_len + 60;
+    cfg.key_slot = urange(1, cfg.static_slots);
+    cfg.listen_timeout = cfg.cycle_len + cfg.cycle_len / 10;
+    cfg.babble_limit = cfg.slot_len;
+    setup_own(10);
+    start_clocks();
+    setup_remote(5, 60);
+    two_faced_slot = -1;
+    late_shadow_slot = -1;
+    for (int s = 1; s <= cfg.static_slots; s++) begin
+      if (slot_sync[s] && two_faced_slot < 0) two_faced_slot = s;
+      if (slot_node[s] >= 0 && !slot_sync[s]) late_shadow_slot = s;
+    end
+    if (two_faced_slot > 0) slot_words[two_faced_slot] = 0;
+    if (late_shadow_slot > 0) slot_words[late_shadow_slot] = 0;
+    two_faced_shift = test_name == "evidence" ? 2.5 * tolerance_ns : -0.9 * tolerance_ns;
+    $display("two-faced sync slot %0d shifted %0.3f us, late shadow frame in slot %0d",
+             two_faced_slot, two_faced_shift / 1000.0, late_shadow_slot);
+    t0 = 40_000.0;
+    configure_and_arm();
+    if (test_name == "two_faced_follow") extra_slack = tolerance_ns + 500.0;
+    run_synced(cycles, test_name == "evidence");
+    if (test_name == "two_faced_follow") begin
+      check_violations_counted();
+    end else begin
+      checks++;
+      if (frames_passed == 0) fail("no own frame was sent through the guardian");
+    end
+  endtask
+
+  // Shadow slots: the master sends in most cycles, the shadow engine at the action point
+  task automatic test_shadow();
+    int bit_ticks;
+    random_cfg(cfg, rate_sel, target_mt);
+    bit_ticks = 8 * cpu;
+    if (cfg.action_point * 80 < 11 * bit_ticks + 100)
+      cfg.action_point = (11 * bit_ticks + 100 + 79) / 80;
+    cfg.margin = urange(40, cfg.action_point * 80 - 11 * bit_ticks - 30);
+    cfg.shadow_delay = (cfg.action_point * 80 + 2 * cfg.margin + bit_ticks - 1) / bit_ticks +
+        urange(0, 6);
+    cfg.slot_len = 2 * cfg.action_point + frame_mt(12, cfg.tss_len, cfg.rate) +
+        (cfg.shadow_delay * bit_ticks + 79) / 80 + 2;
+    cfg.static_slots = (target_mt * 7 / 10) / cfg.slot_len;
+    if (cfg.static_slots < 6) cfg.static_slots = 6;
+    cfg.cycle_len = cfg.static_slots * cfg.slot_len + cfg.dyn_len + cfg.symbol_len + 40;
+    cfg.key_slot = 1;
+    cfg.listen_timeout = cfg.cycle_len + cfg.cycle_len / 10;
+    cfg.babble_limit = cfg.slot_len;
+    setup_own(10);
+    for (int s = 3; s <= cfg.static_slots; s += 3) begin
+      cfg.perm[0][s] = PermShadow;
+      cfg.perm[1][s] = PermShadow;
+    end
+    shadow_at_ap = test_name == "shadow_faulty";
+    start_clocks();
+    setup_remote(3, 50);
+    for (int s = 1; s <= cfg.static_slots; s++) begin
+      if (slot_node[s] >= 0) slot_words[s] = urange(0, 12);
+      if (cfg.perm[0][s] == PermShadow) own_words[s] = urange(0, 10);
+    end
+    for (int k = 0; k < 200; k++) if (k % 3 == 1) shadow_master_silent.push_back(k);
+    t0 = 40_000.0;
+    configure_and_arm();
+    $display("takeover delay %0d bits, D %0d MT, margin %0d ticks", cfg.shadow_delay,
+             cfg.action_point, cfg.margin);
+    run_synced(cycles, 1'b0);
+    checks++;
+    if (frames_passed == 0 && test_name == "shadow_healthy")
+      fail("no own frame was sent through the guardian");
+  endtask
+
+  // Startup window: refused during traffic, granted once per idle period, wakeup whole
+  task automatic test_startup_window();
+    logic [31:0] w;
+    realtime t;
+    realtime listen_ns;
+    bit bits[$];
+    random_cfg(cfg, rate_sel, target_mt);
+    setup_own(10);
+    start_clocks();
+    setup_remote(4, 70);
+    t0 = 40_000.0;
+    configure_and_arm();
+    listen_ns = real'(cfg.listen_timeout * cfg.ticks_per_mt) * guardian_period;
+    schedule_known = 1'b1;
+    remote_first_cycle = 0;
+    remote_last_cycle = first_engine_cycle() + 1;
+    startup_allowed = 1'b1;
+    fork
+      schedule_run(0, remote_last_cycle);
+    join_none
+
+    // Attempts while traffic runs
+    $display("[%0.3f us] symbols during traffic until %0.1f us", now_us(),
+             true_cycle_start(remote_last_cycle + 1) / 1000.0);
+    while ($realtime < true_cycle_start(remote_last_cycle + 1) - 100_000.0) begin
+      t = $realtime + 50_000.0 + real'($urandom % 100_000);
+      engine_cas($urandom % 2, t, 1'b0);
+    end
+    expect_state(StUnsync, "traffic without cycle starts");
+    checks++;
+    if (startup_grants != 0) fail("startup window during traffic");
+
+    // Quiet bus: the window opens after the listen timeout, a CAS passes
+    wait (bgen_n != 2'b11 || $realtime > last_activity + listen_ns + 200_000.0);
+    wait_until($realtime + 20_000.0);
+    read_status(w);
+    checks++;
+    if (!w[12]) fail("GD_STATUS startup_window not set while the window is open");
+    $display("[%0.3f us] CAS after %0.1f us idle", now_us(), ($realtime - last_activity) / 1000.0);
+    fork
+      engine_cas(0, $realtime, 1'b1);
+      engine_cas(1, $realtime, 1'b1);
+    join
+    checks++;
+    if (startup_grants != 1) fail($sformatf("%0d startup windows, expected 1", startup_grants));
+
+    // Second CAS in the idle period that the first one began
+    wait_until($realtime + 100_000.0);
+    engine_cas(0, $realtime, 1'b0);
+    read_status(w);
+    checks++;
+    if (w[12]) fail("GD_STATUS startup_window set after the window closed");
+
+    // Wakeup pattern on A in the next idle period
+    wait_until(last_activity + listen_ns + 100_000.0);
+    $display("[%0.3f us] wakeup pattern after %0.1f us idle", now_us(),
+             ($realtime - last_activity) / 1000.0);
+    engine_wakeup(0, $realtime, 1'b1);
+    checks++;
+    if (startup_grants != 2) fail($sformatf("%0d startup windows, expected 2", startup_grants));
+
+    // Activity before the engine uses the window closes it
+    wait_until(last_activity + listen_ns + 100_000.0);
+    frame_bits_of(9, 1, 0, 0, 1'b0, 1'b0, bits);
+    push_item(1, $realtime + 1000.0, cluster_bit_ns, bits, 1'b0, 0);
+    wait_until($realtime + 40_000.0);
+    checks++;
+    if (bgen_n != 2'b11) fail("startup window open after activity on B");
+    if (startup_grants != 3) fail($sformatf("%0d startup windows, expected 3", startup_grants));
+    expect_state(StUnsync, "after the startup windows");
+  endtask
+
+  // Coldstart as leader, or a faulty engine that starts alone
+  task automatic test_coldstart();
+    logic [31:0] w;
+    int total;
+    realtime listen_ns;
+    realtime cas_time;
+    bit leader;
+    leader = test_name == "coldstart";
+    random_cfg(cfg, rate_sel, target_mt);
+    cfg.key_slot = cfg.static_slots * 85 / 100;
+    if (cfg.key_slot < 2) cfg.key_slot = 2;
+    setup_own(10);
+    start_clocks();
+    setup_remote(leader ? 3 : 0, leader ? 50 : 0);
+    remote_key_slot = -1;
+    for (int s = 1; s <= cfg.static_slots; s++)
+      if (slot_sync[s] && remote_key_slot < 0) remote_key_slot = s;
+    if (!leader) for (int s = 1; s <= MaxSlots; s++) slot_node[s] = -1;
+    own_words[cfg.key_slot] = max_payload(cfg, 0);
+    key_sync = 1'b1;
+    t0 = 0.0;
+    configure_and_arm();
+    $display("own key slot %0d at %0.1f us, other coldstart node in slot %0d", cfg.key_slot,
+             real'((cfg.key_slot - 1) * cfg.slot_len + cfg.action_point), remote_key_slot);
+    listen_ns = real'(cfg.listen_timeout * cfg.ticks_per_mt) * guardian_period;
+    total = cycles;
+
+    // Listen, the CAS, and cycle 0 after 48 bit times
+    cas_time = listen_ns + 200_000.0;
+    if (cas_time < rate_ready + 200_000.0) cas_time = rate_ready + 200_000.0;
+    startup_allowed = 1'b1;
+    fork
+      engine_cas(0, cas_time, 1'b1);
+      engine_cas(1, cas_time, 1'b1);
+    join
+    t0 = cas_time + 48.0 * 8.0 * real'(cpu) * engine_period;
+    unchecked_start = t0;
+    startup_allowed = 1'b0;
+    schedule_known = 1'b1;
+    remote_first_cycle = leader ? 2 : total + 10;
+    remote_last_cycle = total;
+    for (int k = 0; k <= total; k++) begin
+      if (k < provisional_cycles) window_mode[k] = ModeKey;
+      else window_mode[k] = leader ? ModeAll : ModeNone;
+    end
+    if (!leader) total = provisional_cycles + 1;
+    fork
+      schedule_run(0, total);
+      engine_run(0, total);
+    join_none
+    $display("[%0.3f us] cycle 0 starts at %0.3f us", now_us(), t0 / 1000.0);
+    for (int k = 0; k <= total; k++) begin
+      wait_until(true_cycle_start(k) + 0.5 * cycle_ns());
+      if (!leader && k == provisional_cycles) begin
+        startup_allowed = 1'b1;
+        startup_idle_factor = 2;
+        idle_floor = true_cycle_start(k);
+      end
+      read_status(w);
+      $display("[%0.3f us] cycle %0d: %s, %0d violations, %0d frames passed", now_us(), k,
+               state_name(st_state(w)), st_violations(w), frames_passed);
+      checks++;
+      if (k < provisional_cycles) begin
+        if (st_state(w) != StProvisional)
+          fail($sformatf("cycle %0d: state %s, expected PROVISIONAL", k, state_name(st_state(w))));
+      end else if (leader) begin
+        if (st_state(w) != StSync)
+          fail($sformatf("cycle %0d: state %s, expected SYNC", k, state_name(st_state(w))));
+      end else if (k <= provisional_cycles + 1) begin
+        if (st_state(w) != StBlocked)
+          fail($sformatf("cycle %0d: state %s, expected BLOCKED", k, state_name(st_state(w))));
+      end
+      if (leader && st_violations(w) != 0)
+        fail($sformatf("cycle %0d: %0d violations", k, st_violations(w)));
+    end
+    checks++;
+    if (frames_passed < provisional_cycles) fail("frames of the key slot did not pass");
+    if (!leader) self_start_recovery(listen_ns);
+  endtask
+
+  // After blocking: no startup window until twice the listen timeout, then one
+  task automatic self_start_recovery(realtime listen_ns);
+    logic [31:0] w;
+    int grants;
+    engine_stop = 1'b1;
+    grants = startup_grants;
+    wait_until(idle_floor + 2.0 * listen_ns - 200_000.0);
+    $display("[%0.3f us] CAS before twice the listen timeout", now_us());
+    fork
+      engine_cas(0, $realtime, 1'b0);
+      engine_cas(1, $realtime, 1'b0);
+    join
+    checks++;
+    if (startup_grants != grants) fail("startup window granted while blocked");
+    expect_state(StBlocked, "before twice the listen timeout");
+    wait_until(idle_floor + 2.0 * listen_ns + 100_000.0);
+    $display("[%0.3f us] CAS after twice the listen timeout", now_us());
+    fork
+      engine_cas(0, $realtime, 1'b1);
+      engine_cas(1, $realtime, 1'b1);
+    join
+    checks++;
+    if (startup_grants != grants + 1) fail("no startup window after twice the listen timeout");
+    expect_state(StUnsync, "after twice the listen timeout");
+  endtask
+
+  // Babble: txen held low past the babble limit blocks the channel until cleared
+  task automatic test_babble();
+    random_cfg(cfg, rate_sel, target_mt);
+    setup_own(10);
+    babble_channel = $urandom % 2;
+    start_clocks();
+    setup_remote(4, 50);
+    t0 = 40_000.0;
+    configure_and_arm();
+    fault_cycle = first_engine_cycle() + 2;
+    fork
+      engine_babble(babble_channel, true_ap(fault_cycle, cfg.key_slot),
+                    int'(real'(cfg.babble_limit + 30) * 80.0));
+      babble_monitor();
+    join_none
+    run_synced(cycles, 1'b0);
+  endtask
+
+  task automatic babble_monitor();
+    logic [31:0] w;
+    int ch;
+    ch = babble_channel;
+    wait_until(true_ap(fault_cycle, cfg.key_slot) + real'(cfg.babble_limit) * 1000.0 * 0.99);
+    read_status(w);
+    checks++;
+    if (w[10+ch]) fail("babble flag set before the babble limit");
+    wait_until(true_ap(fault_cycle, cfg.key_slot) + real'(cfg.babble_limit + 2) * 1000.0 * 1.01);
+    read_status(w);
+    checks++;
+    if (!w[10+ch]) fail($sformatf("babble flag of channel %0d not set", ch));
+    if (w[10+(1-ch)]) fail("babble flag set on the quiet channel");
+    if (babble_events[ch] != 1)
+      fail($sformatf("%0d babble strobes, expected 1", babble_events[ch]));
+    blocked[ch] = 1'b1;
+    wait_until(true_cycle_start(fault_cycle + 2) + 0.1 * cycle_ns());
+    read_status(w);
+    checks++;
+    if (!w[10+ch]) fail("babble flag cleared without the host");
+    blocked[ch] = 1'b0;
+    reg_write(RegGdCtrl, 32'(1 << (8 + ch)));
+    read_status(w);
+    checks++;
+    if (w[10+ch]) fail("babble flag still set after the clear");
+    $display("[%0.3f us] babble on %0d flagged and cleared", now_us(), ch);
+  endtask
+
+  // Stuck: B held low past the stuck limit, then released and cleared
+  task automatic test_stuck();
+    random_cfg(cfg, rate_sel, target_mt);
+    setup_own(10);
+    start_clocks();
+    setup_remote(4, 50);
+    t0 = 40_000.0;
+    configure_and_arm();
+    fault_cycle = first_engine_cycle() + 2;
+    fork
+      stuck_monitor();
+    join_none
+    run_synced(cycles, 1'b0);
+  endtask
+
+  task automatic stuck_monitor();
+    logic [31:0] w;
+    realtime t;
+    t = true_cycle_start(fault_cycle) + 0.6 * cycle_ns();
+    wait_until(t);
+    $display("[%0.3f us] B stuck low", now_us());
+    stuck_low[1] = 1'b1;
+    wait_until(t + real'(cfg.stuck_limit) * 1000.0 * 0.99);
+    read_status(w);
+    checks++;
+    if (w[9]) fail("stuck flag of B set before the stuck limit");
+    wait_until(t + real'(cfg.stuck_limit + 2) * 1000.0 * 1.01);
+    read_status(w);
+    checks++;
+    if (!w[9]) fail("stuck flag of B not set");
+    if (w[8]) fail("stuck flag of A set");
+    if (stuck_events[1] != 1) fail($sformatf("%0d stuck strobes on B, expected 1", stuck_events[1]));
+    wait_until(t + real'(cfg.stuck_limit + 50) * 1000.0);
+    stuck_low[1] = 1'b0;
+    reg_write(RegGdCtrl, 32'h800);
+    read_status(w);
+    checks++;
+    if (w[9]) fail("stuck flag of B still set after the clear");
+    $display("[%0.3f us] stuck B flagged and cleared", now_us());
+  endtask
+
+  // Reset of the guardian domain alone in mid-traffic
+  task automatic test_reset_guardian();
+    realtime release_at;
+    random_cfg(cfg, rate_sel, target_mt);
+    setup_own(10);
+    start_clocks();
+    setup_remote(4, 50);
+    t0 = 40_000.0;
+    configure_and_arm();
+    fault_cycle = first_engine_cycle() + 2;
+    release_at = true_ap(fault_cycle, cfg.key_slot) + 6000.0;
+    recover_cycle = fault_cycle;
+    while (true_cycle_start(recover_cycle) < release_at + 2.0 * 81920.0 * engine_period + 50_000.0)
+      recover_cycle++;
+    cycles = recover_cycle + 3 - first_engine_cycle();
+    fork
+      guardian_reset_sequence();
+    join_none
+    run_synced(cycles, 1'b0);
+  endtask
+
+  task automatic guardian_reset_sequence();
+    logic [31:0] w;
+    logic [31:0] rdata;
+    bit err;
+    wait_until(true_ap(fault_cycle, cfg.key_slot) + 3000.0 + real'($urandom % 1000));
+    $display("[%0.3f us] guardian reset asserted", now_us());
+    bg_rst_n = 1'b0;
+    must_pass = 2'b00;
+    #1;
+    checks++;
+    if (bgen_n !== 2'b11) fail("bgen_n_o not high at once in the guardian reset");
+    reg_read(RegGdStatus, w, 1'b1);
+    reg_write(RegGdLineCfg, 32'h0000_5031, 1'b1);
+    #2000;
+    @(negedge clk);
+    bg_rst_n = 1'b1;
+    $display("[%0.3f us] guardian reset released", now_us());
+
+    // Access in the first clk_i cycle after the release
+    reg_access(1'b0, RegGdStatus, '0, rdata, err);
+    checks++;
+    if (!err && rdata != 32'h0) fail($sformatf("GD_STATUS 0x%08h after reset", rdata));
+    $display("first access after the release answered %s", err ? "SLVERR" : "OKAY");
+    reg_read(RegGdLineCfg, w);
+    if (w != 32'h0) fail($sformatf("GD_LINE_CFG 0x%08h after reset, expected 0", w));
+    program_cfg();
+    arm();
+    expect_state(StUnsync, "armed again");
+  endtask
+
+  // Reset of the engine domain alone: no cycle starts, the guardian drops and blocks
+  task automatic test_reset_engine();
+    random_cfg(cfg, rate_sel, target_mt);
+    setup_own(10);
+    start_clocks();
+    setup_remote(4, 50);
+    t0 = 40_000.0;
+    configure_and_arm();
+    fault_cycle = first_engine_cycle() + 2;
+    recover_cycle = fault_cycle + 2;
+    window_mode[fault_cycle] = ModeAll;
+    for (int k = fault_cycle + 1; k < recover_cycle; k++) window_mode[k] = ModeNone;
+    fork
+      engine_reset_sequence();
+    join_none
+    run_synced(cycles + 2, 1'b0);
+  endtask
+
+  task automatic engine_reset_sequence();
+    logic [31:0] rdata;
+    bit err;
+    wait_until(true_cycle_start(fault_cycle) - 10_000.0);
+    $display("[%0.3f us] engine reset asserted", now_us());
+    rst_n = 1'b0;
+    #5000;
+    @(negedge clk);
+    rst_n = 1'b1;
+    reg_access(1'b0, RegGdStatus, '0, rdata, err);
+    checks++;
+    if (err) fail("GD_STATUS read in the first cycle after the engine reset answered SLVERR");
+    if (st_state(rdata) != StSync) fail("state changed by the engine reset itself");
+    wait_until(true_cycle_start(fault_cycle) + tolerance_ns + 2000.0);
+    reg_read(RegGdStatus, rdata);
+    checks++;
+    if (st_state(rdata) != StUnsync)
+      fail($sformatf("state %s after the cycle start went missing", state_name(st_state(rdata))));
+  endtask
+
+  // Registers: reset values, read-back, strobes, unmapped offsets, arm check and lock
+  task automatic test_registers();
+    logic [31:0] w;
+    logic [31:0] rdata;
+    bit err;
+    logic [15:0] cfg_regs[$];
+    logic [31:0] masks[$];
+    random_cfg(cfg, rate_sel, target_mt);
+    setup_own(20);
+    start_clocks();
+    cfg_regs = '{RegGdLineCfg, RegGdCycleCfg, RegGdStaticCfg, RegGdSegCfg, RegGdWindowCfg,
+                 RegGdListenCfg, RegGdLimitCfg, RegGdRateCfg};
+    masks = '{32'h0000_7ff3, 32'h03ff_3fff, 32'hff3f_07ff, 32'h0fff_3fff, 32'h03ff_1fff,
+              32'hffff_ffff, 32'hffff_ffff, 32'h0000_ffff};
+
+    // Reset values
+    $display("[%0.3f us] reset values", now_us());
+    foreach (cfg_regs[i]) begin
+      reg_read(cfg_regs[i], w);
+      if (w != 0) fail($sformatf("0x%04h resets to 0x%08h", cfg_regs[i], w));
+    end
+    reg_read(RegGdStatus, w);
+    if (w != 0) fail($sformatf("GD_STATUS resets to 0x%08h", w));
+    reg_read(RegGdMeasured, w);
+    if (w != 0) fail($sformatf("GD_MEASURED resets to 0x%08h", w));
+    reg_read(RegGdRate, w);
+    if (w != 0) fail($sformatf("GD_RATE reads 0x%08h before a rate interval", w));
+    reg_read(RegGdCtrl, w);
+    if (w != 0) fail($sformatf("GD_CTRL reads 0x%08h", w));
+    for (int i = 0; i < MaxSlots / 8; i++) begin
+      reg_read(RegGdSlotTable + 16'(4 * i), w);
+      if (w != 0) fail($sformatf("slot table word %0d resets to 0x%08h", i, w));
+    end
+
+    // Read-back of every defined bit, and byte strobes
+    $display("[%0.3f us] read-back and strobes", now_us());
+    foreach (cfg_regs[i]) begin
+      reg_write(cfg_regs[i], 32'hffff_ffff);
+      reg_read(cfg_regs[i], w);
+      if (w != masks[i])
+        fail($sformatf("0x%04h reads 0x%08h, expected 0x%08h", cfg_regs[i], w, masks[i]));
+      reg_write(cfg_regs[i], 32'h0);
+    end
+    reg_write(RegGdSlotTable + 16'h1FC, 32'h8765_4321);
+    reg_read(RegGdSlotTable + 16'h1FC, w);
+    if (w != 32'h8765_4321) fail($sformatf("slot table word 127 reads 0x%08h", w));
+    reg_write(RegGdListenCfg, 32'h1111_1111);
+    reg_access(1'b1, RegGdListenCfg, 32'hAAAA_AAAA, rdata, err, 4'b0101);
+    reg_read(RegGdListenCfg, w);
+    checks++;
+    if (err || w != 32'h11AA_11AA) fail($sformatf("strobed write gave 0x%08h", w));
+
+    // Unlisted offsets and read-only registers
+    reg_read(16'h0830, w, 1'b1);
+    reg_read(16'h0900, w, 1'b1);
+    reg_write(16'h09FC, 32'h1, 1'b1);
+    reg_write(RegGdStatus, 32'h0, 1'b1);
+    reg_write(RegGdMeasured, 32'h0, 1'b1);
+    reg_write(RegGdRate, 32'h0, 1'b1);
+
+    // Arm refused: margin not below D
+    $display("[%0.3f us] arm checks", now_us());
+    cfg.margin = cfg.action_point * cfg.ticks_per_mt;
+    program_cfg();
+    arm(1'b1);
+    expect_state(StUnarmed, "arm with the margin at D");
+
+    // Arm refused: a shadow slot beyond N with a short takeover delay, slot 1,024 exempt
+    cfg.margin = cfg.action_point * cfg.ticks_per_mt / 2;
+    cfg.shadow_delay = (cfg.action_point * cfg.ticks_per_mt + 2 * cfg.margin) / (8 * cpu) - 1;
+    cfg.perm[1][1023] = PermShadow;
+    program_cfg();
+    arm(1'b1);
+    expect_state(StUnarmed, "arm with a short takeover delay");
+    cfg.perm[1][1023] = PermClosed;
+    cfg.perm[0][1024] = PermShadow;
+    program_cfg();
+
+    // Arm ignored without its byte lane, then accepted and locked
+    reg_access(1'b1, RegGdCtrl, 32'h1, rdata, err, 4'b1110);
+    checks++;
+    if (err) fail("GD_CTRL write without the arm lane answered SLVERR");
+    expect_state(StUnarmed, "arm without its byte lane");
+    arm();
+    expect_state(StUnsync, "arm");
+    reg_write(RegGdLineCfg, 32'h0, 1'b1);
+    reg_write(RegGdSlotTable, 32'h0, 1'b1);
+    reg_read(RegGdLineCfg, w);
+    if (w != line_word(cfg)) fail("GD_LINE_CFG changed by a write while armed");
+    reg_read(RegGdSlotTable, w);
+    if (w != table_word(cfg, 0)) fail("slot table changed by a write while armed");
+    arm();
+    expect_state(StUnsync, "second arm");
+  endtask
+
+  // Access in the first clk_i cycle after both resets, while the slot table is cleared
+  task automatic test_reset_access();
+    logic [31:0] w;
+    logic [31:0] rdata;
+    bit err;
+    bit first_err;
+    int tries;
+    cfg.rate = 0;
+    start_clocks();
+
+    // A write in the first cycle either lands or answers SLVERR and changes nothing
+    reg_access(1'b1, RegGdLineCfg, 32'h0000_5031, rdata, first_err);
+    $display("[%0.3f us] first write after the release answered %s", now_us(),
+             first_err ? "SLVERR" : "OKAY");
+    tries = 0;
+    do begin
+      reg_access(1'b0, RegGdLineCfg, '0, w, err);
+      tries++;
+    end while (err && tries < 20);
+    checks++;
+    if (err) fail("guardian registers still answer SLVERR 20 accesses after the release");
+    if (w != (first_err ? 32'h0 : 32'h0000_5031))
+      fail($sformatf("GD_LINE_CFG 0x%08h after a write that answered %s", w,
+                     first_err ? "SLVERR" : "OKAY"));
+    reg_read(RegGdStatus, w);
+    if (w != 0) fail($sformatf("GD_STATUS 0x%08h after reset", w));
+    reg_read(RegGdSlotTable + 16'h1FC, w);
+    if (w != 0) fail($sformatf("slot table word 127 0x%08h after reset", w));
+  endtask
+
+  // Frame builder against the worked example of the wire format
+  task automatic test_selftest();
+    stg_dv_pkg::header_t h;
+    byte unsigned payload[$];
+    byte unsigned bytes[$];
+    byte unsigned expect_bytes[$];
+    h.sync = 1'b1;
+    h.startup = 1'b1;
+    h.null_frame = 1'b0;
+    h.membership = 1'b0;
+    h.slot_id = 1;
+    h.cycle = 0;
+    h.length = 2;
+    h.node_id = 5;
+    payload = '{8'h11, 8'h22, 8'h33, 8'h44};
+    stg_dv_pkg::frame_byte_list(h, 64'h0, payload, bytes);
+    expect_bytes = '{8'hc0, 8'h02, 8'h00, 8'h21, 8'h40, 8'hb2, 8'hcf, 8'h11, 8'h22, 8'h33, 8'h44,
+                     8'hdc, 8'ha4, 8'h35, 8'h4d};
+    checks++;
+    if (bytes != expect_bytes) fail("frame bytes differ from the worked example");
+  endtask
+
+  // Watchdog on simulated time
+  initial begin
+    #1;
+    wait (end_ns > 0.0);
+    #(end_ns);
+    $display("TEST FAILED: watchdog after %0.1f us", end_ns / 1000.0);
+    $fatal(1);
+  end
+
+  initial begin
+    if (!$value$plusargs("test=%s", test_name)) test_name = "random";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("rate=%d", rate_sel)) rate_sel = 0;
+    if (!$value$plusargs("cycles=%d", cycles)) cycles = 6;
+    if (!$value$plusargs("cycle_mt=%d", target_mt)) target_mt = 1000;
+    if (!$value$plusargs("engine_ppm=%d", engine_ppm)) engine_ppm = 0;
+    if (!$value$plusargs("guardian_ppm=%d", guardian_ppm)) guardian_ppm = 0;
+    if (!$value$plusargs("cluster_ppm=%d", cluster_ppm)) cluster_ppm = engine_ppm;
+    trace_rbus = $test$plusargs("trace_rbus");
+    trace_bus = $test$plusargs("trace_bus");
+    void'($urandom(seed));
+    fault_cycle = -1;
+    $display("tb_guardian: test %s, seed %0d, rate %0d", test_name, seed, rate_sel);
+    end_ns = 60.0e6 + 4.0 * real'(cycles + 6) * real'(target_mt) * 1000.0;
+
+    case (test_name)
+      "selftest": test_selftest();
+      "random": test_random();
+      "drift": test_drift();
+      "withhold", "early", "random_start", "forged": test_faulty();
+      "evidence", "two_faced_follow": test_evidence();
+      "shadow_faulty", "shadow_healthy": test_shadow();
+      "startup_window": test_startup_window();
+      "coldstart", "self_start": test_coldstart();
+      "babble": test_babble();
+      "stuck": test_stuck();
+      "reset_guardian": test_reset_guardian();
+      "reset_engine": test_reset_engine();
+      "registers": test_registers();
+      "reset_access": test_reset_access();
+      default: fail({"unknown test ", test_name});
+    endcase
+
+    #1000;
+    $display("%0d checks, %0d own frames passed, %0d cut, %0d windows used, %0d startup windows",
+             checks, frames_passed, frames_cut, windows_used[0] + windows_used[1], startup_grants);
+    if (errors == 0 && checks > 0) begin
+      $display("TEST PASSED");
+      $finish;
+    end else begin
+      $display("TEST FAILED: %0d errors", errors);
+      $fatal(1);
+    end
+  end
+
+endmodule
