@@ -1032,11 +1032,13 @@ module tb_guardian;
   endfunction
 
   // First cycle that starts after the guardian can have learned its rate
+  int late_start = 0;
+
   function automatic int first_engine_cycle();
     int k;
     k = 1;
     while (true_cycle_start(k) < rate_ready + 100_000.0) k++;
-    return k;
+    return k + late_start;
   endfunction
 
   // Synchronized run: cluster from cycle 0, engine integrated at int_cycle
@@ -1238,6 +1240,7 @@ module tb_guardian;
   task automatic test_shadow();
     int bit_ticks;
     random_cfg(cfg, rate_sel, target_mt);
+    cpu = 1 << cfg.rate;
     bit_ticks = 8 * cpu;
     if (cfg.action_point * 80 < 11 * bit_ticks + 100)
       cfg.action_point = (11 * bit_ticks + 100 + 79) / 80;
@@ -1308,7 +1311,7 @@ module tb_guardian;
     if (startup_grants != 0) fail("startup window during traffic");
 
     // Quiet bus: the window opens after the listen timeout, a CAS passes
-    wait (bgen_n != 2'b11 || $realtime > last_activity + listen_ns + 200_000.0);
+    while (bgen_n == 2'b11 && $realtime < last_activity + listen_ns + 200_000.0) #1000;
     wait_until($realtime + 20_000.0);
     read_status(w);
     checks++;
@@ -1584,6 +1587,9 @@ module tb_guardian;
     checks++;
     if (!err && rdata != 32'h0) fail($sformatf("GD_STATUS 0x%08h after reset", rdata));
     $display("first access after the release answered %s", err ? "SLVERR" : "OKAY");
+    for (int tries = 0; tries < 20 && err; tries++) reg_access(1'b0, RegGdLineCfg, '0, w, err);
+    checks++;
+    if (err) fail("guardian registers still answer SLVERR 20 accesses after the release");
     reg_read(RegGdLineCfg, w);
     if (w != 32'h0) fail($sformatf("GD_LINE_CFG 0x%08h after reset, expected 0", w));
     program_cfg();
@@ -1796,6 +1802,7 @@ module tb_guardian;
     if (!$value$plusargs("cluster_ppm=%d", cluster_ppm)) cluster_ppm = engine_ppm;
     trace_rbus = $test$plusargs("trace_rbus");
     trace_bus = $test$plusargs("trace_bus");
+    if (!$value$plusargs("late_start=%d", late_start)) late_start = 0;
     void'($urandom(seed));
     fault_cycle = -1;
     $display("tb_guardian: test %s, seed %0d, rate %0d", test_name, seed, rate_sel);
