@@ -195,9 +195,10 @@ yet. *Stanger-TTCC verification* describes each test.
        every state. The guardian times the marks in its own ticks, accepts the
        rate only within the ppm bound, and runs its first cycle at that rate.
        Without a learned rate it opens nothing and accepts no cycle start.
-     - Planned: guardian unit tests tr1_* with guardian and engine at opposite
-       ppm extremes, 1 ms and 16 ms cycles and late key slots. Top-level
-       startup test with the same oscillators and guardians armed.
+     - Unit testbench guardian, tests tr1_coldstart_1ms, tr1_coldstart_1ms_rev,
+       tr1_coldstart_16ms and tr1_coldstart_16ms_rev, with guardian and engine
+       at opposite ppm extremes. Planned: top-level startup test with the same
+       oscillators, late key slots and guardians armed.
    * - TR-2
      - A faulty engine whose guardian reaches its listen timeout first gets an
        unchecked cycle start, then sends non-startup frames in its key slot
@@ -209,9 +210,9 @@ yet. *Stanger-TTCC verification* describes each test.
        frame from another node in cycles 2 and 3. Otherwise it blocks, and
        grants no startup window or unchecked start until the channels have
        been idle for twice the listen timeout.
-     - Planned: guardian unit tests tr2_*. Top-level test of a faulty engine
-       that starts alone before the others, after which the good nodes reach
-       normal operation.
+     - Unit testbench guardian, test tr2_self_start. Planned: top-level test
+       of a faulty engine that starts alone before the others, after which the
+       good nodes reach normal operation.
    * - TR-3
      - The guardian's bus estimate trusts the last decoded frame. A shadow
        frame 4 us late puts every guardian's estimate 4 us off, every engine
@@ -226,9 +227,9 @@ yet. *Stanger-TTCC verification* describes each test.
        consistent with more than half of the deviations, or with the
        prediction alone when it has none. A frame whose slot ID differs from
        the guardian's slot count is a violation.
-     - Planned: guardian unit tests tr3_* with a forged own frame, a late
-       shadow frame and a two-faced sync frame. Top-level shadow takeover and
-       precision tests with guardians armed.
+     - Unit testbench guardian, tests tr3_forged, tr3_evidence and
+       tr3_two_faced_follow. Planned: top-level shadow takeover and precision
+       tests with guardians armed.
    * - TR-4
      - A 1 us noise burst on one receiver in an empty minislot makes that node
        count a frame and end the dynamic slot a minislot late. It sends its
@@ -253,6 +254,6 @@ yet. *Stanger-TTCC verification* describes each test.
        delay minus the margin, and only if the guardian's monitor has seen the
        channel idle since the slot start. Arming and the configuration check
        require the takeover delay to be at least D plus twice the margin.
-     - Planned: guardian unit tests tr5_* with a shadow engine that sends at
-       the action point. Top-level test of a master lagging by the precision
-       with a healthy shadow, without collision.
+     - Unit testbench guardian, tests tr5_shadow_faulty and
+       tr5_shadow_healthy. Planned: top-level test of a master lagging by the
+       precision with a healthy shadow, without collision.
