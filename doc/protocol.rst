@@ -752,7 +752,8 @@ the guardian has measured. Every tick it adds a numerator to an accumulator,
 and it emits one microtick for each time it can subtract the denominator, so a
 tick carries 0, 1 or 2 microticks. The pair is (1,024 x T, R) of the last
 accepted rate interval until the first cycle length has been accepted, and
-(cycle_len x T, M) of the last accepted cycle length M from then on.
+(cycle_len x T, M) of the last accepted cycle length M from then on. Before
+any rate interval has been accepted, every tick carries one microtick.
 
 The position p counts microticks from the accepted cycle start, where it is 0.
 With S = L x T and C = cycle_len x T:
@@ -809,8 +810,9 @@ follows a frame ending at its owner window's close needs D x T - m of at least
 Startup window
 --------------
 
-The idle timer counts nominal macroticks while both channels are idle and
-restarts at 0 whenever either is active. A channel flagged stuck counts as
+The idle timer runs in every state from the release of the bg_clk_i reset. It
+counts nominal macroticks while both channels are idle and restarts at 0
+whenever either is active. A channel flagged stuck counts as
 idle, so a stuck channel does not prevent a coldstart. An idle period lasts
 from the moment both channels are idle until either is active again.
 
@@ -864,7 +866,9 @@ In UNSYNC and BLOCKED every sync frame that is not the node's own, with a
 slot ID from 1 to N, becomes the candidate. The guardian sets its time base to
 the position that the frame gives, p = (slot ID - 1) x S + D x T + (tss_len +
 3) x b at the frame's edge, and counts on from there with the windows closed.
-A later candidate replaces it. The candidate lapses when p passes C + tol.
+A later candidate replaces it. A candidate is taken also before a rate has
+been learned, but a cycle start is then still refused. The candidate lapses
+when p passes C + tol.
 
 Cycle start check
 -----------------

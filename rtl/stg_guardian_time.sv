@@ -68,7 +68,7 @@ module stg_guardian_time
       {1'b0, cycle_meas_q - derived_i.cycle_ticks} : {1'b0, derived_i.cycle_ticks - cycle_meas_q};
   assign cycle_ok = measure_i && (cycle_diff <= {1'b0, derived_i.cycle_bound});
 
-  // Microtick DDA at the measured rate
+  // Microtick DDA at the measured rate, one microtick a tick until a rate is known
   logic [TickW-1:0] num_q;
   logic [TickW-1:0] den_q;
   logic [TickW+1:0] acc_q;
@@ -83,7 +83,7 @@ module stg_guardian_time
 
   always_comb begin
     if (!rate_known_q) begin
-      inc = 2'd0;
+      inc = 2'd1;
     end else if (sum >= den_twice) begin
       inc = 2'd2;
     end else if (sum >= den_ext) begin

@@ -105,7 +105,23 @@ module stg_guardian_window
         (state_i == BG_SYNC && (owner_window || shadow_window || segment_window)) ||
         (state_i == BG_PROVISIONAL && owner_window && pos_i.slot == key_slot_i));
 
-    `STG_ASSERT(bgen_in_window, !bgen_n_o[ch] |-> $past(window, 2))
+`ifndef SYNTHESIS
+    // Delay the window condition in flops, because $past of this net misfires in Verilator
+    logic window_q1;
+    logic window_q2;
+
+    always_ff @(posedge clk_i or negedge rst_n_i) begin
+      if (!rst_n_i) begin
+        window_q1 <= 1'b0;
+        window_q2 <= 1'b0;
+      end else begin
+        window_q1 <= window;
+        window_q2 <= window_q1;
+      end
+    end
+
+    `STG_ASSERT(bgen_in_window, !bgen_n_o[ch] |-> window_q2)
+`endif
   end
 
   `STG_ASSERT(blocked_unarmed,
