@@ -25,7 +25,7 @@ module tb_guardian;
   task automatic fail(string msg);
     errors++;
     $display("[%0.3f us] ERROR: %s", $realtime / 1000.0, msg);
-    if (errors > 30) begin
+    if (errors > 100) begin
       $display("TEST FAILED: too many errors");
       $fatal(1);
     end
@@ -401,7 +401,7 @@ module tb_guardian;
     int position;
     w.open = open;
     w.close = close;
-    w.slack = window_slack();
+    w.slack = window_slack(k);
     w.slot = slot;
     w.cycle = k;
     position = win_q[ch].size();
@@ -409,13 +409,17 @@ module tb_guardian;
     win_q[ch].insert(position, w);
   endtask
 
-  // Widening of every window: output flops, the CDC of the cycle start, rate quantization
+  // Widening of every window: output flops, the CDC of the cycle start and rate quantization.
+  // The first cycle of a run runs at the engine's own rate, so it also drifts by the
+  // difference between the engine oscillator and the cluster.
   realtime extra_slack = 0.0;
+  int first_run_cycle = -1;
 
-  function automatic realtime window_slack();
+  function automatic realtime window_slack(int k);
     realtime rate_error;
     rate_error = real'(engine_ppm - cluster_ppm) * 1.0e-6;
     if (rate_error < 0.0) rate_error = -rate_error;
+    if (k != first_run_cycle) rate_error = 0.0;
     return 12.0 * guardian_period + 2.0 * engine_period +
         cycle_ns() * (2.0 / 81920.0 + rate_error) + extra_slack;
   endfunction
@@ -530,6 +534,19 @@ module tb_guardian;
     return limit;
   endfunction
 
+  // Distance from t to the nearest widened window, negative before it
+  function automatic realtime nearest_window(int ch, realtime t);
+    realtime best;
+    realtime gap;
+    best = 1.0e15;
+    foreach (win_q[ch][i]) begin
+      if (t < win_q[ch][i].open - win_q[ch][i].slack) gap = t - (win_q[ch][i].open - win_q[ch][i].slack);
+      else gap = t - (win_q[ch][i].close + win_q[ch][i].slack);
+      if ((gap < 0.0 ? -gap : gap) < (best < 0.0 ? -best : best)) best = gap;
+    end
+    return best;
+  endfunction
+
   // A new startup window: allowed state, a rate, the bus idle for the listen timeout, once
   task automatic startup_grant(int ch, realtime t);
     realtime tick;
@@ -539,8 +556,9 @@ module tb_guardian;
         real'(11 * 8 * cpu) * tick - real'(cfg.ticks_per_mt + 10) * tick;
     checks++;
     if (!startup_allowed) begin
-      fail($sformatf("bgen_n_o[%0d] low outside every window while no startup window may open",
-                     ch));
+      fail($sformatf("bgen_n_o[%0d] low outside every window, %0.3f us from the nearest", ch,
+                     nearest_window(ch, t) / 1000.0));
+      return;
     end else if (t < rate_ready) begin
       fail($sformatf("startup window at %0.3f us before a rate can have been learned", t / 1000.0));
     end else if (rxd !== 2'b11) begin
@@ -852,10 +870,21 @@ module tb_guardian;
   int provisional_cycles = 4;
   int remote_key_slot;
 
+  // The two-faced node and the faulty engine walk early together by half the tolerance a cycle
+  function automatic realtime follow_shift(int k);
+    int steps;
+    steps = k - fault_cycle + 1;
+    if (steps > 4) steps = 4;
+    return -0.5 * real'(steps) * tolerance_ns;
+  endfunction
+
   // Remote frame changes per test
   task automatic remote_hook(int k, int s, int ch, inout remote_mod_t m);
     case (test_name)
-      "evidence", "two_faced_follow": begin
+      "two_faced_follow": begin
+        if (s == two_faced_slot && k >= fault_cycle) m.shift = follow_shift(k);
+      end
+      "evidence": begin
         if (s == two_faced_slot && k >= fault_cycle) m.shift = two_faced_shift;
         if (s == late_shadow_slot && k >= fault_cycle) begin
           m.shift = 4000.0;
@@ -864,6 +893,9 @@ module tb_guardian;
       end
       "shadow_faulty", "shadow_healthy": begin
         if (cfg.perm[ch][s] == PermShadow && in_list(k, shadow_master_silent)) m.send = 1'b0;
+      end
+      "walk_no_sync": begin
+        if (slot_sync[s] && k >= fault_cycle - 1) m.send = 1'b0;
       end
       "coldstart": begin
         m.startup = s == remote_key_slot;
@@ -882,7 +914,7 @@ module tb_guardian;
         if (k == fault_cycle + 1) p.frames = 2'b00;
         if (k >= fault_cycle + 2) p.shift = 250.0 * mt_ns;
       end
-      "early", "forged": begin
+      "early", "forged", "walk_no_sync": begin
         if (k >= fault_cycle) begin
           p.pass = 2'b00;
           p.shift = -real'(k - fault_cycle + 1) * (tolerance_ns - 2.0 * guardian_period);
@@ -896,9 +928,9 @@ module tb_guardian;
         end
       end
       "two_faced_follow": begin
-        if (k >= fault_cycle + 1) begin
+        if (k >= fault_cycle) begin
           p.pass = 2'b00;
-          p.shift = two_faced_shift;
+          p.shift = follow_shift(k);
         end
       end
       "shadow_faulty": begin
@@ -914,6 +946,9 @@ module tb_guardian;
       end
       "reset_guardian": begin
         if (k >= fault_cycle && k <= recover_cycle) p.pass = 2'b00;
+      end
+      "drift_engine": begin
+        if (k == int_cycle) p.pass = 2'b00;
       end
       "reset_engine": begin
         if (k >= fault_cycle && k <= recover_cycle) p.pass = 2'b00;
@@ -951,7 +986,7 @@ module tb_guardian;
     @(negedge clk);
     rst_n = 1'b1;
     rate_ready = $realtime + 2.0 * 81920.0 * engine_period - 100.0;
-    if (test_name != "reset_access") #2000;
+    if (test_name != "reset_access") #(2000.0 + config_delay);
   endtask
 
   // Remote cluster: nodes in slots not owned here, the first few of them sync nodes
@@ -1029,6 +1064,17 @@ module tb_guardian;
              cfg.margin, cfg.key_slot, cfg.listen_timeout, cfg.tolerance, cfg.babble_limit);
     $display("clocks: engine %0d ppm, guardian %0d ppm, cluster %0d ppm", engine_ppm,
              guardian_ppm, cluster_ppm);
+    $display("own slots (A B, 1 owner, 2 shadow): %s, dynamic %0d %0d, symbol %0d %0d",
+             own_slots_text(), cfg.dyn_a, cfg.dyn_b, cfg.sym_a, cfg.sym_b);
+  endfunction
+
+  function automatic string own_slots_text();
+    string text;
+    text = "";
+    for (int s = 1; s <= cfg.static_slots; s++)
+      if (cfg.perm[0][s] != PermClosed || cfg.perm[1][s] != PermClosed)
+        text = {text, $sformatf(" %0d:%0d%0d", s, cfg.perm[0][s], cfg.perm[1][s])};
+    return text;
   endfunction
 
   // First cycle that starts after the guardian can have learned its rate
@@ -1050,6 +1096,7 @@ module tb_guardian;
     realtime expect_ticks;
     realtime got;
     int_cycle = first_engine_cycle();
+    first_run_cycle = int_cycle;
     if (fault_cycle < 0) fault_cycle = int_cycle + 2;
     remote_first_cycle = 0;
     remote_last_cycle = int_cycle + total;
@@ -1092,7 +1139,8 @@ module tb_guardian;
     no_flags = 1'b1;
     no_violations = 1'b1;
     case (test_name)
-      "withhold", "early", "random_start", "forged", "two_faced_follow", "shadow_faulty": begin
+      "withhold", "early", "random_start", "forged", "two_faced_follow", "shadow_faulty",
+          "walk_no_sync": begin
         state_sync = 1'b0;
         no_violations = 1'b0;
       end
@@ -1125,7 +1173,11 @@ module tb_guardian;
       fail($sformatf("GD_RATE %0d, expected %0.1f", w[20:0], expect_ticks));
   endtask
 
+  int listen_override = 0;
+  realtime config_delay = 0.0;
+
   task automatic configure_and_arm();
+    if (listen_override > 0) cfg.listen_timeout = listen_override;
     print_cfg();
     program_cfg();
     expect_state(StUnarmed, "before arm");
@@ -1143,6 +1195,13 @@ module tb_guardian;
     if (st_violations(w) != violation_events)
       fail($sformatf("violation count %0d, strobes %0d", st_violations(w), violation_events));
   endtask
+
+  // Window shift that a faulty engine can cause: an accepted start lies within tol plus the
+  // bias of the sync frames (line delay, sender offset, decoder latency), and the measured
+  // length of the next cycle carries the difference of two such offsets.
+  function automatic realtime faulty_slack();
+    return 3.0 * (tolerance_ns + 600.0);
+  endfunction
 
   // Tests
 
@@ -1195,7 +1254,7 @@ module tb_guardian;
     setup_remote(test_name == "forged" ? 1 : 4, 50);
     t0 = 40_000.0;
     configure_and_arm();
-    extra_slack = tolerance_ns + 500.0;
+    extra_slack = faulty_slack();
     run_synced(cycles, 1'b0);
     check_violations_counted();
   endtask
@@ -1221,12 +1280,15 @@ module tb_guardian;
     end
     if (two_faced_slot > 0) slot_words[two_faced_slot] = 0;
     if (late_shadow_slot > 0) slot_words[late_shadow_slot] = 0;
-    two_faced_shift = test_name == "evidence" ? 2.5 * tolerance_ns : -0.9 * tolerance_ns;
-    $display("two-faced sync slot %0d shifted %0.3f us, late shadow frame in slot %0d",
-             two_faced_slot, two_faced_shift / 1000.0, late_shadow_slot);
+    two_faced_shift = 2.5 * tolerance_ns;
+    if (test_name == "evidence")
+      $display("two-faced sync slot %0d shifted %0.3f us, late shadow frame in slot %0d",
+               two_faced_slot, two_faced_shift / 1000.0, late_shadow_slot);
+    else
+      $display("two-faced sync slot %0d walks early with the engine", two_faced_slot);
     t0 = 40_000.0;
     configure_and_arm();
-    if (test_name == "two_faced_follow") extra_slack = tolerance_ns + 500.0;
+    if (test_name == "two_faced_follow") extra_slack = faulty_slack();
     run_synced(cycles, test_name == "evidence");
     if (test_name == "two_faced_follow") begin
       check_violations_counted();
@@ -1324,8 +1386,8 @@ module tb_guardian;
     checks++;
     if (startup_grants != 1) fail($sformatf("%0d startup windows, expected 1", startup_grants));
 
-    // Second CAS in the idle period that the first one began
-    wait_until($realtime + 100_000.0);
+    // Second CAS after the window has closed, in the idle period that the first one began
+    wait_until($realtime + 480.0 * 8.0 * real'(cpu) * guardian_period + 20_000.0);
     engine_cas(0, $realtime, 1'b0);
     read_status(w);
     checks++;
@@ -1803,6 +1865,8 @@ module tb_guardian;
     trace_rbus = $test$plusargs("trace_rbus");
     trace_bus = $test$plusargs("trace_bus");
     if (!$value$plusargs("late_start=%d", late_start)) late_start = 0;
+    if (!$value$plusargs("listen_mt=%d", listen_override)) listen_override = 0;
+    if (!$value$plusargs("config_delay_ns=%f", config_delay)) config_delay = 0.0;
     void'($urandom(seed));
     fault_cycle = -1;
     $display("tb_guardian: test %s, seed %0d, rate %0d", test_name, seed, rate_sel);
@@ -1811,8 +1875,8 @@ module tb_guardian;
     case (test_name)
       "selftest": test_selftest();
       "random": test_random();
-      "drift": test_drift();
-      "withhold", "early", "random_start", "forged": test_faulty();
+      "drift", "drift_engine": test_drift();
+      "withhold", "early", "random_start", "forged", "walk_no_sync": test_faulty();
       "evidence", "two_faced_follow": test_evidence();
       "shadow_faulty", "shadow_healthy": test_shadow();
       "startup_window": test_startup_window();
