@@ -7,8 +7,8 @@ only the requirements and the plan. They worked concrete cases through it and
 reported each fault with its failing case. Rows DR-01 to DR-10 come from the
 review of the whole plan, rows SR-1 to SR-5 from a second review of the parts
 not built yet, and rows TR-1 to TR-5 from a review of the guardian, membership,
-dynamic segment and shadow takeover rules before they were built. Every fix is in the plan and in *Stanger-TTCC protocol* or
-*Stanger-TTCC interface*. The last column names the unit and top-level tests
+dynamic segment and shadow takeover rules before they were built. Every fix is
+in the plan and in *Stanger-TTCC protocol* or *Stanger-TTCC interface*. The last column names the unit and top-level tests
 that exist, as their test lists name them, and says planned where none exists
 yet. *Stanger-TTCC verification* describes each test.
 

@@ -810,9 +810,9 @@ follows a frame ending at its owner window's close needs D x T - m of at least
 Startup window
 --------------
 
-The idle timer runs in every state from the release of the bg_clk_i reset. It
-counts nominal macroticks while both channels are idle and restarts at 0
-whenever either is active. A channel flagged stuck counts as
+The idle timer starts at 0 when the guardian is armed. It counts nominal
+macroticks while both channels are idle and restarts at 0 whenever either is
+active. A channel flagged stuck counts as
 idle, so a stuck channel does not prevent a coldstart. An idle period lasts
 from the moment both channels are idle until either is active again.
 
@@ -866,9 +866,9 @@ In UNSYNC and BLOCKED every sync frame that is not the node's own, with a
 slot ID from 1 to N, becomes the candidate. The guardian sets its time base to
 the position that the frame gives, p = (slot ID - 1) x S + D x T + (tss_len +
 3) x b at the frame's edge, and counts on from there with the windows closed.
-A later candidate replaces it. A candidate is taken also before a rate has
-been learned, but a cycle start is then still refused. The candidate lapses
-when p passes C + tol.
+A later candidate replaces it. A frame decoded before a rate has been learned
+becomes no candidate, because the time base could not carry it at the right
+rate. The candidate lapses when p passes C + tol.
 
 Cycle start check
 -----------------

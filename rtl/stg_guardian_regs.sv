@@ -179,7 +179,7 @@ module stg_guardian_regs
       derived_q.rest_len <= PosW'(rest_len_q);
       derived_q.overdue_at <= PosW'(rest_len_q) + PosW'(cfg.tolerance);
       derived_q.rate_bound <= rate_bound_q;
-      derived_q.cycle_bound <= TickW'((cfg.cycle_len * rate_bound_q[13:0]) >> 10);
+      derived_q.cycle_bound <= TickW'(({14'd0, cfg.cycle_len} * {14'd0, rate_bound_q[13:0]}) >> 10);
     end
   end
 

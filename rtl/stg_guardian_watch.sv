@@ -50,7 +50,7 @@ module stg_guardian_watch
     end
   end
 
-  // Idle timer, a stuck channel counts as idle
+  // Idle timer from arming, a stuck channel counts as idle
   logic [TimerW-1:0] idle_timer_q;
   logic both_idle;
 
@@ -59,7 +59,7 @@ module stg_guardian_watch
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
       idle_timer_q <= '0;
-    end else if (!both_idle || restart_idle_i) begin
+    end else if (!armed_i || !both_idle || restart_idle_i) begin
       idle_timer_q <= '0;
     end else if (mt_strobe && idle_timer_q != TimerMax) begin
       idle_timer_q <= idle_timer_q + 1'b1;
