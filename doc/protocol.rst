@@ -752,8 +752,7 @@ the guardian has measured. Every tick it adds a numerator to an accumulator,
 and it emits one microtick for each time it can subtract the denominator, so a
 tick carries 0, 1 or 2 microticks. The pair is (1,024 x T, R) of the last
 accepted rate interval until the first cycle length has been accepted, and
-(cycle_len x T, M) of the last accepted cycle length M from then on. Before
-any rate interval has been accepted, every tick carries one microtick.
+(cycle_len x T, M) of the last accepted cycle length M from then on.
 
 The position p counts microticks from the accepted cycle start, where it is 0.
 With S = L x T and C = cycle_len x T:
