@@ -473,14 +473,12 @@ module tb_guardian;
 
   // Cluster schedule: remote frames and own windows, one cycle ahead
   int window_mode[int];
-  int schedule_last_cycle;
 
   task automatic schedule_run(int k_first, int k_last);
     for (int k = k_first; k <= k_last; k++) begin
       wait_until(true_cycle_start(k) - 100_000.0);
       if (k >= remote_first_cycle && k <= remote_last_cycle) push_remote_cycle(k);
       push_windows_cycle(k, window_mode.exists(k) ? window_mode[k] : ModeNone);
-      schedule_last_cycle = k;
     end
   endtask
 
@@ -684,7 +682,6 @@ module tb_guardian;
 
   // Engine model on clk_i
   realtime cs_times[$];
-  bit engine_reset_toggle = 1'b0;
 
   task automatic engine_cycle_start(realtime t);
     wait_until(t);
@@ -696,7 +693,7 @@ module tb_guardian;
   endtask
 
   // Send wire bits with txen_n low, each bit 8 microticks of the own clock
-  task automatic engine_send(int ch, realtime t, bit bits[$], bit pass, int txen_bits = -1);
+  task automatic engine_send(int ch, realtime t, bit bits[$], bit pass);
     int clocks_per_bit;
     clocks_per_bit = 8 * cpu;
     wait_until(t);
@@ -715,7 +712,6 @@ module tb_guardian;
     end
     for (int i = 0; i < bits.size(); i++) begin
       own_txd[ch] <= bits[i];
-      if (txen_bits >= 0 && i == txen_bits) txen_n[ch] <= 1'b1;
       repeat (clocks_per_bit) @(posedge clk);
     end
     if (pass && !bgen_n[ch]) frames_passed++;
@@ -859,7 +855,6 @@ module tb_guardian;
   // Test parameters that the hooks read
   int int_cycle;
   int fault_cycle;
-  int fault_cycles;
   int recover_cycle;
   realtime tolerance_ns;
   realtime two_faced_shift;
