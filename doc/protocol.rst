@@ -781,8 +781,8 @@ Code                 Window
 ==================== ============================================================
 Owner                (s - 1) x S + D x T - m <= p < s x S - D x T + m
 Shadow               (s - 1) x S + D x T + t - m <= p < s x S - D x T + m, and the
-                     monitor has seen the channel idle at every tick since
-                     p = (s - 1) x S
+                     monitor saw the channel idle at every tick from
+                     p = (s - 1) x S until the window opened
 ==================== ============================================================
 
 The dynamic permission of a channel opens the whole dynamic segment, and the

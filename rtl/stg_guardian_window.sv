@@ -24,19 +24,6 @@ module stg_guardian_window
 
   `include "stg_assert.svh"
 
-  // Track a channel idle since the slot start, for shadow slots
-  logic [NumChannels-1:0] quiet_q;
-
-  always_ff @(posedge clk_i or negedge rst_n_i) begin
-    if (!rst_n_i) begin
-      quiet_q <= '0;
-    end else if (pos_i.slot_start) begin
-      quiet_q <= idle_i;
-    end else begin
-      quiet_q <= quiet_q & idle_i;
-    end
-  end
-
   // Compare the position with the window edges
   logic in_owner;
   logic in_shadow;
@@ -53,6 +40,20 @@ module stg_guardian_window
   assign in_symbol = pos_i.running && !pos_i.in_static && pos_i.rest_pos >= dyn_end_i &&
       pos_i.rest_pos < symbol_end_i;
   assign key_slot = (pos_i.slot == key_slot_i);
+
+  // Track a channel idle from the slot start until a shadow window opens
+  // Activity inside the open window is the shadow's own frame, so it no longer closes it.
+  logic [NumChannels-1:0] quiet_q;
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      quiet_q <= '0;
+    end else if (pos_i.slot_start) begin
+      quiet_q <= idle_i;
+    end else begin
+      quiet_q <= quiet_q & (idle_i | {NumChannels{in_shadow}});
+    end
+  end
 
   always_comb begin
     for (int ch = 0; ch < NumChannels; ch++) begin

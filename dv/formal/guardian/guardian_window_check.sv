@@ -69,7 +69,7 @@ module guardian_window_check
       .bgen_n_o      (bgen_n)
   );
 
-  // Channel idle since the slot start, as the protocol states it
+  // Channel idle from the slot start until the shadow window opens, as the protocol states it
   logic [NumChannels-1:0] quiet_q;
 
   always_ff @(posedge clk_i or negedge rst_n_i) begin
@@ -78,7 +78,8 @@ module guardian_window_check
     end else if (slot_start_i) begin
       quiet_q <= idle_i;
     end else begin
-      quiet_q <= quiet_q & idle_i;
+      quiet_q <= quiet_q & (idle_i | {NumChannels{running_i && in_static_i &&
+          shadow_open_i <= slot_pos_i && slot_pos_i < window_close_i}});
     end
   end
 
