@@ -503,6 +503,31 @@ module tb_guardian;
       last_activity = $realtime;
     end
 
+  // Per-channel last edge, and the time from which a stuck channel counts as idle
+  realtime last_edge[2] = '{0.0, 0.0};
+  realtime stuck_idle_from[2] = '{0.0, 0.0};
+
+  for (genvar ch = 0; ch < 2; ch++) begin : g_edge
+    initial
+      forever begin
+        @(rxd[ch]);
+        last_edge[ch] = $realtime;
+      end
+  end
+
+  function automatic realtime idle_since();
+    realtime since;
+    since = idle_floor;
+    for (int ch = 0; ch < 2; ch++) begin
+      if (stuck_low[ch]) begin
+        if (stuck_idle_from[ch] > since) since = stuck_idle_from[ch];
+      end else if (last_edge[ch] > since) begin
+        since = last_edge[ch];
+      end
+    end
+    return since;
+  endfunction
+
   // Bus trace on request
   bit trace_bus;
 
@@ -559,23 +584,23 @@ module tb_guardian;
       return;
     end else if (t < rate_ready) begin
       fail($sformatf("startup window at %0.3f us before a rate can have been learned", t / 1000.0));
-    end else if (rxd !== 2'b11) begin
+    end else if ((rxd | stuck_low) !== 2'b11) begin
       fail($sformatf("bgen_n_o[%0d] low outside every window while the bus is active", ch));
-    end else if (t - (idle_floor > last_activity ? idle_floor : last_activity) < need) begin
+    end else if (t - idle_since() < need) begin
       fail($sformatf(
            "startup window after %0.1f us idle, the listen timeout needs %0.1f us",
-           (t - (idle_floor > last_activity ? idle_floor : last_activity)) / 1000.0,
+           (t - idle_since()) / 1000.0,
            need / 1000.0
            ));
-    end else if (startup_grant_idle == last_activity) begin
+    end else if (startup_grant_idle == idle_since()) begin
       fail("second startup window in one idle period");
     end
     startup_grants++;
-    startup_grant_idle = last_activity;
+    startup_grant_idle = idle_since();
     startup_opened = t;
     startup_active = 1'b1;
     $display("[%0.3f us] startup window opens after %0.1f us idle", t / 1000.0,
-             (t - last_activity) / 1000.0);
+             (t - idle_since()) / 1000.0);
     fork
       startup_watch();
     join_none
@@ -595,7 +620,8 @@ module tb_guardian;
     while (bgen_n != 2'b11) begin
       #10;
       if (txen_at < 0.0 && txen_n != 2'b11) txen_at = $realtime - 10.0;
-      if (txen_at < 0.0 && activity_at < 0.0 && rxd != 2'b11) activity_at = $realtime - 10.0;
+      if (txen_at < 0.0 && activity_at < 0.0 && (rxd | stuck_low) != 2'b11)
+        activity_at = $realtime - 10.0;
       deadline = 1.0e15;
       if (txen_at >= 0.0) deadline = txen_at + 480.0 * bit_ticks + 10.0 * guardian_period;
       if (activity_at >= 0.0)
@@ -945,6 +971,7 @@ module tb_guardian;
       "drift_engine": begin
         if (k == int_cycle) p.pass = 2'b00;
       end
+      "rate_refused": p.pass = 2'b00;
       "reset_engine": begin
         if (k >= fault_cycle && k <= recover_cycle) p.pass = 2'b00;
         if (k >= fault_cycle && k < recover_cycle) begin
@@ -1135,7 +1162,7 @@ module tb_guardian;
     no_violations = 1'b1;
     case (test_name)
       "withhold", "early", "random_start", "forged", "two_faced_follow", "shadow_faulty",
-          "walk_no_sync": begin
+          "walk_no_sync", "rate_refused": begin
         state_sync = 1'b0;
         no_violations = 1'b0;
       end
@@ -1231,6 +1258,30 @@ module tb_guardian;
     check_rate_register();
     checks++;
     if (frames_passed == 0) fail("no own frame was sent through the guardian");
+  endtask
+
+  // Rate outside its bound: no rate is learned, nothing opens and every start is refused
+  task automatic test_rate_refused();
+    logic [31:0] w;
+    random_cfg(cfg, rate_sel, target_mt);
+    cfg.rate_bound = 2000;
+    setup_own(10);
+    start_clocks();
+    setup_remote(4, 60);
+    t0 = 40_000.0;
+    configure_and_arm();
+    for (int k = 0; k < 200; k++) window_mode[k] = ModeNone;
+    run_synced(cycles, 1'b0);
+    read_status(w);
+    $display("[%0.3f us] %s, %0d violations for %0d cycle starts", now_us(),
+             state_name(st_state(w)), st_violations(w), cs_times.size());
+    checks++;
+    if (w[13]) fail("rate_known set for a rate outside the bound");
+    if (st_state(w) != StUnsync) fail($sformatf("state %s", state_name(st_state(w))));
+    if (st_violations(w) != cs_times.size())
+      fail($sformatf("%0d violations for %0d refused starts", st_violations(w), cs_times.size()));
+    reg_read(RegGdRate, w);
+    if (w != 0) fail($sformatf("GD_RATE 0x%08h without an accepted interval", w));
   endtask
 
   // Faulty engine against a correct cluster: the windows follow the bus, violations count
@@ -1405,6 +1456,35 @@ module tb_guardian;
     if (bgen_n != 2'b11) fail("startup window open after activity on B");
     if (startup_grants != 3) fail($sformatf("%0d startup windows, expected 3", startup_grants));
     expect_state(StUnsync, "after the startup windows");
+  endtask
+
+  // Channel B stuck low from reset: once flagged it counts as idle, and a CAS on A passes
+  task automatic test_stuck_startup();
+    logic [31:0] w;
+    realtime listen_ns;
+    random_cfg(cfg, rate_sel, target_mt);
+    setup_own(10);
+    start_clocks();
+    setup_remote(0, 0);
+    stuck_low[1] = 1'b1;
+    stuck_idle_from[1] = 1.0e12;
+    configure_and_arm();
+
+    // The stuck count runs while the guardian is armed
+    stuck_idle_from[1] = $realtime + real'(cfg.stuck_limit * cfg.ticks_per_mt) * guardian_period;
+    listen_ns = real'(cfg.listen_timeout * cfg.ticks_per_mt) * guardian_period;
+    startup_allowed = 1'b1;
+    wait_until(stuck_idle_from[1] + 2000.0);
+    read_status(w);
+    checks++;
+    if (!w[9] || w[8]) fail($sformatf("stuck flags 0x%0h, expected B only", w[9:8]));
+    while (bgen_n == 2'b11 && $realtime < rate_ready + listen_ns + stuck_idle_from[1]) #1000;
+    wait_until($realtime + 20_000.0);
+    $display("[%0.3f us] CAS on A with B stuck", now_us());
+    engine_cas(0, $realtime, 1'b1);
+    checks++;
+    if (startup_grants != 1)
+      fail($sformatf("%0d startup windows with B stuck, expected 1", startup_grants));
   endtask
 
   // Coldstart as leader, or a faulty engine that starts alone
@@ -1881,6 +1961,8 @@ module tb_guardian;
       "reset_guardian": test_reset_guardian();
       "reset_engine": test_reset_engine();
       "registers": test_registers();
+      "rate_refused": test_rate_refused();
+      "stuck_startup": test_stuck_startup();
       "reset_access": test_reset_access();
       default: fail({"unknown test ", test_name});
     endcase
