@@ -866,8 +866,9 @@ slot ID from 1 to N, becomes the candidate. The guardian sets its time base to
 the position that the frame gives, p = (slot ID - 1) x S + D x T + (tss_len +
 3) x b at the frame's edge, and counts on from there with the windows closed.
 A later candidate replaces it. A frame decoded before a rate has been learned
-becomes no candidate, because the time base could not carry it at the right
-rate. The candidate lapses when p passes C + tol.
+becomes a candidate too, and the time base carries it at one microtick per
+tick until the rate is known, so its prediction is off by the guardian's own
+drift over that time. The candidate lapses when p passes C + tol.
 
 Cycle start check
 -----------------

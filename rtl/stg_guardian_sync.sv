@@ -155,7 +155,7 @@ module stg_guardian_sync
   logic candidate;
 
   assign candidate = header.valid && !synced && (state_q != BG_UNARMED) && header.sync && !own &&
-      rate_known_i && header.slot_id != '0 &&
+      header.slot_id != '0 &&
       header.slot_id <= {1'b0, cfg_i.static_slots};
 
   // Startup window
