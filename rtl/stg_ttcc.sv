@@ -77,6 +77,8 @@ module stg_ttcc
   stg_fetch_rsp_t   fetch_rsp [NumChannels];
   stg_rbus_req_t    rbus_req;
   stg_rbus_rsp_t    rbus_rsp;
+  stg_rbus_req_t    gd_rbus_req;
+  stg_rbus_rsp_t    gd_rbus_rsp;
   stg_mh_evt_t      mh_evt;
   logic [63:0]      tx_vector;
   stg_sync_evt_t    cs_reading;
@@ -142,6 +144,8 @@ module stg_ttcc
     .mts_rx_i           (mts_rx),
     .rbus_req_o         (rbus_req),
     .rbus_rsp_i         (rbus_rsp),
+    .gd_rbus_req_o      (gd_rbus_req),
+    .gd_rbus_rsp_i      (gd_rbus_rsp),
     .irq_o              (irq_o)
   );
 
@@ -287,15 +291,25 @@ module stg_ttcc
   // Host interface sources of units not yet in this build
   assign poc_evt = '0;
   assign mem_status = '0;
-  assign bg_evt = '0;
   assign mts_sent = 2'b00;
   assign mts_rx = 2'b00;
 
   // Keep media test symbol requests until the encoders take them
   logic unused_mts_pending;
   assign unused_mts_pending = ^mts_pending;
-
-  // Guardian enables, held open until the guardian exists
-  assign bgen_n_o = 2'b00;
+  // Local bus guardian on its own clock
+  stg_guardian u_guardian (
+    .clk_i        (clk_i),
+    .rst_n_i      (rst_n),
+    .bg_clk_i     (bg_clk_i),
+    .bg_rst_n_i   (bg_rst_n_i),
+    .rbus_req_i   (gd_rbus_req),
+    .rbus_rsp_o   (gd_rbus_rsp),
+    .cycle_start_i(tb.cycle_start),
+    .txen_n_i     (txen_n_o),
+    .rxd_i        (rxd_i),
+    .bgen_n_o     (bgen_n_o),
+    .evt_o        (bg_evt)
+  );
 
 endmodule
