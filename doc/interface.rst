@@ -322,7 +322,8 @@ Bits   Field     Access Reset Description
 
 Bit i of MEMBERSHIP_LO is node i, and bit i of MEMBERSHIP_HI is node 32 + i,
 of the membership vector M of the last cycle end (*Stanger-TTCC protocol*,
-section Membership and clique avoidance). Both reset to 0. A read of
+section Membership and clique avoidance). Both reset to 0 and are cleared when
+the schedule stops. A read of
 MEMBERSHIP_LO also copies the upper half into a holding register, and
 MEMBERSHIP_HI returns that copy, so read LO first and then HI to get one
 vector whole even when a cycle ends between the two reads.
@@ -334,9 +335,14 @@ Bits   Field       Access Reset Description
 ====== =========== ====== ===== ===============================================
 1:0    result      RO     0     Outcome of the last WAKEUP: 0 none, 1 sent,
                                 2 aborted by traffic, 3 collision
-8      wus_rx_a    W1C    0     A wakeup pattern was received on channel A
-9      wus_rx_b    W1C    0     A wakeup pattern was received on channel B
+8      wus_rx_a    W1C    0     A wakeup symbol was received on channel A
+9      wus_rx_b    W1C    0     A wakeup symbol was received on channel B
 ====== =========== ====== ===== ===============================================
+
+The result is written when a WAKEUP ends and keeps its value until the next
+one ends. A WAKEUP ended by FREEZE writes nothing. The node's own wakeup
+pattern does not set wus_rx_a or wus_rx_b (*Stanger-TTCC protocol*, section
+Wakeup).
 
 **CHAN_ERR_A** (0x002C) and **CHAN_ERR_B** (0x0030)
 
@@ -462,10 +468,12 @@ Bits   Field         Reset Description
 7:4    halt_limit    0     Failed corrections that halt the node, 0 never
                            acts
 11:8   active_return 0     Good double cycles before a passive node
-                           returns to active
+                           returns to active, 0 never acts
 15:12  recovery      0     Cycles without a valid frame from another node
-                           after which a passive node restarts
-16     wakeup_ch     0     Channel that WAKEUP wakes, 0 A, 1 B
+                           after which a passive node restarts, 0 never
+                           acts
+16     wakeup_ch     0     Channel that WAKEUP wakes, 0 A, 1 B. WAKEUP is
+                           refused when LINE_CFG does not enable it
 ====== ============= ===== ===================================================
 
 **MA_CFG** (0x0128)
@@ -504,9 +512,12 @@ Bit    Source            Set when
 9      timer0            Absolute timer 0 fires
 10     timer1            Absolute timer 1 fires
 11     rel_timer         The relative timer fires
-12     membership        M changes at a cycle end
-13     minority          Clique avoidance finds the node in a minority clique
-14     wakeup_rx         A wakeup pattern is received on either channel
+12     membership        M changes at a cycle end, or is cleared when the schedule
+                         stops
+13     minority          Clique avoidance sends the node from NORMAL_ACTIVE to
+                         NORMAL_PASSIVE
+14     wakeup_rx         A wakeup symbol from another node is received on either
+                         channel
 15     wakeup_done       A WAKEUP ends, with its outcome in WAKEUP_STATUS
 16     bg_violation      The guardian counts a violation
 17     bg_stuck          The guardian flags a channel stuck

@@ -406,8 +406,9 @@ buffers. It looks one slot ahead.
    prepared frame that was never started, or when the schedule stops. A
    single-shot buffer loses its pending bit when its frame has been sent.
 
-The membership flag is always sent as 0 (see `Membership and clique
-avoidance`_).
+The membership flag of a frame and its vector are set as given in `Sending
+the vector`_. The flag is taken when the frame is prepared, so the frames of
+a cycle carry the flag from slot 1 on.
 
 Protocol operation control
 ==========================
@@ -429,8 +430,8 @@ READY            CONFIG, while no check runs      The configuration check runs. 
                                                   the node stays in CONFIG and the
                                                   config-check-failed flag is set 3 clk_i cycles
                                                   after the command
-WAKEUP           READY                            WAKEUP for 480 bit times while the wakeup pattern
-                                                  is sent on the configured channels, then READY
+WAKEUP           READY, when the wakeup channel   WAKEUP, see `Wakeup`_, then READY
+                 is enabled in LINE_CFG channels
 RUN              READY                            STARTUP, with the correction-failed counter
                                                   cleared
 ALLOW_COLDSTART  READY, STARTUP                   Coldstart is allowed from now on
@@ -447,12 +448,68 @@ State                   The node
 ======================= ============================================================
 CONFIG                  accepts configuration writes and does nothing on the line
 READY                   holds a checked configuration and waits for a command
-WAKEUP                  sends the wakeup pattern
+WAKEUP                  listens, then sends the wakeup pattern on one channel
 STARTUP                 starts or joins the cluster, see `Startup`_
 NORMAL_ACTIVE           sends its frames and synchronizes
 NORMAL_PASSIVE          receives and synchronizes, but sends nothing
 HALT                    has stopped
 ======================= ============================================================
+
+Wakeup
+------
+
+WAKEUP wakes one channel, the wakeup channel (POC_CFG wakeup_ch). The node
+first listens on that channel and sends the wakeup pattern only when the
+channel is quiet, so it never disturbs a running cluster or another node that
+is already waking the channel.
+
+#. The listen starts on the clock after the command and ends at the
+   listen_timeout-th nominal macrotick after it (STARTUP_CFG), so it lasts
+   listen_timeout macroticks less at most one. A listen timeout of 0 ends it
+   on its first clock.
+#. If the wakeup channel is active on any clock of the listen, the node sends
+   nothing and WAKEUP ends at once with the outcome "aborted by traffic". A
+   frame, a symbol, another node's wakeup pattern, noise and a stuck channel
+   all abort it, and so does traffic that ended less than 11 bit times before
+   the command, because the channel is not idle yet.
+#. Otherwise the pattern starts on the clock after the listen and is sent on
+   the wakeup channel alone (see `Transmit timing`_). It lasts 480 bit times,
+   two low phases of 60 bits, each followed by a high phase of 180 bits in
+   which the node does not drive the channel.
+#. In each high phase the node watches the channel. It must be idle again 32
+   bit times after the end of the node's own low phase, and stay idle until
+   the node's next low phase starts or the pattern ends. Otherwise another
+   node is sending its own pattern at a different time. The node has then
+   detected a collision, drives nothing more for the rest of the pattern time,
+   and so leaves out its second WUS when the collision is found in the first
+   high phase.
+#. WAKEUP ends 480 bit times after the pattern started, with the outcome
+   "sent" or "collision", and the node returns to READY.
+
+The echo of the node's own low phase must therefore reach its decoder within
+about 20 bit times. Patterns that start within a few bit times of each other
+merge on the wire into one pattern that wakes the cluster as well, and are
+not reported as a collision.
+
+=================== ====== ===================================================
+Outcome             Result Duration of WAKEUP
+=================== ====== ===================================================
+Sent                1      Listen, then 480 bit times
+Aborted by traffic  2      Until the first active clock of the listen
+Collision           3      Listen, then 480 bit times
+=================== ====== ===================================================
+
+The outcome is written to WAKEUP_STATUS result and raises the wakeup_done
+interrupt on the clock on which the node returns to READY. FREEZE in WAKEUP
+enters HALT at once, drives nothing more of the pattern and reports no
+outcome.
+
+In every state the node flags each WUS that the decoder of a channel detects
+(see `Syntax`_) as a received wakeup pattern on that channel, in WAKEUP_STATUS
+and with the wakeup_rx interrupt. A pattern of two WUS thus flags twice. Only
+the node's own WUS on the wakeup channel is not flagged, from the start of the
+pattern until its 480 bit times have passed. A WUS during the listen is flagged
+and aborts the wakeup as traffic.
 
 Startup
 -------
@@ -556,22 +613,42 @@ brings it to a limit:
 
 A limit of 0 never acts.
 
-The return from NORMAL_PASSIVE to NORMAL_ACTIVE is not built yet, so a passive
-node stays passive until the halt limit or a host command ends it, and
-POC_CFG active_return has no effect. As specified, a node in NORMAL_PASSIVE returns to NORMAL_ACTIVE at the
-end of an odd cycle once it has seen the configured number of consecutive good
-double cycles, counted from its entry into NORMAL_PASSIVE. A double cycle is
-good when the corrections of both its cycles were good and, with membership,
-the node ended it in the majority clique.
+Return to active
+    A node in NORMAL_PASSIVE returns to NORMAL_ACTIVE after active_return
+    (POC_CFG) consecutive good double cycles. A double cycle is an even cycle
+    and the odd cycle after it. It is good when the node was in
+    NORMAL_PASSIVE from the start of its even cycle, the clock corrections of
+    both cycles were good, and the clique test found the node in the majority
+    at both of its cycle ends (see `Clique avoidance`_). The count starts at 0
+    on every entry into NORMAL_PASSIVE and falls back to 0 after a double
+    cycle that is not good. The node returns on the clock after the cycle end
+    of the odd cycle that completes the count, and it sends again from the
+    next cycle. A node that sent startup frames when it went passive sends
+    them again. An active_return of 0 never acts.
+
+    Note that the frames of slot 1 of the next cycle are prepared in the NIT
+    before the return. They are sent, but a frame of a key slot 1 then carries
+    neither the sync nor the startup flag, and the null frame of a key slot 1
+    is left out for that one cycle.
 
 Passive recovery
-    A node in NORMAL_PASSIVE that has received no valid frame from another node
-    on either channel for a configured number of consecutive cycles stops its
-    schedule and returns to the start of startup. A cluster in which one
-    disturbed cycle sent every node passive thus restarts once the
-    disturbance ends, instead of waiting silently for the halt limit. This
-    rule belongs to the return from NORMAL_PASSIVE and has no register field
-    yet.
+    A node in NORMAL_PASSIVE counts the consecutive cycle ends of cycles in
+    which it received no valid static frame from another node (a sender node
+    ID other than its own) on either channel, counted as for R(c) in
+    `Reception set`_. When the count reaches recovery (POC_CFG), the node
+    stops its schedule and returns to the start of startup as on RUN, to
+    LISTEN or INTEGRATION_LISTEN, with the correction-failed counter cleared.
+    The count starts at 0 on every entry into NORMAL_PASSIVE. A recovery of 0
+    never acts. When recovery and the return to active fall on the same cycle
+    end, recovery wins. A cluster in which one disturbed cycle sent every node
+    passive thus restarts once the disturbance ends, instead of waiting
+    silently for the halt limit.
+
+A node that hears no other node has no sync reading, so each of its
+corrections fails. If it entered NORMAL_PASSIVE at the passive limit, it
+restarts at the cycle end of its recovery-th silent cycle, after passive_limit
++ recovery - 1 failed corrections. Rule 9 of `Configuration check`_ keeps this
+below the halt limit.
 
 Configuration check
 ===================
@@ -589,21 +666,22 @@ F the length in bits of a frame of the longest static payload with the vector
 #. 3 <= tss_len <= 15
 #. D >= 1
 #. cycle_len <= 16,000
+#. passive_limit + recovery < halt_limit, when both recovery and halt_limit
+   are not 0
 
 Rule 3 follows from `Macrotick generation`_. A negative offset correction
 shortens the NIT by at most one microtick in two, so it needs twice its size,
-and the 2 macroticks cover the time until the correction is ready. The check
-does not test the other ranges of `Time hierarchy`_. Outside them the
-behaviour is not specified.
+and the 2 macroticks cover the time until the correction is ready. Rule 9
+makes passive recovery come before the halt (see `Error handling`_). A
+recovery of 0 turns passive recovery off, and a halt limit of 0 never halts, so
+neither needs the rule. The check does not test the other ranges of `Time
+hierarchy`_. Outside them the behaviour is not specified.
 
 These rules join the check when their parts are built:
 
 * For a static slot with a shadow, (static_slot_len - 2 x D) x ut_per_mt >= 8
   x (F + shadow_delay), with the shadow delay in bit times.
 * For the dynamic segment, minislot_ap >= D and minislot_len - minislot_ap >= D.
-* For passive recovery, the recovery count is at least 1 and the passive limit
-  plus the recovery count is less than the halt limit, so recovery comes
-  before the halt.
 * For the guardian, the window margin is smaller than D and covers the CDC
   latency, the offset correction limit and the residual drift within a cycle.
 
@@ -636,27 +714,121 @@ full-length shadow frame still ends D before the slot end.
 Membership and clique avoidance
 ===============================
 
-Membership is not built yet. Frames carry the membership flag as 0 and no
-vector, no node goes passive for a minority clique, and the rules below are
-specified for when it is built. They follow *A Comparison of Bus Architectures
-for Safety-Critical Embedded Systems*, section 2.6 (Services).
+Every node keeps a membership vector M, the set of nodes that the cluster
+agrees took part in a cycle, and uses it to find out whether it has been cut
+off together with a minority of the cluster. The rules follow *A Comparison of
+Bus Architectures for Safety-Critical Embedded Systems*, section 2.6
+(Services). Bit i of a vector stands for node ID i.
 
-During cycle c a node accumulates R(c), the set of node IDs from which it
-received at least one valid static frame on either channel, null frames
-included. Its own bit is set when its own frame was read back valid. A node
-sets the membership flag and carries R(c - 1) only from its second full cycle
-in normal operation, so a vector is never a partial view.
+Reception set
+-------------
 
-Resolution uses only the vectors received in cycle c. For each node i the
-vectors from senders other than i vote, and M(c) holds i when more of them hold
-i than lack it. A tie leaves i out, and with no vector M(c) is empty. Nobody
-votes on itself. M is updated at the end of the cycle, at once for the host.
+During cycle c a node accumulates R(c), the set of sender node IDs (header
+bits 11:6) of the valid frames it received in the static slots of cycle c on
+either channel. A frame counts when it is the valid frame of its slot as
+described in `Frame validity`_, so its slot ID and cycle count match the local
+ones. Null frames count. The node's own frame counts when it is read back
+valid, which sets the node's own bit. Frames in the dynamic segment, the
+symbol window and the NIT never count.
 
-Clique avoidance counts reception. At the end of every cycle a node in
-NORMAL_ACTIVE counts as accepted itself and each member of M(c - 1) from which
-it received a valid frame in cycle c, and as rejected each other member of
-M(c - 1). If accepted is not greater than rejected, the node is in a minority
-clique and enters NORMAL_PASSIVE.
+Cycle end
+---------
+
+The membership cycle end of cycle c is 32 clk_i cycles after its NIT starts.
+A valid static frame ends before its slot ends, so every frame of the static
+segment counts in its own cycle, the last static slot included, even when the
+NIT follows the static segment directly. The clock corrections of the cycle are
+also known by then, and the NIT lasts at least 2 macroticks. At the cycle end,
+on one clock:
+
+#. M(c) is resolved from the votes of cycle c and shown to the host.
+#. The clique test of cycle c runs (see `Clique avoidance`_).
+#. R(c) is kept as the vector that the node sends in cycle c + 1.
+#. R and the votes start empty for cycle c + 1.
+
+A cycle end happens only while the schedule runs. A cycle that the node did
+not run from its start is partial. This is the cycle in which it integrated.
+The cycle end of a partial cycle sets M(c) empty and runs no clique test. When
+the schedule stops (passive recovery, an aborted startup, HALT or FREEZE), R,
+the votes, M and the vector to send are cleared, and so is the count of full
+cycles below. The node starts again as after reset.
+
+Sending the vector
+------------------
+
+A full cycle in normal operation is a cycle that begins while the node is in
+NORMAL_ACTIVE or NORMAL_PASSIVE. From the second full cycle in normal operation
+on, every frame that the node sends carries the membership flag and the 8-byte
+vector R(c - 1). Frames sent earlier, startup frames included, carry the flag
+as 0 and no vector. For example, a leader enters NORMAL_ACTIVE in the NIT of
+cycle 3. Cycle 4 is its first full cycle in normal operation, and from cycle 5
+on its frames carry R(c - 1), the first of them R(4). A passive node sends
+nothing, but its count goes on, so a node that returns to NORMAL_ACTIVE sends
+the flag at once.
+
+Resolution
+----------
+
+Each valid static frame of cycle c with the membership flag is a vote by its
+sender. The node's own frame read back valid votes like any other, so every
+node counts the same set of vectors. A sender votes once per cycle. When its
+frames arrive on both channels or in several slots, only the first counts:
+the frame of the earlier slot, in one slot the one whose frame end is decoded
+first, and channel A when both end on the same clock. A correct sender sends
+the same vector in all of them.
+
+For every node i other than the sender, the vote is yes when bit i of the
+vector is set and no otherwise. Nobody votes on itself. M(c) holds node i when
+more votes on i are yes than no. A tie leaves i out, and a cycle without a
+vector gives an empty M(c). Resolution therefore uses only the vectors received
+in cycle c, and a node that has just integrated computes the same M as the
+others.
+
+Clique avoidance
+----------------
+
+At the cycle end of every full cycle that finds the node in NORMAL_ACTIVE or
+NORMAL_PASSIVE it counts
+
+    accepted = 1 + number of nodes j in M(c - 1) with j in R(c)
+
+    rejected = number of nodes j in M(c - 1) with j not in R(c)
+
+where j runs over the other nodes only, never the node itself. M(c - 1) is the
+M of the previous cycle end. It is empty at the first cycle end after the
+schedule starts and after a partial cycle. With
+M(c - 1) empty the node is therefore always in the majority. The counts use
+reception alone and not the content of the vectors.
+
+=================================== ==========================================
+Result                              Consequence
+=================================== ==========================================
+accepted > rejected                 Majority. In NORMAL_PASSIVE the cycle
+                                    counts toward the return to active
+accepted <= rejected, NORMAL_ACTIVE Minority. The node enters NORMAL_PASSIVE
+                                    on the next clock, so it sends nothing
+                                    from the next cycle, and the minority
+                                    interrupt is raised
+accepted <= rejected,               Minority. The double cycle is not good
+NORMAL_PASSIVE                      for the return to active
+=================================== ==========================================
+
+A node cut off with a few others by a channel or star fault thus stops, while
+the majority carries on. The membership invariant (all non-faulty nodes hold
+the same M at every cycle end) is checked among the nodes in NORMAL_ACTIVE.
+
+Note that the vectors lag reception by one cycle. A node that goes passive at
+the cycle end of cycle c is still in M(c) and M(c + 1), so the others count it
+as rejected at the cycle ends of cycles c + 1 and c + 2.
+
+Host view
+---------
+
+MEMBERSHIP_LO and MEMBERSHIP_HI show M of the last cycle end. They change only
+at a cycle end and when the schedule stops, and both halves change on the same
+clock. The membership interrupt is raised when M changes, its clearing at a
+schedule stop included. The minority interrupt is raised at every cycle end
+that sends the node from NORMAL_ACTIVE to NORMAL_PASSIVE.
 
 Bus guardian
 ============
