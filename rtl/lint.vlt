@@ -7,3 +7,5 @@ lint_off -rule UNUSEDSIGNAL -file "*/stg_host_if.sv" -match "*prot*"
 lint_off -rule UNUSEDPARAM -file "*/stg_pkg.sv"
 // The assertion macros disable on the same reset that clears the flops asynchronously, and only simulation reads it
 lint_off -rule SYNCASYNCNET
+// The host interface takes the POC events and the membership status when its ports for them land
+lint_off -rule UNUSEDSIGNAL -file "*/stg_ttcc.sv" -match "*poc_evt*"

@@ -11,6 +11,7 @@ module stg_media_access
     input  stg_tb_t               tb_i,
     input  stg_poc_ctrl_t         poc_i,
     /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                  mem_flag_i,
     output stg_match_req_t        match_req_o,
     input  logic                  match_ready_i,
     input  stg_match_rsp_t        match_rsp_i,
@@ -217,6 +218,7 @@ module stg_media_access
       rsp_entry[ch].header.sync = key && (poc_i.tx_sync || poc_i.tx_startup);
       rsp_entry[ch].header.startup = key && poc_i.tx_startup;
       rsp_entry[ch].header.null_frame = !desc.hit || !desc.pending;
+      rsp_entry[ch].header.membership = mem_flag_i;
       rsp_entry[ch].header.slot_id = match_rsp_i.slot_id;
       rsp_entry[ch].header.cycle = match_rsp_i.cycle;
       rsp_entry[ch].header.length = desc.hit ? desc.length : '0;

@@ -17,7 +17,10 @@ module stg_poc
     input  logic                 corr_ok_i,
     input  logic                 corr_fail_i,
     input  logic                 minority_i,
+    input  logic                 majority_i,
     output stg_poc_ctrl_t        poc_o,
+    output stg_poc_evt_t         poc_evt_o,
+    output logic                 wus_mute_o,
     output stg_tb_init_t         tb_init_o,
     output logic                 cmd_refused_o,
     output logic                 cfg_err_o,
@@ -29,9 +32,7 @@ module stg_poc
   localparam int unsigned TimerW = 12;
   localparam int unsigned ListenW = 16;
   localparam int unsigned CasWaitBits = 48;
-  localparam int unsigned WakeupBits = 480;
   localparam logic [TimerW-1:0] CasWaitUt = TimerW'(CasWaitBits * SamplesPerBit);
-  localparam logic [TimerW-1:0] WakeupUt = TimerW'(WakeupBits * SamplesPerBit);
 
   // Even-cycle startup frame waiting for its odd partner
   typedef struct packed {
@@ -61,8 +62,6 @@ module stg_poc
   logic                         startup_tx_d;
   logic                         cas_req_q;
   logic                         cas_req_d;
-  logic                         wus_req_q;
-  logic                         wus_req_d;
   logic           [ TimerW-1:0] timer_q;
   logic           [ TimerW-1:0] timer_d;
   logic           [ListenW-1:0] listen_q;
@@ -87,6 +86,18 @@ module stg_poc
   logic                         refused_d;
   logic                         cfg_err_q;
   logic                         cfg_err_d;
+  logic                         heard_q;
+  logic                         heard_d;
+  logic                         corr_seen_q;
+  logic                         corr_seen_d;
+  logic                         pair_q;
+  logic                         pair_d;
+  logic           [        3:0] silent_q;
+  logic           [        3:0] silent_d;
+  logic           [        3:0] good_q;
+  logic           [        3:0] good_d;
+  logic                         resume_q;
+  logic                         resume_d;
 
   logic                         check_start;
   logic                         check_busy;
@@ -107,6 +118,20 @@ module stg_poc
   logic                         may_coldstart;
   logic                         accept_cmd;
   logic           [        3:0] fail_next;
+  logic                         heard_now;
+  logic                         cycle_closed;
+  logic           [        3:0] silent_next;
+  logic           [        3:0] good_next;
+  logic                         recover;
+  logic                         pair_good;
+
+  logic                         wakeup_start;
+  logic                         wakeup_channel_on;
+  logic                         wakeup_wus_req;
+  logic                         wakeup_done;
+  stg_wakeup_e                  wakeup_result;
+  logic                         wakeup_busy;
+  logic           [        1:0] wus_rx;
 
   // Check the configuration on leaving CONFIG
   stg_poc_cfg_check u_cfg_check (
@@ -118,6 +143,25 @@ module stg_poc
       .done_o (check_done),
       .pass_o (check_pass)
   );
+
+  // Listen, send the wakeup pattern and watch for collisions
+  stg_poc_wakeup u_wakeup (
+      .clk_i      (clk_i),
+      .rst_n_i    (rst_n_i),
+      .cfg_i      (cfg_i),
+      .tb_i       (tb_i),
+      .dec_evt_i  (dec_evt_i),
+      .start_i    (wakeup_start),
+      .in_wakeup_i(state_q == POC_WAKEUP),
+      .wus_req_o  (wakeup_wus_req),
+      .done_o     (wakeup_done),
+      .result_o   (wakeup_result),
+      .busy_o     (wakeup_busy),
+      .mute_o     (wus_mute_o),
+      .wus_rx_o   (wus_rx)
+  );
+
+  assign wakeup_channel_on = cfg_i.wakeup_channel ? cfg_i.channels[ChB] : cfg_i.channels[ChA];
 
   // Classify channel and frame events
   always_comb begin
@@ -153,6 +197,16 @@ module stg_poc
       (startup_scheduled && first_q.valid && frame_evt_i.header.node_id != first_q.node_id);
   assign fail_next = (fail_q == '1) ? fail_q : fail_q + 4'd1;
 
+  // Close each cycle with the clique test of membership, one strobe per cycle end
+  assign cycle_closed = majority_i || minority_i;
+  assign heard_now = frame_evt_i.valid && frame_evt_i.scheduled && !frame_evt_i.own &&
+      frame_evt_i.header.slot_id != '0 &&
+      frame_evt_i.header.slot_id <= SlotW'(cfg_i.static_slots);
+  assign silent_next = (silent_q == '1) ? silent_q : silent_q + 4'd1;
+  assign good_next = (good_q == '1) ? good_q : good_q + 4'd1;
+  assign recover = !heard_q && cfg_i.recovery_cycles != '0 && silent_next >= cfg_i.recovery_cycles;
+  assign pair_good = pair_q && corr_seen_q && majority_i;
+
   // Next state
   always_comb begin
     state_d        = state_q;
@@ -169,13 +223,21 @@ module stg_poc
     fail_d         = fail_q;
     tb_init_d      = '0;
     cas_req_d      = 1'b0;
-    wus_req_d      = 1'b0;
     refused_d      = 1'b0;
     cfg_err_d      = 1'b0;
     check_start    = 1'b0;
     accept_cmd     = 1'b0;
+    wakeup_start   = 1'b0;
+    silent_d       = silent_q;
+    good_d         = good_q;
+    pair_d         = pair_q;
+    resume_d       = resume_q;
 
-    // Count microticks for the CAS and wakeup phases
+    // Note frames from other nodes and good corrections in the cycle being closed
+    heard_d        = cycle_closed ? heard_now : heard_q || heard_now;
+    corr_seen_d    = cycle_closed ? corr_ok_i : corr_seen_q || corr_ok_i;
+
+    // Count microticks for the CAS phase
     timer_d        = timer_q;
     if (tb_i.utick && timer_q != '1) begin
       timer_d = timer_q + TimerW'(1);
@@ -233,7 +295,7 @@ module stg_poc
       end
 
       POC_WAKEUP: begin
-        if (timer_q >= WakeupUt) begin
+        if (wakeup_done) begin
           state_d = POC_READY;
         end
       end
@@ -326,6 +388,41 @@ module stg_poc
         end
       end
 
+      POC_NORMAL_PASSIVE: begin
+        // Open a double cycle at each even cycle start spent passive
+        if (tb_i.cycle_start && !tb_i.cycle[0]) begin
+          pair_d = 1'b1;
+        end
+        if (corr_fail_i) begin
+          pair_d = 1'b0;
+        end
+
+        if (cycle_closed) begin
+          silent_d = heard_q ? '0 : silent_next;
+          if (recover) begin
+            // Restart a cluster that went silent as a whole
+            tb_run_d     = 1'b0;
+            startup_tx_d = 1'b0;
+            fail_d       = '0;
+            phase_d      = 1'b0;
+            state_d      = POC_STARTUP;
+            sub_d        = may_coldstart ? SU_LISTEN : SU_INTEGRATION_LISTEN;
+          end else if (!tb_i.cycle[0]) begin
+            pair_d = pair_good;
+          end else if (pair_good) begin
+            good_d = good_next;
+            pair_d = 1'b0;
+            if (cfg_i.active_return != '0 && good_next >= cfg_i.active_return) begin
+              startup_tx_d = resume_q;
+              state_d      = POC_NORMAL_ACTIVE;
+            end
+          end else begin
+            good_d = '0;
+            pair_d = 1'b0;
+          end
+        end
+      end
+
       default: ;
     endcase
 
@@ -368,11 +465,10 @@ module stg_poc
           end
         end
         CMD_WAKEUP: begin
-          if (state_q == POC_READY) begin
-            accept_cmd = 1'b1;
-            wus_req_d  = 1'b1;
-            timer_d    = '0;
-            state_d    = POC_WAKEUP;
+          if (state_q == POC_READY && wakeup_channel_on && !wakeup_busy) begin
+            accept_cmd   = 1'b1;
+            wakeup_start = 1'b1;
+            state_d      = POC_WAKEUP;
           end
         end
         CMD_RUN: begin
@@ -423,6 +519,14 @@ module stg_poc
     if (state_d != POC_STARTUP) begin
       candidate_d = '0;
     end
+
+    // Start the passive counts on entry
+    if (state_q != POC_NORMAL_PASSIVE && state_d == POC_NORMAL_PASSIVE) begin
+      silent_d = '0;
+      good_d   = '0;
+      pair_d   = 1'b0;
+      resume_d = startup_tx_q;
+    end
   end
 
   // Register state
@@ -435,7 +539,6 @@ module stg_poc
       tb_run_q       <= 1'b0;
       startup_tx_q   <= 1'b0;
       cas_req_q      <= 1'b0;
-      wus_req_q      <= 1'b0;
       timer_q        <= '0;
       listen_q       <= '0;
       noise_q        <= '0;
@@ -448,6 +551,12 @@ module stg_poc
       tb_init_q      <= '0;
       refused_q      <= 1'b0;
       cfg_err_q      <= 1'b0;
+      heard_q        <= 1'b0;
+      corr_seen_q    <= 1'b0;
+      pair_q         <= 1'b0;
+      silent_q       <= '0;
+      good_q         <= '0;
+      resume_q       <= 1'b0;
     end else begin
       state_q        <= state_d;
       sub_q          <= sub_d;
@@ -456,7 +565,6 @@ module stg_poc
       tb_run_q       <= tb_run_d;
       startup_tx_q   <= startup_tx_d;
       cas_req_q      <= cas_req_d;
-      wus_req_q      <= wus_req_d;
       timer_q        <= timer_d;
       listen_q       <= listen_d;
       noise_q        <= noise_d;
@@ -469,21 +577,35 @@ module stg_poc
       tb_init_q      <= tb_init_d;
       refused_q      <= refused_d;
       cfg_err_q      <= cfg_err_d;
+      heard_q        <= heard_d;
+      corr_seen_q    <= corr_seen_d;
+      pair_q         <= pair_d;
+      silent_q       <= silent_d;
+      good_q         <= good_d;
+      resume_q       <= resume_d;
     end
   end
 
   // Drive outputs
   always_comb begin
-    poc_o            = '0;
-    poc_o.state      = state_q;
-    poc_o.startup    = sub_q;
+    poc_o                   = '0;
+    poc_o.state             = state_q;
+    poc_o.startup           = sub_q;
     poc_o.coldstart_allowed = allowed_q;
-    poc_o.tb_run     = tb_run_q;
-    poc_o.tx_allowed = state_q == POC_NORMAL_ACTIVE;
-    poc_o.tx_startup = startup_tx_q;
-    poc_o.tx_sync    = cfg_i.sync_node && (state_q == POC_NORMAL_ACTIVE || startup_tx_q);
-    poc_o.cas_req    = cas_req_q;
-    poc_o.wus_req    = wus_req_q;
+    poc_o.tb_run            = tb_run_q;
+    poc_o.tx_allowed        = state_q == POC_NORMAL_ACTIVE;
+    poc_o.tx_startup        = startup_tx_q;
+    poc_o.tx_sync           = cfg_i.sync_node && (state_q == POC_NORMAL_ACTIVE || startup_tx_q);
+    poc_o.cas_req           = cas_req_q;
+    poc_o.wus_req           = wakeup_wus_req;
+  end
+
+  // Report wakeup outcomes and received wakeup symbols
+  always_comb begin
+    poc_evt_o               = '0;
+    poc_evt_o.wakeup_done   = wakeup_done && state_q == POC_WAKEUP;
+    poc_evt_o.wakeup_result = wakeup_result;
+    poc_evt_o.wus_rx        = wus_rx;
   end
 
   assign tb_init_o     = tb_init_q;
@@ -512,6 +634,9 @@ module stg_poc
               tb_run_q |-> state_q inside {POC_STARTUP, POC_NORMAL_ACTIVE, POC_NORMAL_PASSIVE})
   `STG_ASSERT(InitWithRun, tb_init_o.valid |-> tb_run_q)
   `STG_ASSERT(StartupTxWithRun, poc_o.tx_startup |-> tb_run_q)
+  `STG_ASSERT(CloseOnce, !(majority_i && minority_i))
+  `STG_ASSERT(ReturnAtClose,
+              state_q == POC_NORMAL_PASSIVE && state_d == POC_NORMAL_ACTIVE |-> cycle_closed)
 `endif
 
 endmodule

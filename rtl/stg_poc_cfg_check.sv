@@ -37,6 +37,7 @@ module stg_poc_cfg_check
     logic tss_len;
     logic action_point;
     logic cycle_len;
+    logic recovery;
   } rules_t;
 
   logic   [ProductW-1:0] static_sum_q;
@@ -109,6 +110,8 @@ module stg_poc_cfg_check
       simple_q.tss_len <= cfg_i.tss_len >= 4'(MinTssLen);
       simple_q.action_point <= cfg_i.action_point != '0;
       simple_q.cycle_len <= cfg_i.cycle_len <= MtCycleW'(MaxCycleLen);
+      simple_q.recovery <= cfg_i.recovery_cycles == '0 || cfg_i.halt_limit == '0 ||
+          5'(cfg_i.passive_limit) + 5'(cfg_i.recovery_cycles) < 5'(cfg_i.halt_limit);
     end
   end
 

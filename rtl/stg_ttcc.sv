@@ -79,6 +79,13 @@ module stg_ttcc
   stg_rbus_rsp_t    rbus_rsp;
   stg_mh_evt_t      mh_evt;
   logic [63:0]      tx_vector;
+  logic             minority;
+  logic             mem_flag;
+  logic             majority;
+  stg_poc_evt_t     poc_evt;
+  logic             wus_mute;
+  logic [1:0]       enc_txd;
+  logic [1:0]       enc_txen_n;
 
   // Release the engine reset synchronously
   stg_rst_sync u_rst_sync (
@@ -143,8 +150,11 @@ module stg_ttcc
     .frame_evt_i (frame_evt),
     .corr_ok_i   (corr_ok),
     .corr_fail_i (corr_fail),
-    .minority_i  (1'b0),
+    .minority_i  (minority),
+    .majority_i  (majority),
     .poc_o       (poc),
+    .poc_evt_o   (poc_evt),
+    .wus_mute_o  (wus_mute),
     .tb_init_o   (tb_init),
     .cmd_refused_o(cmd_refused),
     .cfg_err_o   (cfg_err),
@@ -196,16 +206,20 @@ module stg_ttcc
       .tx_req_i   (tx_req[ch]),
       .tx_go_i    (tx_go[ch]),
       .cas_go_i   (cas_go[ch]),
-      .wus_go_i   (wus_go[ch]),
+      .wus_go_i   (wus_go[ch] && cfg.wakeup_channel == 1'(ch)),
       .vector_i   (tx_vector),
       .fetch_req_o(fetch_req[ch]),
       .fetch_rsp_i(fetch_rsp[ch]),
-      .txd_o      (txd_o[ch]),
-      .txen_n_o   (txen_n_o[ch]),
+      .txd_o      (enc_txd[ch]),
+      .txen_n_o   (enc_txen_n[ch]),
       .busy_o     (enc_busy[ch]),
       .done_o     (enc_done[ch]),
       .underrun_o (enc_underrun[ch])
     );
+
+    // Hold the line released for the rest of a wakeup pattern that was stopped
+    assign txd_o[ch]    = enc_txd[ch] || wus_mute;
+    assign txen_n_o[ch] = enc_txen_n[ch] || wus_mute;
   end
 
   // Frame processing
@@ -232,6 +246,7 @@ module stg_ttcc
     .cfg_i       (cfg),
     .tb_i        (tb),
     .poc_i       (poc),
+    .mem_flag_i  (mem_flag),
     .match_req_o (match_req),
     .match_ready_i(match_ready),
     .match_rsp_i (match_rsp),
@@ -268,6 +283,9 @@ module stg_ttcc
 
   // Membership vector for transmitted frames, sent once membership exists
   assign tx_vector = '0;
+  assign minority  = 1'b0;
+  assign mem_flag  = 1'b0;
+  assign majority  = 1'b0;
 
   // Guardian enables, held open until the guardian exists
   assign bgen_n_o = 2'b00;

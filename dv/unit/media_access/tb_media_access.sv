@@ -59,6 +59,7 @@ module tb_media_access;
       .cfg_i        (cfg),
       .tb_i         (tb),
       .poc_i        (poc),
+      .mem_flag_i   (1'b0),
       .match_req_o  (match_req),
       .match_ready_i(match_ready),
       .match_rsp_i  (match_rsp),

@@ -38,6 +38,7 @@ module tb_poc_node
       .corr_ok_i    (corr_ok),
       .corr_fail_i  (corr_fail),
       .minority_i   (minority),
+      .majority_i   (1'b0),
       .poc_o        (poc),
       .tb_init_o    (tb_init),
       .cmd_refused_o(cmd_refused),
