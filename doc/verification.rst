@@ -357,6 +357,131 @@ each with its reason. A row leaves the table only when it no longer builds or
 its line is gone, and later draws only add rows. A unit's share of the 30
 mutants joins the table when its own tests first pass.
 
+Model checking
+==============
+
+``make model`` checks coldstart, integration, membership and clique
+avoidance in a rumur model of four nodes, one of them faulty. It installs
+rumur from the Debian packages when it is missing, compiles each generated
+verifier with ``-O2 -mcx16`` and fails on any error, on a verifier that does
+not build and on a run that does not complete within 300 s. It is not part
+of ``make ci``.
+
+The model is a model of the messages. One step is one static slot or the
+NIT, and every good node that runs a schedule moves one position per step.
+Node n owns static slot n + 1. Nodes 0 to 2 are coldstart nodes and node 3
+is a plain node. Each good node handles every message kind in every state
+explicitly, and a message that its state does not expect stops the check.
+The two channels are merged into one, because every startup and membership
+rule reads a frame valid on either channel.
+
+The faulty node sends any header (cycle count and startup flag), with or
+without any vector, and each good node independently receives it as sent,
+with an error flag, or not at all. Its guardian lets it send only in its own
+slot of a schedule that a good node runs, or one CAS after the listen
+timeout of idle bus followed by its key slot for four cycles, which the
+guardian keeps only when a good node runs in step with it.
+
+================ ==============================================================
+Scenario         Start
+================ ==============================================================
+0                Every node reset, the good nodes started by their hosts within
+                 3 steps of each other, any node faulty
+1                Every good node in its first full cycle of NORMAL_ACTIVE after
+                 a startup in which only the coldstart nodes sent, any node
+                 faulty
+2                A formed cluster without a faulty node, in which one node is
+                 reset once at any step and restarted by its host
+================ ==============================================================
+
+================================ ===============================================
+Property                         Holds when
+================================ ===============================================
+At most one cluster              Every good node in NORMAL_ACTIVE or
+                                 NORMAL_PASSIVE is at the same slot and cycle
+Same membership                  Every good node in NORMAL_ACTIVE holds the same
+                                 M after every step
+Normal operation                 From every reachable state some continuation
+                                 brings every good node to NORMAL_ACTIVE (rumur
+                                 liveness)
+No deadlock                      No reachable state in which every step leaves
+                                 the state unchanged
+Message table                    No CAS reaches a node in NORMAL_ACTIVE, and no
+                                 frame of a good node reaches a node in normal
+                                 operation outside its schedule
+================================ ===============================================
+
+The model decides these points, which the specification leaves open:
+
+* A node counts its own vector, read back valid, among the vectors of the
+  cycle, because every other node receives it too.
+* A kept even startup frame whose pair has not arrived one cycle later is
+  dropped, so the next even startup frame can be kept.
+* A coldstart node in collision resolution aborts on a good startup frame
+  from another node whatever its slot and cycle count.
+* Every node that runs a schedule resolves M at every cycle end, and a
+  passive node tests the clique condition as an active one does.
+* A CAS reaching a node that checks or joins is ignored.
+
+It leaves out clock synchronization (no correction ever fails, so the passive
+and halt limits never act), noise, stuck channels and the noise timeout, the
+dynamic segment, the symbol window, wakeup, a fault on one channel only, a
+faulty node that sends another node's ID, good nodes started more than 3
+steps apart, more than one reset and cycle counts beyond 4.
+
+There is no pipeline model, because no rule reads protocol state and writes
+it later within a step. Frame events change R(c) and the vote counts during
+the static segment. M, the minority flag and the vector of the next cycle
+are written at the cycle end, and the startup decisions at the start of the
+NIT. The NIT separates the last frame event of one cycle from the first of
+the next, so the only ordering the RTL must keep is that the frame event of
+the last static slot is counted before M is resolved.
+
+Two rules that the specification does not contain can be switched on in the
+model: STARTUP_FIT fails a cycle of CONSISTENCY_CHECK, JOIN or
+INTEGRATION_CONSISTENCY when frames from other nodes that do not fit the
+schedule are at least as many as the valid startup frames from other nodes,
+and SENDERS_AGREE checks the membership only among the active nodes that
+sent their own vector in the cycle.
+
+Findings
+--------
+
+The model as written fails. Each counterexample is listed with the test
+that repeats it.
+
+#. Scenario 0, faulty coldstart node 3 in slot 4. Nodes 0 to 2 coldstart
+   together, node 0 leads and nodes 1 and 2 integrate. In cycle 1 the faulty
+   node sends a startup frame with cycle count 0, which aborts node 0, and
+   then startup frames with counts 1 and 2 one cycle apart. Nodes 1 and 2
+   join each other and reach NORMAL_ACTIVE. Node 0 integrates on the faulty
+   pair, passes JOIN on the faulty node's frames alone and runs one cycle
+   count behind: two clusters at the same slot phase.
+#. Scenario 0, faulty coldstart node 2. Node 1 leads, node 0 joins and node
+   3 integrates. The faulty node aborts node 1 with a startup frame that only
+   node 1 receives, and gives node 3 its second sender in each check cycle.
+   Node 3 reaches NORMAL_ACTIVE while node 0 fails JOIN. Node 3 is then
+   active alone with an empty M, clique avoidance never counts a rejection,
+   and nodes 0 and 1 start a second cluster around it. Their CAS reaches the
+   active node 3.
+#. Scenario 1, any faulty node. In the first full normal cycle no good node
+   sends a vector yet, and the faulty node sends a vector that only node 0
+   receives. Node 0 resolves M = {0} and the others resolve an empty M, so
+   active nodes differ at the cycle end. With SENDERS_AGREE the scenario
+   passes.
+
+Reading the rules for the model also showed that frame processing keys R(c)
+on the node ID in the header, which nothing checks against the slot, so a
+faulty node can mark another node as received.
+
+================ ============ ========== =====================================
+Scenario         States       Time (s)   Result of ``make model``
+================ ============ ========== =====================================
+0                over 270,000 under 100  Fails, findings 1 and 2
+1                1,374        1          Fails, finding 3
+2                1,292        1          Passes
+================ ============ ========== =====================================
+
 Planned
 =======
 
@@ -406,10 +531,6 @@ Formal proofs
     atomic, each also written as a concurrent assertion for Verilator. A
     bounded check of the first property on the decoder bit layer is kept
     beside the decoder testbench, but no make target runs it yet.
-
-Model checking
-    A rumur model of coldstart, integration and clique avoidance for four
-    nodes with one faulty.
 
 Coverage
     Line, branch and cover-point coverage with every exclusion given a reason.
