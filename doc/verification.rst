@@ -411,16 +411,17 @@ Message table                    No CAS reaches a node in NORMAL_ACTIVE, and no
                                  operation outside its schedule
 ================================ ===============================================
 
-The model decides these points, which the specification leaves open:
+The model follows *Stanger-TTCC protocol*, section Membership and clique
+avoidance, including the own vector voting, the empty M and the missing
+clique test after a partial cycle, and the clique test in NORMAL_PASSIVE. It
+decides these points, which the specification leaves open:
 
-* A node counts its own vector, read back valid, among the vectors of the
-  cycle, because every other node receives it too.
 * A kept even startup frame whose pair has not arrived one cycle later is
-  dropped, so the next even startup frame can be kept.
+  dropped, so the next even startup frame can be kept. Kept for good, an
+  unpaired startup frame of the faulty node would block integration
+  (KEEP_FIRST_FOREVER in the model).
 * A coldstart node in collision resolution aborts on a good startup frame
   from another node whatever its slot and cycle count.
-* Every node that runs a schedule resolves M at every cycle end, and a
-  passive node tests the clique condition as an active one does.
 * A CAS reaching a node that checks or joins is ignored.
 
 It leaves out clock synchronization (no correction ever fails, so the passive
@@ -477,10 +478,18 @@ faulty node can mark another node as received.
 ================ ============ ========== =====================================
 Scenario         States       Time (s)   Result of ``make model``
 ================ ============ ========== =====================================
-0                over 270,000 under 100  Fails, findings 1 and 2
-1                1,374        1          Fails, finding 3
-2                1,292        1          Passes
+0                1,033,729    138        Fails at finding 1 (frame of another
+                                         schedule reaches an active node)
+1                1,435        under 1    Fails at finding 3 (active nodes hold
+                                         different M)
+2                1,591        1          Passes
 ================ ============ ========== =====================================
+
+Run with one faulty node at a time, scenario 0 fails at finding 1 with node
+3 faulty (212,109 states) and at finding 2 with node 2 faulty (269,564
+states). With nodes 0 and 1 faulty it had passed 300,000 states without an
+error when its time limit stopped it, so scenario 0 has not yet been
+explored to the end.
 
 Planned
 =======

@@ -43,7 +43,8 @@ for scenario in $scenarios; do
     echo "FAIL scenario $scenario: not complete within $limit s"
     status=1
   elif [ "$rc" -ne 0 ] || ! grep -q "No error found" "$build/$name.log"; then
-    echo "FAIL scenario $scenario: $(grep -m 1 -E 'violated|failed|error' "$build/$name.log")"
+    reason=$(grep -A 2 'error trace for' "$build/$name.log" | tail -n 1 | sed 's/^[[:space:]]*//')
+    echo "FAIL scenario $scenario: ${reason:-verifier exit $rc} ($summary)"
     status=1
   else
     echo "PASS scenario $scenario: $summary ($seconds s)"

@@ -72,6 +72,7 @@ type
     misfit: 0..NODES;
     sent_vector: boolean;
     voted: boolean;
+    partial: boolean;
     leader: boolean;
     rx: set_t;
     last_rx: set_t;
@@ -149,6 +150,7 @@ begin
   n.poc := p;
   n.running := false;
   n.voted := false;
+  undefine n.partial;
   undefine n.pos;
   undefine n.cycle;
   n.timer := 0;
@@ -173,6 +175,7 @@ begin
   n.poc := p;
   n.running := true;
   n.voted := false;
+  n.partial := false;
   n.pos := pos;
   n.cycle := cycle;
   undefine n.timer;
@@ -245,6 +248,7 @@ begin
   end;
   if n.kept & m.sender = n.kept_sender & m.cycle = (n.kept_cycle + 1) % CYCLES then
     start_schedule(n, INTEGRATION_CHECK, m.slot, m.cycle);
+    n.partial := true;
     clear_cycle(n);
     n.rx[m.sender] := true;
     undefine n.normal_cycles;
@@ -440,7 +444,8 @@ procedure cycle_end(var n: node_s; self: node_t);
 var ok: boolean;
     heard: boolean;
 begin
-  ok := majority(n, self);
+  -- Skip the clique test after a partial cycle
+  ok := n.partial | majority(n, self);
   heard := exists j: node_t do j != self & n.rx[j] end;
 
   if n.poc = NORMAL_ACTIVE & !ok then
@@ -466,7 +471,15 @@ begin
     end;
   end;
 
-  n.members := resolve(n);
+  -- Resolve M(c), empty after a partial cycle
+  if n.partial then
+    for i: node_t do
+      n.members[i] := false;
+    end;
+    n.partial := false;
+  else
+    n.members := resolve(n);
+  end;
   n.last_rx := n.rx;
   n.voted := n.sent_vector;
 
