@@ -599,6 +599,16 @@ frames are sent by a sync node in NORMAL_ACTIVE and whenever it sends startup
 frames. A startup frame always carries the sync flag, so configure every
 coldstart node as a sync node too.
 
+These startup rules do not yet tolerate a faulty coldstart node. The model
+check (see *Stanger-TTCC verification*, section Model checking) found two
+cases. A faulty node can abort the leader and then give it an even and odd
+pair of startup frames with shifted cycle counts, so that the leader
+integrates on them, passes JOIN on the faulty node's frames alone and runs a
+second schedule one cycle count behind the others. A faulty node can also
+give a non-coldstart node its second sender in each check cycle, so that
+this node enters NORMAL_ACTIVE alone while the coldstart nodes fail and start
+a second cluster around it.
+
 Error handling
 --------------
 
@@ -779,10 +789,18 @@ the same vector in all of them.
 
 For every node i other than the sender, the vote is yes when bit i of the
 vector is set and no otherwise. Nobody votes on itself. M(c) holds node i when
-more votes on i are yes than no. A tie leaves i out, and a cycle without a
-vector gives an empty M(c). Resolution therefore uses only the vectors received
-in cycle c, and a node that has just integrated computes the same M as the
-others.
+at least two votes on i are yes and more votes on i are yes than no. A tie
+leaves i out, and a cycle without a vector gives an empty M(c). Resolution
+therefore uses only the vectors received in cycle c, and a node that has just
+integrated computes the same M as the others.
+
+The quorum of two yes votes keeps a single faulty sender from deciding M on
+its own. In the first full cycle in normal operation no correct node sends a
+vector yet. A faulty node's vector that some nodes receive and others do not
+would otherwise put a node into M at some of them only. From the second cycle
+on, each correct node is vouched for by the other correct nodes, which needs
+at least three correct nodes. A cluster of two nodes therefore always has an
+empty M, and its nodes never find themselves in a minority.
 
 Clique avoidance
 ----------------
@@ -816,6 +834,15 @@ NORMAL_PASSIVE                      for the return to active
 A node cut off with a few others by a channel or star fault thus stops, while
 the majority carries on. The membership invariant (all non-faulty nodes hold
 the same M at every cycle end) is checked among the nodes in NORMAL_ACTIVE.
+
+The model check of these rules (see *Stanger-TTCC verification*, section
+Model checking) found two limits that these rules do not remove. A node
+that is active alone, with an empty M, never finds a rejection, so clique
+avoidance cannot stop it. It leaves normal operation only through failed
+clock corrections, and a lone sync node has its own reading, so its
+corrections do not fail. R(c) is also keyed on the node ID in the header,
+which nothing checks against the slot, so a faulty node can make the others
+count another node as received.
 
 Note that the vectors lag reception by one cycle. A node that goes passive at
 the cycle end of cycle c is still in M(c) and M(c + 1), so the others count it
