@@ -9,3 +9,4 @@ lint_off -rule UNUSEDPARAM -file "*/stg_pkg.sv"
 lint_off -rule SYNCASYNCNET
 // The host interface takes the POC events and the membership status when its ports for them land
 lint_off -rule UNUSEDSIGNAL -file "*/stg_ttcc.sv" -match "*poc_evt*"
+lint_off -rule UNUSEDSIGNAL -file "*/stg_ttcc.sv" -match "*mem_status*"

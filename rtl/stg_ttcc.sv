@@ -83,6 +83,7 @@ module stg_ttcc
   logic             mem_flag;
   logic             majority;
   stg_poc_evt_t     poc_evt;
+  stg_mem_status_t  mem_status;
   logic             wus_mute;
   logic [1:0]       enc_txd;
   logic [1:0]       enc_txen_n;
@@ -281,11 +282,20 @@ module stg_ttcc
     .evt_o              (mh_evt)
   );
 
-  // Membership vector for transmitted frames, sent once membership exists
-  assign tx_vector = '0;
-  assign minority  = 1'b0;
-  assign mem_flag  = 1'b0;
-  assign majority  = 1'b0;
+  // Membership and clique avoidance
+  stg_membership u_membership (
+    .clk_i      (clk_i),
+    .rst_n_i    (rst_n),
+    .cfg_i      (cfg),
+    .tb_i       (tb),
+    .poc_i      (poc),
+    .frame_evt_i(frame_evt),
+    .tx_vector_o(tx_vector),
+    .mem_flag_o (mem_flag),
+    .minority_o (minority),
+    .majority_o (majority),
+    .status_o   (mem_status)
+  );
 
   // Guardian enables, held open until the guardian exists
   assign bgen_n_o = 2'b00;
