@@ -7,7 +7,7 @@ BUILD := $(CURDIR)/build
 UNITS := $(sort $(notdir $(wildcard dv/unit/*)))
 FILELISTS := rtl/stg_ttcc.f
 
-.PHONY: all lint elab test test-unit test-top mutants model synth clean ci
+.PHONY: all lint elab test test-unit test-top mutants synth clean ci
 
 all: lint elab test
 
@@ -41,6 +41,7 @@ mutants:
 	@python3 scripts/mutants.py run
 
 # rumur model of startup, integration and membership, outside CI
+.PHONY: model
 model:
 	@bash scripts/run_model.sh $(BUILD)/model
 
