@@ -631,9 +631,8 @@ Return to active
     both cycles were good, and the clique test found the node in the majority
     at both of its cycle ends (see `Clique avoidance`_). The count starts at 0
     on every entry into NORMAL_PASSIVE and falls back to 0 after a double
-    cycle that is not good. The node returns on the clock after the cycle end
-    of the odd cycle that completes the count, and it sends again from the
-    next cycle. A node that sent startup frames when it went passive sends
+    cycle that is not good. The node returns at the cycle end of the odd
+    cycle that completes the count, and it sends again from the next cycle. A node that sent startup frames when it went passive sends
     them again. An active_return of 0 never acts.
 
     Note that the frames of slot 1 of the next cycle are prepared in the NIT
@@ -756,6 +755,10 @@ on one clock:
 #. R(c) is kept as the vector that the node sends in cycle c + 1.
 #. R and the votes start empty for cycle c + 1.
 
+The new M and the interrupts reach the host registers within a few clk_i
+cycles of the cycle end, long before the next one. A state change that the cycle end causes (a minority, the return
+to active or passive recovery) shows in POC_STATUS two clk_i cycles after it.
+
 A cycle end happens only while the schedule runs. A cycle that the node did
 not run from its start is partial. This is the cycle in which it integrated.
 The cycle end of a partial cycle sets M(c) empty and runs no clique test. When
@@ -823,10 +826,9 @@ Result                              Consequence
 =================================== ==========================================
 accepted > rejected                 Majority. In NORMAL_PASSIVE the cycle
                                     counts toward the return to active
-accepted <= rejected, NORMAL_ACTIVE Minority. The node enters NORMAL_PASSIVE
-                                    on the next clock, so it sends nothing
-                                    from the next cycle, and the minority
-                                    interrupt is raised
+accepted <= rejected, NORMAL_ACTIVE Minority. The node enters NORMAL_PASSIVE,
+                                    so it sends nothing from the next cycle,
+                                    and the minority interrupt is raised
 accepted <= rejected,               Minority. The double cycle is not good
 NORMAL_PASSIVE                      for the return to active
 =================================== ==========================================
