@@ -242,6 +242,35 @@ hot_b                The hot case with another seed
 hot_c                The hot case with another seed
 ==================== ==========================================================================
 
+Membership (membership)
+-----------------------
+
+The testbench drives the time base strobes, the POC state and the frame
+events as those units would, for clusters of 2 to 16 slots with node IDs
+anywhere from 0 to 63. Senders send on A, B or both, with faulty vectors,
+vectors that differ between the channels, stray node IDs, unscheduled
+events and cycles in which this node hears almost nothing. Its own model
+computes R(c), the votes, M(c) with the two-vote quorum, the clique test, the
+vector and the flag, and checks every update at exactly 32 clocks after the
+NIT starts. The testbench plays the POC, so a minority sends it to
+NORMAL_PASSIVE on the next clock, and it returns to NORMAL_ACTIVE at random
+odd cycle ends.
+
+==================== ==========================================================================
+Test                 Checks
+==================== ==========================================================================
+coldstart            Schedules started at cycle 0, the flag from the second full normal cycle
+integrate            Schedules joined in mid-cycle, an empty M and no clique test after the
+                     partial cycle
+random_a             3,000 cycles of random traffic, schedule stops at any point, the last
+                     slot's event after the slot end when the NIT follows directly
+random_b             The random case with another seed
+random_c             The random case with another seed
+long_runs            Runs of 200 cycles without a stop, minorities and returns to active
+reset                Resets at random points of the traffic, the outputs cleared, and a schedule
+                     started in the clock after the reset ends
+==================== ==========================================================================
+
 Protocol operation control (poc)
 --------------------------------
 

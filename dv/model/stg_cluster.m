@@ -17,6 +17,8 @@ const
   KEEP_FIRST_FOREVER: false;
   -- Count the own vector, read back valid, in the resolution
   OWN_VECTOR_VOTES: true;
+  -- Yes votes that a node needs to be in M
+  QUORUM: 2;
   -- Proposed: a node that checks or joins fails the cycle when frames from
   -- other nodes that do not fit its schedule are at least as many as the
   -- valid startup frames from other nodes
@@ -415,7 +417,7 @@ begin
         end;
       end;
     end;
-    r[i] := hold > lack;
+    r[i] := hold >= QUORUM & hold > lack;
   end;
   return r;
 end;

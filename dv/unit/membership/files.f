@@ -1,0 +1,1 @@
+${STG_ROOT}/dv/unit/membership/tb_membership.sv

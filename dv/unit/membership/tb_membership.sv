@@ -1,0 +1,640 @@
+// Membership unit testbench
+
+`timescale 1ns / 1ps
+
+module tb_membership;
+  import stg_pkg::*;
+
+  localparam int unsigned WatchdogClocks = 20_000_000;
+  localparam int unsigned CycleEndDelay = 32;
+  // Clocks after the expected point in which an output may appear, a stop has no
+  // stated latency
+  localparam int unsigned Slack = 0;
+  localparam int unsigned StopSlack = 4;
+  localparam int unsigned MaxSlots = 16;
+
+  typedef logic [63:0] vec_t;
+
+  // One expected cycle end or schedule stop
+  typedef struct {
+    longint due;
+    int     slack;
+    bit     is_stop;
+    bit     optional;
+    vec_t   members;
+    bit     changed;
+    bit     minority_irq;
+    bit     tested;
+    bit     minority;
+    int     cycle_no;
+  } expect_t;
+
+  // Clock and reset
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  longint clocks = 0;
+
+  always #6.25ns clk = !clk;
+  always @(posedge clk) clocks <= clocks + 1;
+
+  // Test controls
+  int unsigned seed = 1;
+  int unsigned cycles = 400;
+  string test_name = "random";
+  int unsigned errors = 0;
+  bit verbose = 0;
+  int unsigned seen[string];
+
+  // DUT ports
+  stg_cfg_t cfg;
+  stg_tb_t tb;
+  stg_poc_ctrl_t poc;
+  stg_frame_evt_t frame_evt;
+  vec_t tx_vector;
+  logic mem_flag;
+  logic minority;
+  logic majority;
+  stg_mem_status_t status;
+
+  stg_membership u_dut (
+      .clk_i        (clk),
+      .rst_n_i      (rst_n),
+      .cfg_i        (cfg),
+      .tb_i         (tb),
+      .poc_i        (poc),
+      .frame_evt_i  (frame_evt),
+      .tx_vector_o  (tx_vector),
+      .mem_flag_o   (mem_flag),
+      .minority_o   (minority),
+      .majority_o   (majority),
+      .status_o     (status)
+  );
+
+  // Reference model of the membership rules
+  vec_t   m_rx;
+  vec_t   m_voted;
+  vec_t   m_vote_vec[64];
+  vec_t   m_members;
+  vec_t   m_prev_members;
+  vec_t   m_tx_vector;
+  int     m_normal_cycles;
+  bit     m_full;
+  bit     m_running;
+  expect_t pending[$];
+  int     cycle_no = 0;
+
+  // Cluster and stimulus state
+  int     own_id;
+  int     slot_owner[MaxSlots + 1];
+  int     slots;
+  int     slot_len;
+  int     nit_len;
+  int     dyn_len;
+  vec_t   cluster;
+  vec_t   alive;
+  vec_t   sent_last;
+  bit     deaf;
+  bit     stop_req;
+  longint stop_at;
+  bit     to_passive;
+
+  // Report an error and count it
+  function automatic void fail(input string msg);
+    $display("ERROR clock %0d: %s", clocks, msg);
+    errors++;
+    if (errors > 20) begin
+      $display("TEST FAILED: too many errors");
+      $fatal(1);
+    end
+  endfunction
+
+  function automatic int popcount(input vec_t v);
+    int c = 0;
+    for (int i = 0; i < 64; i++) c += int'(v[i]);
+    return c;
+  endfunction
+
+  function automatic bit chance(input int percent);
+    return ($urandom % 100) < percent;
+  endfunction
+
+  function automatic bit is_normal(input stg_poc_state_e s);
+    return s == POC_NORMAL_ACTIVE || s == POC_NORMAL_PASSIVE;
+  endfunction
+
+  // Clear the model as at a schedule stop or reset
+  function automatic void model_clear();
+    m_rx = '0;
+    m_voted = '0;
+    m_members = '0;
+    m_prev_members = '0;
+    m_tx_vector = '0;
+    m_normal_cycles = 0;
+    m_full = 0;
+    m_running = 0;
+  endfunction
+
+  // Count one frame event
+  function automatic void model_event(input stg_frame_evt_t e);
+    int id = int'(e.header.node_id);
+    if (verbose && e.valid) begin
+      $display("clock %0d: event node %0d sched %0d ch %0d vector %0d %h", clocks, id, e.scheduled,
+               e.channel, e.header.membership, e.vector);
+    end
+    if (!e.valid || !e.scheduled || !m_running) return;
+    m_rx[id] = 1'b1;
+    if (e.header.membership) begin
+      if (m_voted[id]) begin
+        seen["second vote ignored"]++;
+      end else begin
+        m_voted[id] = 1'b1;
+        m_vote_vec[id] = e.vector;
+      end
+    end
+  endfunction
+
+  // Resolve M and run the clique test at the cycle end
+  function automatic expect_t model_cycle_end(input stg_poc_state_e state);
+    expect_t x;
+    vec_t resolved = '0;
+    int accepted = 1;
+    int rejected = 0;
+    for (int i = 0; i < 64; i++) begin
+      int yes = 0;
+      int no = 0;
+      for (int j = 0; j < 64; j++) begin
+        if (j == i || !m_voted[j]) continue;
+        if (m_vote_vec[j][i]) yes++;
+        else no++;
+      end
+      resolved[i] = yes >= 2 && yes > no;
+      if (yes == no && yes > 0) seen["tie left out"]++;
+      if (yes == 1 && no == 0) seen["single vote left out"]++;
+    end
+    if (!m_full) begin
+      resolved = '0;
+      seen["partial cycle"]++;
+    end
+    x = '{default: 0};
+    x.cycle_no = cycle_no;
+    x.tested = m_full && is_normal(state);
+    if (x.tested) begin
+      for (int j = 0; j < 64; j++) begin
+        if (j == own_id || !m_prev_members[j]) continue;
+        if (m_rx[j]) accepted++;
+        else rejected++;
+      end
+      x.minority = accepted <= rejected;
+      if (x.minority) seen[state == POC_NORMAL_ACTIVE ? "minority active" : "minority passive"]++;
+      else seen["majority"]++;
+      if (accepted == rejected) seen["clique tie"]++;
+    end
+    x.minority_irq = x.tested && x.minority && state == POC_NORMAL_ACTIVE;
+    x.members = resolved;
+    x.changed = resolved != m_members;
+    if (x.changed) seen["members changed"]++;
+    if (resolved[63] || resolved[0]) seen["edge node member"]++;
+    if (popcount(resolved) > 32) seen["large membership"]++;
+    m_prev_members = resolved;
+    m_members = resolved;
+    m_tx_vector = m_rx;
+    m_rx = '0;
+    m_voted = '0;
+    m_full = 1;
+    return x;
+  endfunction
+
+  // Expected outputs at a schedule stop
+  function automatic expect_t model_stop();
+    expect_t x = '{default: 0};
+    x.is_stop = 1;
+    x.members = '0;
+    x.changed = m_members != '0;
+    x.optional = !x.changed;
+    x.cycle_no = cycle_no;
+    model_clear();
+    return x;
+  endfunction
+
+  // Compare one update against the oldest expectation
+  task automatic check_update();
+    expect_t x;
+    if (pending.size() == 0) begin
+      fail($sformatf("unexpected status update, members %h", status.members));
+      return;
+    end
+    x = pending.pop_front();
+    if (clocks < x.due || clocks > x.due + x.slack) begin
+      fail($sformatf("update at clock %0d, expected %0d to %0d (cycle %0d%s)", clocks, x.due,
+                     x.due + x.slack, x.cycle_no, x.is_stop ? ", stop" : ""));
+    end else begin
+      seen[$sformatf("update %0d clocks late", clocks - x.due)]++;
+    end
+    if (status.members != x.members) begin
+      fail($sformatf("cycle %0d members %h, expected %h", x.cycle_no, status.members, x.members));
+    end
+    if (status.changed != x.changed) begin
+      fail($sformatf("cycle %0d changed %0d, expected %0d", x.cycle_no, status.changed, x.changed));
+    end
+    if (status.minority != x.minority_irq) begin
+      fail($sformatf("cycle %0d status minority %0d, expected %0d", x.cycle_no, status.minority,
+                     x.minority_irq));
+    end
+    if (minority != (x.tested && x.minority) || majority != (x.tested && !x.minority)) begin
+      fail($sformatf("cycle %0d minority %0d majority %0d, expected test %0d minority %0d",
+                     x.cycle_no, minority, majority, x.tested, x.minority));
+    end
+    if (x.is_stop) seen["stop update"]++;
+  endtask
+
+  // Output monitor, sampled before each rising edge
+  vec_t shown = '0;
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      shown <= '0;
+    end else begin
+      if (status.update) begin
+        if (verbose) begin
+          $display("clock %0d: update members %h changed %0d minority %0d/%0d majority %0d, state %s",
+                   clocks, status.members, status.changed, status.minority, minority, majority,
+                   poc.state.name());
+        end
+        check_update();
+        shown <= status.members;
+      end else begin
+        if (status.members != shown) fail("members changed without an update");
+        if (minority || majority) fail("clique result without an update");
+      end
+      while (pending.size() > 0 && clocks > pending[0].due + pending[0].slack) begin
+        if (pending[0].optional) begin
+          seen["stop without update"]++;
+          void'(pending.pop_front());
+          continue;
+        end
+        fail($sformatf("no update for cycle %0d%s", pending[0].cycle_no,
+                       pending[0].is_stop ? " stop" : ""));
+        void'(pending.pop_front());
+      end
+      if (minority && poc.state == POC_NORMAL_ACTIVE) to_passive = 1'b1;
+    end
+  end
+
+  // Watchdog
+  initial begin
+    #(WatchdogClocks * 12.5ns);
+    $display("TEST FAILED: watchdog after %0d clocks", WatchdogClocks);
+    $fatal(1);
+  end
+
+  // Drive one clock of time base strobes and one frame event
+  task automatic tick(input stg_frame_evt_t e);
+    frame_evt = e;
+    model_event(e);
+    @(negedge clk);
+    tb.cycle_start = 1'b0;
+    tb.slot_start = 1'b0;
+    tb.slot_end = 1'b0;
+    tb.static_end = 1'b0;
+    tb.nit_start = 1'b0;
+    tb.cycle_end = 1'b0;
+    tb.action_point = 1'b0;
+    frame_evt = '0;
+    if (to_passive) begin
+      poc.state = POC_NORMAL_PASSIVE;
+      to_passive = 1'b0;
+      seen["passive on minority"]++;
+    end
+  endtask
+
+  task automatic idle();
+    tick('0);
+  endtask
+
+  // Check the vector and flag for frames of the running cycle
+  task automatic check_tx(input int slot);
+    bit flag = m_normal_cycles >= 2;
+    if (mem_flag != flag) fail($sformatf("slot %0d membership flag %0d, expected %0d", slot,
+                                         mem_flag, flag));
+    if (tx_vector != m_tx_vector) fail($sformatf("slot %0d vector %h, expected %h", slot,
+                                                 tx_vector, m_tx_vector));
+    if (flag) seen["flag sent"]++;
+  endtask
+
+  // Build the frame event of one sender in one slot
+  function automatic stg_frame_evt_t make_event(input int id, input int slot, input bit channel,
+                                                input vec_t vector, input bit with_vector);
+    stg_frame_evt_t e = '0;
+    e.valid = 1'b1;
+    e.channel = channel;
+    e.scheduled = chance(92);
+    e.own = id == own_id;
+    e.header.slot_id = SlotW'(slot);
+    e.header.cycle = CycleW'(tb.cycle);
+    e.header.node_id = NodeW'(id);
+    e.header.membership = with_vector;
+    e.vector = with_vector ? vector : '0;
+    if (!e.scheduled) seen["unscheduled event"]++;
+    return e;
+  endfunction
+
+  // Vector a sender puts in its frames this cycle
+  function automatic vec_t sender_vector(input int id);
+    vec_t v = sent_last;
+    if (chance(25)) begin
+      for (int k = 0; k < 1 + $urandom % 3; k++) v[$urandom % 64] ^= 1'b1;
+      seen["faulty vector"]++;
+    end
+    if (chance(5)) v = {$urandom, $urandom};
+    v[id] = chance(90) ? 1'b1 : v[id];
+    return v;
+  endfunction
+
+  // One static slot with its frame events
+  task automatic static_slot(input int slot, input int late_events);
+    stg_frame_evt_t plan[$];
+    int at[$];
+    int next;
+    int id = slot_owner[slot];
+    tb.slot = StaticSlotW'(slot);
+    tb.slot_start = 1'b1;
+    tb.segment = SEG_STATIC;
+
+    // Plan the events of the slot owner and of stray senders
+    if (id >= 0 && alive[id] && !(id == own_id && poc.state != POC_NORMAL_ACTIVE)) begin
+      bit with_vector = chance(85);
+      vec_t v = sender_vector(id);
+      int pattern = $urandom % 4;
+      if (!deaf || chance(20)) begin
+        if (pattern != 1) plan.push_back(make_event(id, slot, 1'b0, v, with_vector));
+        if (pattern != 0) begin
+          vec_t vb = v;
+          if (chance(10)) begin
+            vb = {$urandom, $urandom};
+            seen["channels differ"]++;
+          end
+          plan.push_back(make_event(id, slot, 1'b1, vb, with_vector));
+        end
+      end
+    end
+    if (chance(4)) begin
+      int other = $urandom % 64;
+      plan.push_back(make_event(other, slot, 1'b0, {$urandom, $urandom}, chance(70)));
+      seen["stray sender"]++;
+    end
+
+    // Place the events on distinct clocks inside the slot, the last one past
+    // the slot end when the NIT follows at once
+    for (int k = 0; k < plan.size(); k++) at.push_back(2 + $urandom % (slot_len - 4));
+    at.sort();
+    for (int k = 1; k < at.size(); k++) if (at[k] <= at[k-1]) at[k] = at[k-1] + 1;
+    if (late_events > 0 && at.size() > 0) begin
+      at[at.size()-1] = slot_len + late_events - 1;
+      seen["late event of last slot"]++;
+    end
+
+    next = 0;
+    for (int t = 0; t < slot_len + late_events; t++) begin
+      if (t == 1) check_tx(slot);
+      if (t == slot_len - 1) begin
+        tb.slot_end = 1'b1;
+        if (slot == slots) tb.static_end = 1'b1;
+      end
+      if (t == slot_len) begin
+        tb.segment = SEG_NIT;
+        tb.nit_start = 1'b1;
+      end
+      if (next < at.size() && at[next] == t) begin
+        tick(plan[next]);
+        next++;
+      end else begin
+        idle();
+      end
+    end
+  endtask
+
+  // Stop the schedule as the POC does on an abort, recovery or halt, or in
+  // the reset test by a reset in mid-traffic
+  task automatic stop_schedule();
+    if (test_name == "reset" && chance(70)) begin
+      reset_pulse();
+      stop_req = 0;
+      return;
+    end
+    tb.running = 1'b0;
+    poc.tb_run = 1'b0;
+    poc.state = chance(50) ? POC_STARTUP : POC_HALT;
+    pending.push_back(model_stop());
+    pending[pending.size()-1].due = clocks + 1;
+    pending[pending.size()-1].slack = StopSlack;
+    stop_req = 0;
+    idle();
+    repeat (10) idle();
+  endtask
+
+  // One cycle. Returns 0 when the schedule stopped in it.
+  task automatic run_cycle(input bit full, input int first_slot, output bit running);
+    bit late_nit;
+    longint nit_clock;
+    int late = 0;
+    running = 1;
+    cycle_no++;
+    if (full) begin
+      tb.cycle_start = 1'b1;
+      if (is_normal(poc.state) && m_normal_cycles < 2) m_normal_cycles++;
+    end
+    deaf = chance(8);
+    if (deaf) seen["deaf cycle"]++;
+
+    // Static segment
+    late_nit = dyn_len == 0 && chance(30);
+    for (int s = first_slot; s <= slots; s++) begin
+      if (stop_req && clocks >= stop_at) begin
+        stop_schedule();
+        running = 0;
+        return;
+      end
+      late = (s == slots && late_nit) ? 1 + $urandom % 4 : 0;
+      static_slot(s, late);
+    end
+    sent_last = alive & cluster;
+
+    // Dynamic segment without counted frames
+    if (dyn_len > 0) begin
+      tb.segment = SEG_DYNAMIC;
+      for (int t = 0; t < dyn_len; t++) begin
+        if (t == 3 && chance(30)) begin
+          stg_frame_evt_t e = make_event(slot_owner[1] >= 0 ? slot_owner[1] : 0, slots + 1, 1'b0,
+                                         {$urandom, $urandom}, 1'b1);
+          e.scheduled = 1'b0;
+          tick(e);
+          seen["dynamic event"]++;
+        end else begin
+          idle();
+        end
+      end
+    end
+
+    // NIT with the membership cycle end
+    if (!(late > 0)) begin
+      tb.segment = SEG_NIT;
+      tb.nit_start = 1'b1;
+      nit_clock = clocks + 1;
+      if (poc.state == POC_STARTUP && chance(40)) poc.state = POC_NORMAL_ACTIVE;
+      idle();
+    end else begin
+      nit_clock = clocks - late + 1;
+      if (poc.state == POC_STARTUP && chance(40)) poc.state = POC_NORMAL_ACTIVE;
+    end
+    while (clocks + 1 < nit_clock + CycleEndDelay - 1) idle();
+    if (stop_req && clocks >= stop_at) begin
+      seen["stop before cycle end"]++;
+      stop_schedule();
+      running = 0;
+      return;
+    end
+
+    // Cycle end, the expectation is formed from the state at that clock
+    begin
+      expect_t x = model_cycle_end(poc.state);
+      x.due = nit_clock + CycleEndDelay;
+      x.slack = Slack;
+      pending.push_back(x);
+    end
+    while (clocks + 1 < nit_clock + nit_len - 1) idle();
+    tb.cycle_end = 1'b1;
+    idle();
+
+    // Return to active as a POC might, after the update
+    if (poc.state == POC_NORMAL_PASSIVE && tb.cycle % 2 == 1 && chance(50)) begin
+      poc.state = POC_NORMAL_ACTIVE;
+      seen["return to active"]++;
+    end
+    tb.cycle = tb.cycle + 1;
+  endtask
+
+  // Pick a cluster of node IDs and a slot for each
+  task automatic new_cluster();
+    int members;
+    slots = 3 + $urandom % (MaxSlots - 2);
+    slot_len = 24 + $urandom % 40;
+    members = 2 + $urandom % (slots - 1);
+    for (int s = 0; s <= MaxSlots; s++) slot_owner[s] = -1;
+    cluster = '0;
+    own_id = $urandom % 64;
+    cfg.node_id = NodeW'(own_id);
+    cfg.static_slots = StaticSlotW'(slots);
+    cfg.static_slot_len = SlotLenW'(slot_len);
+    for (int k = 0; k < members; k++) begin
+      int s;
+      int id;
+      do s = 1 + $urandom % slots; while (slot_owner[s] >= 0);
+      if (k == 0) begin
+        id = own_id;
+      end else begin
+        do id = chance(20) ? (chance(50) ? 0 : 63) : $urandom % 64; while (cluster[id]);
+      end
+      slot_owner[s] = id;
+      cluster[id] = 1'b1;
+    end
+    alive = cluster;
+    sent_last = cluster;
+    nit_len = CycleEndDelay + 8 + $urandom % 40;
+    dyn_len = chance(50) ? 0 : 10 + $urandom % 30;
+  endtask
+
+  // One run of the schedule from its start to a stop
+  task automatic run_schedule(input int max_cycles);
+    bit running;
+    bit integrate = test_name == "integrate" || (test_name != "coldstart" && chance(40));
+    int first_slot = integrate ? 1 + $urandom % slots : 1;
+    new_cluster();
+    tb.cycle = integrate ? CycleW'($urandom) : '0;
+    poc.state = POC_STARTUP;
+    tb.running = 1'b1;
+    poc.tb_run = 1'b1;
+    m_running = 1;
+    m_full = !integrate;
+    stop_req = test_name != "coldstart" && test_name != "integrate" && chance(60);
+    stop_at = clocks + longint'(1 + $urandom % (max_cycles * (slots * slot_len + nit_len + dyn_len)));
+    if (integrate) seen["integration start"]++;
+    for (int c = 0; c < max_cycles; c++) begin
+      if (chance(3)) begin
+        int id = $urandom % 64;
+        if (cluster[id] && id != own_id) begin
+          alive[id] = !alive[id];
+          seen["node crash or restart"]++;
+        end
+      end
+      run_cycle(c > 0 || !integrate, c == 0 ? first_slot : 1, running);
+      if (!running) return;
+    end
+    stop_schedule();
+  endtask
+
+  // Reset in mid-traffic, then an event in the first clock after it
+  task automatic reset_pulse();
+    rst_n = 1'b0;
+    tb.running = 1'b0;
+    poc.tb_run = 1'b0;
+    pending.delete();
+    model_clear();
+    repeat (3) idle();
+    rst_n = 1'b1;
+    frame_evt = '0;
+    @(negedge clk);
+    if (status.members != '0 || tx_vector != '0 || mem_flag) fail("outputs not cleared by reset");
+    seen["reset"]++;
+  endtask
+
+  initial begin
+    int runs = 0;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "random";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("cycles=%d", cycles)) cycles = 400;
+    verbose = $test$plusargs("verbose");
+    void'($urandom(seed));
+    $display("membership test %s, seed %0d, %0d cycles", test_name, seed, cycles);
+
+    cfg = '0;
+    tb = '0;
+    tb.utick = 1'b1;
+    poc = '0;
+    poc.state = POC_CONFIG;
+    frame_evt = '0;
+    to_passive = 0;
+    model_clear();
+    repeat (5) @(negedge clk);
+    rst_n = 1'b1;
+    repeat (3) @(negedge clk);
+
+    while (cycle_no < int'(cycles)) begin
+      runs++;
+      run_schedule(test_name == "random" || test_name == "reset" ? 4 + $urandom % 40 : 200);
+      if (runs % 10 == 0) $display("clock %0d: %0d runs, %0d cycles, %0d errors", clocks, runs,
+                                   cycle_no, errors);
+    end
+    repeat (20) idle();
+    if (pending.size() != 0) fail($sformatf("%0d updates missing", pending.size()));
+
+    // Require every case that the checks aim at
+    foreach (seen[k]) $display("  %-28s %0d", k, seen[k]);
+    begin
+      string need[$] = '{"partial cycle", "tie left out", "minority active", "minority passive",
+                         "majority", "members changed", "second vote ignored", "flag sent",
+                         "stop update", "unscheduled event", "late event of last slot",
+                         "channels differ", "passive on minority", "integration start",
+                         "edge node member", "deaf cycle", "stray sender",
+                         "single vote left out"};
+      if (test_name == "reset") need.push_back("reset");
+      if (test_name == "coldstart" || test_name == "integrate") begin
+        need = '{"majority", "members changed", "flag sent"};
+        if (test_name == "integrate") need.push_back("partial cycle");
+      end
+      foreach (need[k]) if (!seen.exists(need[k])) fail($sformatf("case not exercised: %s", need[k]));
+    end
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED: %0d errors", errors);
+    $finish;
+  end
+
+endmodule
