@@ -95,9 +95,13 @@ yet. *Stanger-TTCC verification* describes each test.
      - M(c) comes from the vectors of cycle c only, without self-votes and
        with ties left out. Vectors are sent from the second full normal cycle.
        Clique avoidance counts reception from the members of M(c - 1).
-     - Planned: the rumur model of four nodes with one faulty sender, and
-       top-level tests of a node rejoining after a reset, a faulty sender seen
-       by half the cluster and a partition by a star fault.
+     - ``make model``, scenarios 0 to 2, four nodes with one faulty sender
+       received by any subset of the others, and a node reset and restarted.
+       Unit testbench membership, tests random_a to random_c, integrate and
+       reset. Cluster tests membership_agree, membership_crash (a node
+       rejoining after a reset), membership_passive (a node cut off from the
+       others goes passive alone) and forged_startup. A faulty sender seen by
+       half the cluster and a partition by a star fault: planned.
    * - DR-08
      - A corrupt second frame in a static slot overwrites the transient buffer
        after a valid first frame, and the first frame's header is committed
@@ -148,7 +152,8 @@ yet. *Stanger-TTCC verification* describes each test.
      - High
      - A passive node that has received no valid frame for a configured number
        of cycles returns to the start of startup, before the halt limit.
-     - Planned: a top-level test with one cycle of noise on both channels.
+     - Cluster test membership_recovery, one cycle of noise on both channels
+       and the cluster back in normal operation.
    * - SR-3
      - Rounding the midpoints down biases every node the same way, so the
        common rate correction walks to the rate limit while precision still

@@ -373,6 +373,51 @@ noise                 Every receive sample inverted at 1e-3 and injected cut and
                       frames, 5,000 frames with at least 99.9% accepted and no wrong content
 ===================== =========================================================================
 
+Membership and wakeup in the cluster
+------------------------------------
+
+These tests are in the cluster list (``make test-cluster``) and run four nodes:
+three coldstart nodes and a plain node, 300 us cycles and continuous transmit
+buffers. Every host reads POC_STATUS and, early in the static segment of every
+cycle, MEMBERSHIP_LO and MEMBERSHIP_HI, so each read gives M of the cycle
+before. The reference model (Membership prediction in the slot-level model)
+predicts, for fault-free traffic, which nodes sent in each cycle from the
+times at which the hosts saw them enter and leave normal operation. From that
+it gives the membership flag and vector of every frame on the wire and M at
+every read. Times within a fifth of a cycle of a cycle boundary give no
+prediction.
+
+===================== =========================================================================
+Test                  Checks
+===================== =========================================================================
+membership_agree      20 cycles of ordinary traffic. The flag and vector of every frame on
+                      channel A and M at every node against the model, every pair of active
+                      nodes holding the same M for the same cycle, no node passive
+membership_crash      The plain node held in reset for 8 cycles, then configured and run again.
+                      The vectors and M drop it from the cycle after its crash and hold it
+                      again after its return
+membership_passive    Both receivers of one node held idle for 3 cycles. It goes passive
+                      alone, the others stay active, and it returns to active after one good
+                      double cycle once it hears the others again
+membership_recovery   Both channels held low for 1.2 cycles. Every node goes passive, restarts
+                      after 2 silent cycles, and the cluster is back in NORMAL_ACTIVE with one M
+forged_startup        Model finding 1 replayed. The testbench plays the faulty coldstart node
+                      of slot 4 and sends startup frames one cycle count behind the leader. The
+                      active nodes must run one cycle count, so one cluster
+wakeup_sleeping       One node wakes channel A while the others wait in READY: two WUS on A,
+                      none on B, outcome sent, the pattern flagged at every other node and not
+                      at the sender
+wakeup_traffic        WAKEUP into a running cluster: outcome aborted by traffic, no WUS on the
+                      wire, no node of the cluster passive
+wakeup_collision      A second node starts its wakeup in the first node's high phase. The first
+                      reports a collision and leaves out its second WUS, the second reports sent
+===================== =========================================================================
+
+The M checks need MEMBERSHIP_LO and MEMBERSHIP_HI, and the wakeup outcomes
+and flags need WAKEUP_STATUS. Where these registers answer SLVERR, the tests
+still make every check of the wire and of POC_STATUS, and then fail with a
+message that the register checks could not run.
+
 Mutants
 =======
 
@@ -494,11 +539,13 @@ that repeats it.
    active alone with an empty M, clique avoidance never counts a rejection,
    and nodes 0 and 1 start a second cluster around it. Their CAS reaches the
    active node 3.
-#. Scenario 1, any faulty node. In the first full normal cycle no good node
-   sends a vector yet, and the faulty node sends a vector that only node 0
-   receives. Node 0 resolves M = {0} and the others resolve an empty M, so
-   active nodes differ at the cycle end. With SENDERS_AGREE the scenario
-   passes.
+#. Scenario 1, any faulty node, with M(c) holding i when more votes on i
+   are yes than no. In the first full normal cycle no good node sends a
+   vector yet, and the faulty node sends a vector that only node 0 receives.
+   Node 0 resolves M = {0} and the others resolve an empty M, so active
+   nodes differ at the cycle end. The two-vote quorum of *Stanger-TTCC
+   protocol*, section Resolution, removes this case, and the model now
+   follows it (QUORUM). With a quorum of 1 the counterexample returns.
 
 Reading the rules for the model also showed that frame processing keys R(c)
 on the node ID in the header, which nothing checks against the slot, so a
@@ -507,10 +554,9 @@ faulty node can mark another node as received.
 ================ ============ ========== =====================================
 Scenario         States       Time (s)   Result of ``make model``
 ================ ============ ========== =====================================
-0                1,033,729    138        Fails at finding 1 (frame of another
+0                1,036,965    155        Fails at finding 1 (frame of another
                                          schedule reaches an active node)
-1                1,435        under 1    Fails at finding 3 (active nodes hold
-                                         different M)
+1                117,101      15         Passes
 2                1,591        1          Passes
 ================ ============ ========== =====================================
 
@@ -534,13 +580,9 @@ Bus guardian
     start against the guardian, during traffic.
 
 Membership
-    A node rejoining after a reset, a faulty sender received by half the
-    cluster, and a partition by a star fault, each ending with the same
-    membership in every active node.
-
-Passive recovery
-    One disturbed cycle that sends every node passive, and the cluster
-    restarting once it has passed.
+    A faulty sender received by half the cluster, a partition by a star
+    fault, and model finding 2 (a plain node that reaches NORMAL_ACTIVE alone
+    with the faulty node's help) at the top level.
 
 Dynamic segment
     The dynamic slot counters of all nodes agree when a frame ends on a

@@ -84,6 +84,8 @@ package stg_dv_model_pkg;
       expect_chan[0].enabled = 1'b0;
       expect_chan[1].enabled = 1'b0;
       dont_care = '{1'b0, 1'b0};
+      members_predicted = 0;
+      flags_checked = 0;
     endfunction
 
     function automatic void add_node(node_cfg_t c);
@@ -197,11 +199,98 @@ package stg_dv_model_pkg;
       return p;
     endfunction
 
-    // Membership flag and vector a sender carries. Membership is not built, so no frame carries
-    // a vector. Its prediction from the received sets belongs here.
+    // Membership flag of a planned frame. The flag depends on when the sender entered normal
+    // operation, which a plan by cycle count cannot tell, so check_receive predicts it from
+    // the frame's start time instead (see Membership prediction).
     function automatic bit membership_flag(int sender, int cycle);
       return 1'b0;
     endfunction
+
+    // ---------------------------------------------------------------------------------------
+    // Membership prediction
+    //
+    // Fault-free traffic only: every live node receives every frame of every other live node.
+    // A node is live from the time its host first saw it in normal operation to the time it
+    // crashed. Times within a fifth of a cycle of a cycle boundary give no prediction, because
+    // the host sees a state change only when it next polls.
+    // ---------------------------------------------------------------------------------------
+    realtime live_from[int][$];
+    realtime live_to[int][$];
+    int members_predicted;
+    int flags_checked;
+
+    function automatic void set_live(int n, bit live, realtime at_ns, real cycle_ns);
+      if (live) begin
+        live_from[n].push_back(at_ns);
+        live_to[n].push_back(1.0e18);
+      end else if (live_to.exists(n) && live_to[n].size() > 0) begin
+        live_to[n][live_to[n].size()-1] = at_ns;
+      end
+    endfunction
+
+    // Live interval of a node that covers a cycle [start, start + T), or -1. A node seen in
+    // normal operation early in a cycle entered it in the NIT before and sends from that cycle.
+    function automatic int live_interval(int n, realtime start, real cycle_ns);
+      real margin;
+      margin = 0.2 * cycle_ns;
+      if (!live_from.exists(n)) return -1;
+      foreach (live_from[n][k])
+      if (live_from[n][k] <= start + margin && live_to[n][k] >= start + cycle_ns + margin)
+        return k;
+      return -1;
+    endfunction
+
+    // 1 when a node certainly sent in the cycle [start, start + T), 0 when it certainly did
+    // not, 2 when the poll times leave it open
+    function automatic int sent_in(int n, realtime start, real cycle_ns);
+      real margin;
+      margin = 0.2 * cycle_ns;
+      if (live_interval(n, start, cycle_ns) >= 0) return 1;
+      if (!live_from.exists(n)) return 0;
+      foreach (live_from[n][k])
+      if (live_to[n][k] > start - margin && live_from[n][k] < start + margin) return 2;
+      return 0;
+    endfunction
+
+    // 1 when a node certainly sent the flag and its vector in the cycle at start: it entered
+    // normal operation in the NIT of cycle k and the cycle is k + 2 or later
+    function automatic int flagged_in(int n, realtime start, real cycle_ns);
+      int k;
+      int sent;
+      sent = sent_in(n, start, cycle_ns);
+      if (sent != 1) return sent;
+      k = live_interval(n, start, cycle_ns);
+      if (live_from[n][k] <= start - 0.8 * cycle_ns) return 1;
+      if (live_from[n][k] >= start - 0.5 * cycle_ns) return 0;
+      return 2;
+    endfunction
+
+    // M of the cycle before the one that starts at cycle_start. Node i is in M(c - 1) when it
+    // sent in c - 2 and at least two other nodes sent their vectors in c - 1, all of them
+    // holding i, since nobody votes on itself.
+    function automatic bit predict_members(realtime cycle_start, real cycle_ns,
+                                           output logic [63:0] want);
+      want = '0;
+      for (int i = 0; i < cfg.size(); i++) begin
+        int sent;
+        int voters;
+        sent = sent_in(i, cycle_start - 2.0 * cycle_ns, cycle_ns);
+        if (sent == 2) return 1'b0;
+        voters = 0;
+        for (int j = 0; j < cfg.size(); j++) begin
+          int flagged;
+          if (j == i) continue;
+          flagged = flagged_in(j, cycle_start - cycle_ns, cycle_ns);
+          if (flagged == 2) return 1'b0;
+          voters += flagged;
+        end
+        want[cfg[i].node_id] = sent == 1 && voters >= 2;
+      end
+      members_predicted++;
+      return 1'b1;
+    endfunction
+
+    // ---------------------------------------------------------------------------------------
 
     // Find the sender of a slot, the node that plans a frame on either channel
     function automatic int sender_of(int receiver, int slot, int cycle);
@@ -347,13 +436,19 @@ package stg_dv_model_pkg;
                s.null_frame,
                p[chosen].header.null_frame
                ));
-      if (s.membership != p[chosen].header.membership)
-        report($sformatf(
-               "%s: status membership flag %0d, expected %0d",
-               where,
-               s.membership,
-               p[chosen].header.membership
-               ));
+      if (seen[chosen].found) begin
+        int flag;
+        real cycle_ns;
+        cycle_ns = real'(cfg[sender].cycle_len) * 1000.0;
+        flag = flagged_in(sender, seen[chosen].start_ns - real'((b.slot_id - 1) *
+                          cfg[sender].slot_len + cfg[sender].action_point) * 1000.0, cycle_ns);
+        if (flag != 2) begin
+          flags_checked++;
+          if (s.membership != flag)
+            report($sformatf("%s: status membership flag %0d, expected %0d", where, s.membership,
+                             flag));
+        end
+      end
       if (s.tx_pending)
         report($sformatf("%s: status of a receive buffer shows transmit pending", where));
       if (p[chosen].header.null_frame) begin

@@ -342,6 +342,7 @@ module tb_top #(
   `include "tb_top_faults.svh"
   `include "tb_top_cluster.svh"
   `include "tb_top_targets.svh"
+  `include "tb_top_membership.svh"
 
   // Test selection
   initial begin
@@ -385,6 +386,14 @@ module tb_top #(
       "collision": test_collision();
       "stuck": test_stuck();
       "three_sync": test_three_sync();
+      "membership_agree": test_membership_agree();
+      "membership_crash": test_membership_crash();
+      "membership_passive": test_membership_passive();
+      "membership_recovery": test_membership_recovery();
+      "forged_startup": test_forged_startup();
+      "wakeup_sleeping": test_wakeup_sleeping();
+      "wakeup_traffic": test_wakeup_traffic();
+      "wakeup_collision": test_wakeup_collision();
       default: fail_now($sformatf("unknown or missing test name \"%s\" (+test=<name>)", test_name));
     endcase
     finish_test();

@@ -535,6 +535,7 @@ endtask
 
 // Poll the node and run the cycle service at every new cycle
 task automatic node_service(int n);
+  bit was_reset;
   int last_cycle;
   int cycle;
   int macrotick;
@@ -542,16 +543,25 @@ task automatic node_service(int n);
   poc_state_e state;
   bit running;
   last_cycle = -1;
+  was_reset = 1'b0;
   while (!service_stop) begin
     #(real'(poll_ns));
     if (crashed[n]) break;
     if (!rst_n[n]) begin
       last_cycle = -1;
+      if (!was_reset) model.set_live(n, 1'b0, $realtime, real'(cycle_ns(n)));
+      was_reset = 1'b1;
       continue;
     end
     host[n].poc_state(state, running);
+    if (state == PocNormalActive && was_reset) begin
+      model.set_live(n, 1'b1, $realtime, real'(cycle_ns(n)));
+      was_reset = 1'b0;
+    end
     if (state == PocNormalActive && normal_since[n] < 0) begin
       normal_since[n] = $realtime;
+      model.set_live(n, 1'b1, $realtime, real'(cycle_ns(n)));
+      was_reset = 1'b0;
       $display("%t node %0d: normal active", $realtime, n);
     end
     if (state != PocNormalActive && state != PocNormalPassive && state != PocStartup &&

@@ -1,0 +1,705 @@
+// Membership, clique avoidance and passive recovery in a cluster
+
+localparam logic [15:0] RegMembershipLo = 16'h0020;
+localparam logic [15:0] RegMembershipHi = 16'h0024;
+
+// One membership vector read by a host after a cycle end
+typedef struct {
+  int cycle;
+  realtime at_ns;
+  realtime cycle_start_ns;
+  bit has_members;
+  logic [63:0] members;
+  poc_state_e state;
+} member_read_t;
+
+member_read_t member_reads[MaxNodes][$];
+bit member_watch_stop;
+bit members_unreadable;
+bit member_watch_hold[MaxNodes];
+poc_state_e last_state[MaxNodes];
+int passive_entries[MaxNodes];
+
+// Read M once in every cycle, early in the static segment, so that it is M of the cycle before
+task automatic watch_members(int n);
+  int last_cycle;
+  last_cycle = -1;
+  while (!member_watch_stop) begin
+    int cycle;
+    int macrotick;
+    int segment;
+    int again;
+    logic [31:0] lo;
+    logic [31:0] hi;
+    poc_state_e state;
+    bit running;
+    realtime seen_at;
+    logic [1:0] resp;
+    #(real'(poll_ns));
+    if (crashed[n] || !rst_n[n] || member_watch_hold[n]) begin
+      last_cycle = -1;
+      continue;
+    end
+    host[n].poc_state(state, running);
+    if (state != last_state[n]) begin
+      $display("%t node %0d: POC state %s", $realtime, n, state.name());
+      if (state == PocNormalPassive) passive_entries[n]++;
+      last_state[n] = state;
+    end
+    if (!running) begin
+      last_cycle = -1;
+      continue;
+    end
+    host[n].cycle_position(cycle, macrotick, segment);
+    if (cycle == last_cycle || segment != 0) continue;
+    seen_at = $realtime - real'(macrotick) * 1000.0;
+    last_cycle = cycle;
+    resp = 2'b00;
+    lo = '0;
+    hi = '0;
+    if (!members_unreadable) begin
+      host[n].read(RegMembershipLo, lo, resp);
+      if (resp == 2'b00) host[n].read(RegMembershipHi, hi, resp);
+      if (resp != 2'b00) begin
+        members_unreadable = 1'b1;
+        $display("%t node %0d: MEMBERSHIP_LO or MEMBERSHIP_HI answered %0d", $realtime, n, resp);
+      end
+      host[n].cycle_position(again, macrotick, segment);
+      if (again != cycle || segment != 0) continue;
+    end
+    member_reads[n].push_back('{cycle: (cycle + 63) % 64, at_ns: $realtime,
+                                cycle_start_ns: seen_at, has_members: !members_unreadable,
+                                members: {hi, lo}, state: state});
+  end
+endtask
+
+task automatic start_member_watch();
+  member_watch_stop = 1'b0;
+  members_unreadable = 1'b0;
+  for (int n = 0; n < MaxNodes; n++) member_watch_hold[n] = 1'b0;
+  for (int n = 0; n < nodes; n++) begin
+    last_state[n] = PocConfig;
+    passive_entries[n] = 0;
+    fork
+      automatic int node = n;
+      watch_members(node);
+    join_none
+  end
+endtask
+
+// Compare the vectors that the active nodes read for the same cycle, and against the model
+// for reads after model_from_ns. Returns the number of pairs compared.
+function automatic int check_member_agreement(realtime from_ns, realtime to_ns,
+                                              realtime model_from_ns);
+  int compared;
+  compared = 0;
+  for (int n = 0; n < nodes; n++) begin
+    foreach (member_reads[n][i]) begin
+      member_read_t a;
+      a = member_reads[n][i];
+      if (a.at_ns < from_ns || a.at_ns > to_ns || a.state != PocNormalActive || !a.has_members)
+        continue;
+      if (a.at_ns >= model_from_ns) begin
+        logic [63:0] want;
+        if (model.predict_members(a.cycle_start_ns, real'(cycle_ns(0)), want) &&
+            a.members !== want)
+          error($sformatf("node %0d: M of cycle %0d is %h, the model predicts %h", n, a.cycle,
+                          a.members, want));
+      end
+      for (int m = n + 1; m < nodes; m++) begin
+        foreach (member_reads[m][j]) begin
+          member_read_t b;
+          b = member_reads[m][j];
+          if (b.cycle != a.cycle || b.state != PocNormalActive || !b.has_members) continue;
+          if (magnitude(b.at_ns - a.at_ns) > 0.5 * real'(cycle_ns(0))) continue;
+          compared++;
+          if (a.members !== b.members)
+            error($sformatf("cycle %0d: node %0d holds M %h, node %0d holds %h", a.cycle, n,
+                            a.members, m, b.members));
+        end
+      end
+    end
+  end
+  return compared;
+endfunction
+
+// Check the flag and vector of every frame on channel A against the model. Node n sends in
+// slot n + 1, and its vector is the set of nodes it received in the cycle before.
+function automatic int check_wire_vectors(realtime from_ns, realtime to_ns);
+  int checked;
+  real t;
+  checked = 0;
+  t = real'(cycle_ns(0));
+  foreach (wire_frames[0][i]) begin
+    wire_frame_t f;
+    int sender;
+    int flag;
+    realtime cycle_start;
+    f = wire_frames[0][i];
+    if (f.start_ns < from_ns || f.start_ns > to_ns || f.is_symbol || !f.header_crc_ok) continue;
+    sender = int'(f.header[35:25]) - 1;
+    if (sender < 0 || sender >= nodes || int'(f.header[11:6]) != node_cfg[sender].node_id) continue;
+    cycle_start = f.start_ns - real'(sender * node_cfg[0].slot_len + node_cfg[0].action_point) *
+        1000.0;
+    flag = model.flagged_in(sender, cycle_start, t);
+    if (flag == 2) continue;
+    checked++;
+    if (f.header[36] != flag[0]) begin
+      error($sformatf("node %0d: frame at %0.1f ns has membership flag %0d, expected %0d", sender,
+                      f.start_ns, f.header[36], flag));
+      continue;
+    end
+    if (flag == 1) begin
+      logic [63:0] got;
+      logic [63:0] want;
+      bit known;
+      if (f.bytes.size() < 15) begin
+        error($sformatf("node %0d: frame at %0.1f ns too short for its vector", sender, f.start_ns));
+        continue;
+      end
+      for (int b = 0; b < 8; b++) got[63-8*b-:8] = f.bytes[7+b];
+      want = '0;
+      known = 1'b1;
+      for (int j = 0; j < nodes; j++) begin
+        int sent;
+        sent = model.sent_in(j, cycle_start - t, t);
+        if (sent == 2) known = 1'b0;
+        want[node_cfg[j].node_id] = sent == 1;
+      end
+      if (known && got !== want)
+        error($sformatf("node %0d: frame at %0.1f ns carries vector %h, the model predicts %h",
+                        sender, f.start_ns, got, want));
+    end
+  end
+  return checked;
+endfunction
+
+// The checks of M need MEMBERSHIP_LO and MEMBERSHIP_HI, a check that cannot run fails
+function automatic void require_member_registers();
+  if (members_unreadable)
+    error("MEMBERSHIP_LO and MEMBERSHIP_HI cannot be read, so M was not checked");
+endfunction
+
+// Tell the model which nodes send from when, for its membership prediction
+function automatic void model_live(int n, bit live, realtime at_ns);
+  model.set_live(n, live, at_ns, real'(cycle_ns(0)));
+endfunction
+
+// Write the passive return and recovery fields of POC_CFG, in CONFIG
+task automatic set_poc_limits(int n, int passive_limit, int halt_limit, int active_return,
+                              int recovery);
+  node_cfg[n].passive_limit = passive_limit;
+  node_cfg[n].halt_limit = halt_limit;
+  node_cfg[n].active_return = active_return;
+  host[n].write_ok(RegPocCfg, poc_cfg_word(node_cfg[n]) | (32'(recovery & 'hf) << 12));
+endtask
+
+// Bring up a four-node cluster with three coldstart nodes and a plain node
+task automatic membership_cluster(int passive_limit, int halt_limit, int active_return,
+                                  int recovery, output realtime all_at);
+  set_roles("cccp");
+  for (int n = 0; n < nodes; n++) clk_ppb[n] = (n % 2 ? -40_000 : 40_000) + 10_000 * n;
+  setup_cluster(4, 300, 4, 1'b0);
+  foreach (model.buffers[n]) foreach (model.buffers[n][i]) model.buffers[n][i].continuous = 1'b1;
+  watchdog_cycles = longint'(400) * longint'(node_cfg[0].cycle_len) * 80;
+  quick_bring_up = 1'b1;
+  power_up();
+  for (int n = 0; n < nodes; n++) begin
+    fork
+      automatic int node = n;
+      begin
+        configure_node(node);
+        set_poc_limits(node, passive_limit, halt_limit, active_return, recovery);
+      end
+    join_none
+  end
+  wait fork;
+  for (int n = 0; n < nodes; n++) begin
+    fork
+      automatic int node = n;
+      run_node(node);
+    join_none
+  end
+  wait fork;
+  start_services();
+  start_member_watch();
+  wait_live_normal(40.0 * real'(cycle_ns(0)), all_at);
+endtask
+
+task automatic end_membership_test();
+  member_watch_stop = 1'b1;
+  stop_services();
+endtask
+
+// Ordinary traffic: every active node ends every cycle with the same M, the one predicted, and
+// every frame carries the predicted flag and vector
+task automatic test_membership_agree();
+  realtime all_at;
+  int compared;
+  int vectors;
+  membership_cluster(3, 6, 2, 0, all_at);
+  check_drivers = 1'b1;
+  #(20.0 * real'(cycle_ns(0)));
+  end_membership_test();
+  vectors = check_wire_vectors(all_at, $realtime);
+  compared = check_member_agreement(all_at, $realtime, all_at + 3.0 * real'(cycle_ns(0)));
+  $display("membership_agree: %0d frames checked on the wire, %0d pairs of M compared, %0d M predicted",
+           vectors, compared, model.members_predicted);
+  if (vectors < 40) error("too few frames with a predicted flag on the wire");
+  require_member_registers();
+  if (!members_unreadable && compared < 40) error("too few cycles with M from every node");
+  if (!members_unreadable && model.members_predicted < 40)
+    error("too few vectors compared with the model");
+  for (int n = 0; n < nodes; n++)
+    if (passive_entries[n] != 0) error($sformatf("node %0d went passive in ordinary traffic", n));
+endtask
+
+// A crashed node leaves M within one cycle and is a member again after it restarts
+task automatic test_membership_crash();
+  realtime all_at;
+  realtime crash_ns;
+  realtime back_ns;
+  int compared;
+  int vectors;
+  int victim;
+  victim = 3;
+  membership_cluster(3, 6, 2, 0, all_at);
+  check_drivers = 1'b1;
+  #(6.0 * real'(cycle_ns(0)));
+  member_watch_hold[victim] = 1'b1;
+  #(real'(4 * poll_ns));
+  crash_ns = $realtime;
+  crash_node(victim, CrashReset);
+  model_live(victim, 1'b0, crash_ns);
+  #(8.0 * real'(cycle_ns(0)));
+
+  // Restart the crashed node
+  $display("%t node %0d: restart after the crash", $realtime, victim);
+  crashed[victim] = 1'b0;
+  tx_block[victim] = 1'b0;
+  rst_n[victim] = 1'b1;
+  bg_rst_n[victim] = 1'b1;
+  #(500.0);
+  configure_node(victim);
+  set_poc_limits(victim, 3, 6, 2, 0);
+  normal_since[victim] = -1;
+  run_node(victim);
+  member_watch_hold[victim] = 1'b0;
+  fork
+    automatic int node = victim;
+    node_service(node);
+  join_none
+  begin
+    realtime start;
+    start = $realtime;
+    while (normal_since[victim] < 0 && $realtime - start < 30.0 * real'(cycle_ns(0)))
+      #(real'(poll_ns));
+    if (normal_since[victim] < 0) fail_now("the restarted node never reached normal operation");
+  end
+  faulty[victim] = 1'b0;
+  back_ns = normal_since[victim];
+  #(10.0 * real'(cycle_ns(0)));
+  end_membership_test();
+
+  // The vectors drop the node after its crash and hold it again after its return, and M follows
+  vectors = check_wire_vectors(all_at, $realtime);
+  compared = check_member_agreement(all_at, $realtime, all_at + 3.0 * real'(cycle_ns(0)));
+  $display("membership_crash: %0d frames checked on the wire, %0d pairs of M compared, %0d M predicted",
+           vectors, compared, model.members_predicted);
+  if (vectors < 40) error("too few frames with a predicted flag on the wire");
+  foreach (member_reads[0][i]) begin
+    member_read_t r;
+    r = member_reads[0][i];
+    if (!r.has_members) continue;
+    if (r.at_ns > crash_ns + 2.2 * real'(cycle_ns(0)) && r.at_ns < back_ns && r.members[victim])
+      error($sformatf("cycle %0d: the crashed node is still in M", r.cycle));
+    if (r.at_ns > back_ns + 4.0 * real'(cycle_ns(0)) && !r.members[victim])
+      error($sformatf("cycle %0d: the restarted node is not in M", r.cycle));
+  end
+  require_member_registers();
+  if (!members_unreadable && model.members_predicted < 20)
+    error("too few vectors compared with the model");
+endtask
+
+// A node that hears nobody goes passive alone, the majority stays active, and it returns to
+// active after its good double cycles once it hears the others again
+task automatic test_membership_passive();
+  realtime all_at;
+  realtime cut_ns;
+  realtime heal_ns;
+  int compared;
+  int victim;
+  victim = 2;
+  membership_cluster(0, 0, 1, 0, all_at);
+  check_drivers = 1'b1;
+  #(5.0 * real'(cycle_ns(0)));
+  cut_ns = $realtime;
+  $display("%t node %0d: both receivers held idle", $realtime, victim);
+  rx_force[victim][0] = 2'd2;
+  rx_force[victim][1] = 2'd2;
+  #(3.0 * real'(cycle_ns(0)));
+  heal_ns = $realtime;
+  rx_force[victim][0] = 2'd0;
+  rx_force[victim][1] = 2'd0;
+  $display("%t node %0d: receivers released", $realtime, victim);
+  #(12.0 * real'(cycle_ns(0)));
+  end_membership_test();
+
+  if (passive_entries[victim] == 0) error("the deaf node never went passive");
+  if (last_state[victim] != PocNormalActive)
+    error($sformatf("the deaf node did not return to active, POC state %s",
+                    last_state[victim].name()));
+  for (int n = 0; n < nodes; n++) begin
+    if (n == victim) continue;
+    if (passive_entries[n] != 0) error($sformatf("node %0d of the majority went passive", n));
+  end
+  compared = check_member_agreement(all_at, $realtime, 1.0e18);
+  $display("membership_passive: %0d pairs of M compared", compared);
+  require_member_registers();
+endtask
+
+// A burst over both channels for a whole cycle sends every node passive, and the cluster
+// restarts
+task automatic test_membership_recovery();
+  realtime all_at;
+  realtime burst_ns;
+  realtime again_at;
+  int compared;
+  membership_cluster(0, 0, 1, 2, all_at);
+  check_drivers = 1'b1;
+  #(5.0 * real'(cycle_ns(0)));
+  burst_ns = $realtime;
+  check_drivers = 1'b0;
+  $display("%t both channels held low for 1.2 cycles", $realtime);
+  force_star(0, 2'd1, burst_ns, 1.2 * real'(cycle_ns(0)));
+  force_star(1, 2'd1, burst_ns, 1.2 * real'(cycle_ns(0)));
+  #(3.2 * real'(cycle_ns(0)));
+  for (int n = 0; n < nodes; n++) begin
+    if (passive_entries[n] == 0) error($sformatf("node %0d did not go passive", n));
+    normal_since[n] = -1;
+  end
+
+  // Every node restarts and the cluster forms again
+  begin
+    realtime start;
+    bit all;
+    start = $realtime;
+    do begin
+      #(real'(poll_ns));
+      all = 1'b1;
+      for (int n = 0; n < nodes; n++) if (last_state[n] != PocNormalActive) all = 1'b0;
+    end while (!all && $realtime - start < 60.0 * real'(cycle_ns(0)));
+    if (!all) fail_now("the cluster did not return to normal operation after the burst");
+    again_at = $realtime;
+  end
+  $display("%t cluster back in normal operation, %0.2f ms after the burst", $realtime,
+           (again_at - burst_ns) / 1.0e6);
+  check_drivers = 1'b1;
+  #(8.0 * real'(cycle_ns(0)));
+  end_membership_test();
+  compared = check_member_agreement(again_at + 3.0 * real'(cycle_ns(0)), $realtime, 1.0e18);
+  $display("membership_recovery: %0d pairs of M compared after the restart", compared);
+  require_member_registers();
+  if (!members_unreadable && compared < 10) error("too few vectors compared after the restart");
+endtask
+
+// Every pair of active nodes whose reads fall in cycles that start together holds the same cycle
+// count, so only one cluster runs. Returns the number of pairs compared.
+function automatic int check_one_cluster(realtime from_ns, realtime to_ns);
+  int compared;
+  compared = 0;
+  for (int n = 0; n < nodes; n++) begin
+    foreach (member_reads[n][i]) begin
+      member_read_t a;
+      a = member_reads[n][i];
+      if (a.at_ns < from_ns || a.at_ns > to_ns || a.state != PocNormalActive) continue;
+      for (int m = n + 1; m < nodes; m++) begin
+        foreach (member_reads[m][j]) begin
+          member_read_t b;
+          b = member_reads[m][j];
+          if (b.state != PocNormalActive) continue;
+          if (magnitude(b.cycle_start_ns - a.cycle_start_ns) > 0.1 * real'(cycle_ns(0))) continue;
+          compared++;
+          if (a.cycle != b.cycle)
+            error($sformatf("two clusters: node %0d runs cycle %0d while node %0d runs cycle %0d",
+                            n, a.cycle + 1, m, b.cycle + 1));
+        end
+      end
+    end
+  end
+  return compared;
+endfunction
+
+// Model finding 1. The testbench plays a faulty coldstart node in slot 4. Its startup frame
+// with cycle count 0 in the leader's cycle 1 aborts the leader, and its frames with the counts
+// 1, 2, 3 in the following cycles give the leader a pair and a JOIN one count behind the
+// nodes that integrated on the leader.
+task automatic test_forged_startup();
+  realtime t0;
+  realtime start;
+  int forged;
+  int compared;
+  int leader_at_count;
+  forged = 3;
+  set_roles("cccc");
+  for (int n = 0; n < nodes; n++) clk_ppb[n] = 0;
+  setup_cluster(4, 300, 4, 1'b0);
+  foreach (model.buffers[n]) foreach (model.buffers[n][i]) model.buffers[n][i].continuous = 1'b1;
+  watchdog_cycles = longint'(200) * longint'(node_cfg[0].cycle_len) * 80;
+  quick_bring_up = 1'b1;
+  power_up();
+  crash_node(forged, CrashReset);
+  for (int n = 0; n < 3; n++) begin
+    fork
+      automatic int node = n;
+      begin
+        configure_node(node);
+        set_poc_limits(node, 0, 0, 1, 0);
+      end
+    join_none
+  end
+  wait fork;
+  for (int n = 0; n < 3; n++) begin
+    fork
+      automatic int node = n;
+      run_node(node);
+    join_none
+  end
+  wait fork;
+  start_services();
+  start_member_watch();
+
+  // Node 0's first frame after its CAS is its startup frame of cycle 0 in slot 1
+  start = $realtime;
+  while (txen_fall[0][0].size() < 2 && $realtime - start < 20.0 * real'(cycle_ns(0)))
+    #(real'(poll_ns));
+  if (txen_fall[0][0].size() < 2) fail_now("node 0 never led a startup");
+  t0 = txen_fall[0][0][1];
+  $display("%t node 0 leads, its cycle 0 action point at %0.1f ns", $realtime, t0);
+
+  // Forge the faulty node's startup frames one count behind the leader's schedule
+  for (int k = 1; k <= 16; k++) begin
+    header_t h;
+    byte unsigned payload[$];
+    realtime at;
+    at = t0 + real'(k) * real'(cycle_ns(0)) + real'(3 * node_cfg[0].slot_len) * 1000.0;
+    if (at > $realtime) #(at - $realtime);
+    h.sync = 1'b1;
+    h.startup = 1'b1;
+    h.null_frame = 1'b0;
+    h.membership = 1'b0;
+    h.slot_id = 4;
+    h.cycle = k - 1;
+    h.length = 4;
+    h.node_id = node_cfg[forged].node_id;
+    payload = {};
+    for (int i = 0; i < 8; i++) payload.push_back(8'(16 * k + i));
+    fork
+      inject_frame(0, h, payload, node_cfg[0].tss_len, bit_ns(rate), -1, -1);
+      inject_frame(1, h, payload, node_cfg[0].tss_len, bit_ns(rate), -1, -1);
+    join
+  end
+  #(4.0 * real'(cycle_ns(0)));
+  end_membership_test();
+
+  // Only one cluster may run, whatever the faulty node sends
+  compared = check_one_cluster(t0, $realtime);
+  leader_at_count = 0;
+  for (int n = 0; n < 3; n++) if (last_state[n] == PocNormalActive) leader_at_count++;
+  $display("forged_startup: %0d active nodes at the end, %0d pairs of cycle counts compared",
+           leader_at_count, compared);
+  if (compared == 0 && leader_at_count > 1)
+    error("no pair of active nodes was compared");
+endtask
+
+// Set the wakeup channel and a listen timeout, in CONFIG
+task automatic set_wakeup_cfg(int n, int channel, int listen_mt);
+  node_cfg[n].listen_timeout = listen_mt;
+  host[n].write_ok(RegStartupCfg, startup_cfg_word(node_cfg[n]));
+  host[n].write_ok(RegPocCfg, poc_cfg_word(node_cfg[n]) | (32'(channel & 1) << 16));
+endtask
+
+localparam logic [15:0] RegWakeupStatus = 16'h0028;
+
+bit wakeup_unreadable;
+
+// Issue WAKEUP and wait for the node to return to READY, returning the outcome (-1 when
+// WAKEUP_STATUS cannot be read) and the time the node spent in WAKEUP
+task automatic wakeup_and_wait(int n, output int result, output realtime spent_ns);
+  logic [31:0] value;
+  logic [1:0] resp;
+  bit reached;
+  realtime start;
+  start = $realtime;
+  host[n].poc_command(CmdWakeup);
+  host[n].wait_poc_state(PocReady, 2000, reached);
+  spent_ns = $realtime - start;
+  if (!reached) error($sformatf("node %0d: WAKEUP did not return to READY", n));
+  host[n].read(RegWakeupStatus, value, resp);
+  result = resp == 2'b00 ? int'(value[1:0]) : -1;
+  if (resp != 2'b00) wakeup_unreadable = 1'b1;
+endtask
+
+// Read the received-pattern flags, -1 when WAKEUP_STATUS cannot be read
+task automatic wakeup_flags(int n, output int flags);
+  logic [31:0] value;
+  logic [1:0] resp;
+  host[n].read(RegWakeupStatus, value, resp);
+  flags = resp == 2'b00 ? int'(value[9:8]) : -1;
+  if (resp != 2'b00) wakeup_unreadable = 1'b1;
+endtask
+
+function automatic void require_wakeup_register();
+  if (wakeup_unreadable) error("WAKEUP_STATUS cannot be read, so the outcomes were not checked");
+endfunction
+
+// Configure nodes and move them to READY without running them
+task automatic ready_nodes(int count, int listen_mt);
+  for (int n = 0; n < count; n++) begin
+    fork
+      automatic int node = n;
+      begin
+        bit reached;
+        configure_node(node);
+        set_wakeup_cfg(node, 0, listen_mt);
+        host[node].poc_command(CmdReady);
+        host[node].wait_poc_state(PocReady, 100, reached);
+        if (!reached) error($sformatf("node %0d: not READY", node));
+      end
+    join_none
+  end
+  wait fork;
+endtask
+
+// Count the wakeup symbols on a channel's wire after a time
+function automatic int wire_wus(int ch, realtime from_ns);
+  int count;
+  count = 0;
+  foreach (wire_frames[ch][i])
+  if (wire_frames[ch][i].start_ns >= from_ns && wire_frames[ch][i].is_symbol &&
+      wire_frames[ch][i].low_bits >= 50 && wire_frames[ch][i].low_bits <= 70)
+    count++;
+  return count;
+endfunction
+
+// One node wakes channel A, and the sleeping nodes see and flag the pattern
+task automatic test_wakeup_sleeping();
+  realtime start;
+  realtime spent;
+  int result;
+  int flags;
+  wakeup_unreadable = 1'b0;
+  set_roles("cccp");
+  setup_cluster(4, 300, 4, 1'b0);
+  watchdog_cycles = longint'(100) * longint'(node_cfg[0].cycle_len) * 80;
+  quick_bring_up = 1'b1;
+  power_up();
+  ready_nodes(nodes, 20);
+  start = $realtime;
+  wakeup_and_wait(0, result, spent);
+  #(5000.0);
+  $display("wakeup_sleeping: outcome %0d after %0.1f us, %0d WUS on A and %0d on B", result,
+           spent / 1000.0, wire_wus(0, start), wire_wus(1, start));
+  if (result >= 0 && result != 1)
+    error($sformatf("node 0: WAKEUP outcome %0d, expected 1 (sent)", result));
+  if (spent < 480.0 * bit_ns(rate)) error("WAKEUP ended before the pattern could be sent");
+  if (wire_wus(0, start) != 2) error("the wakeup pattern on channel A is not two WUS");
+  if (wire_wus(1, start) != 0) error("a WUS appeared on channel B");
+  for (int n = 0; n < nodes; n++) begin
+    wakeup_flags(n, flags);
+    if (flags < 0) continue;
+    if (n == 0 && flags != 0)
+      error($sformatf("node 0 flags its own pattern, flags %0d", flags));
+    if (n != 0 && flags != 1)
+      error($sformatf("node %0d: flags %0d, expected the pattern flagged on A only", n, flags));
+  end
+  require_wakeup_register();
+endtask
+
+// A wakeup into running traffic is refused and sends nothing
+task automatic test_wakeup_traffic();
+  realtime all_at;
+  realtime start;
+  realtime spent;
+  int result;
+  wakeup_unreadable = 1'b0;
+  set_roles("cccp");
+  setup_cluster(4, 300, 4, 1'b0);
+  foreach (model.buffers[n]) foreach (model.buffers[n][i]) model.buffers[n][i].continuous = 1'b1;
+  watchdog_cycles = longint'(200) * longint'(node_cfg[0].cycle_len) * 80;
+  quick_bring_up = 1'b1;
+  power_up();
+  for (int n = 0; n < nodes; n++) begin
+    fork
+      automatic int node = n;
+      configure_node(node);
+    join_none
+  end
+  wait fork;
+  faulty[3] = 1'b1;
+  set_wakeup_cfg(3, 0, 400);
+  for (int n = 0; n < 3; n++) begin
+    fork
+      automatic int node = n;
+      run_node(node);
+    join_none
+  end
+  wait fork;
+  start_services();
+  start_member_watch();
+  member_watch_hold[3] = 1'b1;
+  wait_live_normal(40.0 * real'(cycle_ns(0)), all_at);
+  check_drivers = 1'b1;
+  host[3].poc_command(CmdReady);
+  #(2.0 * real'(cycle_ns(0)));
+  start = $realtime;
+  wakeup_and_wait(3, result, spent);
+  #(3.0 * real'(cycle_ns(0)));
+  end_membership_test();
+  $display("wakeup_traffic: outcome %0d after %0.1f us, %0d WUS on A", result, spent / 1000.0,
+           wire_wus(0, start));
+  if (result >= 0 && result != 2)
+    error($sformatf("node 3: WAKEUP outcome %0d, expected 2 (traffic)", result));
+  if (spent > 0.5 * real'(cycle_ns(0)))
+    error("WAKEUP into traffic lasted longer than the gap between frames");
+  if (wire_wus(0, start) != 0) error("a WUS was sent into running traffic");
+  for (int n = 0; n < 3; n++)
+    if (passive_entries[n] != 0) error($sformatf("node %0d went passive", n));
+  require_wakeup_register();
+endtask
+
+// A second node wakes the channel in the high phase of the first node's pattern. The first node
+// sees the second low phase where the channel must be idle, reports a collision and leaves out
+// its second WUS. The second node sees nothing of the first after that and reports sent.
+task automatic test_wakeup_collision();
+  realtime start;
+  realtime pattern;
+  realtime spent[2];
+  int result[2];
+  wakeup_unreadable = 1'b0;
+  set_roles("cccp");
+  setup_cluster(4, 300, 4, 1'b0);
+  watchdog_cycles = longint'(100) * longint'(node_cfg[0].cycle_len) * 80;
+  quick_bring_up = 1'b1;
+  power_up();
+  ready_nodes(nodes, 2);
+  start = $realtime;
+  fork
+    wakeup_and_wait(0, result[0], spent[0]);
+    begin
+      while (txen_fall[0][0].size() == 0) #(50.0);
+      pattern = txen_fall[0][0][txen_fall[0][0].size()-1];
+      #(pattern + 80.0 * bit_ns(rate) - $realtime);
+      wakeup_and_wait(1, result[1], spent[1]);
+    end
+  join
+  #(5000.0);
+  $display("wakeup_collision: outcomes %0d and %0d, %0d WUS on A", result[0], result[1],
+           wire_wus(0, start));
+  if (result[0] >= 0 && result[0] != 3)
+    error($sformatf("node 0: WAKEUP outcome %0d, expected 3 (collision)", result[0]));
+  if (result[1] >= 0 && result[1] != 1)
+    error($sformatf("node 1: WAKEUP outcome %0d, expected 1 (sent)", result[1]));
+  if (wire_wus(0, start) != 3) error("expected one WUS of node 0 and two of node 1 on channel A");
+  require_wakeup_register();
+endtask
