@@ -121,13 +121,14 @@ In what is built, these issues are open.
 
 - MEMBERSHIP_LO, MEMBERSHIP_HI and WAKEUP_STATUS answer SLVERR, so the cluster
   tests membership_agree, membership_crash, membership_passive,
-  wakeup_sleeping, wakeup_traffic and wakeup_collision are marked known. Their
-  checks of the wire and of POC_STATUS pass.
+  membership_recovery, wakeup_sleeping, wakeup_traffic and wakeup_collision
+  are marked known. Their checks of the wire and of POC_STATUS pass.
 - `make model` fails. A faulty coldstart node can make a coldstart node join
   one cycle count behind the others, or bring a plain node into
   NORMAL_ACTIVE alone (findings 1 and 2 of the model check). The cluster test
-  forged_startup replays the first case and passes, so the replay does not
-  reach the model's state.
+  forged_startup replays the first case and passes. Its leader joins two
+  cycles after the others in the same cycle count, so the replay does not
+  reach the model's state, and why was not traced.
 
 - `make ci` takes about 17 minutes on 8 cores, of which `make test` takes
   about 11, longer than the ten minutes aimed at. The two-node static test at
