@@ -54,6 +54,11 @@ formal:
 mutants:
 	@python3 scripts/mutants.py run
 
+# rumur model of startup, integration and membership, outside CI
+.PHONY: model
+model:
+	@bash scripts/run_model.sh $(BUILD)/model
+
 clean:
 	rm -rf $(BUILD)
 

@@ -253,6 +253,35 @@ hot_b                The hot case with another seed
 hot_c                The hot case with another seed
 ==================== ==========================================================================
 
+Membership (membership)
+-----------------------
+
+The testbench drives the time base strobes, the POC state and the frame
+events as those units would, for clusters of 2 to 16 slots with node IDs
+anywhere from 0 to 63. Senders send on A, B or both, with faulty vectors,
+vectors that differ between the channels, stray node IDs, unscheduled
+events and cycles in which this node hears almost nothing. Its own model
+computes R(c), the votes, M(c) with the two-vote quorum, the clique test, the
+vector and the flag, and checks every update at exactly 32 clocks after the
+NIT starts. The testbench plays the POC, so a minority sends it to
+NORMAL_PASSIVE on the next clock, and it returns to NORMAL_ACTIVE at random
+odd cycle ends.
+
+==================== ==========================================================================
+Test                 Checks
+==================== ==========================================================================
+coldstart            Schedules started at cycle 0, the flag from the second full normal cycle
+integrate            Schedules joined in mid-cycle, an empty M and no clique test after the
+                     partial cycle
+random_a             3,000 cycles of random traffic, schedule stops at any point, the last
+                     slot's event after the slot end when the NIT follows directly
+random_b             The random case with another seed
+random_c             The random case with another seed
+long_runs            Runs of 200 cycles without a stop, minorities and returns to active
+reset                Resets at random points of the traffic, the outputs cleared, and a schedule
+                     started in the clock after the reset ends
+==================== ==========================================================================
+
 Protocol operation control (poc)
 --------------------------------
 
@@ -441,6 +470,51 @@ stuck_mid                Channel B held low for 8 cycles of normal operation and
                          node leaves normal operation, status and delivery against the model
 ======================== ======================================================================
 
+Membership and wakeup in the cluster
+------------------------------------
+
+These tests are in the cluster list (``make test-cluster``) and run four nodes:
+three coldstart nodes and a plain node, 300 us cycles and continuous transmit
+buffers. Every host reads POC_STATUS and, early in the static segment of every
+cycle, MEMBERSHIP_LO and MEMBERSHIP_HI, so each read gives M of the cycle
+before. The reference model (Membership prediction in the slot-level model)
+predicts, for fault-free traffic, which nodes sent in each cycle from the
+times at which the hosts saw them enter and leave normal operation. From that
+it gives the membership flag and vector of every frame on the wire and M at
+every read. Times within a fifth of a cycle of a cycle boundary give no
+prediction.
+
+===================== =========================================================================
+Test                  Checks
+===================== =========================================================================
+membership_agree      20 cycles of ordinary traffic. The flag and vector of every frame on
+                      channel A and M at every node against the model, every pair of active
+                      nodes holding the same M for the same cycle, no node passive
+membership_crash      The plain node held in reset for 8 cycles, then configured and run again.
+                      The vectors and M drop it from the cycle after its crash and hold it
+                      again after its return
+membership_passive    Both receivers of one node held idle for 3 cycles. It goes passive
+                      alone, the others stay active, and it returns to active after one good
+                      double cycle once it hears the others again
+membership_recovery   Both channels held low for 1.2 cycles. Every node goes passive, restarts
+                      after 2 silent cycles, and the cluster is back in NORMAL_ACTIVE with one M
+forged_startup        Model finding 1 replayed. The testbench plays the faulty coldstart node
+                      of slot 4 and sends startup frames one cycle count behind the leader. The
+                      active nodes must run one cycle count, so one cluster
+wakeup_sleeping       One node wakes channel A while the others wait in READY: two WUS on A,
+                      none on B, outcome sent, the pattern flagged at every other node and not
+                      at the sender
+wakeup_traffic        WAKEUP into a running cluster: outcome aborted by traffic, no WUS on the
+                      wire, no node of the cluster passive
+wakeup_collision      A second node starts its wakeup in the first node's high phase. The first
+                      reports a collision and leaves out its second WUS, the second reports sent
+===================== =========================================================================
+
+The M checks need MEMBERSHIP_LO and MEMBERSHIP_HI, and the wakeup outcomes
+and flags need WAKEUP_STATUS. Where these registers answer SLVERR, the tests
+still make every check of the wire and of POC_STATUS, and then fail with a
+message that the register checks could not run.
+
 Mutants
 =======
 
@@ -453,6 +527,141 @@ out without a waiver fails the run, and at most two rows may carry a waiver,
 each with its reason. A row leaves the table only when it no longer builds or
 its line is gone, and later draws only add rows. A unit's share of the 30
 mutants joins the table when its own tests first pass.
+
+Model checking
+==============
+
+``make model`` checks coldstart, integration, membership and clique
+avoidance in a rumur model of four nodes, one of them faulty. It installs
+rumur from the Debian packages when it is missing, compiles each generated
+verifier with ``-O2 -mcx16`` and fails on any error, on a verifier that does
+not build and on a run that does not complete within 300 s. It is not part
+of ``make ci``.
+
+The model is a model of the messages. One step is one static slot or the
+NIT, and every good node that runs a schedule moves one position per step.
+Node n owns static slot n + 1. Nodes 0 to 2 are coldstart nodes and node 3
+is a plain node. Each good node handles every message kind in every state
+explicitly, and a message that its state does not expect stops the check.
+The two channels are merged into one, because every startup and membership
+rule reads a frame valid on either channel.
+
+The faulty node sends any header (cycle count and startup flag), with or
+without any vector, and each good node independently receives it as sent,
+with an error flag, or not at all. Its guardian lets it send only in its own
+slot of a schedule that a good node runs, or one CAS after the listen
+timeout of idle bus followed by its key slot for four cycles, which the
+guardian keeps only when a good node runs in step with it.
+
+================ ==============================================================
+Scenario         Start
+================ ==============================================================
+0                Every node reset, the good nodes started by their hosts within
+                 3 steps of each other, any node faulty
+1                Every good node in its first full cycle of NORMAL_ACTIVE after
+                 a startup in which only the coldstart nodes sent, any node
+                 faulty
+2                A formed cluster without a faulty node, in which one node is
+                 reset once at any step and restarted by its host
+================ ==============================================================
+
+================================ ===============================================
+Property                         Holds when
+================================ ===============================================
+At most one cluster              Every good node in NORMAL_ACTIVE or
+                                 NORMAL_PASSIVE is at the same slot and cycle
+Same membership                  Every good node in NORMAL_ACTIVE holds the same
+                                 M after every step
+Normal operation                 From every reachable state some continuation
+                                 brings every good node to NORMAL_ACTIVE (rumur
+                                 liveness)
+No deadlock                      No reachable state in which every step leaves
+                                 the state unchanged
+Message table                    No CAS reaches a node in NORMAL_ACTIVE, and no
+                                 frame of a good node reaches a node in normal
+                                 operation outside its schedule
+================================ ===============================================
+
+The model follows *Stanger-TTCC protocol*, section Membership and clique
+avoidance, including the own vector voting, the empty M and the missing
+clique test after a partial cycle, and the clique test in NORMAL_PASSIVE. It
+decides these points, which the specification leaves open:
+
+* A kept even startup frame whose pair has not arrived one cycle later is
+  dropped, so the next even startup frame can be kept. Kept for good, an
+  unpaired startup frame of the faulty node would block integration
+  (KEEP_FIRST_FOREVER in the model).
+* A coldstart node in collision resolution aborts on a good startup frame
+  from another node whatever its slot and cycle count.
+* A CAS reaching a node that checks or joins is ignored.
+
+It leaves out clock synchronization (no correction ever fails, so the passive
+and halt limits never act), noise, stuck channels and the noise timeout, the
+dynamic segment, the symbol window, wakeup, a fault on one channel only, a
+faulty node that sends another node's ID, good nodes started more than 3
+steps apart, more than one reset and cycle counts beyond 4.
+
+There is no pipeline model, because no rule reads protocol state and writes
+it later within a step. Frame events change R(c) and the vote counts during
+the static segment. M, the minority flag and the vector of the next cycle
+are written at the cycle end, and the startup decisions at the start of the
+NIT. The NIT separates the last frame event of one cycle from the first of
+the next, so the only ordering the RTL must keep is that the frame event of
+the last static slot is counted before M is resolved.
+
+Two rules that the specification does not contain can be switched on in the
+model: STARTUP_FIT fails a cycle of CONSISTENCY_CHECK, JOIN or
+INTEGRATION_CONSISTENCY when frames from other nodes that do not fit the
+schedule are at least as many as the valid startup frames from other nodes,
+and SENDERS_AGREE checks the membership only among the active nodes that
+sent their own vector in the cycle.
+
+Findings
+--------
+
+The model as written fails. Each counterexample is listed with the test
+that repeats it.
+
+#. Scenario 0, faulty coldstart node 3 in slot 4. Nodes 0 to 2 coldstart
+   together, node 0 leads and nodes 1 and 2 integrate. In cycle 1 the faulty
+   node sends a startup frame with cycle count 0, which aborts node 0, and
+   then startup frames with counts 1 and 2 one cycle apart. Nodes 1 and 2
+   join each other and reach NORMAL_ACTIVE. Node 0 integrates on the faulty
+   pair, passes JOIN on the faulty node's frames alone and runs one cycle
+   count behind: two clusters at the same slot phase.
+#. Scenario 0, faulty coldstart node 2. Node 1 leads, node 0 joins and node
+   3 integrates. The faulty node aborts node 1 with a startup frame that only
+   node 1 receives, and gives node 3 its second sender in each check cycle.
+   Node 3 reaches NORMAL_ACTIVE while node 0 fails JOIN. Node 3 is then
+   active alone with an empty M, clique avoidance never counts a rejection,
+   and nodes 0 and 1 start a second cluster around it. Their CAS reaches the
+   active node 3.
+#. Scenario 1, any faulty node, with M(c) holding i when more votes on i
+   are yes than no. In the first full normal cycle no good node sends a
+   vector yet, and the faulty node sends a vector that only node 0 receives.
+   Node 0 resolves M = {0} and the others resolve an empty M, so active
+   nodes differ at the cycle end. The two-vote quorum of *Stanger-TTCC
+   protocol*, section Resolution, removes this case, and the model now
+   follows it (QUORUM). With a quorum of 1 the counterexample returns.
+
+Reading the rules for the model also showed that frame processing keys R(c)
+on the node ID in the header, which nothing checks against the slot, so a
+faulty node can mark another node as received.
+
+================ ============ ========== =====================================
+Scenario         States       Time (s)   Result of ``make model``
+================ ============ ========== =====================================
+0                1,036,965    155        Fails at finding 1 (frame of another
+                                         schedule reaches an active node)
+1                117,101      15         Passes
+2                1,591        1          Passes
+================ ============ ========== =====================================
+
+Run with one faulty node at a time, scenario 0 fails at finding 1 with node
+3 faulty (212,109 states) and at finding 2 with node 2 faulty (269,564
+states). With nodes 0 and 1 faulty it had passed 300,000 states without an
+error when its time limit stopped it, so scenario 0 has not yet been
+explored to the end.
 
 Planned
 =======
@@ -468,13 +677,9 @@ Bus guardian
     start against the guardian, during traffic.
 
 Membership
-    A node rejoining after a reset, a faulty sender received by half the
-    cluster, and a partition by a star fault, each ending with the same
-    membership in every active node.
-
-Passive recovery
-    One disturbed cycle that sends every node passive, and the cluster
-    restarting once it has passed.
+    A faulty sender received by half the cluster, a partition by a star
+    fault, and model finding 2 (a plain node that reaches NORMAL_ACTIVE alone
+    with the faulty node's help) at the top level.
 
 Dynamic segment
     The dynamic slot counters of all nodes agree when a frame ends on a
@@ -497,10 +702,6 @@ Formal proofs
     bgen_n_o is low exactly two ticks after the window condition of
     *Stanger-TTCC protocol*, section Windows, holds, and high otherwise. It
     does not cover the time base or the state machine that feed that unit.
-
-Model checking
-    A rumur model of coldstart, integration and clique avoidance for four
-    nodes with one faulty.
 
 Coverage
     Line, branch and cover-point coverage with every exclusion given a reason.

@@ -88,6 +88,12 @@ module stg_ttcc
   logic [1:0]       mts_pending;
   logic [1:0]       mts_sent;
   logic [1:0]       mts_rx;
+  logic             minority;
+  logic             mem_flag;
+  logic             majority;
+  logic             wus_mute;
+  logic [1:0]       enc_txd;
+  logic [1:0]       enc_txen_n;
 
   // Release the engine reset synchronously
   stg_rst_sync u_rst_sync (
@@ -161,8 +167,11 @@ module stg_ttcc
     .frame_evt_i (frame_evt),
     .corr_ok_i   (corr_ok),
     .corr_fail_i (corr_fail),
-    .minority_i  (1'b0),
+    .minority_i  (minority),
+    .majority_i  (majority),
     .poc_o       (poc),
+    .poc_evt_o   (poc_evt),
+    .wus_mute_o  (wus_mute),
     .tb_init_o   (tb_init),
     .cmd_refused_o(cmd_refused),
     .cfg_err_o   (cfg_err),
@@ -215,16 +224,20 @@ module stg_ttcc
       .tx_req_i   (tx_req[ch]),
       .tx_go_i    (tx_go[ch]),
       .cas_go_i   (cas_go[ch]),
-      .wus_go_i   (wus_go[ch]),
+      .wus_go_i   (wus_go[ch] && cfg.wakeup_channel == 1'(ch)),
       .vector_i   (tx_vector),
       .fetch_req_o(fetch_req[ch]),
       .fetch_rsp_i(fetch_rsp[ch]),
-      .txd_o      (txd_o[ch]),
-      .txen_n_o   (txen_n_o[ch]),
+      .txd_o      (enc_txd[ch]),
+      .txen_n_o   (enc_txen_n[ch]),
       .busy_o     (enc_busy[ch]),
       .done_o     (enc_done[ch]),
       .underrun_o (enc_underrun[ch])
     );
+
+    // Hold the line released for the rest of a wakeup pattern that was stopped
+    assign txd_o[ch]    = enc_txd[ch] || wus_mute;
+    assign txen_n_o[ch] = enc_txen_n[ch] || wus_mute;
   end
 
   // Frame processing
@@ -251,6 +264,7 @@ module stg_ttcc
     .cfg_i       (cfg),
     .tb_i        (tb),
     .poc_i       (poc),
+    .mem_flag_i  (mem_flag),
     .match_req_o (match_req),
     .match_ready_i(match_ready),
     .match_rsp_i (match_rsp),
@@ -285,18 +299,29 @@ module stg_ttcc
     .evt_o              (mh_evt)
   );
 
-  // Membership vector for transmitted frames, sent once membership exists
-  assign tx_vector = '0;
+  // Membership and clique avoidance
+  stg_membership u_membership (
+    .clk_i      (clk_i),
+    .rst_n_i    (rst_n),
+    .cfg_i      (cfg),
+    .tb_i       (tb),
+    .poc_i      (poc),
+    .frame_evt_i(frame_evt),
+    .tx_vector_o(tx_vector),
+    .mem_flag_o (mem_flag),
+    .minority_o (minority),
+    .majority_o (majority),
+    .status_o   (mem_status)
+  );
 
   // Host interface sources of units not yet in this build
-  assign poc_evt = '0;
-  assign mem_status = '0;
   assign mts_sent = 2'b00;
   assign mts_rx = 2'b00;
 
   // Keep media test symbol requests until the encoders take them
   logic unused_mts_pending;
   assign unused_mts_pending = ^mts_pending;
+
   // Local bus guardian on its own clock
   stg_guardian u_guardian (
     .clk_i        (clk_i),
