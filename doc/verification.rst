@@ -512,12 +512,16 @@ NIT. The NIT separates the last frame event of one cycle from the first of
 the next, so the only ordering the RTL must keep is that the frame event of
 the last static slot is counted before M is resolved.
 
-Two rules that the specification does not contain can be switched on in the
-model: STARTUP_FIT fails a cycle of CONSISTENCY_CHECK, JOIN or
+Rules that the specification does not contain can be switched on in the
+model. STARTUP_FIT fails a cycle of CONSISTENCY_CHECK, JOIN or
 INTEGRATION_CONSISTENCY when frames from other nodes that do not fit the
-schedule are at least as many as the valid startup frames from other nodes,
-and SENDERS_AGREE checks the membership only among the active nodes that
-sent their own vector in the cycle.
+schedule are at least as many as the valid startup frames from other nodes.
+JOIN_OTHERS sets how many other nodes CONSISTENCY_CHECK and JOIN must hear
+in each cycle (1 as specified). SENDERS_AGREE checks the membership only
+among the active nodes that sent their own vector in the cycle. Run with node
+3 faulty and then node 2 faulty, neither STARTUP_FIT nor a JOIN_OTHERS of 2
+removes findings 1 and 2. With either rule the faulty node still leads a
+single good coldstart node into NORMAL_ACTIVE on its own frames.
 
 Findings
 --------

@@ -23,6 +23,9 @@ const
   -- other nodes that do not fit its schedule are at least as many as the
   -- valid startup frames from other nodes
   STARTUP_FIT: false;
+  -- Valid startup frames from other nodes that CONSISTENCY_CHECK and JOIN need
+  -- in each cycle, 1 as specified
+  JOIN_OTHERS: 1;
   -- Proposed: the membership invariant holds among active nodes that sent
   -- their own vector in the cycle
   SENDERS_AGREE: false;
@@ -367,7 +370,7 @@ begin
       n.poc := CONSISTENCY_CHECK;
     end;
   case CONSISTENCY_CHECK:
-    if count(n.seen) = 0 | (STARTUP_FIT & n.misfit >= count(n.seen)) then
+    if count(n.seen) < JOIN_OTHERS | (STARTUP_FIT & n.misfit >= count(n.seen)) then
       stop_schedule(n, LISTEN);
     elsif n.cycle = 3 then
       enter_normal(n, true);
@@ -380,7 +383,7 @@ begin
       n.poc := INTEGRATION_CONSISTENCY;
     end;
   case JOIN:
-    if count(n.seen) = 0 | (STARTUP_FIT & n.misfit >= count(n.seen)) then
+    if count(n.seen) < JOIN_OTHERS | (STARTUP_FIT & n.misfit >= count(n.seen)) then
       stop_schedule(n, LISTEN);
     elsif n.phase = 1 then
       enter_normal(n, true);

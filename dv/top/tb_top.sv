@@ -391,6 +391,7 @@ module tb_top #(
       "membership_passive": test_membership_passive();
       "membership_recovery": test_membership_recovery();
       "forged_startup": test_forged_startup();
+      "lone_plain": test_lone_plain();
       "wakeup_sleeping": test_wakeup_sleeping();
       "wakeup_traffic": test_wakeup_traffic();
       "wakeup_collision": test_wakeup_collision();

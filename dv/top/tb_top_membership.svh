@@ -703,3 +703,112 @@ task automatic test_wakeup_collision();
   if (wire_wus(0, start) != 3) error("expected one WUS of node 0 and two of node 1 on channel A");
   require_wakeup_register();
 endtask
+
+// Model finding 2. The testbench plays the faulty coldstart node of slot 3 and hides its frames
+// from chosen receivers. Its startup frame in cycle 1 reaches only the leader, node 0, which
+// aborts. In cycle 2 every node hears it, in cycle 3 only the plain node 3 does, so the joiner,
+// node 1, fails JOIN while node 3 counts two senders in both of its check cycles. Every good
+// node must still reach normal operation, and no node may be active alone.
+task automatic test_lone_plain();
+  realtime t0;
+  realtime start;
+  realtime quiet_from;
+  int forged;
+  bit all_active;
+  int active;
+  forged = 2;
+  set_roles("ccpp");
+  role[forged] = RoleColdstart;
+  for (int n = 0; n < nodes; n++) clk_ppb[n] = 0;
+  setup_cluster(4, 300, 4, 1'b0);
+  foreach (model.buffers[n]) foreach (model.buffers[n][i]) model.buffers[n][i].continuous = 1'b1;
+  watchdog_cycles = longint'(200) * longint'(node_cfg[0].cycle_len) * 80;
+  quick_bring_up = 1'b1;
+  power_up();
+  crash_node(forged, CrashReset);
+  for (int n = 0; n < nodes; n++) begin
+    if (n == forged) continue;
+    fork
+      automatic int node = n;
+      begin
+        configure_node(node);
+        set_poc_limits(node, 0, 0, 1, 0);
+      end
+    join_none
+  end
+  wait fork;
+  for (int n = 0; n < nodes; n++) begin
+    if (n == forged) continue;
+    fork
+      automatic int node = n;
+      run_node(node);
+    join_none
+  end
+  wait fork;
+  start_services();
+  start_member_watch();
+
+  start = $realtime;
+  while (txen_fall[0][0].size() < 2 && $realtime - start < 20.0 * real'(cycle_ns(0)))
+    #(real'(poll_ns));
+  if (txen_fall[0][0].size() < 2) fail_now("node 0 never led a startup");
+  t0 = txen_fall[0][0][1];
+  $display("%t node 0 leads, its cycle 0 action point at %0.1f ns", $realtime, t0);
+
+  // Faulty startup frames in slot 3 of cycles 1 to 3, each hidden from some receivers
+  for (int k = 1; k <= 3; k++) begin
+    header_t h;
+    byte unsigned payload[$];
+    realtime at;
+    bit [3:0] hidden;
+    hidden = k == 1 ? 4'b1010 : (k == 2 ? 4'b0000 : 4'b0010);
+    at = t0 + real'(k) * real'(cycle_ns(0)) + real'(2 * node_cfg[0].slot_len) * 1000.0;
+    if (at - 2000.0 > $realtime) #(at - 2000.0 - $realtime);
+    for (int n = 0; n < nodes; n++) begin
+      if (!hidden[n]) continue;
+      rx_force[n][0] = 2'd2;
+      rx_force[n][1] = 2'd2;
+    end
+    #(at - $realtime);
+    h.sync = 1'b1;
+    h.startup = 1'b1;
+    h.null_frame = 1'b0;
+    h.membership = 1'b0;
+    h.slot_id = 3;
+    h.cycle = k;
+    h.length = 4;
+    h.node_id = node_cfg[forged].node_id;
+    payload = {};
+    for (int i = 0; i < 8; i++) payload.push_back(8'(16 * k + i));
+    fork
+      inject_frame(0, h, payload, node_cfg[0].tss_len, bit_ns(rate), -1, -1);
+      inject_frame(1, h, payload, node_cfg[0].tss_len, bit_ns(rate), -1, -1);
+    join
+    #(3000.0);
+    for (int n = 0; n < nodes; n++) begin
+      rx_force[n][0] = 2'd0;
+      rx_force[n][1] = 2'd0;
+    end
+  end
+
+  // The faulty node is silent from now on, and every good node must reach normal operation
+  quiet_from = $realtime;
+  all_active = 1'b0;
+  while (!all_active && $realtime - quiet_from < 30.0 * real'(cycle_ns(0))) begin
+    #(real'(cycle_ns(0)));
+    all_active = 1'b1;
+    active = 0;
+    for (int n = 0; n < nodes; n++) begin
+      if (n == forged) continue;
+      if (last_state[n] == PocNormalActive) active++;
+      else all_active = 1'b0;
+    end
+    if (!all_active && active > 0 && $realtime - quiet_from > 10.0 * real'(cycle_ns(0)))
+      $display("%t %0d good nodes active while the others are not", $realtime, active);
+  end
+  end_membership_test();
+  for (int n = 0; n < nodes; n++)
+    if (n != forged) $display("lone_plain: node %0d ends in %s", n, last_state[n].name());
+  if (!all_active)
+    error("the good nodes did not all reach normal operation within 30 cycles of the fault");
+endtask
