@@ -100,8 +100,8 @@ yet. *Stanger-TTCC verification* describes each test.
        Unit testbench membership, tests random_a to random_c, integrate and
        reset. Cluster tests membership_agree, membership_crash (a node
        rejoining after a reset), membership_passive (a node cut off from the
-       others goes passive alone) and forged_startup. A faulty sender seen by
-       half the cluster and a partition by a star fault: planned.
+       others goes passive alone), forged_startup and lone_plain. A faulty sender
+       seen by half the cluster and a partition by a star fault: planned.
    * - DR-08
      - A corrupt second frame in a static slot overwrites the transient buffer
        after a valid first frame, and the first frame's header is committed

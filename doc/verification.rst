@@ -404,6 +404,10 @@ membership_recovery   Both channels held low for 1.2 cycles. Every node goes pas
 forged_startup        Model finding 1 replayed. The testbench plays the faulty coldstart node
                       of slot 4 and sends startup frames one cycle count behind the leader. The
                       active nodes must run one cycle count, so one cluster
+lone_plain            Model finding 2 replayed. The testbench plays the faulty coldstart node
+                      of slot 3 and hides its startup frames from chosen receivers in cycles
+                      1 to 3, then falls silent. Every good node must reach NORMAL_ACTIVE
+                      within 30 cycles
 wakeup_sleeping       One node wakes channel A while the others wait in READY: two WUS on A,
                       none on B, outcome sent, the pattern flagged at every other node and not
                       at the sender
@@ -584,9 +588,8 @@ Bus guardian
     start against the guardian, during traffic.
 
 Membership
-    A faulty sender received by half the cluster, a partition by a star
-    fault, and model finding 2 (a plain node that reaches NORMAL_ACTIVE alone
-    with the faulty node's help) at the top level.
+    A faulty sender received by half the cluster and a partition by a star
+    fault.
 
 Dynamic segment
     The dynamic slot counters of all nodes agree when a frame ends on a
