@@ -619,6 +619,7 @@ function automatic void check_wire(realtime from_ns, realtime to_ns, output int 
       int slot;
       int cycle;
       int sender;
+      int membership;
       frame_plan_t p;
       f = wire_frames[ch][i];
       if (f.start_ns < from_ns || f.start_ns > to_ns) continue;
@@ -669,11 +670,16 @@ function automatic void check_wire(realtime from_ns, realtime to_ns, output int 
               ));
         continue;
       end
+      // Predict the membership flag from the time the sender entered normal operation
+      membership = model.flagged_in(sender, f.start_ns - real'((slot - 1) *
+                                    node_cfg[sender].slot_len + node_cfg[sender].action_point) *
+                                    1000.0, real'(cycle_ns(sender)));
       if (f.header[39] != p.header.sync || f.header[38] != p.header.startup ||
-          f.header[37] != p.header.null_frame || f.header[36] != p.header.membership ||
+          f.header[37] != p.header.null_frame ||
+          (membership != 2 && f.header[36] != membership[0]) ||
           int'(f.header[18:12]) != p.header.length || f.header[5:0] != 0)
         error($sformatf(
-              "channel %s slot %0d cycle %0d: header %010h, expected flags %0d%0d%0d0 length %0d",
+              "channel %s slot %0d cycle %0d: header %010h, expected flags %0d%0d%0d%0d length %0d",
               ch ? "B" : "A",
               slot,
               cycle,
@@ -681,6 +687,7 @@ function automatic void check_wire(realtime from_ns, realtime to_ns, output int 
               p.header.sync,
               p.header.startup,
               p.header.null_frame,
+              membership,
               p.header.length
               ));
     end

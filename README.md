@@ -128,7 +128,10 @@ In what is built, these issues are open.
   NORMAL_ACTIVE alone (findings 1 and 2 of the model check). The cluster test
   forged_startup replays the first case and passes. Its leader joins two
   cycles after the others in the same cycle count, so the replay does not
-  reach the model's state, and why was not traced.
+  reach the model's state, and why was not traced. The cluster test
+  lone_plain replays the second case and fails as predicted: the plain node
+  stays active alone and the coldstart nodes stay in STARTUP, so it is marked
+  known.
 
 - `make ci` takes about 17 minutes on 8 cores, of which `make test` takes
   about 11, longer than the ten minutes aimed at. The two-node static test at
