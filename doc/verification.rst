@@ -541,8 +541,8 @@ that repeats it.
    pair, passes JOIN on the faulty node's frames alone and runs one cycle
    count behind: two clusters at the same slot phase. The cluster test
    forged_startup replays this with the testbench as the faulty node and
-   passes, because there the leader joins the others in their cycle count.
-   The model abstracts timing, so the replay does not reach the same state.
+   passes: there the leader joins the others two cycles late in their cycle
+   count. Why the replay does not reach the model's state was not traced.
 #. Scenario 0, faulty coldstart node 2. Node 1 leads, node 0 joins and node
    3 integrates. The faulty node aborts node 1 with a startup frame that only
    node 1 receives, and gives node 3 its second sender in each check cycle.
@@ -550,8 +550,8 @@ that repeats it.
    active alone with an empty M, clique avoidance never counts a rejection,
    and nodes 0 and 1 start a second cluster around it. Their CAS reaches the
    active node 3. The cluster test lone_plain replays this and fails: node 3
-   stays active alone, and nodes 0 and 1 never leave STARTUP because node 3's
-   frames keep restarting their listen timeout.
+   stays active alone, and nodes 0 and 1 stay in STARTUP for the 30 cycles
+   that the test waits.
 #. Scenario 1, any faulty node, with M(c) holding i when more votes on i
    are yes than no. In the first full normal cycle no good node sends a
    vector yet, and the faulty node sends a vector that only node 0 receives.
