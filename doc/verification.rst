@@ -451,7 +451,8 @@ Node n owns static slot n + 1. Nodes 0 to 2 are coldstart nodes and node 3
 is a plain node. Each good node handles every message kind in every state
 explicitly, and a message that its state does not expect stops the check.
 The two channels are merged into one, because every startup and membership
-rule reads a frame valid on either channel.
+rule reads a frame valid on either channel. Fields that a state does not use
+are left undefined, so that states differing only in them are one state.
 
 The faulty node sends any header (cycle count and startup flag), with or
 without any vector, and each good node independently receives it as sent,
