@@ -501,6 +501,10 @@ membership_recovery   Both channels held low for 1.2 cycles. Every node goes pas
 forged_startup        Model finding 1 replayed. The testbench plays the faulty coldstart node
                       of slot 4 and sends startup frames one cycle count behind the leader. The
                       active nodes must run one cycle count, so one cluster
+lone_plain            Model finding 2 replayed. The testbench plays the faulty coldstart node
+                      of slot 3 and hides its startup frames from chosen receivers in cycles
+                      1 to 3, then falls silent. Every good node must reach NORMAL_ACTIVE
+                      within 30 cycles
 wakeup_sleeping       One node wakes channel A while the others wait in READY: two WUS on A,
                       none on B, outcome sent, the pattern flagged at every other node and not
                       at the sender
@@ -544,7 +548,8 @@ Node n owns static slot n + 1. Nodes 0 to 2 are coldstart nodes and node 3
 is a plain node. Each good node handles every message kind in every state
 explicitly, and a message that its state does not expect stops the check.
 The two channels are merged into one, because every startup and membership
-rule reads a frame valid on either channel.
+rule reads a frame valid on either channel. Fields that a state does not use
+are left undefined, so that states differing only in them are one state.
 
 The faulty node sends any header (cycle count and startup flag), with or
 without any vector, and each good node independently receives it as sent,
@@ -609,12 +614,16 @@ NIT. The NIT separates the last frame event of one cycle from the first of
 the next, so the only ordering the RTL must keep is that the frame event of
 the last static slot is counted before M is resolved.
 
-Two rules that the specification does not contain can be switched on in the
-model: STARTUP_FIT fails a cycle of CONSISTENCY_CHECK, JOIN or
+Rules that the specification does not contain can be switched on in the
+model. STARTUP_FIT fails a cycle of CONSISTENCY_CHECK, JOIN or
 INTEGRATION_CONSISTENCY when frames from other nodes that do not fit the
-schedule are at least as many as the valid startup frames from other nodes,
-and SENDERS_AGREE checks the membership only among the active nodes that
-sent their own vector in the cycle.
+schedule are at least as many as the valid startup frames from other nodes.
+JOIN_OTHERS sets how many other nodes CONSISTENCY_CHECK and JOIN must hear
+in each cycle (1 as specified). SENDERS_AGREE checks the membership only
+among the active nodes that sent their own vector in the cycle. Run with node
+3 faulty and then node 2 faulty, neither STARTUP_FIT nor a JOIN_OTHERS of 2
+removes findings 1 and 2. With either rule the faulty node still leads a
+single good coldstart node into NORMAL_ACTIVE on its own frames.
 
 Findings
 --------
@@ -628,14 +637,19 @@ that repeats it.
    then startup frames with counts 1 and 2 one cycle apart. Nodes 1 and 2
    join each other and reach NORMAL_ACTIVE. Node 0 integrates on the faulty
    pair, passes JOIN on the faulty node's frames alone and runs one cycle
-   count behind: two clusters at the same slot phase.
+   count behind: two clusters at the same slot phase. The cluster test
+   forged_startup replays this with the testbench as the faulty node and
+   passes: there the leader joins the others two cycles late in their cycle
+   count. Why the replay does not reach the model's state was not traced.
 #. Scenario 0, faulty coldstart node 2. Node 1 leads, node 0 joins and node
    3 integrates. The faulty node aborts node 1 with a startup frame that only
    node 1 receives, and gives node 3 its second sender in each check cycle.
    Node 3 reaches NORMAL_ACTIVE while node 0 fails JOIN. Node 3 is then
    active alone with an empty M, clique avoidance never counts a rejection,
    and nodes 0 and 1 start a second cluster around it. Their CAS reaches the
-   active node 3.
+   active node 3. The cluster test lone_plain replays this and fails: node 3
+   stays active alone, and nodes 0 and 1 stay in STARTUP for the 30 cycles
+   that the test waits.
 #. Scenario 1, any faulty node, with M(c) holding i when more votes on i
    are yes than no. In the first full normal cycle no good node sends a
    vector yet, and the faulty node sends a vector that only node 0 receives.
@@ -677,9 +691,8 @@ Bus guardian
     start against the guardian, during traffic.
 
 Membership
-    A faulty sender received by half the cluster, a partition by a star
-    fault, and model finding 2 (a plain node that reaches NORMAL_ACTIVE alone
-    with the faulty node's help) at the top level.
+    A faulty sender received by half the cluster and a partition by a star
+    fault.
 
 Dynamic segment
     The dynamic slot counters of all nodes agree when a frame ends on a
