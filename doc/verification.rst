@@ -187,8 +187,17 @@ Host interface (host_if)
 ------------------------
 
 A register model built from the register map predicts every response and
-register value. The testbench answers the register bus of the message handler
-with a random latency.
+register value, the interrupt lines, the timers and the status vectors. The
+testbench answers the register bus of the message handler with a random
+latency. In the random tests a time base model runs cycles of random length
+with a static segment end and macroticks every few clocks, and the timer
+registers are written with settings that fire within those cycles.
+
+The stimulus keeps to what the units around the host interface produce. The
+time base shows position 0 while the schedule is stopped, slot results come
+only while it runs and only for slots of the configured static segment, and
+the membership vector changes only with its update strobe. What the host
+reads in those cases is therefore checked at the top level as well.
 
 ==================== ==========================================================================
 Test                 Checks
@@ -196,10 +205,14 @@ Test                 Checks
 reset                Reset values of every register, and an access in the first cycle after
                      each reset
 registers            Byte strobes, locked, read-only, unmapped, unaligned and guardian
-                     accesses, commands, W1C clears, error and interrupt sources
-same_cycle           A read and a write of one register accepted together, local and
+                     accesses, commands, W1C clears, error and interrupt sources, channel
+                     slot registers and error counters up to saturation, both absolute timers
+                     and the relative timer, the membership and time holding registers,
+                     wakeup status and media test symbol requests
+same_cycle           A read and a write of one register accepted together, local, timer and
                      forwarded, with AW and W in either order
-random_a             300,000 random accesses with backpressure, status events and resets
+random_a             300,000 random accesses with backpressure, status events, timers firing
+                     in a running time base, timer writes in a firing clock and resets
 random_b             The random case with another seed
 random_c             The random case with another seed
 header               The C register header compiles alone and matches the map and the
@@ -373,7 +386,32 @@ noise                 Every receive sample inverted at 1e-3 and injected cut and
                       frames, 5,000 frames with at least 99.9% accepted and no wrong content
 noise_254             The noise case with payloads spread from 0 to 254 bytes, the longest
                       included
+timer_abs             Both absolute timers of both nodes in four rounds, continuous and
+                      single-shot, repetitions 0 to 2 and 7, each timer on its own line and
+                      the lines swapped: every firing against the model's cycles at irq_o
+timer_rel             The relative timer in CONFIG and in normal operation, continuous,
+                      single-shot and counts of 0 and 1 on both lines, then a write and a
+                      read of each timer register accepted at one clock edge
+reset_regs            A clk_i reset of one node for every new register, the register read at
+                      its reset value and another one written in the first cycle after the
+                      release, then read back
 ===================== =========================================================================
+
+The timer tests stop the host services once both nodes are in normal
+operation, so that each host port serves the test alone. Every rise of an
+interrupt line is timed where it happens, and the host then reads
+CYCLE_STATUS and IRQ_STATUS and clears the timer bits. The reference model
+lists the cycles in which an absolute timer must fire between its enable and
+its disable. A firing within 2 MT of either write is optional, because the
+write lands at an uncertain macrotick. An absolute timer passes when it fires
+in exactly the listed cycles, each time on its own line, with the macrotick
+read back at most 1 MT past the configured one, and with firings a whole
+number of nominal cycles apart within 1 us at irq_o. A single-shot timer must
+fire once and read back with its enable bit cleared. A relative timer passes
+when its first firing comes between count - 1 and count macroticks after the
+write, and every later one count macroticks after the previous within 1 us.
+In CONFIG it counts nominal macroticks, and CYCLE_STATUS, TIME_LO and TIME_HI
+must read 0 there.
 
 Cluster tests
 -------------

@@ -485,4 +485,76 @@ package stg_dv_model_pkg;
     endfunction
   endclass
 
+  // Host timer settings, one field per register field
+  typedef struct {
+    bit enable;
+    bit continuous;
+    int macrotick;
+    int cycle_base;
+    int repetition;
+  } abs_timer_t;
+
+  typedef struct {
+    bit enable;
+    bit continuous;
+    int count;
+  } rel_timer_t;
+
+  // Expected firing of an absolute timer, optional near the edges of the observed window
+  typedef struct {
+    int cycle;
+    bit optional;
+  } timer_firing_t;
+
+  function automatic logic [31:0] abs_timer_word(abs_timer_t t);
+    return {
+      t.enable, t.continuous, 3'b0, 3'(t.repetition), 2'b0, 6'(t.cycle_base), 2'b0, 14'(t.macrotick)
+    };
+  endfunction
+
+  function automatic logic [31:0] rel_timer_word(rel_timer_t t);
+    return {t.enable, t.continuous, 6'b0, 24'(t.count)};
+  endfunction
+
+  // Cycle selection as for buffer matching, a repetition of 7 acting as 6
+  function automatic bit timer_selects(abs_timer_t t, int cycle);
+    int mask;
+    mask = (1 << (t.repetition > 6 ? 6 : t.repetition)) - 1;
+    return (cycle & mask) == (t.cycle_base & mask);
+  endfunction
+
+  // Firings of an absolute timer enabled between two schedule positions and disabled between
+  // two later ones, each position an unwrapped cycle and a macrotick. A firing within slack
+  // macroticks of an uncertain span is optional. A single-shot timer fires at the first
+  // selected macrotick only, so its list ends after the first firing that is not optional.
+  function automatic void abs_timer_firings(abs_timer_t t, int cycle_len, int on_from[2],
+                                            int on_to[2], int off_from[2], int off_to[2],
+                                            int slack, output timer_firing_t list[$]);
+    longint on_begin;
+    longint on_end;
+    longint off_begin;
+    longint off_end;
+    list = {};
+    if (!t.enable || t.macrotick >= cycle_len) return;
+    on_begin  = longint'(on_from[0]) * cycle_len + on_from[1] - slack;
+    on_end    = longint'(on_to[0]) * cycle_len + on_to[1] + slack;
+    off_begin = longint'(off_from[0]) * cycle_len + off_from[1] - slack;
+    off_end   = longint'(off_to[0]) * cycle_len + off_to[1] + slack;
+    for (int c = on_from[0]; c <= off_to[0]; c++) begin
+      longint at;
+      timer_firing_t f;
+      at = longint'(c) * cycle_len + t.macrotick;
+      if (!timer_selects(t, c % 64) || at < on_begin || at > off_end) continue;
+      f.cycle = c;
+      f.optional = at <= on_end || at >= off_begin;
+      list.push_back(f);
+      if (!t.continuous && !f.optional) break;
+    end
+  endfunction
+
+  // Macroticks from a start of the relative timer to each firing, count 0 acting as 1
+  function automatic int rel_timer_period(rel_timer_t t);
+    return t.count == 0 ? 1 : t.count;
+  endfunction
+
 endpackage

@@ -63,6 +63,8 @@ module tb_top #(
   logic [1:0] txen_n_all[MaxNodes];
   logic [1:0] bgen_n_all[MaxNodes];
   logic [1:0] irq_all[MaxNodes];
+  realtime irq_rise_at[MaxNodes][2];
+  int irq_rises[MaxNodes][2];
   bit check_drivers;
   int driver_overlaps;
 
@@ -208,9 +210,18 @@ module tb_top #(
 
     always @(posedge clk[n]) clk_count[n] <= clk_count[n] + 1;
 
+    // Time each rise of an interrupt line
+    for (genvar line = 0; line < 2; line++) begin : g_irq
+      always @(posedge irq[line]) begin
+        irq_rise_at[n][line] = $realtime;
+        irq_rises[n][line]++;
+      end
+    end
+
     initial begin
       clk_count[n] = 0;
       axi_vif[n]   = u_axi;
+      irq_rises[n] = '{0, 0};
     end
   end
 
@@ -342,6 +353,7 @@ module tb_top #(
   `include "tb_top_faults.svh"
   `include "tb_top_cluster.svh"
   `include "tb_top_targets.svh"
+  `include "tb_top_timers.svh"
 
   // Test selection
   initial begin
@@ -385,6 +397,9 @@ module tb_top #(
       "collision": test_collision();
       "stuck": test_stuck();
       "three_sync": test_three_sync();
+      "timer_abs": test_timer_abs();
+      "timer_rel": test_timer_rel();
+      "reset_regs": test_reset_regs();
       default: fail_now($sformatf("unknown or missing test name \"%s\" (+test=<name>)", test_name));
     endcase
     finish_test();

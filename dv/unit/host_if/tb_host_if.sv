@@ -7,6 +7,9 @@ module tb_host_if;
 
   localparam logic [1:0] Okay = 2'b00;
   localparam logic [1:0] SlvErr = 2'b10;
+  localparam int IrqBits = 21;
+  localparam int SyncWords = 8;
+  localparam int SyncEntries = 15;
 
   // Register kinds of the map
   typedef enum int {
@@ -14,7 +17,9 @@ module tb_host_if;
     KindWo,
     KindRw,
     KindCfg,
-    KindW1c
+    KindW1c,
+    KindClear,
+    KindMts
   } reg_kind_e;
 
   typedef struct {
@@ -94,6 +99,13 @@ module tb_host_if;
   logic [1:0] enc_underrun = '0;
   logic lock_late = 1'b0;
   stg_mh_evt_t mh_evt = '0;
+  stg_sync_evt_t cs_reading = '0;
+  stg_poc_evt_t poc_evt = '0;
+  stg_mem_status_t mem_status = '0;
+  stg_bg_evt_t bg_evt = '0;
+  logic [1:0] mts_pending;
+  logic [1:0] mts_sent = '0;
+  logic [1:0] mts_rx = '0;
   stg_rbus_req_t rbus_req;
   stg_rbus_rsp_t rbus_rsp = '0;
   logic [1:0] irq;
@@ -136,13 +148,13 @@ module tb_host_if;
       .enc_underrun_i     (enc_underrun),
       .lock_late_i        (lock_late),
       .mh_evt_i           (mh_evt),
-      .cs_reading_i       ('0),
-      .poc_evt_i          ('0),
-      .mem_status_i       ('0),
-      .bg_evt_i           ('0),
-      .mts_pending_o      (),
-      .mts_sent_i         (2'b00),
-      .mts_rx_i           (2'b00),
+      .cs_reading_i       (cs_reading),
+      .poc_evt_i          (poc_evt),
+      .mem_status_i       (mem_status),
+      .bg_evt_i           (bg_evt),
+      .mts_pending_o      (mts_pending),
+      .mts_sent_i         (mts_sent),
+      .mts_rx_i           (mts_rx),
       .rbus_req_o         (rbus_req),
       .rbus_rsp_i         (rbus_rsp),
       .irq_o              (irq)
@@ -153,7 +165,6 @@ module tb_host_if;
   int seed = 1;
   int num_ops = 2000;
   longint max_cycles = 400000;
-  string header_dir = "build/host_if";
 
   // Register map from the interface specification
   reg_desc_t reg_map[$];
@@ -183,6 +194,14 @@ module tb_host_if;
     add_reg(16'h014, KindRo, '1, 0, "ERROR_COUNT");
     add_reg(16'h018, KindRo, '1, 0, "CHANNEL_STATUS");
     add_reg(16'h01C, KindRo, '1, 0, "SLOT_STATUS");
+    add_reg(16'h020, KindRo, '1, 0, "MEMBERSHIP_LO");
+    add_reg(16'h024, KindRo, '1, 0, "MEMBERSHIP_HI");
+    add_reg(16'h028, KindW1c, field(9, 8), 0, "WAKEUP_STATUS");
+    add_reg(16'h02C, KindClear, '1, 0, "CHAN_ERR_A");
+    add_reg(16'h030, KindClear, '1, 0, "CHAN_ERR_B");
+    add_reg(16'h034, KindMts, field(2, 0) | field(9, 8), 0, "MTS_CTRL");
+    add_reg(16'h038, KindRo, '1, 0, "TIME_LO");
+    add_reg(16'h03C, KindRo, '1, 0, "TIME_HI");
     add_reg(16'h100, KindCfg, field(5, 0) | field(8, 8) | field(9, 9) | field(25, 16), 0,
             "NODE_CFG");
     add_reg(16'h104, KindCfg, field(1, 0) | field(7, 4) | field(9, 8) | field(23, 16) | field(31, 24
@@ -194,13 +213,28 @@ module tb_host_if;
     add_reg(16'h118, KindCfg, field(15, 0) | field(31, 16), 0, "SYNC_LIMITS");
     add_reg(16'h11C, KindCfg, field(3, 0), 0, "SYNC_CFG");
     add_reg(16'h120, KindCfg, field(15, 0) | field(31, 16), 0, "STARTUP_CFG");
-    add_reg(16'h124, KindCfg, field(3, 0) | field(7, 4) | field(11, 8), 0, "POC_CFG");
-    add_reg(16'h128, KindCfg, field(7, 0), 0, "MA_CFG");
-    add_reg(16'h200, KindW1c, field(8, 0), 0, "IRQ_STATUS");
-    add_reg(16'h204, KindRw, field(8, 0), 0, "IRQ_ENABLE");
-    add_reg(16'h208, KindRw, field(8, 0), 0, "IRQ_LINE");
+    add_reg(16'h124, KindCfg, field(3, 0) | field(7, 4) | field(11, 8) | field(15, 12) | field(16, 16
+            ), 0, "POC_CFG");
+    add_reg(16'h128, KindCfg, field(7, 0) | field(20, 8), 0, "MA_CFG");
+    add_reg(16'h200, KindW1c, field(IrqBits - 1, 0), 0, "IRQ_STATUS");
+    add_reg(16'h204, KindRw, field(IrqBits - 1, 0), 0, "IRQ_ENABLE");
+    add_reg(16'h208, KindRw, field(IrqBits - 1, 0), 0, "IRQ_LINE");
+    add_reg(16'h210, KindRw, field(31, 30) | field(26, 24) | field(21, 16) | field(13, 0), 0,
+            "TIMER0_CFG");
+    add_reg(16'h214, KindRw, field(31, 30) | field(26, 24) | field(21, 16) | field(13, 0), 0,
+            "TIMER1_CFG");
+    add_reg(16'h218, KindRw, field(31, 30) | field(23, 0), 0, "REL_TIMER_CFG");
+    add_reg(16'h21C, KindRo, '1, 0, "REL_TIMER_COUNT");
     add_reg(16'h300, KindRo, '1, 0, "SYNC_STATUS");
     add_reg(16'h304, KindRo, '1, 0, "SYNC_FLAGS");
+    add_reg(16'h308, KindRo, '1, 0, "CHAN_SLOT_A");
+    add_reg(16'h30C, KindRo, '1, 0, "CHAN_SLOT_B");
+    add_reg(16'h310, KindRo, '1, 0, "SYNC_COUNT");
+    add_reg(16'h314, KindRo, '1, 0, "OFFSET_HISTORY");
+    for (int word = 0; word < SyncWords; word++) begin
+      add_reg(16'h320 + 16'(4 * word), KindRo, '1, 0, $sformatf("SYNC_ID_EVEN(%0d)", word));
+      add_reg(16'h340 + 16'(4 * word), KindRo, '1, 0, $sformatf("SYNC_ID_ODD(%0d)", word));
+    end
   endfunction
 
   function automatic int find_reg(input logic [15:0] addr);
@@ -230,6 +264,22 @@ module tb_host_if;
   logic m_cmd_expect;
   logic m_correction_seen;
   logic [3:0] m_cmd_value;
+  logic [63:0] m_members;
+  logic [31:0] m_member_hold;
+  logic [31:0] m_time_hold;
+  logic [1:0] m_wakeup_result;
+  logic [7:0] m_chan_err[2][3];
+  logic [31:0] m_chan_slot[2];
+  logic [1:0] m_mts_request;
+  logic m_mts_refused;
+  logic [1:0] m_mts_rx;
+  logic [23:0] m_rel_left;
+  logic [9:0] m_sync_ids[2][SyncEntries];
+  int m_sync_count[2];
+  logic [5:0] m_sync_cycle[2];
+  logic [15:0] m_offset_history[2];
+  logic [9:0] m_pending_ids[$];
+  logic [5:0] m_correction_cycle;
 
   // Progress and coverage counters
   longint edge_count = 0;
@@ -262,6 +312,22 @@ module tb_host_if;
   int count_cfg_write = 0;
   int count_error_set = 0;
   int count_cs_sample = 0;
+  int count_timer_fire[2] = '{0, 0};
+  int count_timer_single = 0;
+  int count_timer_write_fire = 0;
+  int count_rel_fire = 0;
+  int count_rel_single = 0;
+  int count_chan_err = 0;
+  int count_chan_err_clear = 0;
+  int count_chan_err_saturated = 0;
+  int count_mts_sent = 0;
+  int count_mts_refused = 0;
+  int count_member_update = 0;
+  int count_member_pair = 0;
+  int count_time_pair = 0;
+  int count_wakeup = 0;
+  int count_sync_list = 0;
+  int count_bg_event = 0;
 
   task automatic fail(input string reason);
     $display("TEST FAILED: %s (cycle %0d)", reason, edge_count);
@@ -278,6 +344,36 @@ module tb_host_if;
     m_cmd_expect = 1'b0;
     m_cmd_value = '0;
     m_correction_seen = 1'b0;
+    m_members = '0;
+    m_member_hold = '0;
+    m_time_hold = '0;
+    m_wakeup_result = '0;
+    m_chan_err = '{default: '0};
+    m_chan_slot = '{default: '0};
+    m_mts_request = '0;
+    m_mts_refused = 1'b0;
+    m_mts_rx = '0;
+    m_rel_left = '0;
+    m_sync_ids = '{default: '0};
+    m_sync_count = '{0, 0};
+    m_sync_cycle = '{default: '0};
+    m_offset_history = '{default: '0};
+    m_pending_ids.delete();
+    m_correction_cycle = '0;
+  endfunction
+
+  // Position registers read 0 while the schedule is not running
+  function automatic logic [31:0] cycle_status_now();
+    if (!tbv.running) return '0;
+    return {6'b0, tbv.segment, 2'b0, tbv.cycle, 2'b0, tbv.mt_in_cycle};
+  endfunction
+
+  function automatic logic [31:0] sync_id_word(input int parity, input int word);
+    logic [31:0] data;
+    data = '0;
+    if (2 * word < m_sync_count[parity]) data[9:0] = m_sync_ids[parity][2*word];
+    if (2 * word + 1 < m_sync_count[parity]) data[25:16] = m_sync_ids[parity][2*word+1];
+    return data;
   endfunction
 
   // Read a register as the map defines it, from the current inputs
@@ -302,16 +398,41 @@ module tb_host_if;
         16'h000: data = 32'h5354_0100;
         16'h004: data = '0;
         16'h008: data = {22'b0, poc.coldstart_allowed, tbv.running, poc.startup, poc.state};
-        16'h010: data = {6'b0, tbv.segment, 2'b0, tbv.cycle, 2'b0, tbv.mt_in_cycle};
+        16'h010: data = cycle_status_now();
         16'h014: data = {28'b0, fail_count};
         16'h018: data = {30'b0, dec_idle};
         16'h01C: data = m_slot_status;
-        16'h300: data = {cs.rate, cs.offset};
+        16'h020: data = m_members[31:0];
+        16'h024: data = m_member_hold;
+        16'h028: data = {22'b0, m_val[16'h028][9:8], 6'b0, m_wakeup_result};
+        16'h02C: data = {8'b0, m_chan_err[0][2], m_chan_err[0][1], m_chan_err[0][0]};
+        16'h030: data = {8'b0, m_chan_err[1][2], m_chan_err[1][1], m_chan_err[1][0]};
+        16'h034: data = {22'b0, m_mts_rx, 5'b0, m_mts_refused, m_mts_request};
+        16'h038: data = tbv.running ? 32'(tbv.ut_in_cycle) : '0;
+        16'h03C: data = m_time_hold;
+        16'h21C: data = 32'(m_rel_left);
+        16'h308: data = m_chan_slot[0];
+        16'h30C: data = m_chan_slot[1];
+        16'h310:
+        data = {
+          2'b0,
+          m_sync_cycle[1],
+          2'b0,
+          m_sync_cycle[0],
+          4'b0,
+          4'(m_sync_count[1]),
+          4'b0,
+          4'(m_sync_count[0])
+        };
+        16'h314: data = {m_offset_history[1], m_offset_history[0]};        16'h300: data = {cs.rate, cs.offset};
         16'h304:
         data = {
           24'b0, cs.rate_clamped, cs.offset_clamped, cs.missing_sync, cs.few_readings, cs.readings
         };
-        default: data = m_val[addr];
+        default: begin
+          if (addr >= 16'h320 && addr < 16'h360) data = sync_id_word(int'(addr[5]), int'(addr[4:2]));
+          else data = m_val[addr];
+        end
       endcase
     end
   endfunction
@@ -347,14 +468,24 @@ module tb_host_if;
     c.passive_limit = m_val[16'h124][3:0];
     c.halt_limit = m_val[16'h124][7:4];
     c.active_return = m_val[16'h124][11:8];
+    c.recovery_cycles = m_val[16'h124][15:12];
+    c.wakeup_channel = m_val[16'h124][16];
     c.shadow_delay = m_val[16'h128][7:0];
+    c.bg_margin = m_val[16'h128][20:8];
     return c;
   endfunction
 
   function automatic logic [1:0] model_irq();
-    logic [8:0] pending;
-    pending = m_val[16'h200][8:0] & m_val[16'h204][8:0];
-    return {|(pending & m_val[16'h208][8:0]), |(pending & ~m_val[16'h208][8:0])};
+    logic [IrqBits-1:0] pending;
+    pending = m_val[16'h200][IrqBits-1:0] & m_val[16'h204][IrqBits-1:0];
+    return {|(pending & m_val[16'h208][IrqBits-1:0]), |(pending & ~m_val[16'h208][IrqBits-1:0])};
+  endfunction
+
+  // Cycle selection of an absolute timer, a repetition of 7 acting as 6
+  function automatic logic timer_selects(input logic [31:0] timer, input logic [5:0] cycle);
+    logic [5:0] mask;
+    mask = 6'((1 << (timer[26:24] == 3'd7 ? 6 : int'(timer[26:24]))) - 1);
+    return (cycle & mask) == (timer[21:16] & mask);
   endfunction
 
   // Manager and responder state
@@ -396,6 +527,7 @@ module tb_host_if;
   logic rd_sample = 1'b0;
   logic [15:0] rd_sample_addr;
   longint last_write_done_edge = -10;
+  logic [15:0] last_read_addr = '0;
   logic [15:0] last_write_done_addr;
   expect_t exp_b;
   expect_t exp_r;
@@ -421,10 +553,17 @@ module tb_host_if;
     rbus_answered = 1'b0;
   endfunction
 
+  // What the write of this clock did to the registers with their own update rules
+  logic [2:0] w_timer_written;
+  logic [2:0] w_chan_clear[2];
+  logic [1:0] w_mts_request;
+  logic [2:0] w_mts_clear;
+  logic [1:0] w_wakeup_clear;
+
   // Apply one local write to the model, return whether it answers SLVERR
   function automatic logic model_write(input logic [15:0] addr, input logic [31:0] data,
                                        input logic [3:0] strb, output logic [31:0] err_clear,
-                                       output logic [8:0] irq_clear, output string why);
+                                       output logic [IrqBits-1:0] irq_clear, output string why);
     logic [31:0] mask;
     int index;
     mask = strobe_mask(strb);
@@ -472,10 +611,19 @@ module tb_host_if;
       end
       KindRw: begin
         m_val[addr] = (m_val[addr] & ~mask | data & mask) & reg_map[index].mask;
+        if (addr inside {16'h210, 16'h214, 16'h218}) w_timer_written[int'(addr[3:2])] = 1'b1;
+      end
+      KindClear: begin
+        for (int lane = 0; lane < 3; lane++) w_chan_clear[int'(addr == 16'h030)][lane] = strb[lane];
+      end
+      KindMts: begin
+        w_mts_request = data[1:0] & {2{strb[0]}};
+        w_mts_clear = {data[9:8] & {2{strb[1]}}, data[2] & strb[0]};
       end
       default: begin
         if (addr == 16'h00C) err_clear = data & mask & reg_map[index].mask;
-        else irq_clear = 9'(data & mask & reg_map[index].mask);
+        else if (addr == 16'h028) w_wakeup_clear = data[9:8] & {2{strb[1]}};
+        else irq_clear = IrqBits'(data & mask & reg_map[index].mask);
       end
     endcase
     return 1'b0;
@@ -487,11 +635,16 @@ module tb_host_if;
     logic err;
     string why;
     logic [31:0] err_clear;
-    logic [8:0] irq_clear;
+    logic [IrqBits-1:0] irq_clear;
     logic [13:0] err_set;
-    logic [8:0] irq_set;
+    logic [IrqBits-1:0] irq_set;
     logic [13:0] err_now;
     logic cs_sample;
+    logic [31:0] timer_before[3];
+    logic [23:0] left_before;
+    logic [13:0] cycle_len_before;
+    logic [1:0] timer_fire;
+    logic rel_fire;
     edge_count++;
     if (edge_count > max_cycles) fail("cycle watchdog expired");
 
@@ -504,7 +657,7 @@ module tb_host_if;
     if (!rst_n) begin
       // Check outputs in reset
       if (awready || wready || arready) fail("ready asserted in reset");
-      if (bvalid || rvalid || cmd_valid || rbus_req.valid || irq != 2'b00) begin
+      if (bvalid || rvalid || cmd_valid || rbus_req.valid || irq != 2'b00 || mts_pending != 2'b00) begin
         fail("response, command, bus request or interrupt active in reset");
       end
       model_reset();
@@ -537,6 +690,9 @@ module tb_host_if;
         fail($sformatf("cmd_o %0d expected %0d", cmd, m_cmd_value));
       end
       m_cmd_expect = 1'b0;
+      if (mts_pending !== m_mts_request) begin
+        fail($sformatf("mts_pending_o %b expected %b", mts_pending, m_mts_request));
+      end
 
       // Check response timing and unexpected responses
       if (bvalid && !exp_b.valid) fail("B response without an accepted write");
@@ -551,6 +707,11 @@ module tb_host_if;
       // Sample the read accepted one clock ago
       if (rd_sample) begin
         model_read(rd_sample_addr, value, err, why);
+        if (rd_sample_addr == 16'h020) m_member_hold = m_members[63:32];
+        if (rd_sample_addr == 16'h038) m_time_hold = cycle_status_now();
+        if (rd_sample_addr == 16'h024 && last_read_addr == 16'h020) count_member_pair++;
+        if (rd_sample_addr == 16'h03C && last_read_addr == 16'h038) count_time_pair++;
+        last_read_addr = rd_sample_addr;
         exp_r = '{
             valid: 1'b1,
             data: value,
@@ -560,6 +721,18 @@ module tb_host_if;
         };
         rd_sample = 1'b0;
       end
+
+      // Keep the timers as they stood before this clock's write, which decides their firing
+      timer_before[0] = m_val[16'h210];
+      timer_before[1] = m_val[16'h214];
+      timer_before[2] = m_val[16'h218];
+      left_before = m_rel_left;
+      cycle_len_before = m_val[16'h108][13:0];
+      w_timer_written = '0;
+      w_chan_clear = '{default: '0};
+      w_mts_request = '0;
+      w_mts_clear = '0;
+      w_wakeup_clear = '0;
 
       // Apply the write accepted one clock ago
       err_clear = '0;
@@ -573,7 +746,8 @@ module tb_host_if;
             due: edge_count + 1,
             what: $sformatf("write %h %s", wr_apply_addr, why)
         };
-        if (|(err_clear[13:0] & m_val[16'h00C][13:0]) || |(irq_clear & m_val[16'h200][8:0])) begin
+        if (|(err_clear[13:0] & m_val[16'h00C][13:0]) ||
+            |(irq_clear & m_val[16'h200][IrqBits-1:0])) begin
           count_w1c_clear++;
         end
         wr_apply = 1'b0;
@@ -609,12 +783,129 @@ module tb_host_if;
       irq_set[8] = corr_fail;
       if (irq_set[5]) count_error_set++;
 
+      // Fire the absolute timers from the registers before the write
+      for (int k = 0; k < 2; k++) begin
+        timer_fire[k] = timer_before[k][31] && tbv.running && tbv.mtick &&
+            tbv.mt_in_cycle == timer_before[k][13:0] && timer_before[k][13:0] < cycle_len_before &&
+            timer_selects(timer_before[k], tbv.cycle);
+        if (timer_fire[k]) begin
+          count_timer_fire[k]++;
+          if (w_timer_written[k]) count_timer_write_fire++;
+          if (!timer_before[k][30] && !w_timer_written[k]) begin
+            m_val[16'h210+16'(4*k)][31] = 1'b0;
+            count_timer_single++;
+          end
+        end
+      end
+      irq_set[9]  = timer_fire[0];
+      irq_set[10] = timer_fire[1];
+
+      // Count the relative timer down, then let a write restart or stop it
+      rel_fire = 1'b0;
+      if (timer_before[2][31] && tbv.mtick) begin
+        if (left_before <= 24'd1) begin
+          rel_fire = 1'b1;
+          count_rel_fire++;
+          if (w_timer_written[2]) count_timer_write_fire++;
+          if (timer_before[2][30]) begin
+            m_rel_left = timer_before[2][23:0];
+          end else begin
+            m_rel_left = '0;
+            if (!w_timer_written[2]) m_val[16'h218][31] = 1'b0;
+            count_rel_single++;
+          end
+        end else begin
+          m_rel_left = left_before - 24'd1;
+        end
+      end
+      if (w_timer_written[2]) m_rel_left = m_val[16'h218][31] ? m_val[16'h218][23:0] : '0;
+      irq_set[11] = rel_fire;
+
+      // Membership, wakeup and guardian events
+      if (mem_status.update) begin
+        m_members = mem_status.members;
+        count_member_update++;
+      end
+      irq_set[12] = mem_status.update && mem_status.changed;
+      irq_set[13] = mem_status.minority;
+      if (poc_evt.wakeup_done) begin
+        m_wakeup_result = poc_evt.wakeup_result;
+        count_wakeup++;
+      end
+      m_val[16'h028][9:8] = m_val[16'h028][9:8] & ~w_wakeup_clear | poc_evt.wus_rx;
+      irq_set[14] = |poc_evt.wus_rx;
+      irq_set[15] = poc_evt.wakeup_done;
+      irq_set[16] = bg_evt.violation;
+      irq_set[17] = |bg_evt.stuck;
+      irq_set[18] = |bg_evt.babble;
+      if (|bg_evt) count_bg_event++;
+      irq_set[19] = cs_sample &&
+          (cs.few_readings || cs.missing_sync || cs.offset_clamped || cs.rate_clamped);
+
+      // Clear the channel error counters, then count the slot end
+      for (int ch = 0; ch < 2; ch++) begin
+        for (int kind = 0; kind < 3; kind++) begin
+          if (w_chan_clear[ch][kind]) begin
+            m_chan_err[ch][kind] = '0;
+            count_chan_err_clear++;
+          end
+        end
+      end
+      if (slot_result_valid && tbv.running) begin
+        for (int ch = 0; ch < 2; ch++) begin
+          stg_chan_status_t status;
+          logic [2:0] hit;
+          status = ch == 0 ? slot_result.status_a : slot_result.status_b;
+          hit = {status.boundary_err, status.content_err, status.syntax_err};
+          for (int kind = 0; kind < 3; kind++) begin
+            if (hit[kind] && m_chan_err[ch][kind] == 8'd255) count_chan_err_saturated++;
+            if (hit[kind] && m_chan_err[ch][kind] != 8'd255) begin
+              m_chan_err[ch][kind]++;
+              irq_set[20] = 1'b1;
+              count_chan_err++;
+            end
+          end
+          if (status != '0) m_chan_slot[ch] = {9'b0, slot_result.cycle, 6'(status), slot_result.slot_id};
+        end
+      end
+
+      // Media test symbol requests, receptions and the refusal outside NORMAL_ACTIVE
+      if (|w_mts_request && poc.state != POC_NORMAL_ACTIVE) begin
+        m_mts_refused = 1'b1;
+        count_mts_refused++;
+      end else begin
+        m_mts_refused = m_mts_refused & ~w_mts_clear[0];
+      end
+      for (int ch = 0; ch < 2; ch++) begin
+        if (mts_sent[ch] && m_mts_request[ch]) count_mts_sent++;
+        if (mts_sent[ch]) m_mts_request[ch] = 1'b0;
+      end
+      if (poc.state == POC_NORMAL_ACTIVE) m_mts_request = m_mts_request | w_mts_request;
+      else m_mts_request = '0;
+      m_mts_rx = m_mts_rx & ~w_mts_clear[2:1] | mts_rx;
+
+      // Replace the sync list of the cycle that ended
+      if (cs_sample) begin
+        int parity;
+        parity = int'(m_correction_cycle[0]);
+        m_sync_count[parity] = m_pending_ids.size();
+        m_sync_cycle[parity] = m_correction_cycle;
+        m_offset_history[parity] = cs.offset;
+        foreach (m_pending_ids[i]) m_sync_ids[parity][i] = m_pending_ids[i];
+        m_pending_ids.delete();
+        count_sync_list++;
+      end
+      if (cs_reading.valid && m_pending_ids.size() < SyncEntries) m_pending_ids.push_back(cs_reading.slot);
+
       // Update the model registers
       m_val[16'h00C] = 32'(err_now | err_set);
-      m_val[16'h200] = 32'(m_val[16'h200][8:0] & ~irq_clear | irq_set);
+      m_val[16'h200] = 32'(m_val[16'h200][IrqBits-1:0] & ~irq_clear | irq_set);
       m_prev_state   = poc.state;
       if (cs_sample) m_correction_seen = 1'b0;
-      if (tbv.running && tbv.static_end) m_correction_seen = 1'b1;
+      if (tbv.running && tbv.static_end) begin
+        m_correction_seen  = 1'b1;
+        m_correction_cycle = tbv.cycle;
+      end
       if (cs_sample) count_cs_sample++;
       if (slot_result_valid) begin
         m_slot_status = {
@@ -890,6 +1181,53 @@ module tb_host_if;
   logic random_stimulus = 1'b0;
   logic random_poc_state = 1'b0;
 
+  // Time base state of the random stimulus: a cycle of random length with a static segment end,
+  // and macroticks every few clocks that keep counting while the schedule is stopped
+  int tb_phase = 0;
+  int tb_cycle_clocks = 100;
+  int tb_static_clocks = 60;
+  int tb_mt_clocks = 4;
+  int tb_mt_phase = 0;
+
+  task automatic drive_time_base();
+    tbv.cycle_start = 1'b0;
+    tbv.static_end = 1'b0;
+    tbv.mtick = 1'b0;
+    if ($urandom_range(0, 2999) == 0) tbv.running = !tbv.running;
+    tb_mt_phase++;
+    if (tb_mt_phase >= tb_mt_clocks) begin
+      tb_mt_phase = 0;
+      tbv.mtick = 1'b1;
+      tbv.mt_in_cycle = tbv.mt_in_cycle + 14'd1;
+    end
+    // Hold the position at 0 while stopped, as the time base shows it then
+    if (!tbv.running) begin
+      tb_phase = 0;
+      tbv.ut_in_cycle = '0;
+      tbv.mt_in_cycle = '0;
+      tbv.cycle = '0;
+      tbv.segment = SEG_STATIC;
+      return;
+    end
+    tb_phase++;
+    tbv.ut_in_cycle = 21'(tb_phase);
+    if (tb_phase >= tb_cycle_clocks) begin
+      tb_phase = 0;
+      tb_mt_phase = 0;
+      tb_cycle_clocks = $urandom_range(40, 200);
+      tb_static_clocks = tb_cycle_clocks * 6 / 10;
+      tb_mt_clocks = $urandom_range(2, 6);
+      tbv.cycle_start = 1'b1;
+      tbv.mtick = 1'b1;
+      tbv.mt_in_cycle = '0;
+      tbv.ut_in_cycle = '0;
+      tbv.cycle = tbv.cycle + 6'd1;
+    end
+    if (tb_phase == tb_static_clocks) tbv.static_end = 1'b1;
+    tbv.segment = tb_phase < tb_static_clocks ? SEG_STATIC :
+        tb_phase < tb_cycle_clocks - 8 ? SEG_SYMBOL : SEG_NIT;
+  endtask
+
   task automatic drive_status();
     stg_poc_state_e states[7];
     states = '{
@@ -901,6 +1239,14 @@ module tb_host_if;
         POC_NORMAL_PASSIVE,
         POC_HALT
     };
+    if (!rst_n) begin
+      mem_status = '0;
+      cs_reading = '0;
+      poc_evt = '0;
+      bg_evt = '0;
+      mts_sent = '0;
+      mts_rx = '0;
+    end
     if (random_poc_state && $urandom_range(0, 299) == 0) begin
       poc.state = $urandom_range(0, 2) == 0 ? POC_CONFIG : states[$urandom_range(0, 6)];
     end
@@ -915,12 +1261,7 @@ module tb_host_if;
     enc_underrun = {$urandom_range(0, 249) == 0, $urandom_range(0, 249) == 0};
     if ($urandom_range(0, 99) == 0) fail_count = 4'($urandom);
     if ($urandom_range(0, 49) == 0) dec_idle = 2'($urandom);
-    if ($urandom_range(0, 499) == 0) tbv.running = !tbv.running;
-    tbv.cycle_start = $urandom_range(0, 39) == 0;
-    tbv.static_end = $urandom_range(0, 39) == 0;
-    tbv.mt_in_cycle = 14'($urandom);
-    tbv.cycle = 6'($urandom);
-    tbv.segment = stg_segment_e'($urandom_range(0, 3));
+    drive_time_base();
     tbv.stamp = 24'($urandom);
     if ($urandom_range(0, 29) == 0) begin
       cs = stg_cs_status_t'({$urandom, $urandom});
@@ -929,8 +1270,21 @@ module tb_host_if;
       cs.offset_clamped = $urandom_range(0, 2) == 0;
       cs.rate_clamped = $urandom_range(0, 2) == 0;
     end
-    slot_result_valid = $urandom_range(0, 24) == 0;
+
+    // Slot results and sync readings come only while the schedule runs, in the static segment
+    slot_result_valid = tbv.running && tb_phase < tb_static_clocks && $urandom_range(0, 7) == 0 &&
+        m_val[16'h108][25:16] >= 10'd2;
     slot_result = stg_slot_result_t'({$urandom, $urandom, $urandom});
+    slot_result.slot_id = random_static_slot();
+    if ($urandom_range(0, 1) == 0) slot_result.status_a = '0;
+    if ($urandom_range(0, 1) == 0) slot_result.status_b = '0;
+    cs_reading = '0;
+    if (tbv.running && tb_phase < tb_static_clocks && $urandom_range(0, 11) == 0) begin
+      cs_reading.valid = 1'b1;
+      cs_reading.slot = 10'($urandom);
+      cs_reading.odd = tbv.cycle[0];
+      cs_reading.deviation = 16'($urandom);
+    end
     mh_evt = '0;
     mh_evt.rx_done = $urandom_range(0, 59) == 0;
     mh_evt.tx_done = $urandom_range(0, 59) == 0;
@@ -943,6 +1297,30 @@ module tb_host_if;
     mh_evt.tbuf_overrun = $urandom_range(0, 299) == 0;
     mh_evt.fetch_underrun = $urandom_range(0, 99) == 0;
     mh_evt.lock_late = $urandom_range(0, 299) == 0;
+
+    // Membership changes only at a cycle start, where the vector is replaced
+    mem_status.update = 1'b0;
+    mem_status.changed = 1'b0;
+    mem_status.minority = 1'b0;
+    if (tbv.cycle_start && $urandom_range(0, 1) == 0) begin
+      mem_status.update = 1'b1;
+      mem_status.changed = $urandom_range(0, 1) == 0;
+      mem_status.minority = $urandom_range(0, 3) == 0;
+      if (mem_status.changed) mem_status.members = {$urandom, $urandom};
+    end
+
+    // Wakeup, guardian and media test symbol events
+    poc_evt = '0;
+    poc_evt.wakeup_done = $urandom_range(0, 399) == 0;
+    poc_evt.wakeup_result = stg_wakeup_e'($urandom_range(0, 3));
+    poc_evt.wus_rx = $urandom_range(0, 199) == 0 ? 2'($urandom) : 2'b00;
+    bg_evt = '0;
+    bg_evt.violation = $urandom_range(0, 399) == 0;
+    bg_evt.stuck = $urandom_range(0, 399) == 0 ? 2'($urandom) : 2'b00;
+    bg_evt.babble = $urandom_range(0, 399) == 0 ? 2'($urandom) : 2'b00;
+    mts_sent = '0;
+    if (tbv.segment == SEG_SYMBOL && $urandom_range(0, 3) == 0) mts_sent = mts_pending & 2'($urandom);
+    mts_rx = $urandom_range(0, 99) == 0 ? 2'($urandom) : 2'b00;
   endtask
 
   // Reset requests from the test sequence
@@ -1066,6 +1444,43 @@ module tb_host_if;
     slot_result_valid = 1'b0;
   endtask
 
+  // A slot number within the configured static segment
+  function automatic logic [10:0] random_static_slot();
+    int slots;
+    slots = int'(m_val[16'h108][25:16]);
+    return 11'($urandom_range(1, slots < 1 ? 1 : slots));
+  endfunction
+
+  function automatic logic [31:0] timer_word(input logic enable, input logic continuous,
+                                             input logic [2:0] repetition,
+                                             input logic [5:0] cycle_base,
+                                             input logic [13:0] macrotick);
+    return {enable, continuous, 3'b0, repetition, 2'b0, cycle_base, 2'b0, macrotick};
+  endfunction
+
+  // One static slot end with the given channel status
+  task automatic slot_end(input logic [5:0] status_a, input logic [5:0] status_b,
+                          input logic [10:0] slot, input logic [5:0] cycle);
+    @(negedge clk);
+    slot_result = '0;
+    slot_result.status_a = status_a;
+    slot_result.status_b = status_b;
+    slot_result.slot_id = slot;
+    slot_result.cycle = cycle;
+    slot_result_valid = 1'b1;
+    @(negedge clk);
+    slot_result_valid = 1'b0;
+  endtask
+
+  // One macrotick start showing the given macrotick
+  task automatic macrotick_at(input logic [13:0] macrotick);
+    @(negedge clk);
+    tbv.mtick = 1'b1;
+    tbv.mt_in_cycle = macrotick;
+    @(negedge clk);
+    tbv.mtick = 1'b0;
+  endtask
+
   // Pick an address for random traffic
   function automatic logic [15:0] random_addr();
     int pick;
@@ -1110,6 +1525,13 @@ module tb_host_if;
       if (write_queue.size() < 2 && $urandom_range(0, 2) == 0) begin
         op = make_op(1'b1, random_addr(), $urandom, random_strb());
         if (op.addr == 16'h004) op.data = 32'($urandom_range(0, 15));
+
+        // Keep most timer settings within reach of the short cycles of the stimulus
+        if (op.addr inside {16'h210, 16'h214} && $urandom_range(0, 3) != 0) begin
+          op.data[13:0]  = 14'($urandom_range(0, 60));
+          op.data[26:24] = 3'($urandom_range(0, 2));
+        end
+        if (op.addr == 16'h218 && $urandom_range(0, 3) != 0) op.data[23:0] = 24'($urandom_range(0, 30));
         write_queue.push_back(op);
         issued++;
       end
@@ -1243,10 +1665,16 @@ module tb_host_if;
     foreach (reg_map[index]) begin
       expect_read(reg_map[index].offset ^ 16'h2000, '0, SlvErr);
     end
-    expect_read(16'h0020, '0, SlvErr);
+    expect_read(16'h0040, '0, SlvErr);
     expect_read(16'h012C, '0, SlvErr);
     expect_read(16'h020C, '0, SlvErr);
-    expect_read(16'h0308, '0, SlvErr);
+    expect_read(16'h0220, '0, SlvErr);
+    expect_read(16'h0318, '0, SlvErr);
+    expect_read(16'h031C, '0, SlvErr);
+    expect_read(16'h0360, '0, SlvErr);
+    expect_write(16'h0040, '1, 4'hF, SlvErr);
+    expect_write(16'h0220, '1, 4'hF, SlvErr);
+    expect_write(16'h0360, '1, 4'hF, SlvErr);
     expect_read(16'h0500, '0, SlvErr);
     expect_read(16'h0C00, '0, SlvErr);
     expect_read(16'h1400, '0, SlvErr);
@@ -1276,11 +1704,11 @@ module tb_host_if;
     expect_read(16'h204, 32'h0FF, Okay);
     expect_write(16'h204, 32'h000, 4'h1, Okay);
     expect_write(16'h204, 32'hFFFF_FFFF, 4'h2, Okay);
-    expect_read(16'h204, 32'h100, Okay);
+    expect_read(16'h204, 32'h0000_FF00, Okay);
     expect_write(16'h208, 32'hFFFF_FFFF, 4'hC, Okay);
-    expect_read(16'h208, 32'h000, Okay);
+    expect_read(16'h208, 32'h001F_0000, Okay);
     expect_write(16'h208, 32'h0000_0155, 4'h3, Okay);
-    expect_read(16'h208, 32'h155, Okay);
+    expect_read(16'h208, 32'h001F_0155, Okay);
 
     $display("[%0d] error flags and interrupts", edge_count);
     expect_write(16'h204, 32'h1FF, 4'hF, Okay);
@@ -1330,6 +1758,7 @@ module tb_host_if;
     pulse(14);
     expect_read(16'h00C, 32'h0, Okay);
     slot_result = stg_slot_result_t'({$urandom, $urandom, $urandom});
+    slot_result.slot_id = random_static_slot();
     pulse(15);
     axi_read(16'h01C, data, resp);
     expect_write(16'h200, '1, 4'hF, Okay);
@@ -1343,6 +1772,153 @@ module tb_host_if;
     if (irq !== 2'b00) fail("disabled interrupt still on a line");
     expect_write(16'h200, 32'h002, 4'hF, Okay);
     tbv.running = 1'b0;
+
+    $display("[%0d] channel slot registers and error counters", edge_count);
+    expect_write(16'h108, {6'b0, 10'd1023, 2'b0, 14'd40}, 4'hF, Okay);
+    tbv.running = 1'b1;
+    expect_write(16'h204, 32'h0010_0000, 4'hF, Okay);
+    expect_write(16'h208, 32'h0010_0000, 4'hF, Okay);
+    expect_write(16'h02C, '1, 4'hF, Okay);
+    expect_write(16'h030, '1, 4'hF, Okay);
+    slot_end(6'b010000, 6'b000000, 11'd5, 6'd9);
+    expect_read(16'h308, {9'b0, 6'd9, 6'b010000, 11'd5}, Okay);
+    axi_read(16'h30C, data, resp);
+    expect_read(16'h02C, 32'h0000_0001, Okay);
+    if (irq !== 2'b10) fail("channel error increment not on line 1");
+    slot_end(6'b000000, 6'b001100, 11'd7, 6'd10);
+    expect_read(16'h308, {9'b0, 6'd9, 6'b010000, 11'd5}, Okay);
+    expect_read(16'h30C, {9'b0, 6'd10, 6'b001100, 11'd7}, Okay);
+    expect_read(16'h030, 32'h0001_0100, Okay);
+    slot_end(6'b000001, 6'b100001, 11'd1023, 6'd63);
+    expect_read(16'h308, {9'b0, 6'd63, 6'b000001, 11'd1023}, Okay);
+    expect_read(16'h30C, {9'b0, 6'd63, 6'b100001, 11'd1023}, Okay);
+    expect_write(16'h030, '1, 4'b0010, Okay);
+    expect_read(16'h030, 32'h0001_0000, Okay);
+    for (int slot = 0; slot < 260; slot++) slot_end(6'b011100, 6'b000000, 11'(slot + 1), 6'd1);
+    expect_read(16'h02C, 32'h00FF_FFFF, Okay);
+    expect_write(16'h200, '1, 4'hF, Okay);
+    slot_end(6'b011100, 6'b000000, 11'd3, 6'd2);
+    expect_read(16'h200, 32'h0, Okay);
+    expect_write(16'h02C, '1, 4'b1000, Okay);
+    expect_read(16'h02C, 32'h00FF_FFFF, Okay);
+    expect_write(16'h02C, 32'h0, 4'b0101, Okay);
+    expect_read(16'h02C, 32'h0000_FF00, Okay);
+    expect_write(16'h204, 32'h0, 4'hF, Okay);
+    expect_write(16'h208, 32'h0, 4'hF, Okay);
+    expect_write(16'h200, '1, 4'hF, Okay);
+
+    $display("[%0d] absolute and relative timers", edge_count);
+    expect_write(16'h204, 32'h0000_0E00, 4'hF, Okay);
+    expect_write(16'h208, 32'h0000_0400, 4'hF, Okay);
+    tbv.cycle = 6'd5;
+    expect_write(16'h210, timer_word(1'b1, 1'b0, 3'd1, 6'd1, 14'd12), 4'hF, Okay);
+    expect_write(16'h214, timer_word(1'b1, 1'b1, 3'd0, 6'd0, 14'd39), 4'hF, Okay);
+    macrotick_at(14'd12);
+    expect_read(16'h200, 32'h0000_0200, Okay);
+    if (irq !== 2'b01) fail("timer 0 not on line 0");
+    expect_read(16'h210, timer_word(1'b0, 1'b0, 3'd1, 6'd1, 14'd12), Okay);
+    expect_write(16'h200, 32'h0000_0200, 4'hF, Okay);
+    tbv.cycle = 6'd6;
+    expect_write(16'h210, timer_word(1'b1, 1'b1, 3'd1, 6'd1, 14'd12), 4'hF, Okay);
+    macrotick_at(14'd12);
+    expect_read(16'h200, 32'h0, Okay);
+    macrotick_at(14'd39);
+    expect_read(16'h200, 32'h0000_0400, Okay);
+    if (irq !== 2'b10) fail("timer 1 not on line 1");
+    expect_write(16'h200, '1, 4'hF, Okay);
+    tbv.running = 1'b0;
+    tbv.cycle = 6'd7;
+    macrotick_at(14'd12);
+    expect_read(16'h200, 32'h0, Okay);
+    tbv.running = 1'b1;
+    macrotick_at(14'd12);
+    expect_read(16'h200, 32'h0000_0200, Okay);
+    expect_read(16'h210, timer_word(1'b1, 1'b1, 3'd1, 6'd1, 14'd12), Okay);
+    expect_write(16'h210, 32'h0, 4'hF, Okay);
+    expect_write(16'h214, 32'h0, 4'hF, Okay);
+    expect_write(16'h200, '1, 4'hF, Okay);
+    expect_write(16'h218, {1'b1, 1'b0, 6'b0, 24'd3}, 4'hF, Okay);
+    expect_read(16'h21C, 32'd3, Okay);
+    macrotick_at(14'd1);
+    macrotick_at(14'd2);
+    expect_read(16'h21C, 32'd1, Okay);
+    expect_read(16'h200, 32'h0, Okay);
+    macrotick_at(14'd3);
+    expect_read(16'h200, 32'h0000_0800, Okay);
+    if (irq !== 2'b01) fail("relative timer not on line 0");
+    expect_read(16'h218, {1'b0, 1'b0, 6'b0, 24'd3}, Okay);
+    expect_read(16'h21C, 32'd0, Okay);
+    expect_write(16'h200, '1, 4'hF, Okay);
+    expect_write(16'h218, {1'b1, 1'b1, 6'b0, 24'd0}, 4'hF, Okay);
+    expect_read(16'h21C, 32'd0, Okay);
+    macrotick_at(14'd4);
+    expect_read(16'h200, 32'h0000_0800, Okay);
+    expect_write(16'h218, 32'h0, 4'hF, Okay);
+    expect_write(16'h200, '1, 4'hF, Okay);
+    expect_write(16'h204, 32'h0, 4'hF, Okay);
+    expect_write(16'h208, 32'h0, 4'hF, Okay);
+
+    $display("[%0d] membership, time and wakeup registers", edge_count);
+    @(negedge clk);
+    mem_status = '{update: 1'b1, changed: 1'b1, minority: 1'b1, members: 64'h0123_4567_89AB_CDEF};
+    @(negedge clk);
+    mem_status.update = 1'b0;
+    mem_status.changed = 1'b0;
+    mem_status.minority = 1'b0;
+    expect_read(16'h200, 32'h0000_3000, Okay);
+    expect_read(16'h024, 32'h0, Okay);
+    expect_read(16'h020, 32'h89AB_CDEF, Okay);
+    @(negedge clk);
+    mem_status.update = 1'b1;
+    mem_status.members = 64'hFEDC_BA98_7654_3210;
+    @(negedge clk);
+    mem_status.update = 1'b0;
+    expect_read(16'h024, 32'h0123_4567, Okay);
+    expect_read(16'h020, 32'h7654_3210, Okay);
+    expect_read(16'h024, 32'hFEDC_BA98, Okay);
+    tbv.ut_in_cycle = 21'h12345;
+    tbv.mt_in_cycle = 14'd33;
+    tbv.cycle = 6'd21;
+    tbv.segment = SEG_NIT;
+    expect_read(16'h038, 32'h0001_2345, Okay);
+    tbv.cycle = 6'd22;
+    expect_read(16'h03C, {6'b0, 2'd3, 2'b0, 6'd21, 2'b0, 14'd33}, Okay);
+    @(negedge clk);
+    poc_evt = '{wakeup_done: 1'b1, wakeup_result: WU_COLLISION, wus_rx: 2'b10};
+    @(negedge clk);
+    poc_evt = '0;
+    expect_read(16'h028, 32'h0000_0203, Okay);
+    expect_read(16'h200, 32'h0000_F000, Okay);
+    expect_write(16'h028, '1, 4'b1101, Okay);
+    expect_read(16'h028, 32'h0000_0203, Okay);
+    expect_write(16'h028, '1, 4'b0010, Okay);
+    expect_read(16'h028, 32'h0000_0003, Okay);
+    expect_write(16'h200, '1, 4'hF, Okay);
+
+    $display("[%0d] media test symbol requests", edge_count);
+    set_state(POC_READY);
+    expect_write(16'h034, 32'h0000_0003, 4'hF, Okay);
+    expect_read(16'h034, 32'h0000_0004, Okay);
+    if (mts_pending !== 2'b00) fail("media test symbol requested outside NORMAL_ACTIVE");
+    set_state(POC_NORMAL_ACTIVE);
+    expect_write(16'h034, 32'h0000_0004, 4'hE, Okay);
+    expect_read(16'h034, 32'h0000_0004, Okay);
+    expect_write(16'h034, 32'h0000_0006, 4'h1, Okay);
+    expect_read(16'h034, 32'h0000_0002, Okay);
+    if (mts_pending !== 2'b10) fail("media test symbol request B not pending");
+    @(negedge clk);
+    mts_sent = 2'b10;
+    mts_rx = 2'b01;
+    @(negedge clk);
+    mts_sent = 2'b00;
+    mts_rx = 2'b00;
+    expect_read(16'h034, 32'h0000_0100, Okay);
+    expect_write(16'h034, 32'h0000_0101, 4'h3, Okay);
+    expect_read(16'h034, 32'h0000_0001, Okay);
+    set_state(POC_NORMAL_PASSIVE);
+    expect_read(16'h034, 32'h0000_0000, Okay);
+    set_state(POC_CONFIG);
+    tbv = '0;
 
     $display("[%0d] W1C clear against a new event", edge_count);
     for (int offset = 0; offset < 7; offset++) begin
@@ -1396,6 +1972,17 @@ module tb_host_if;
         16'h200,
         16'h204,
         16'h208,
+        16'h020,
+        16'h024,
+        16'h028,
+        16'h02C,
+        16'h030,
+        16'h034,
+        16'h038,
+        16'h210,
+        16'h214,
+        16'h218,
+        16'h21C,
         16'h0400,
         16'h0428,
         16'h1000,
@@ -1426,9 +2013,8 @@ module tb_host_if;
 
   // Check the C register header against the map and the package types
   task automatic test_header();
-    int fd;
     int rc;
-    string path;
+    string text;
     string names[string];
     stg_rx_hdr_t rx;
     stg_buf_ptr_t ptr;
@@ -1442,29 +2028,28 @@ module tb_host_if;
     if (rc != 0) fail("header does not compile on its own");
     $display("header compiles alone");
 
-    path = {header_dir, "/header_check.c"};
-    fd   = $fopen(path, "w");
-    if (fd == 0) fail({"cannot write ", path});
-    $fdisplay(fd, "#include \"stg_ttcc_regs.h\"");
-    $fdisplay(fd, "#define STG_CHECK(name, cond) typedef char name[(cond) ? 1 : -1]");
+    // Build the check program in memory and hand it to the compiler on its standard input, so
+    // that the test writes no file wherever it runs
+    text = "#include \"stg_ttcc_regs.h\"\n";
+    text = {text, "#define STG_CHECK(name, cond) typedef char name[(cond) ? 1 : -1]\n"};
     check = 0;
 
     // Offsets
     foreach (reg_map[index]) begin
-      $fdisplay(fd, "STG_CHECK(check_%0d, STG_REG_%s == 0x%04hu);", check++, reg_map[index].name,
-                reg_map[index].offset);
+      text = {text, $sformatf("STG_CHECK(check_%0d, STG_REG_%s == 0x%04hu);", check++, reg_map[index].name,
+                reg_map[index].offset), "\n"};
     end
-    $fdisplay(fd, "STG_CHECK(check_%0d, STG_REG_NEW_DATA(3) == 0x040Cu);", check++);
-    $fdisplay(fd, "STG_CHECK(check_%0d, STG_REG_TX_PENDING(0) == 0x0410u);", check++);
-    $fdisplay(fd, "STG_CHECK(check_%0d, STG_REG_FIFO_STATUS == 0x0420u);", check++);
-    $fdisplay(fd, "STG_CHECK(check_%0d, STG_REG_FIFO_FILTER == 0x0424u);", check++);
-    $fdisplay(fd, "STG_CHECK(check_%0d, STG_REG_FIFO_CFG == 0x0428u);", check++);
-    $fdisplay(fd, "STG_CHECK(check_%0d, STG_REG_IBF_CMD == 0x1008u);", check++);
-    $fdisplay(fd, "STG_CHECK(check_%0d, STG_REG_IBF_DATA(63) == 0x11FCu);", check++);
-    $fdisplay(fd, "STG_CHECK(check_%0d, STG_REG_OBF_SLOT_STATUS == 0x120Cu);", check++);
-    $fdisplay(fd, "STG_CHECK(check_%0d, STG_REG_OBF_STATUS == 0x1214u);", check++);
-    $fdisplay(fd, "STG_CHECK(check_%0d, STG_REG_OBF_DATA(63) == 0x13FCu);", check++);
-    $fdisplay(fd, "STG_CHECK(check_%0d, STG_ID_VALUE == 0x53540100u);", check++);
+    text = {text, $sformatf("STG_CHECK(check_%0d, STG_REG_NEW_DATA(3) == 0x040Cu);", check++), "\n"};
+    text = {text, $sformatf("STG_CHECK(check_%0d, STG_REG_TX_PENDING(0) == 0x0410u);", check++), "\n"};
+    text = {text, $sformatf("STG_CHECK(check_%0d, STG_REG_FIFO_STATUS == 0x0420u);", check++), "\n"};
+    text = {text, $sformatf("STG_CHECK(check_%0d, STG_REG_FIFO_FILTER == 0x0424u);", check++), "\n"};
+    text = {text, $sformatf("STG_CHECK(check_%0d, STG_REG_FIFO_CFG == 0x0428u);", check++), "\n"};
+    text = {text, $sformatf("STG_CHECK(check_%0d, STG_REG_IBF_CMD == 0x1008u);", check++), "\n"};
+    text = {text, $sformatf("STG_CHECK(check_%0d, STG_REG_IBF_DATA(63) == 0x11FCu);", check++), "\n"};
+    text = {text, $sformatf("STG_CHECK(check_%0d, STG_REG_OBF_SLOT_STATUS == 0x120Cu);", check++), "\n"};
+    text = {text, $sformatf("STG_CHECK(check_%0d, STG_REG_OBF_STATUS == 0x1214u);", check++), "\n"};
+    text = {text, $sformatf("STG_CHECK(check_%0d, STG_REG_OBF_DATA(63) == 0x13FCu);", check++), "\n"};
+    text = {text, $sformatf("STG_CHECK(check_%0d, STG_ID_VALUE == 0x53540100u);", check++), "\n"};
 
     // Configuration fields cover exactly the writable bits
     names["NODE_CFG"] = "NODE_ID COLDSTART SYNC_NODE KEY_SLOT";
@@ -1476,8 +2061,8 @@ module tb_host_if;
     names["SYNC_LIMITS"] = "OFFSET RATE";
     names["SYNC_CFG"] = "RATE_DAMP";
     names["STARTUP_CFG"] = "LISTEN NOISE";
-    names["POC_CFG"] = "PASSIVE_LIMIT HALT_LIMIT ACTIVE_RETURN";
-    names["MA_CFG"] = "SHADOW_DELAY";
+    names["POC_CFG"] = "PASSIVE_LIMIT HALT_LIMIT ACTIVE_RETURN RECOVERY WAKEUP_CH";
+    names["MA_CFG"] = "SHADOW_DELAY BG_MARGIN";
     foreach (reg_map[index]) begin
       string expr;
       string word;
@@ -1494,138 +2079,148 @@ module tb_host_if;
           word = {word, list.substr(position, position)};
         end
       end
-      $fdisplay(fd, "STG_CHECK(check_%0d, (%s) == 0x%08hu);", check++, expr, reg_map[index].mask);
+      text = {text, $sformatf("STG_CHECK(check_%0d, (%s) == 0x%08hu);", check++, expr, reg_map[index].mask), "\n"};
     end
-    $fdisplay(fd, "STG_CHECK(check_%0d, STG_LINE_CFG_RESET == 0x%08hu);", check++,
-              reg_map[find_reg(16'h104)].reset_value);
-    $fdisplay(fd, "STG_CHECK(check_%0d, STG_ERR_ALL == 0x%08hu);", check++, reg_map[find_reg(
-              16'h00C)].mask);
-    $fdisplay(fd, "STG_CHECK(check_%0d, STG_IRQ_ALL == 0x%08hu);", check++, reg_map[find_reg(
-              16'h200)].mask);
-    $fdisplay(fd, "STG_CHECK(check_%0d, STG_ERR_CORR_FAILED == (1u << 13));", check++);
-    $fdisplay(fd, "STG_CHECK(check_%0d, STG_IRQ_CORR_FAILED == (1u << 8));", check++);
-    $fdisplay(fd, "STG_CHECK(check_%0d, STG_SLOT_STATUS_CYCLE_MASK == 0x7E000000u);", check++);
-    $fdisplay(fd, "STG_CHECK(check_%0d, STG_CMD_FREEZE == %0d);", check++, CMD_FREEZE);
-    $fdisplay(fd, "STG_CHECK(check_%0d, STG_CMD_ALLOW_COLDSTART == %0d);", check++,
-              CMD_ALLOW_COLDSTART);
-    $fdisplay(fd, "STG_CHECK(check_%0d, STG_POC_HALT == %0d);", check++, POC_HALT);
-    $fdisplay(fd, "STG_CHECK(check_%0d, STG_POC_NORMAL_PASSIVE == %0d);", check++,
-              POC_NORMAL_PASSIVE);
-    $fdisplay(fd, "STG_CHECK(check_%0d, STG_SU_INTEGRATION_CONSISTENCY == %0d);", check++,
-              SU_INTEGRATION_CONSISTENCY);
-    $fdisplay(fd, "STG_CHECK(check_%0d, STG_RATE_2M5 == %0d);", check++, RATE_2M5);
+    text = {text, $sformatf("STG_CHECK(check_%0d, STG_LINE_CFG_RESET == 0x%08hu);", check++,
+              reg_map[find_reg(16'h104)].reset_value), "\n"};
+    text = {text, $sformatf("STG_CHECK(check_%0d, STG_ERR_ALL == 0x%08hu);", check++, reg_map[find_reg(
+              16'h00C)].mask), "\n"};
+    text = {text, $sformatf("STG_CHECK(check_%0d, STG_IRQ_ALL == 0x%08hu);", check++, reg_map[find_reg(
+              16'h200)].mask), "\n"};
+    text = {text, $sformatf("STG_CHECK(check_%0d, STG_ERR_CORR_FAILED == (1u << 13));", check++), "\n"};
+    text = {text, $sformatf("STG_CHECK(check_%0d, STG_IRQ_CORR_FAILED == (1u << 8));", check++), "\n"};
+    text = {text, $sformatf("STG_CHECK(check_%0d, STG_IRQ_TIMER0 == (1u << 9));", check++), "\n"};
+    text = {text, $sformatf("STG_CHECK(check_%0d, STG_IRQ_REL_TIMER == (1u << 11));", check++), "\n"};
+    text = {text, $sformatf("STG_CHECK(check_%0d, STG_IRQ_CHAN_ERROR == (1u << 20));", check++), "\n"};
+    text = {text, $sformatf(
+            "STG_CHECK(check_%0d, (STG_TIMER_MACROTICK_MASK | STG_TIMER_CYCLE_BASE_MASK | %s) == 0x%08hu);",
+            check++, "STG_TIMER_REPETITION_MASK | STG_TIMER_CONTINUOUS | STG_TIMER_ENABLE",
+            reg_map[find_reg(16'h210)].mask), "\n"};
+    text = {text, $sformatf(
+            "STG_CHECK(check_%0d, (STG_REL_TIMER_COUNT_MASK | %s) == 0x%08hu);", check++,
+            "STG_REL_TIMER_CONTINUOUS | STG_REL_TIMER_ENABLE", reg_map[find_reg(16'h218)].mask),
+            "\n"};
+    text = {text, $sformatf("STG_CHECK(check_%0d, STG_SLOT_STATUS_CYCLE_MASK == 0x7E000000u);", check++), "\n"};
+    text = {text, $sformatf("STG_CHECK(check_%0d, STG_CMD_FREEZE == %0d);", check++, CMD_FREEZE), "\n"};
+    text = {text, $sformatf("STG_CHECK(check_%0d, STG_CMD_ALLOW_COLDSTART == %0d);", check++,
+              CMD_ALLOW_COLDSTART), "\n"};
+    text = {text, $sformatf("STG_CHECK(check_%0d, STG_POC_HALT == %0d);", check++, POC_HALT), "\n"};
+    text = {text, $sformatf("STG_CHECK(check_%0d, STG_POC_NORMAL_PASSIVE == %0d);", check++,
+              POC_NORMAL_PASSIVE), "\n"};
+    text = {text, $sformatf("STG_CHECK(check_%0d, STG_SU_INTEGRATION_CONSISTENCY == %0d);", check++,
+              SU_INTEGRATION_CONSISTENCY), "\n"};
+    text = {text, $sformatf("STG_CHECK(check_%0d, STG_RATE_2M5 == %0d);", check++, RATE_2M5), "\n"};
 
     // Buffer word layouts from the package types
     rx = '0;
     rx.slot_id = '1;
-    $fdisplay(fd, "STG_CHECK(check_%0d, STG_RX_HDR_SLOT_ID_MASK == 0x%08hu);", check++, 32'(rx));
+    text = {text, $sformatf("STG_CHECK(check_%0d, STG_RX_HDR_SLOT_ID_MASK == 0x%08hu);", check++, 32'(rx)), "\n"};
     rx = '0;
     rx.cycle = '1;
-    $fdisplay(fd, "STG_CHECK(check_%0d, STG_RX_HDR_CYCLE_MASK == 0x%08hu);", check++, 32'(rx));
+    text = {text, $sformatf("STG_CHECK(check_%0d, STG_RX_HDR_CYCLE_MASK == 0x%08hu);", check++, 32'(rx)), "\n"};
     rx = '0;
     rx.length = '1;
-    $fdisplay(fd, "STG_CHECK(check_%0d, STG_RX_HDR_LENGTH_MASK == 0x%08hu);", check++, 32'(rx));
+    text = {text, $sformatf("STG_CHECK(check_%0d, STG_RX_HDR_LENGTH_MASK == 0x%08hu);", check++, 32'(rx)), "\n"};
     rx = '0;
     rx.node_id = '1;
-    $fdisplay(fd, "STG_CHECK(check_%0d, STG_RX_HDR_NODE_ID_MASK == 0x%08hu);", check++, 32'(rx));
+    text = {text, $sformatf("STG_CHECK(check_%0d, STG_RX_HDR_NODE_ID_MASK == 0x%08hu);", check++, 32'(rx)), "\n"};
     rx = '0;
     rx.sync = 1'b1;
-    $fdisplay(fd, "STG_CHECK(check_%0d, STG_RX_HDR_SYNC == 0x%08hu);", check++, 32'(rx));
+    text = {text, $sformatf("STG_CHECK(check_%0d, STG_RX_HDR_SYNC == 0x%08hu);", check++, 32'(rx)), "\n"};
     rx = '0;
     rx.startup = 1'b1;
-    $fdisplay(fd, "STG_CHECK(check_%0d, STG_RX_HDR_STARTUP == 0x%08hu);", check++, 32'(rx));
+    text = {text, $sformatf("STG_CHECK(check_%0d, STG_RX_HDR_STARTUP == 0x%08hu);", check++, 32'(rx)), "\n"};
     ptr = '0;
     ptr.length = '1;
-    $fdisplay(fd, "STG_CHECK(check_%0d, STG_BUF_PTR_LENGTH_MASK == 0x%08hu);", check++, 32'(ptr));
+    text = {text, $sformatf("STG_CHECK(check_%0d, STG_BUF_PTR_LENGTH_MASK == 0x%08hu);", check++, 32'(ptr)), "\n"};
     ptr = '0;
     ptr.pointer = '1;
-    $fdisplay(fd, "STG_CHECK(check_%0d, STG_BUF_PTR_POINTER_MASK == 0x%08hu);", check++, 32'(ptr));
+    text = {text, $sformatf("STG_CHECK(check_%0d, STG_BUF_PTR_POINTER_MASK == 0x%08hu);", check++, 32'(ptr)), "\n"};
     status = '0;
     status.status_a = '1;
-    $fdisplay(fd, "STG_CHECK(check_%0d, STG_BUF_STATUS_STATUS_A_MASK == 0x%08hu);", check++,
-              32'(status));
+    text = {text, $sformatf("STG_CHECK(check_%0d, STG_BUF_STATUS_STATUS_A_MASK == 0x%08hu);", check++,
+              32'(status)), "\n"};
     status = '0;
     status.status_b = '1;
-    $fdisplay(fd, "STG_CHECK(check_%0d, STG_BUF_STATUS_STATUS_B_MASK == 0x%08hu);", check++,
-              32'(status));
+    text = {text, $sformatf("STG_CHECK(check_%0d, STG_BUF_STATUS_STATUS_B_MASK == 0x%08hu);", check++,
+              32'(status)), "\n"};
     status = '0;
     status.null_frame = 1'b1;
-    $fdisplay(fd, "STG_CHECK(check_%0d, STG_BUF_STATUS_NULL_FRAME == 0x%08hu);", check++,
-              32'(status));
+    text = {text, $sformatf("STG_CHECK(check_%0d, STG_BUF_STATUS_NULL_FRAME == 0x%08hu);", check++,
+              32'(status)), "\n"};
     status = '0;
     status.membership = 1'b1;
-    $fdisplay(fd, "STG_CHECK(check_%0d, STG_BUF_STATUS_MEMBERSHIP == 0x%08hu);", check++,
-              32'(status));
+    text = {text, $sformatf("STG_CHECK(check_%0d, STG_BUF_STATUS_MEMBERSHIP == 0x%08hu);", check++,
+              32'(status)), "\n"};
     status = '0;
     status.channel = 1'b1;
-    $fdisplay(fd, "STG_CHECK(check_%0d, STG_BUF_STATUS_CHANNEL == 0x%08hu);", check++, 32'(status));
+    text = {text, $sformatf("STG_CHECK(check_%0d, STG_BUF_STATUS_CHANNEL == 0x%08hu);", check++, 32'(status)), "\n"};
     status = '0;
     status.cycle = '1;
-    $fdisplay(fd, "STG_CHECK(check_%0d, STG_BUF_STATUS_CYCLE_MASK == 0x%08hu);", check++,
-              32'(status));
+    text = {text, $sformatf("STG_CHECK(check_%0d, STG_BUF_STATUS_CYCLE_MASK == 0x%08hu);", check++,
+              32'(status)), "\n"};
     status = '0;
     status.length_mismatch = 1'b1;
-    $fdisplay(fd, "STG_CHECK(check_%0d, STG_BUF_STATUS_LENGTH_MISMATCH == 0x%08hu);", check++,
-              32'(status));
+    text = {text, $sformatf("STG_CHECK(check_%0d, STG_BUF_STATUS_LENGTH_MISMATCH == 0x%08hu);", check++,
+              32'(status)), "\n"};
     status = '0;
     status.tx_pending = 1'b1;
-    $fdisplay(fd, "STG_CHECK(check_%0d, STG_BUF_STATUS_TX_PENDING == 0x%08hu);", check++,
-              32'(status));
+    text = {text, $sformatf("STG_CHECK(check_%0d, STG_BUF_STATUS_TX_PENDING == 0x%08hu);", check++,
+              32'(status)), "\n"};
     status = '0;
     status.new_data = 1'b1;
-    $fdisplay(fd, "STG_CHECK(check_%0d, STG_BUF_STATUS_NEW_DATA == 0x%08hu);", check++,
-              32'(status));
+    text = {text, $sformatf("STG_CHECK(check_%0d, STG_BUF_STATUS_NEW_DATA == 0x%08hu);", check++,
+              32'(status)), "\n"};
     status = '0;
     status.status_a.valid_frame = 1'b1;
-    $fdisplay(fd, "STG_CHECK(check_%0d, STG_CHAN_VALID_FRAME == 0x%08hu);", check++, 32'(status));
+    text = {text, $sformatf("STG_CHECK(check_%0d, STG_CHAN_VALID_FRAME == 0x%08hu);", check++, 32'(status)), "\n"};
     status = '0;
     status.status_a.activity = 1'b1;
-    $fdisplay(fd, "STG_CHECK(check_%0d, STG_CHAN_ACTIVITY == 0x%08hu);", check++, 32'(status));
+    text = {text, $sformatf("STG_CHECK(check_%0d, STG_CHAN_ACTIVITY == 0x%08hu);", check++, 32'(status)), "\n"};
     if ($bits(stg_buf_cfg_t) == 32) begin
       buf_cfg = '0;
       buf_cfg.slot_id = '1;
-      $fdisplay(fd, "STG_CHECK(check_%0d, STG_BUF_CFG_SLOT_ID_MASK == 0x%08hu);", check++,
-                32'(buf_cfg));
+      text = {text, $sformatf("STG_CHECK(check_%0d, STG_BUF_CFG_SLOT_ID_MASK == 0x%08hu);", check++,
+                32'(buf_cfg)), "\n"};
       buf_cfg = '0;
       buf_cfg.cycle_base = '1;
-      $fdisplay(fd, "STG_CHECK(check_%0d, STG_BUF_CFG_CYCLE_BASE_MASK == 0x%08hu);", check++,
-                32'(buf_cfg));
+      text = {text, $sformatf("STG_CHECK(check_%0d, STG_BUF_CFG_CYCLE_BASE_MASK == 0x%08hu);", check++,
+                32'(buf_cfg)), "\n"};
       buf_cfg = '0;
       buf_cfg.repetition = '1;
-      $fdisplay(fd, "STG_CHECK(check_%0d, STG_BUF_CFG_REPETITION_MASK == 0x%08hu);", check++,
-                32'(buf_cfg));
+      text = {text, $sformatf("STG_CHECK(check_%0d, STG_BUF_CFG_REPETITION_MASK == 0x%08hu);", check++,
+                32'(buf_cfg)), "\n"};
       buf_cfg = '0;
       buf_cfg.channel_a = 1'b1;
-      $fdisplay(fd, "STG_CHECK(check_%0d, STG_BUF_CFG_CHANNEL_A == 0x%08hu);", check++,
-                32'(buf_cfg));
+      text = {text, $sformatf("STG_CHECK(check_%0d, STG_BUF_CFG_CHANNEL_A == 0x%08hu);", check++,
+                32'(buf_cfg)), "\n"};
       buf_cfg = '0;
       buf_cfg.channel_b = 1'b1;
-      $fdisplay(fd, "STG_CHECK(check_%0d, STG_BUF_CFG_CHANNEL_B == 0x%08hu);", check++,
-                32'(buf_cfg));
+      text = {text, $sformatf("STG_CHECK(check_%0d, STG_BUF_CFG_CHANNEL_B == 0x%08hu);", check++,
+                32'(buf_cfg)), "\n"};
       buf_cfg = '0;
       buf_cfg.transmit = 1'b1;
-      $fdisplay(fd, "STG_CHECK(check_%0d, STG_BUF_CFG_TRANSMIT == 0x%08hu);", check++,
-                32'(buf_cfg));
+      text = {text, $sformatf("STG_CHECK(check_%0d, STG_BUF_CFG_TRANSMIT == 0x%08hu);", check++,
+                32'(buf_cfg)), "\n"};
       buf_cfg = '0;
       buf_cfg.continuous = 1'b1;
-      $fdisplay(fd, "STG_CHECK(check_%0d, STG_BUF_CFG_CONTINUOUS == 0x%08hu);", check++,
-                32'(buf_cfg));
+      text = {text, $sformatf("STG_CHECK(check_%0d, STG_BUF_CFG_CONTINUOUS == 0x%08hu);", check++,
+                32'(buf_cfg)), "\n"};
       buf_cfg = '0;
       buf_cfg.fifo = 1'b1;
-      $fdisplay(fd, "STG_CHECK(check_%0d, STG_BUF_CFG_FIFO == 0x%08hu);", check++, 32'(buf_cfg));
+      text = {text, $sformatf("STG_CHECK(check_%0d, STG_BUF_CFG_FIFO == 0x%08hu);", check++, 32'(buf_cfg)), "\n"};
       buf_cfg = '0;
       buf_cfg.irq_enable = 1'b1;
-      $fdisplay(fd, "STG_CHECK(check_%0d, STG_BUF_CFG_IRQ_ENABLE == 0x%08hu);", check++,
-                32'(buf_cfg));
+      text = {text, $sformatf("STG_CHECK(check_%0d, STG_BUF_CFG_IRQ_ENABLE == 0x%08hu);", check++,
+                32'(buf_cfg)), "\n"};
       buf_cfg = '0;
       buf_cfg.enable = 1'b1;
-      $fdisplay(fd, "STG_CHECK(check_%0d, STG_BUF_CFG_ENABLE == 0x%08hu);", check++, 32'(buf_cfg));
+      text = {text, $sformatf("STG_CHECK(check_%0d, STG_BUF_CFG_ENABLE == 0x%08hu);", check++, 32'(buf_cfg)), "\n"};
     end
-    $fclose(fd);
-    $display("generated %0d header checks in %s", check, path);
+    $display("generated %0d header checks", check);
 
-    rc = $system({"gcc -std=c99 -Wall -Wextra -Werror -fsyntax-only -I\"$STG_ROOT/sw/include\" ",
-                  path});
+    rc = $system({"printf '%s' '", text, "' | gcc -std=c99 -Wall -Wextra -Werror -fsyntax-only ",
+                  "-I\"$STG_ROOT/sw/include\" -x c -"});
     if (rc != 0) fail("header disagrees with the register map or the package types");
     $display("header agrees with the register map and the package types");
     if ($bits(stg_buf_cfg_t) != 32) begin
@@ -1644,7 +2239,6 @@ module tb_host_if;
     void'($value$plusargs("seed=%d", seed));
     void'($value$plusargs("ops=%d", num_ops));
     void'($value$plusargs("max_cycles=%d", max_cycles));
-    void'($value$plusargs("header_dir=%s", header_dir));
     void'($urandom(seed));
     $display("tb_host_if: test %s seed %0d", test_name, seed);
     build_map();
@@ -1714,6 +2308,22 @@ module tb_host_if;
       require("irq line 0", count_irq_line[0]);
       require("irq line 1", count_irq_line[1]);
       require("resets in traffic", count_traffic_resets);
+      require("timer 0 firings", count_timer_fire[0]);
+      require("timer 1 firings", count_timer_fire[1]);
+      require("single-shot timer firings", count_timer_single);
+      require("relative timer firings", count_rel_fire);
+      require("single-shot relative firings", count_rel_single);
+      require("timer writes in a firing clock", count_timer_write_fire);
+      require("channel error increments", count_chan_err);
+      require("channel error clears", count_chan_err_clear);
+      require("media test symbols sent", count_mts_sent);
+      require("media test requests refused", count_mts_refused);
+      require("membership updates", count_member_update);
+      require("MEMBERSHIP_LO then HI", count_member_pair);
+      require("TIME_LO then TIME_HI", count_time_pair);
+      require("wakeup outcomes", count_wakeup);
+      require("sync lists replaced", count_sync_list);
+      require("guardian events", count_bg_event);
     end
     $display("TEST PASSED");
     $finish;
