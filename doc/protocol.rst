@@ -865,7 +865,13 @@ In UNSYNC and BLOCKED every sync frame that is not the node's own, with a
 slot ID from 1 to N, becomes the candidate. The guardian sets its time base to
 the position that the frame gives, p = (slot ID - 1) x S + D x T + (tss_len +
 3) x b at the frame's edge, and counts on from there with the windows closed.
-A later candidate replaces it. A frame decoded before a rate has been learned
+A later candidate replaces it. The guardian also keeps the slot ID and edge
+time of one candidate frame, and when a sync frame with that slot ID comes
+again within C + B_c ticks (see `Cycle start check`_), the ticks between the
+two edges are a measured cycle length, accepted and used like one measured
+between cycle starts. The time base then runs at the cluster's rate before
+the engine's first cycle start, even when the engine's oscillator differs
+from it. A frame decoded before a rate has been learned
 becomes a candidate too, and the time base carries it at one microtick per
 tick until the rate is known, so its prediction is off by the guardian's own
 drift over that time. The candidate lapses when p passes C + tol.

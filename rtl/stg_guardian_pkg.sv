@@ -91,6 +91,7 @@ package stg_guardian_pkg;
     logic [GdSlotW-1:0]  slot;
     logic [SlotPosW-1:0] pos;
     logic [SlotPosW-1:0] age;
+    logic [TickW-1:0]    tick;
   } stg_gd_edge_t;
 
   // Time base position

@@ -28,6 +28,8 @@ module stg_guardian_sync
     output logic                              load_ch_o,
     output logic            [    GdSlotW-1:0] load_slot_o,
     output logic                              stop_o,
+    output logic                              bus_measure_o,
+    output logic            [      TickW-1:0] bus_length_o,
     output logic                              blocking_o,
     output logic                              startup_open_o,
     output logic                              violation_o,
@@ -157,6 +159,34 @@ module stg_guardian_sync
   assign candidate = header.valid && !synced && (state_q != BG_UNARMED) && header.sync && !own &&
       header.slot_id != '0 &&
       header.slot_id <= {1'b0, cfg_i.static_slots};
+
+  // Track the slot of a candidate until it comes again, one cycle later
+  logic track_valid_q;
+  logic [SlotW-1:0] track_slot_q;
+  logic [TickW-1:0] track_tick_q;
+  logic [TickW-1:0] track_elapsed;
+  logic track_match;
+  logic track_stale;
+
+  assign track_elapsed = edge_sel.tick - track_tick_q;
+  assign track_match   = track_valid_q && header.slot_id == track_slot_q;
+  assign track_stale   = track_elapsed > derived_i.cycle_ticks + derived_i.cycle_bound;
+  assign bus_measure_o = candidate && track_match && !track_stale;
+  assign bus_length_o  = track_elapsed;
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      track_valid_q <= 1'b0;
+      track_slot_q  <= '0;
+      track_tick_q  <= '0;
+    end else if (synced || state_q == BG_UNARMED) begin
+      track_valid_q <= 1'b0;
+    end else if (candidate && (!track_valid_q || track_match || track_stale)) begin
+      track_valid_q <= 1'b1;
+      track_slot_q  <= header.slot_id;
+      track_tick_q  <= edge_sel.tick;
+    end
+  end
 
   // Startup window
   startup_e window_q;

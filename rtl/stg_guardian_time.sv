@@ -17,6 +17,8 @@ module stg_guardian_time
     input  logic                                load_ch_i,
     input  logic            [      GdSlotW-1:0] load_slot_i,
     input  logic                                stop_i,
+    input  logic                                bus_measure_i,
+    input  logic            [        TickW-1:0] bus_length_i,
     input  logic            [  NumChannels-1:0] edge_i,
     output stg_gd_edge_t    [  NumChannels-1:0] edge_o,
     output stg_gd_pos_t                         pos_o,
@@ -64,9 +66,14 @@ module stg_guardian_time
   logic cycle_ok;
   logic cycle_rate_q;
 
-  assign cycle_diff = (cycle_meas_q >= derived_i.cycle_ticks) ?
-      {1'b0, cycle_meas_q - derived_i.cycle_ticks} : {1'b0, derived_i.cycle_ticks - cycle_meas_q};
-  assign cycle_ok = measure_i && (cycle_diff <= {1'b0, derived_i.cycle_bound});
+  logic [TickW-1:0] cycle_length;
+
+  // Measure between accepted starts, or between two frames of one slot while unsynchronized
+  assign cycle_length = bus_measure_i ? bus_length_i : cycle_meas_q;
+  assign cycle_diff = (cycle_length >= derived_i.cycle_ticks) ?
+      {1'b0, cycle_length - derived_i.cycle_ticks} : {1'b0, derived_i.cycle_ticks - cycle_length};
+  assign cycle_ok = (bus_measure_i || restart_i && measure_i) &&
+      (cycle_diff <= {1'b0, derived_i.cycle_bound});
 
   // Microtick DDA at the measured rate, one microtick a tick until a rate is known
   logic [TickW-1:0] num_q;
@@ -133,18 +140,18 @@ module stg_guardian_time
       end
       if (restart_i) begin
         since_start_q <= since_take_ticks_q + 1'b1;
-        if (cycle_ok) begin
-          measured_q   <= cycle_meas_q;
-          cycle_rate_q <= 1'b1;
-          num_q        <= derived_i.cycle_ticks;
-          den_q        <= cycle_meas_q;
-        end
       end else if (since_start_q != TickMax) begin
         since_start_q <= since_start_q + 1'b1;
       end
+      if (cycle_ok) begin
+        measured_q   <= cycle_length;
+        cycle_rate_q <= 1'b1;
+        num_q        <= derived_i.cycle_ticks;
+        den_q        <= cycle_length;
+      end
 
       // Step the accumulator, cleared with every cycle start
-      if (restart_i || !rate_known_q || (rate_mark_i && rate_ok && !cycle_rate_q)) begin
+      if (restart_i || cycle_ok || !rate_known_q || (rate_mark_i && rate_ok && !cycle_rate_q)) begin
         acc_q <= '0;
       end else if (inc == 2'd2) begin
         acc_q <= sum - den_twice;
@@ -166,6 +173,17 @@ module stg_guardian_time
       since_take_q <= SlotPosW'(inc);
     end else if (since_take_q < SlotPosMax - SlotPosW'(2)) begin
       since_take_q <= since_take_q + SlotPosW'(inc);
+    end
+  end
+
+  // Free-running tick count for the edge times
+  logic [TickW-1:0] tick_q;
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      tick_q <= '0;
+    end else begin
+      tick_q <= tick_q + 1'b1;
     end
   end
 
@@ -258,6 +276,7 @@ module stg_guardian_time
           edge_q[ch].in_static <= running_q && in_static_q;
           edge_q[ch].slot      <= slot_q;
           edge_q[ch].pos       <= slot_pos_q;
+          edge_q[ch].tick      <= tick_q;
         end else if (age_q[ch] < SlotPosMax - SlotPosW'(2)) begin
           age_q[ch] <= age_q[ch] + SlotPosW'(inc);
         end
