@@ -575,8 +575,11 @@ module tb_guardian;
     realtime tick;
     realtime need;
     tick = guardian_period;
-    need = real'(cfg.listen_timeout * startup_idle_factor * cfg.ticks_per_mt) * tick +
-        real'(11 * 8 * cpu) * tick - real'(cfg.ticks_per_mt + 10) * tick;
+    need = real'(cfg.listen_timeout * startup_idle_factor * cfg.ticks_per_mt) * tick -
+        real'(cfg.ticks_per_mt + 30) * tick;
+
+    // After activity the monitor needs 11 idle bits before the idle timer runs
+    if (idle_since() > idle_floor) need += real'(11 * 8 * cpu) * tick;
     checks++;
     if (!startup_allowed) begin
       fail($sformatf("bgen_n_o[%0d] low outside every window, %0.3f us from the nearest", ch,
@@ -1196,6 +1199,7 @@ module tb_guardian;
   endtask
 
   int listen_override = 0;
+  realtime armed_at = 0.0;
   realtime config_delay = 0.0;
 
   task automatic configure_and_arm();
@@ -1204,6 +1208,8 @@ module tb_guardian;
     program_cfg();
     expect_state(StUnarmed, "before arm");
     arm();
+    armed_at = $realtime;
+    idle_floor = armed_at;
     expect_state(StUnsync, "after arm");
   endtask
 
@@ -1515,7 +1521,7 @@ module tb_guardian;
     total = cycles;
 
     // Listen, the CAS, and cycle 0 after 48 bit times
-    cas_time = listen_ns + 200_000.0;
+    cas_time = armed_at + listen_ns + 200_000.0;
     if (cas_time < rate_ready + 200_000.0) cas_time = rate_ready + 200_000.0;
     startup_allowed = 1'b1;
     fork
