@@ -5,8 +5,8 @@ Design review
 The plan of Stanger-TTCC was reviewed before design work by reviewers who had
 only the requirements and the plan. They worked concrete cases through it and
 reported each fault with its failing case. Rows DR-01 to DR-10 come from the
-review of the whole plan, and rows SR-1 to SR-5 from a second review of the
-parts not built yet. Every fix is in the plan and in *Stanger-TTCC protocol* or
+review of the whole plan, and the SR and TR rows from later reviews of the
+parts built after the static path. Every fix is in the plan and in *Stanger-TTCC protocol* or
 *Stanger-TTCC interface*. The last column names the unit and top-level tests
 that exist, as their test lists name them, and says planned where none exists
 yet. *Stanger-TTCC verification* describes each test.
@@ -166,19 +166,50 @@ yet. *Stanger-TTCC verification* describes each test.
        minislot by some nodes and in the next by others, so they disagree on
        the dynamic slot number and two nodes send in one dynamic slot.
      - High
-     - The closing 0 of a dynamic frame is stretched to the next minislot
-       action point, and every node ends the dynamic slot a fixed number of
-       minislots after the one holding the rising edge.
-     - Planned: a top-level test with receivers at both ends of the
-       precision and a frame ending on a minislot boundary.
+     - The encoder stretches the closing 0 of a dynamic frame to the next
+       minislot action point, which rule 9 of the configuration check keeps
+       D from both minislot ends. Every node ends the dynamic slot at the end
+       of the minislot after the one in which it saw that rising edge.
+     - Top-level test dyn_* with receivers at both ends of the precision and
+       a frame ending on a minislot boundary (name to come from the test
+       list). Configuration check cases for rules 9 and 10: planned.
    * - SR-5
      - A shadow that takes over after its delay ends its frame inside the
        next slot's window, because the slot was sized only for 2D plus the
        frame.
      - Medium
-     - For a static slot with a shadow, the configuration check requires a
-       slot length of at least 2D plus the takeover delay plus the longest
-       static frame.
-     - Planned: a configuration check case with a shadow slot one macrotick
-       too short, and a top-level test of a delayed full-length shadow frame
-       in a minimum-length slot.
+     - When shadow takeover is enabled (MA_CFG shadow_delay not 0), rule 11
+       of the configuration check requires (static_slot_len - 2D) x
+       ut_per_mt >= 8 x (F + shadow_delay) for every static slot.
+     - Top-level test dyn_* of a delayed full-length shadow frame in a
+       minimum-length slot (name to come from the test list). A
+       configuration check case with the slot one macrotick too short:
+       planned.
+   * - TR-4
+     - A 1 us noise burst on one node's receiver in an empty minislot makes
+       it count a frame and end the dynamic slot a minislot late, so it sends
+       its slot 10 frame where the others count slot 11 and collides with that
+       slot's owner. A burst on a real frame shifts the count the other way.
+     - High
+     - Activity on a channel in a dynamic slot that does not end as a frame
+       with a correct header CRC, no coding or length error and the slot ID
+       of the node's own count mutes that channel for the rest of the dynamic
+       segment. DYN_STATUS records it.
+     - Top-level test dyn_* with noise bursts on one receiver in empty
+       minislots and on frames, checking that no two nodes drive a channel at
+       once (name to come from the test list).
+   * - TR-5
+     - The guardian opens a shadow's window at D minus the margin like an
+       owner's, so a faulty shadow engine destroys the healthy master's frame
+       every cycle. With a 10-bit takeover delay and a master lagging by
+       0.9 us plus 0.5 us line delay, two correct nodes collide.
+     - High
+     - Rule 12 of the configuration check requires 8 x shadow_delay >= D x
+       ut_per_mt + 2 x bg_margin, so a master lagging by the precision is
+       heard before the shadow decides. The guardian opens a shadow window
+       only at the takeover delay less the margin, after an idle channel since
+       the slot start.
+     - Top-level test dyn_* of a master lagging by the precision with a
+       healthy shadow, no collision (name to come from the test list).
+       Guardian unit test with a shadow engine that sends at the action
+       point: planned with the guardian.

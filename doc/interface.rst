@@ -186,6 +186,7 @@ Offset          Name             Access       Content
 0x0420          FIFO_STATUS      RO, W1C      FIFO fill and overflow
 0x0424          FIFO_FILTER      RW, CONFIG   FIFO slot ID filter
 0x0428          FIFO_CFG         RW, CONFIG   FIFO channels and null rejection
+0x042C          DYN_STATUS       RO, W1C      Deferred dynamic frames and muted channels
 0x0800..0x082C  GD_*             see below    Guardian control, status and configuration
 0x0A00..0x0BFC  GD_SLOT_TABLE    RW, unarmed  Guardian static slot permissions
 0x1000          IBF_CFG          RW           Input buffer, configuration word
@@ -305,8 +306,9 @@ Bits   Field  Access Reset Description
 
 **SLOT_STATUS** (0x001C)
 
-This register holds the result of the last static slot, updated at every static
-slot end while the schedule is running.
+This register holds the result of the last slot, static or dynamic, updated at
+every slot result while the schedule is running (*Stanger-TTCC protocol*,
+section Frame validity).
 
 ====== ========= ====== ===== ===================================================
 Bits   Field     Access Reset Description
@@ -349,8 +351,8 @@ Bits   Field     Access Reset Description
 23:16  boundary  RO     0     Slots with boundary_err set on the channel
 ====== ========= ====== ===== ==================================================
 
-Each counter counts static slot ends while the schedule runs and saturates at
-255. A write clears the counters whose byte lanes are enabled, whatever the
+Each counter counts slot results, static and dynamic, while the schedule runs
+and saturates at 255. A write clears the counters whose byte lanes are enabled, whatever the
 data, and answers OKAY.
 
 **MTS_CTRL** (0x0034)
@@ -431,8 +433,8 @@ Bits   Field        Reset Description
 28:24  minislot_ap  0     Minislot action point, macroticks, 1 to 31
 ====== ============ ===== ===================================================
 
-The node sends and receives nothing in the dynamic segment, whose length
-counts in the cycle. See *Stanger-TTCC protocol*, section Dynamic segment.
+See *Stanger-TTCC protocol*, section Dynamic segment, and rules 9 and 10 of its
+configuration check.
 
 **SEG_CFG** (0x0114)
 
@@ -491,9 +493,10 @@ Bits   Field         Reset Description
 ====== ============ ===== ===================================================
 Bits   Field        Reset Description
 ====== ============ ===== ===================================================
-7:0    shadow_delay 0     Shadow takeover delay, bit times
+7:0    shadow_delay 0     Shadow takeover delay, bit times after the action
+                          point, 0 disables shadow takeover
 20:8   bg_margin    0     Guardian window margin in microticks, used only
-                          by the configuration check
+                          by the configuration check (rule 12)
 ====== ============ ===== ===================================================
 
 Interrupts
@@ -577,8 +580,9 @@ reads the buffer's data and by a configuration write to the buffer.
 
 **TX_PENDING0..3** (0x0410 to 0x041C) are read-only with the same layout, and
 show the transmit-pending bit of each buffer. It is set by an input transfer
-with set_pending, and cleared by a configuration write to the buffer and when
-a single-shot buffer has been sent.
+with set_pending, and cleared by a configuration write to the buffer, when a
+static buffer without the continuous bit has been sent, and when a dynamic
+buffer has been sent.
 
 **FIFO_STATUS** (0x0420)
 
@@ -588,6 +592,24 @@ Bits   Field    Access Reset Description
 7:0    frames   RO     0     Frames in the FIFO
 8      overflow W1C    0     A frame was dropped since this bit was cleared
 ====== ======== ====== ===== ===============================================
+
+**DYN_STATUS** (0x042C)
+
+====== =============== ====== ===== ===============================================
+Bits   Field           Access Reset Description
+====== =============== ====== ===== ===============================================
+0      deferred_a      W1C    0     A pending dynamic frame on channel A failed the
+                                    latest-transmit check and stays pending
+1      deferred_b      W1C    0     The same for channel B
+8      muted_a         W1C    0     Channel A was muted for the rest of a dynamic
+                                    segment
+9      muted_b         W1C    0     The same for channel B
+22:16  deferred_buffer RO     0     Buffer of the last deferred frame
+====== =============== ====== ===== ===============================================
+
+The rules that set these bits are in *Stanger-TTCC protocol*, section Dynamic
+segment. A write answers OKAY in every POC state and clears only the W1C bits
+written with 1 in an enabled byte lane.
 
 **FIFO_FILTER** (0x0424, RW, CONFIG)
 
@@ -808,7 +830,9 @@ Word 0, configuration. You write it through IBF_CFG.
 Bits   Field        Description
 ====== ============ ========================================================
 31     enable       The buffer takes part in matching
-30:26  reserved     Write 0
+30:27  reserved     Write 0
+26     shadow       A transmit buffer of a static slot is the shadow of
+                    the slot's master
 25     irq_enable   The buffer raises rx_done or tx_done
 24     fifo         The buffer is part of the receive FIFO
 23     continuous   A transmit buffer stays pending after it is sent
@@ -817,7 +841,8 @@ Bits   Field        Description
 20     channel_a    The buffer serves channel A
 19:17  repetition   r, the buffer matches every 2^r cycles
 16:11  cycle_base   Cycle count of the first match
-10:0   slot_id      Static slot of the buffer
+10:0   slot_id      Static slot (1 to N) or dynamic slot (N + 1 to
+                    2,047) of the buffer
 ====== ============ ========================================================
 
 Word 1, length and pointer. You write it through IBF_PTR.
@@ -892,9 +917,15 @@ because the cycle count has 6 bits.
 
 * For transmission, the lowest-numbered enabled transmit buffer that matches
   and serves a channel is sent on that channel. One buffer can serve both.
-  A pending buffer is sent as a data frame, a buffer that is not pending as a
-  null frame of its configured length. After a data frame, the pending bit of
-  a buffer without the continuous bit is cleared.
+  In a static slot, a pending buffer is sent as a data frame, a buffer that is
+  not pending as a null frame of its configured length. After a data frame,
+  the pending bit of a buffer without the continuous bit is cleared. In a
+  dynamic slot, only a pending buffer is sent, and its pending bit is cleared
+  after the frame whatever its continuous bit.
+* When that lowest matching transmit buffer of a static slot has the shadow
+  bit, the node sends on the channel only as a shadow, after its takeover
+  delay (*Stanger-TTCC protocol*, section Shadow takeover). The shadow bit has
+  no effect on receive buffers and in dynamic slots.
 * For reception, the chosen frame of the slot goes to the lowest-numbered
   enabled receive buffer, not in the FIFO, that matches and serves the chosen
   channel. The node copies min(ceil(received length / 2), ceil(configured
@@ -1005,7 +1036,9 @@ software must accept both.
        written with 1 keep their value.
    * - Input transfer and transmission of the same buffer (DR-01)
      - Media access asks for the transmit lock when the match result for the
-       slot arrives, which is during the slot before, or in the NIT for slot 1.
+       slot arrives, which is during the slot before, in the NIT for slot 1,
+       during the coldstart CAS for slot 1 of cycle 0, and during the dynamic
+       slot before on the same channel.
        It reads the header, length and pending bit only once the lock is
        granted. A transfer that holds the lock then commits in full before
        the frame is built. A transfer issued after the lock is granted waits
@@ -1014,6 +1047,12 @@ software must accept both.
        granted, old or new, never a mix. If the lock is not granted by the
        action point, nothing is sent in the slot and ERROR_FLAGS[6] is set,
        which cannot happen in a legal configuration.
+   * - Host transfer and match request
+     - While a match request of media access is waiting or being looked up,
+       no host transfer is granted a buffer lock. A transfer that holds a lock
+       already completes first. The match answer therefore comes within the
+       bound of *Stanger-TTCC protocol*, section Media access look-ahead
+       latency, and the host transfer waits that long at most.
    * - Transmission of one buffer on both channels
      - Transmit locks only read the buffer, so both channels hold one on the
        same buffer. A host transfer or a commit waits until both have been

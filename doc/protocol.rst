@@ -45,7 +45,7 @@ TSS length                     3 to 15           bits
 The cycle length must equal the sum of its segments. Static slot s (1 to N)
 covers macroticks (s - 1) x L to s x L - 1 of the cycle, where L is the static
 slot length. The dynamic segment, the symbol window and the NIT follow in that
-order. The node sends nothing in the symbol window yet.
+order.
 
 Action point and window offset
 ------------------------------
@@ -150,6 +150,8 @@ The header is sent as bits 39 to 32 first and bits 7 to 0 last.
 * Bit i of the 64-bit membership vector stands for node ID i. Bits 63 to 56
   are sent first.
 * A null frame carries 2 x length bytes of 0.
+* In the dynamic segment the 0 of the frame end is stretched, see `Dynamic
+  segment`_.
 
 A frame with a payload of P 16-bit words and the vector lasts
 
@@ -175,6 +177,11 @@ bit lasts 8 microticks. txen_n_o rises at the end of the closing 1 of the frame
 end, and txd_o stays high. A CAS is 30 bits of 0 with txen_n_o low. A wakeup
 pattern is sent as two times 60 bits of 0 with txen_n_o low followed by 180
 bits of 1 with txen_n_o high.
+
+A dynamic frame keeps txd_o at 0 after the first bit of its frame end until
+the first minislot action point at or after the end of that bit. txd_o rises
+exactly one clk_i cycle after that action-point microtick, the closing 1 lasts
+one bit, and txen_n_o then rises.
 
 The encoder fetches the payload from the message buffer while it sends. If a
 payload word has not arrived when the byte start of its first byte is due, the
@@ -211,7 +218,9 @@ asymmetric edges. After the frame start's 1, every byte must arrive as 1, 0 and
 8 data bits. The number of bytes is 5 + 2 + 8 (with the membership flag) +
 2 x length + 4, from the header. After the last byte the decoder expects 0
 then 1. Anything else is a coding error, so a frame cut before its end
-sequence is a coding error even with correct CRCs.
+sequence is a coding error even with correct CRCs. While the schedule runs in
+the dynamic segment, the 0 of the end sequence may last any number of bits,
+and the frame ends at the 1 that follows.
 
 A frame ends at its end sequence or at its first error, with four error flags:
 coding, header CRC, frame CRC and length. A length error is an end sequence at
@@ -241,9 +250,11 @@ transmitter's output register.
 Frame validity
 ==============
 
-Frame processing works on each channel in every static slot while the schedule
-runs. Frames outside the static segment are never delivered (see `Dynamic
-segment`_).
+Frame processing works on each channel in every static slot and in every
+dynamic slot of that channel while the schedule runs. A dynamic slot has the
+boundaries and the slot ID that the channel's own slot count gives it (see
+`Dynamic segment`_). Frames in the symbol window and the NIT are never
+delivered.
 
 #. A frame violates the start boundary if the channel was active at the slot
    start and has not been idle between the slot start and the frame start. A
@@ -267,8 +278,8 @@ The status of each channel in the slot has these bits.
 Bit              Set when
 ================ ==================================================================
 valid_frame      The slot's frame is valid
-syntax_err       Any frame that ended in the slot had an error flag, or a CAS
-                 or WUS was seen in the static slot
+syntax_err       Any frame that ended in the slot had an error flag, or a CAS,
+                 MTS or WUS was seen in the slot
 content_err      The slot's frame had a wrong slot ID or cycle count, or a
                  later frame started in the slot
 boundary_err     A frame broke a slot boundary
@@ -283,6 +294,14 @@ frame is valid and not a null frame, the chosen channel (A when none) and the
 chosen header (0 when none). Null frames are valid frames. They update the slot
 status and count for clock synchronization and membership, but their payload
 is never delivered.
+
+At a dynamic slot end the result is formed in the same way. When both channels
+end a dynamic slot with the same slot ID at the same minislot end, one result
+covers both. Otherwise each channel's slot gives its own result, in which the
+other channel's status is 0, and channel A's result goes first when both end
+together. Frames in dynamic slots never count for clock synchronization or
+membership, and the frame event that frame processing reports for them is not
+marked as scheduled.
 
 Clock synchronization
 =====================
@@ -376,38 +395,80 @@ included, is cleared when the node enters STARTUP and when the schedule stops.
 Media access
 ============
 
-Media access sends the node's frames in the static segment from the message
-buffers. It looks one slot ahead.
+Media access sends the node's frames in the static and dynamic segments from
+the message buffers, and its media test symbols in the symbol window. It looks
+one slot ahead.
 
 #. At the start of static slot s it asks the message handler for the buffers
-   of slot s + 1 in this cycle, and at the start of the NIT for slot 1 of the
-   next cycle (cycle count modulo 64). When the schedule starts inside a static
-   slot before its action point, as a coldstart does with slot 1 of cycle 0,
-   it asks for that slot too. Up to two requests can be open, and they are
-   answered in order.
+   of slot s + 1 in this cycle. At the start of the last static slot it asks
+   for dynamic slot N + 1 when there are minislots, and at the start of the NIT
+   for slot 1 of the next cycle (cycle count modulo 64). The dynamic requests
+   are described in `Dynamic segment`_.
+#. When the node sends its coldstart CAS, media access asks for slot 1 of
+   cycle 0 at once, so that the answer is ready for the first action point.
+   A schedule started by integration asks for nothing until its next slot
+   start or NIT start, because the node sends nothing in the cycle in which it
+   integrates.
 #. The message handler locks the matching transmit buffers, reads their length
-   and pending bit, and answers 5 to 10 clk_i cycles after the request. When a
-   host transfer holds a buffer's lock, the answer waits for it, up to about 75
-   clk_i cycles more. For each channel with a buffer, the frame is prepared
-   with the slot ID, cycle count, buffer length and the node ID. The null flag
-   is set when the buffer is not pending. The sync and startup flags are set
-   only in the key slot, sync while the node sends sync frames and startup
-   while it sends startup frames (startup implies sync).
+   and pending bit, and answers within the bound of `Media access look-ahead
+   latency`_. For each channel with a buffer, the frame is prepared with the
+   slot ID, cycle count, buffer length and the node ID. The null flag is set
+   when the buffer is not pending. The sync and startup flags are set only in
+   the key slot, sync while the node sends sync frames and startup while it
+   sends startup frames (startup implies sync). For the request made at the
+   CAS, the node counts as sending startup frames.
 #. In the key slot without a matching buffer, while the node sends startup or
    sync frames, a null frame of length 0 is sent on the configured channels.
    It takes no buffer lock.
 #. At the action point each prepared frame is started, provided the node is in
    NORMAL_ACTIVE, or the slot is the key slot and the node sends startup or
-   sync frames.
+   sync frames. A frame of a shadow buffer waits for its takeover delay (see
+   `Shadow takeover`_).
 #. An answer that arrives on or after the clock of the slot's action point is
    late. Nothing is sent in the slot, not even the null frame of a key slot,
    the buffer lock is released at once, and the transmit-lock-late flag is set.
 #. The buffer lock is released when the frame ends, or at the slot end for a
-   prepared frame that was never started, or when the schedule stops. A
-   single-shot buffer loses its pending bit when its frame has been sent.
+   prepared frame that was never started, or at the end of the dynamic segment
+   for a dynamic slot that never came, or when the schedule stops. A static
+   buffer without the continuous bit loses its pending bit when its frame has
+   been sent, and a dynamic buffer always does.
 
-The membership flag is always sent as 0 (see `Membership and clique
-avoidance`_).
+The membership flag of a static frame is driven by membership (see
+`Membership and clique avoidance`_). Dynamic frames always carry the
+membership flag as 0 and no vector.
+
+Media access look-ahead latency
+-------------------------------
+
+Every match request is answered at most 128 clk_i cycles (1.6 us) after media
+access issues it, whatever host transfers, receive commits and encoder fetches
+run at the time. While a match request is waiting or its buffers are being
+looked up, the message handler grants no new buffer lock to a host transfer,
+so at most one host transfer, already holding a lock, can delay it. A host
+transfer of 64 words holds its lock for under 80 clk_i cycles. Two requests
+issued on the same clock (channels A and B in the dynamic segment) are
+answered in order, and the bound holds for the second one too. An assertion in
+the message handler checks the bound on every request.
+
+Every request is issued well ahead of its action point, so in a configuration
+that passes the check no answer is ever late:
+
+=============================== ==========================================
+Request                         Lead time to the action point, at least
+=============================== ==========================================
+Static slot s + 1               One static slot plus D, 5 MT
+Slot 1 of the next cycle        NIT plus D, 3 MT
+Slot 1 of cycle 0 (coldstart)   48 bit times plus D
+Dynamic slot N + 1              One static slot plus the minislot action
+                                point, 5 MT
+Dynamic slot n + 1 on a channel One minislot plus the minislot action
+                                point, 3 MT
+=============================== ==========================================
+
+The shortest case is 3 MT, or 240 clk_i cycles, with D = 1 MT, a NIT of 2 MT,
+or minislots of 2 MT. A coldstart that asked for slot 1 of cycle 0 only when
+its schedule started would have D alone, which is shorter than the bound for
+D = 1 MT.
 
 Protocol operation control
 ==========================
@@ -589,18 +650,32 @@ F the length in bits of a frame of the longest static payload with the vector
 #. 3 <= tss_len <= 15
 #. D >= 1
 #. cycle_len <= 16,000
+#. minislot_ap >= D and minislot_len - minislot_ap >= D, when minislots is
+   not 0
+#. (2 x minislot_len - 2 x D) x ut_per_mt >= 88, when minislots is not 0
+#. (static_slot_len - 2 x D) x ut_per_mt >= 8 x (F + shadow_delay), when
+   shadow_delay is not 0
+#. 8 x shadow_delay >= D x ut_per_mt + 2 x bg_margin, when shadow_delay is
+   not 0
 
 Rule 3 follows from `Macrotick generation`_. A negative offset correction
 shortens the NIT by at most one microtick in two, so it needs twice its size,
-and the 2 macroticks cover the time until the correction is ready. The check
-does not test the other ranges of `Time hierarchy`_. Outside them the
-behaviour is not specified.
+and the 2 macroticks cover the time until the correction is ready. Rule 9 puts
+every minislot action point D away from both ends of its minislot, so that all
+nodes see the rising edge of a dynamic frame in the same minislot. Rule 10
+lets the channel reach idle (11 bits, 88 microticks) between the end of one
+dynamic frame and the start of the next, which comes at least two minislots
+later. Rules 11 and 12 hold for every static slot, because any of them can
+have a shadow. Rule 11 lets a full-length shadow frame started after its
+takeover delay end D before the slot end. Rule 12 makes the takeover delay
+cover D and twice the guardian margin (MA_CFG bg_margin, microticks), so a
+master that lags by the precision is heard before the shadow decides, and the
+shadow's guardian window, which opens at the takeover delay less the margin,
+never meets the master's frame. The check does not test the other ranges of
+`Time hierarchy`_. Outside them the behaviour is not specified.
 
 These rules join the check when their parts are built:
 
-* For a static slot with a shadow, (static_slot_len - 2 x D) x ut_per_mt >= 8
-  x (F + shadow_delay), with the shadow delay in bit times.
-* For the dynamic segment, minislot_ap >= D and minislot_len - minislot_ap >= D.
 * For passive recovery, the recovery count is at least 1 and the passive limit
   plus the recovery count is less than the halt limit, so recovery comes
   before the halt.
@@ -610,28 +685,149 @@ These rules join the check when their parts are built:
 Dynamic segment
 ===============
 
-The dynamic segment is not built yet. Its length counts in the cycle, and the
-node sends and receives nothing in it. As specified, dynamic slot IDs continue
-from N + 1 and stop counting at 2,047. Minislots beyond that pass unused. A dynamic slot lasts
-one minislot when nobody sends in it, and a node with a pending buffer for the
-slot starts its frame at the minislot action point.
+The dynamic segment begins at macrotick N x L of the cycle and holds M
+minislots (DYN_CFG minislots) of ML macroticks (minislot_len). Minislot m, for
+m from 0 to M - 1, starts at macrotick N x L + m x ML, and its action point is
+at macrotick minislot_ap of the minislot. Senders arbitrate by slot ID: the
+slot ID counts up on every channel as the minislots pass, and a node sends in
+a dynamic slot only when it holds a pending buffer for that ID.
 
-In a dynamic frame the closing 0 of the frame end is stretched until the next
-minislot action point of the sender, so the line rises at a minislot action
-point. Every node ends the dynamic slot at the end of the minislot after the
-one in which it saw that rising edge. With the minislot action point at least
-D from both ends of the minislot, every node sees the edge in the same
-minislot, so all nodes agree on the dynamic slot number.
+Slot counting
+-------------
+
+Each channel has its own dynamic slot count. Slot N + 1 begins with minislot 0,
+and every slot begins at the start of a minislot.
+
+#. Activity begins in a slot at the first filtered 0 on the channel after the
+   slot began.
+#. A slot without activity in its first minislot ends at the end of that
+   minislot, so an empty slot lasts one minislot.
+#. Otherwise the activity ends at the end of the first frame that starts in
+   the slot, at its end sequence or at the error that ends it. Activity that
+   starts no frame (noise or a symbol) ends when the channel is next idle.
+#. A slot with activity ends at the end of the minislot after the one in which
+   its activity ended, as the node saw it. The next slot, with the next ID,
+   begins there.
+#. After slot 2,047 has ended, the channel has no slot for the rest of the
+   segment. The remaining minislots pass unused.
+
+The closing 0 of a dynamic frame is stretched to the sender's next minislot
+action point (see `Transmit timing`_), so its rising edge lies at least D from
+either end of a minislot (rule 9 of `Configuration check`_), and every node
+ends the slot at the same minislot end. The node's own frames count through its
+receiver like any other.
+
+Transmission
+------------
+
+At the start of static slot N, media access asks for slot N + 1 on both
+channels. At the start of every dynamic slot on a channel it asks for the next
+slot ID on that channel, up to 2,047. When both channels begin slots with the
+same ID on the same clock, one request covers both. A request that covers one
+channel takes a lock for that channel only.
+
+A node starts a frame on channel c at the action point of the first minislot
+of dynamic slot s when all of these hold:
+
+#. the lowest-numbered enabled transmit buffer that matches s, the cycle count
+   and channel c (see *Stanger-TTCC interface*, section Matching) is pending,
+#. the node is in NORMAL_ACTIVE,
+#. the channel has had no activity since slot s began,
+#. the channel is not muted (see below),
+#. the match answer arrived before the action point, otherwise the
+   transmit-lock-late flag is set as in `Media access`_,
+#. the frame passes the latest-transmit check.
+
+A buffer that is not pending sends nothing, because the dynamic segment has no
+null frames. A dynamic frame carries the sync, startup and membership flags as
+0, the buffer's length and the node ID. Its buffer loses the pending bit when
+the frame has been sent, whatever its continuous bit.
+
+The latest-transmit check makes sure that the slot, including the stretched
+end and the minislot after it, ends before the dynamic segment ends. For a
+payload of P words, the frame up to the end of the first bit of its closing 0
+has
+
+    B = tss_len + 3 + 10 x (11 + 2P)
+
+bits. A frame whose slot begins with minislot m passes when
+
+    8 x B + R + 1 <= (M - m - 2) x ML x ut_per_mt
+
+where R is SYNC_LIMITS rate_limit, with values above 32,767 taken as 32,767.
+The term R + 1 covers macroticks shortened by the rate correction and the
+rounding of the macrotick grid. A frame that fails the check is not sent. The
+buffer stays pending for a later cycle, and the deferred flag of the channel
+and the buffer number are set in DYN_STATUS.
+
+Muting
+------
+
+A channel is muted for the rest of the dynamic segment when activity on it in
+a dynamic slot does not end as a frame with a correct header CRC, without a
+coding or length error, whose slot ID equals the channel's slot count. A muted
+channel sends nothing more until the segment ends, and its muted flag is set in
+DYN_STATUS. Receiving goes on. A noise burst on one receiver thus cannot
+make the node send in a slot that the others count differently. A frame CRC
+error alone does not mute, since the frame still ended on its edge.
+
+Reception
+---------
+
+Frame processing applies `Frame validity`_ to every dynamic slot of a channel,
+with that channel's slot boundaries and slot count. The slot results go to the
+message handler, which commits them to receive buffers or the FIFO as for
+static slots.
 
 Shadow takeover
 ===============
 
-Shadow takeover is not built yet, and MA_CFG has no effect. A shadow buffer
-backs up a master's static slot. When the channel is still idle a configured
-delay (MA_CFG shadow_delay, bit times) after the action point, the shadow node
-sends its own frame in the slot. A shadow frame never carries the sync flag.
-The slot rule for a shadow in `Configuration check`_ sizes the slot so that a
-full-length shadow frame still ends D before the slot end.
+A shadow buffer backs up a master's static slot: a transmit buffer with the
+shadow bit set (see *Stanger-TTCC interface*, section Buffer words) for a
+static slot that another node owns. The shadow stays silent while the master
+sends, and sends its own frame in the slot when the master is silent, which
+is the master/shadow rollover of *A Comparison of Bus Architectures for
+Safety-Critical Embedded Systems*, section 2.6 (Services).
+
+When the lowest matching transmit buffer of a static slot on a channel is a
+shadow, the node does not start at the action point. It waits 8 x shadow_delay
+microticks (MA_CFG, bit times) from the action-point microtick. If the channel
+has had no filtered 0 since the slot start, and the node is in NORMAL_ACTIVE,
+it then starts the frame, with txen_n_o falling exactly one clk_i cycle after
+that microtick. Otherwise it sends nothing in the slot and releases the lock at
+the slot end.
+
+A shadow frame is a data frame when the buffer is pending and a null frame of
+its length otherwise, like any static frame. It never carries the sync or
+startup flag, in the key slot neither. The pending bit follows the static rule
+of `Media access`_. With a shadow_delay of 0, shadow buffers never send.
+
+Rules 11 and 12 of `Configuration check`_ size the slot and the delay. A
+receiver treats a shadow frame like any other: it is valid when it starts
+after the slot start and ends before the slot end.
+
+Symbol window
+=============
+
+The symbol window follows the dynamic segment. Its action point is D
+macroticks after its start.
+
+The host requests a media test symbol (MTS) for channel A or B through
+MTS_CTRL. In NORMAL_ACTIVE the node sends an MTS, 30 bits of 0 like a CAS, on
+every channel with a request, starting at the symbol window's action point,
+when the window is long enough:
+
+    (symbol_window - 2 x D) x ut_per_mt >= 240
+
+A request is cleared when its MTS starts. In a window that is too short, or of
+length 0, requests stay pending until the node leaves NORMAL_ACTIVE, which
+drops them.
+
+On reception, a low phase of the CAS and MTS class (see `Syntax`_) that the
+decoder reports while the schedule runs in the symbol window sets the
+channel's received-MTS flag in MTS_CTRL. A CAS, MTS or WUS in a static or
+dynamic slot is a syntax error in that slot's status on the channel. In the
+NIT, symbols have no effect on frame processing.
 
 Membership and clique avoidance
 ===============================
