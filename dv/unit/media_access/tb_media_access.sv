@@ -23,6 +23,8 @@ module tb_media_access;
     bit           prepared[NumChannels];
     bit           key_null[NumChannels];
     stg_header_t  header[NumChannels];
+    bit           dynamic;
+    logic [1:0]   skip;
   } token_t;
 
   // Transmit lock held by the modelled message handler
@@ -52,6 +54,12 @@ module tb_media_access;
   logic            [1:0] enc_done;
   logic            [1:0] own_tx;
   logic                  lock_late;
+  stg_dec_evt_t          dec_evt     [NumChannels];
+  logic                  minislot_ap;
+  stg_dyn_slot_t         dyn_slot    [NumChannels];
+  stg_dyn_evt_t          dyn_evt;
+  logic            [1:0] mts_pending;
+  logic            [1:0] mts_sent;
 
   stg_media_access dut (
       .clk_i        (clk),
@@ -59,6 +67,8 @@ module tb_media_access;
       .cfg_i        (cfg),
       .tb_i         (tb),
       .poc_i        (poc),
+      .dec_evt_i    (dec_evt),
+      .mem_flag_i   (1'b0),
       .match_req_o  (match_req),
       .match_ready_i(match_ready),
       .match_rsp_i  (match_rsp),
@@ -67,10 +77,15 @@ module tb_media_access;
       .tx_go_o      (tx_go),
       .cas_go_o     (cas_go),
       .wus_go_o     (wus_go),
+      .minislot_ap_o(minislot_ap),
       .enc_busy_i   (enc_busy),
       .enc_done_i   (enc_done),
       .own_tx_o     (own_tx),
-      .lock_late_o  (lock_late)
+      .lock_late_o  (lock_late),
+      .dyn_slot_o   (dyn_slot),
+      .dyn_evt_o    (dyn_evt),
+      .mts_pending_i(mts_pending),
+      .mts_sent_o   (mts_sent)
   );
 
   // Test knobs
@@ -119,6 +134,9 @@ module tb_media_access;
   bit          own_model          [NumChannels];
   bit          lock_late_expected;
   stg_tx_req_t tx_req_prev        [NumChannels];
+  longint      shadow_due         [NumChannels];
+  int          shadow_token       [NumChannels];
+  bit          low_since_slot     [NumChannels];
 
   // Counters for the summary
   int unsigned n_requests;
@@ -159,6 +177,7 @@ module tb_media_access;
     d.buffer  = BufW'($urandom % NumBuffers);
     d.pending = ($urandom % 100) < 80;
     d.length  = LengthW'($urandom % 128);
+    d.shadow  = dyn_shadow && slot != int'(cfg.key_slot) && ($urandom % 100) < 40;
     return d;
   endfunction
 
@@ -169,8 +188,8 @@ module tb_media_access;
     bit key;
     key          = slot == int'(cfg.key_slot);
     h            = '0;
-    h.sync       = key && (p.tx_sync || p.tx_startup);
-    h.startup    = key && p.tx_startup;
+    h.sync       = key && !d.shadow && (p.tx_sync || p.tx_startup);
+    h.startup    = key && !d.shadow && p.tx_startup;
     h.null_frame = !d.hit || !d.pending;
     h.slot_id    = SlotW'(slot);
     h.cycle      = CycleW'(cycle);
@@ -226,6 +245,8 @@ module tb_media_access;
     t.is_accepted = 1'b0;
     t.is_answered = 1'b0;
     t.late        = 1'b0;
+    t.dynamic     = 1'b0;
+    t.skip        = 2'b00;
     for (int ch = 0; ch < NumChannels; ch++) begin
       t.desc[ch]     = make_desc(slot);
       t.prepared[ch] = 1'b0;
@@ -257,7 +278,7 @@ module tb_media_access;
     cfg.static_slots    = StaticSlotW'(static_slots);
     cfg.static_slot_len = SlotLenW'(slot_len);
     cfg.action_point    = 6'(ap);
-    cfg.minislots       = 11'(dyn_len / 2);
+    cfg.minislots       = '0;
     cfg.minislot_len    = 6'(2);
     cfg.symbol_window   = 8'(symbol_len);
     cfg.nit_len         = 10'(nit_len);
@@ -408,7 +429,9 @@ module tb_media_access;
     if (k < tokens.size() && tokens[k].trigger < now && !match_req.valid) begin
       fail($sformatf("no match request for slot %0d cycle %0d", tokens[k].slot, tokens[k].cycle));
     end
-    if (match_req.valid) begin
+    if (match_req.valid && dyn_mode && int'(match_req.slot_id) > static_slots) begin
+      if (match_ready) dyn_accept_request();
+    end else if (match_req.valid) begin
       if (k >= tokens.size() || tokens[k].trigger >= now) begin
         fail($sformatf(
              "unexpected match request slot %0d cycle %0d", match_req.slot_id, match_req.cycle));
@@ -454,6 +477,7 @@ module tb_media_access;
 
     // Own transmission from go to slot end
     for (int ch = 0; ch < NumChannels; ch++) begin
+      if (dyn_mode && tb.segment != SEG_STATIC) continue;
       if (own_tx[ch] != own_model[ch]) begin
         fail($sformatf("own_tx[%0d] %0b, expected %0b", ch, own_tx[ch], own_model[ch]));
       end
@@ -467,9 +491,35 @@ module tb_media_access;
       tx_req_prev[ch] = tx_req[ch];
     end
 
-    // Go only on the action point clock
+    // Go only on the action point clock, a shadow's delayed clock or in the dynamic segment
     for (int ch = 0; ch < NumChannels; ch++) begin
-      if (tx_go[ch] && !(tb.running && tb.action_point)) begin
+      if (tx_go[ch] && dyn_mode && tb.segment == SEG_DYNAMIC) begin
+        dyn_on_go(ch);
+      end else if (shadow_due[ch] == now) begin
+        int si;
+        bit want;
+        si = shadow_token[ch];
+        want = !low_since_slot[ch] && poc.tx_allowed && !enc_busy[ch];
+        if (tx_go[ch] != want)
+          fail($sformatf("slot %0d ch %0d: shadow tx_go %0b, expected %0b (line low since the slot start %0b)",
+                         tokens[si].slot, ch, tx_go[ch], want, low_since_slot[ch]));
+        if (want) dyn_n_shadow_go++;
+        else dyn_n_shadow_quiet++;
+        if (tx_go[ch]) begin
+          n_go++;
+          enc_left[ch] = rand_range(20, (slot_len - 2 * ap) * ClocksPerMt / 2);
+          if (tx_req[ch].header != tokens[si].header[ch])
+            fail($sformatf("slot %0d ch %0d: shadow header %h, expected %h", tokens[si].slot, ch,
+                           tx_req[ch].header, tokens[si].header[ch]));
+          foreach (locks[i]) begin
+            if (locks[i].token == si && locks[i].ch == ch) begin
+              locks[i].went = 1'b1;
+              locks[i].deadline = -1;
+            end
+          end
+        end
+        shadow_due[ch] = -1;
+      end else if (tx_go[ch] && !(tb.running && tb.action_point)) begin
         fail($sformatf("tx_go[%0d] off the action point", ch));
       end
     end
@@ -487,7 +537,11 @@ module tb_media_access;
         bit prepared;
         bit go_expected;
         prepared = ti >= 0 && tokens[ti].is_answered && tokens[ti].prepared[ch];
-        go_expected = prepared && permit && !enc_busy[ch];
+        go_expected = prepared && permit && !enc_busy[ch] && !tokens[ti].desc[ch].shadow;
+        if (prepared && tokens[ti].desc[ch].shadow && poc.tx_allowed) begin
+          shadow_due[ch] = now + longint'(8 * int'(cfg.shadow_delay) * int'(clocks_per_ut(cfg.rate)));
+          shadow_token[ch] = ti;
+        end
         if (prepared) begin
           if (!tx_req[ch].valid || tx_req[ch].header != tokens[ti].header[ch] ||
               tx_req[ch].buffer != (tokens[ti].desc[ch].hit ? tokens[ti].desc[ch].buffer : '0)) begin
@@ -598,6 +652,10 @@ module tb_media_access;
                  locks[found].went
                  ));
           end
+          if (tx_release[ch].dynamic != tokens[locks[found].token].dynamic)
+            fail($sformatf("release of buffer %0d ch %0d dynamic %0b", tx_release[ch].buffer, ch,
+                           tx_release[ch].dynamic));
+          dyn_release(ch, tx_release[ch]);
           if (tx_release[ch].sent) n_release_sent++;
           else n_release_unsent++;
           locks.delete(found);
@@ -652,14 +710,25 @@ module tb_media_access;
     p = poc;
     p.cas_req = 1'b0;
     p.wus_req = 1'b0;
-    if (tb.nit_start || ($urandom % 4000) == 0) begin
+    if (dyn_mode) begin
+      p.state = POC_NORMAL_ACTIVE;
+      p.tx_allowed = 1'b1;
+    end else if (tb.nit_start || ($urandom % 4000) == 0) begin
       p.tx_allowed = ($urandom % 100) < allowed_pct;
       p.tx_startup = ($urandom % 100) < 50;
       p.tx_sync = ($urandom % 100) < 50;
     end
-    if (($urandom % 3000) == 0) p.cas_req = 1'b1;
-    if (($urandom % 3000) == 0) p.wus_req = 1'b1;
+    if (!dyn_mode && ($urandom % 3000) == 0) p.cas_req = 1'b1;
+    if (!dyn_mode && ($urandom % 3000) == 0) p.wus_req = 1'b1;
     poc <= p;
+    for (int ch = 0; ch < NumChannels; ch++) begin
+      dec_evt[ch] <= dyn_dec[ch];
+      if (tb.slot_start) low_since_slot[ch] = 1'b0;
+      if (dyn_dec[ch].low) low_since_slot[ch] = 1'b1;
+      if (mts_sent[ch]) dyn_mts_pending[ch] = 1'b0;
+    end
+    if (dyn_mode && tb.mtick && tb.nit_start && mts_test) dyn_mts_pending = 2'(rand_range(1, 3));
+    mts_pending <= dyn_mts_pending;
   endtask
 
   // Clear the models for a reset
@@ -673,6 +742,15 @@ module tb_media_access;
       tx_req_prev[ch] = '0;
     end
     lock_late_expected = 1'b0;
+    for (int ch = 0; ch < NumChannels; ch++) begin
+      shadow_due[ch] = -1;
+      low_since_slot[ch] = 1'b0;
+      dyn_dec[ch] = '0;
+      dyn_dec[ch].idle = 1'b1;
+      dec_evt[ch] = dyn_dec[ch];
+    end
+    dyn_mts_pending = 2'b00;
+    mts_pending = 2'b00;
     last_due = 0;
     stop_at = -1;
     idle_left = 0;
@@ -685,11 +763,21 @@ module tb_media_access;
     enc_done = '0;
   endtask
 
+  `include "tb_media_access_dyn.svh"
+
   // Run the clock-by-clock model
   always @(posedge clk) begin
     if (rst_n) begin
       check_outputs();
+      if (dyn_mode) dyn_record();
+      dyn_decoders();
       drive_models();
+      if (dyn_mode) begin
+        dyn_step();
+        for (int ch = 0; ch < NumChannels; ch++) dyn_other_traffic(ch);
+        dyn_edges();
+        dyn_mts_expect();
+      end
       advance_time_base();
       now++;
     end
@@ -718,11 +806,19 @@ module tb_media_access;
     need_late  = $test$plusargs("need_late");
     need_null  = $test$plusargs("need_null");
     need_stops = $test$plusargs("need_stops");
+    dyn_mode   = $test$plusargs("dyn");
+    dyn_shadow = $test$plusargs("shadow");
+    mts_test   = $test$plusargs("mts");
+    if (!$value$plusargs("noise=%d", dyn_noise_pct)) dyn_noise_pct = 0;
+    if (!$value$plusargs("bad=%d", dyn_bad_pct)) dyn_bad_pct = 0;
+    if (!$value$plusargs("other=%d", dyn_other_pct)) dyn_other_pct = 0;
     void'($urandom(seed));
     $display("tb_media_access: seed %0d, %0d cycles, late %0d%%, stops %0d%%, ready %0d%%", seed,
              cycles_to_run, late_pct, stop_pct, ready_pct);
 
-    setup();
+    if (mts_test) dyn_mts_pending = 2'b01;
+    if (dyn_mode) dyn_setup();
+    else setup();
     clear_models();
     now = 0;
     reset_at = -1;
@@ -765,6 +861,15 @@ module tb_media_access;
         n_requests, n_go, n_late, n_null, n_release_sent, n_release_unsent, n_cas, n_stops,
         n_resets);
     if (n_go == 0 || n_release_sent == 0) fail("no frame was sent");
+    if (dyn_mode || dyn_shadow)
+      $display(
+          "dynamic summary: %0d segments, %0d dynamic frames, %0d deferred, %0d other frames, %0d shadow frames, %0d shadows kept quiet, %0d MTS",
+          dyn_segments, dyn_n_go, dyn_n_deferred, dyn_n_other, dyn_n_shadow_go, dyn_n_shadow_quiet,
+          dyn_n_mts);
+    if (dyn_mode && dyn_n_go == 0) fail("no dynamic frame was sent");
+    if (dyn_shadow && (dyn_n_shadow_go == 0 || dyn_n_shadow_quiet == 0))
+      fail("shadow frames sent and held back were not both exercised");
+    if (mts_test && dyn_n_mts == 0) fail("no media test symbol was sent");
     if (need_late && n_late == 0) fail("no late lock was exercised");
     if (need_null && n_null == 0) fail("no key slot null frame was exercised");
     if (need_stops && n_stops == 0) fail("no schedule stop was exercised");

@@ -1,0 +1,256 @@
+// Dynamic segment reference model
+
+`timescale 1ns / 1ps
+
+package stg_dv_dyn_model_pkg;
+  import stg_dv_pkg::*;
+
+  // Timing of the dynamic segment, shared by every node
+  typedef struct {
+    int static_slots;
+    int minislots;
+    int minislot_len;
+    int minislot_ap;
+    int rate;
+    int tss_len;
+    int rate_limit;
+  } dyn_timing_t;
+
+  // Dynamic transmit buffer of one node
+  typedef struct {
+    int node;
+    int number;
+    int slot_id;
+    int cycle_base;
+    int repetition;
+    bit channel_a;
+    bit channel_b;
+    int length;
+  } dyn_buffer_t;
+
+  // One predicted dynamic frame on one channel
+  typedef struct {
+    int ch;
+    int slot_id;
+    int sender;
+    int buffer;
+    int length;
+    int start_ms;
+    int rise_ms;
+    int next_ms;
+    bit cut;
+  } dyn_frame_t;
+
+  // A pending frame held back by the latest-transmit check
+  typedef struct {
+    int ch;
+    int slot_id;
+    int sender;
+    int buffer;
+    int start_ms;
+  } dyn_deferred_t;
+
+  // Disturbance of one cycle: a node muted on a channel from a minislot on, or a frame cut
+  typedef struct {
+    int muted_from[16];
+    int cut_slot[2];
+  } dyn_disturb_t;
+
+  // No disturbance
+  function automatic dyn_disturb_t quiet();
+    dyn_disturb_t d;
+    foreach (d.muted_from[i]) d.muted_from[i] = -1;
+    d.cut_slot[0] = -1;
+    d.cut_slot[1] = -1;
+    return d;
+  endfunction
+
+  class stg_dv_dyn_model;
+    dyn_timing_t t;
+    dyn_buffer_t buffers[$];
+    bit pending[int];
+    int nodes;
+    int frames_predicted;
+    int frames_deferred;
+
+    function new(dyn_timing_t timing, int nodes);
+      t = timing;
+      this.nodes = nodes;
+      frames_predicted = 0;
+      frames_deferred = 0;
+    endfunction
+
+    function automatic int key(int node, int number);
+      return node * 128 + number;
+    endfunction
+
+    function automatic void add_buffer(dyn_buffer_t b);
+      buffers.push_back(b);
+      pending[key(b.node, b.number)] = 1'b0;
+    endfunction
+
+    function automatic void set_pending(int node, int number);
+      pending[key(node, number)] = 1'b1;
+    endfunction
+
+    function automatic bit is_pending(int node, int number);
+      return pending.exists(key(node, number)) && pending[key(node, number)];
+    endfunction
+
+    function automatic bit find(int node, int number, output dyn_buffer_t b);
+      foreach (buffers[i]) begin
+        if (buffers[i].node == node && buffers[i].number == number) begin
+          b = buffers[i];
+          return 1'b1;
+        end
+      end
+      return 1'b0;
+    endfunction
+
+    // Bits of a dynamic frame up to the end of the first bit of its closing 0
+    function automatic int bits_to_low_end(int length_words);
+      return t.tss_len + 3 + 10 * (11 + 2 * length_words);
+    endfunction
+
+    // Action point of a minislot in microticks from the segment start
+    function automatic longint ap_ut(int ms);
+      return longint'(ms * t.minislot_len + t.minislot_ap) * longint'(ut_per_mt(t.rate));
+    endfunction
+
+    // Minislot at whose action point the stretched closing 0 of a frame ends: the first action
+    // point at or after the end of the first bit of the closing 0
+    function automatic int rise_minislot(int start_ms, int length_words);
+      longint low_end;
+      int ms;
+      low_end = ap_ut(start_ms) + 8 * longint'(bits_to_low_end(length_words));
+      ms = start_ms + 1;
+      while (ap_ut(ms) < low_end) ms++;
+      return ms;
+    endfunction
+
+    // Latest-transmit check for a frame whose slot begins with minislot m
+    function automatic bit fits(int m, int length_words);
+      longint r;
+      r = t.rate_limit > 32767 ? 32767 : t.rate_limit;
+      return 8 * longint'(bits_to_low_end(length_words)) + r + 1 <=
+          longint'(t.minislots - m - 2) * longint'(t.minislot_len) * longint'(ut_per_mt(t.rate));
+    endfunction
+
+    // Lowest matching transmit buffer of a node for a dynamic slot on a channel
+    function automatic int tx_buffer(int node, int slot_id, int cycle, int ch);
+      int best;
+      best = -1;
+      foreach (buffers[i]) begin
+        dyn_buffer_t b;
+        int mask;
+        b = buffers[i];
+        mask = (1 << b.repetition) - 1;
+        if (b.node != node || b.slot_id != slot_id) continue;
+        if ((cycle & mask) != (b.cycle_base & mask)) continue;
+        if (!(ch == 0 ? b.channel_a : b.channel_b)) continue;
+        if (best < 0 || b.number < best) best = b.number;
+      end
+      return best;
+    endfunction
+
+    // Walk the minislots of both channels of one cycle in time order. A request for slot s on a
+    // channel is made at the start of slot s - 1 there, and reads the pending bit then. A buffer
+    // sent on one channel loses its pending bit when that frame ends, so the other channel sends
+    // it too only when its request came before that end.
+    function automatic void predict(int cycle, dyn_disturb_t d, output dyn_frame_t frames[$],
+                                    output dyn_deferred_t deferred[$]);
+      int ms[2];
+      int slot_id[2];
+      int request_ms[2];
+      bit done[2];
+      int cleared_at[int];
+      int muted_from[16];
+      frames = {};
+      deferred = {};
+      muted_from = d.muted_from;
+      for (int ch = 0; ch < 2; ch++) begin
+        ms[ch] = 0;
+        slot_id[ch] = t.static_slots + 1;
+        request_ms[ch] = -1;
+        done[ch] = 1'b0;
+      end
+      while (!done[0] || !done[1]) begin
+        int ch;
+        int sender;
+        int number;
+        ch = done[0] ? 1 : done[1] ? 0 : (ms[1] < ms[0] ? 1 : 0);
+        if (ms[ch] >= t.minislots || slot_id[ch] > 2047) begin
+          done[ch] = 1'b1;
+          continue;
+        end
+        sender = -1;
+        number = -1;
+        for (int n = 0; n < nodes; n++) begin
+          int b;
+          int k;
+          b = tx_buffer(n, slot_id[ch], cycle, ch);
+          if (b < 0) continue;
+          k = key(n, b);
+          if (!is_pending(n, b)) continue;
+          if (cleared_at.exists(k) && request_ms[ch] > cleared_at[k]) continue;
+          if (muted_from[2*n+ch] >= 0 && ms[ch] >= muted_from[2*n+ch]) continue;
+          sender = n;
+          number = b;
+        end
+        request_ms[ch] = ms[ch];
+        if (sender >= 0) begin
+          dyn_buffer_t b;
+          void'(find(sender, number, b));
+          if (!fits(ms[ch], b.length)) begin
+            dyn_deferred_t x;
+            x.ch = ch;
+            x.slot_id = slot_id[ch];
+            x.sender = sender;
+            x.buffer = number;
+            x.start_ms = ms[ch];
+            deferred.push_back(x);
+            frames_deferred++;
+            sender = -1;
+          end
+        end
+        if (sender >= 0) begin
+          dyn_frame_t f;
+          dyn_buffer_t b;
+          int k;
+          void'(find(sender, number, b));
+          f.ch = ch;
+          f.slot_id = slot_id[ch];
+          f.sender = sender;
+          f.buffer = number;
+          f.length = b.length;
+          f.start_ms = ms[ch];
+          f.rise_ms = rise_minislot(ms[ch], b.length);
+          f.next_ms = f.rise_ms + 2;
+          f.cut = d.cut_slot[ch] == slot_id[ch];
+          frames.push_back(f);
+          frames_predicted++;
+          k = key(sender, number);
+          if (!cleared_at.exists(k) || cleared_at[k] > f.rise_ms) cleared_at[k] = f.rise_ms;
+
+          // A cut frame mutes the channel of every node, its sender included
+          if (f.cut) begin
+            for (int n = 0; n < nodes; n++) begin
+              if (muted_from[2*n+ch] < 0 || muted_from[2*n+ch] > ms[ch] + 1)
+                muted_from[2*n+ch] = ms[ch] + 1;
+            end
+          end
+          ms[ch] = f.next_ms;
+        end else begin
+          ms[ch]++;
+        end
+        slot_id[ch]++;
+      end
+    endfunction
+
+    // Every buffer that went loses its pending bit
+    function automatic void mark_sent(dyn_frame_t frames[$]);
+      foreach (frames[i]) pending[key(frames[i].sender, frames[i].buffer)] = 1'b0;
+    endfunction
+  endclass
+
+endpackage
