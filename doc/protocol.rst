@@ -441,8 +441,11 @@ Media access look-ahead latency
 -------------------------------
 
 Every match request is answered at most 128 clk_i cycles (1.6 us) after media
-access issues it, whatever host transfers, receive commits and encoder fetches
-run at the time. While a match request is waiting or its buffers are being
+access first presents it to the message handler, whatever host transfers,
+receive commits and encoder fetches run at the time. Media access presents a
+request on the clock after its slot start, NIT start or CAS, or, when an
+earlier request is still open, on the clock after the message handler takes
+that one. While a match request is waiting or its buffers are being
 looked up, the message handler grants no new buffer lock to a host transfer,
 so at most one host transfer, already holding a lock, can delay it. A host
 transfer of 64 words holds its lock for under 80 clk_i cycles. Two requests

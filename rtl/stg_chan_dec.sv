@@ -9,6 +9,8 @@ module stg_chan_dec
     input  logic                      utick_i,
     input  logic         [StampW-1:0] stamp_i,
     input  logic                      rxd_i,
+    // An open port keeps the frame end unstretched
+    input  logic                      stretch_i = 1'b0,
     output stg_dec_evt_t              evt_o
 );
 
@@ -38,6 +40,7 @@ module stg_chan_dec
   // Bit layer
   logic abort_q;
   logic idle;
+  logic low;
   logic byte_start;
   logic first_byte;
   logic [StampW-1:0] edge_stamp;
@@ -56,7 +59,9 @@ module stg_chan_dec
       .stamp_i     (stamp_i),
       .rxd_i       (rxd_i),
       .abort_i     (abort_q),
+      .stretch_i   (stretch_i),
       .idle_o      (idle),
+      .low_o       (low),
       .byte_start_o(byte_start),
       .first_byte_o(first_byte),
       .edge_stamp_o(edge_stamp),
@@ -236,6 +241,7 @@ module stg_chan_dec
       evt_q.symbol_wus   <= wus;
       evt_q.idle         <= idle;
       evt_q.active       <= !idle;
+      evt_q.low          <= low;
       if (byte_start && first_byte) begin
         evt_q.tstamp <= edge_stamp - latency;
       end

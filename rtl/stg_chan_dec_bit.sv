@@ -10,7 +10,9 @@ module stg_chan_dec_bit
     input  logic [StampW-1:0] stamp_i,
     input  logic              rxd_i,
     input  logic              abort_i,
+    input  logic              stretch_i,
     output logic              idle_o,
+    output logic              low_o,
     output logic              byte_start_o,
     output logic              first_byte_o,
     output logic [StampW-1:0] edge_stamp_o,
@@ -84,6 +86,7 @@ module stg_chan_dec_bit
 
   assign vote = (ones >= 3'd3);
   assign fall = utick_i && vote_q && !vote;
+  assign low_o = !vote_q;
 
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
@@ -224,10 +227,13 @@ module stg_chan_dec_bit
           state_d      = BitWaitIdle;
           coding_err_d = 1'b1;
         end
+        // Hold a stretched closing 0 of a dynamic frame until the line rises
         BitFes: begin
-          state_d      = BitWaitIdle;
-          end_seq_d    = vote;
-          coding_err_d = !vote;
+          if (vote || !stretch_i) begin
+            state_d      = BitWaitIdle;
+            end_seq_d    = vote;
+            coding_err_d = !vote;
+          end
         end
         default:     state_d = BitWaitIdle;
       endcase

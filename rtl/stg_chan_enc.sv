@@ -11,6 +11,8 @@ module stg_chan_enc
     input  logic                  tx_go_i,
     input  logic                  cas_go_i,
     input  logic                  wus_go_i,
+    // An open port leaves no action point to end a stretched frame
+    input  logic                  minislot_ap_i = 1'b0,
     input  logic           [63:0] vector_i,
     output stg_fetch_req_t        fetch_req_o,
     input  stg_fetch_rsp_t        fetch_rsp_i,
@@ -44,6 +46,7 @@ module stg_chan_enc
     PhTss,
     PhByte,
     PhEnd,
+    PhStretch,
     PhCas,
     PhWusLow,
     PhWusHigh
@@ -71,6 +74,8 @@ module stg_chan_enc
   logic                           shift_last_d;
   logic                           wus_second_q;
   logic                           wus_second_d;
+  logic                           dynamic_q;
+  logic                           dynamic_d;
   logic                           txd_q;
   logic                           txd_d;
   logic                           txen_n_q;
@@ -252,6 +257,7 @@ module stg_chan_enc
     shift_d      = shift_q;
     shift_last_d = shift_last_q;
     wus_second_d = wus_second_q;
+    dynamic_d    = dynamic_q;
     txd_d        = txd_q;
     txen_n_d     = txen_n_q;
     busy_d       = busy_q;
@@ -271,11 +277,18 @@ module stg_chan_enc
       txen_n_d     = 1'b0;
       busy_d       = 1'b1;
       if (frame_go) begin
-        phase_d = PhTss;
+        phase_d   = PhTss;
+        dynamic_d = tx_req_i.dynamic;
       end else if (cas_start) begin
         phase_d = PhCas;
       end else begin
         phase_d = PhWusLow;
+      end
+    end else if (phase_q == PhStretch) begin
+      if (utick_i && minislot_ap_i) begin
+        phase_d  = PhEnd;
+        sample_d = 3'd0;
+        txd_d    = 1'b1;
       end
     end else if (bit_end) begin
       unique case (phase_q)
@@ -307,10 +320,15 @@ module stg_chan_enc
             txd_d       = shift_q[ByteBits-2];
           end
         end
+        // A dynamic frame holds its closing 0 until a minislot action point
         PhEnd: begin
           if (bit_count_q == '0) begin
             bit_count_d = 8'd1;
-            txd_d       = 1'b1;
+            if (dynamic_q && !minislot_ap_i) begin
+              phase_d = PhStretch;
+            end else begin
+              txd_d = 1'b1;
+            end
           end else begin
             phase_d  = PhIdle;
             txen_n_d = 1'b1;
@@ -379,7 +397,7 @@ module stg_chan_enc
   end
 
   // Stop the prefetch when a frame ends or aborts
-  assign frame_phase = phase_q == PhTss || phase_q == PhByte || phase_q == PhEnd;
+  assign frame_phase = phase_q inside {PhTss, PhByte, PhEnd, PhStretch};
   assign frame_stop  = done_d && frame_phase;
   assign stage_take  = busy_q && !done_d && !staged_valid_q && stage_ready;
 
@@ -551,6 +569,7 @@ module stg_chan_enc
       shift_q      <= '0;
       shift_last_q <= 1'b0;
       wus_second_q <= 1'b0;
+      dynamic_q    <= 1'b0;
       txd_q        <= 1'b1;
       txen_n_q     <= 1'b1;
       busy_q       <= 1'b0;
@@ -563,6 +582,7 @@ module stg_chan_enc
       shift_q      <= shift_d;
       shift_last_q <= shift_last_d;
       wus_second_q <= wus_second_d;
+      dynamic_q    <= dynamic_d;
       txd_q        <= txd_d;
       txen_n_q     <= txen_n_d;
       busy_q       <= busy_d;
@@ -681,6 +701,7 @@ module stg_chan_enc
 
   // Check the line outputs
   `STG_ASSERT(txen_with_busy, !txen_n_q |-> busy_q)
+  `STG_ASSERT(stretch_low, phase_q == PhStretch |-> !txd_q && !txen_n_q && dynamic_q)
   `STG_ASSERT(done_ends_busy, done_q |-> !busy_q)
 
 endmodule

@@ -10,15 +10,21 @@ module stg_frame_proc
     input  stg_poc_ctrl_t          poc_i,
     input  stg_dec_evt_t           dec_evt_i          [NumChannels],
     input  logic             [1:0] own_tx_i,
+    // An open port reads as no dynamic slot
+    input  stg_dyn_slot_t          dyn_slot_i         [NumChannels] = '{default: '0},
     output stg_tbuf_wr_t           tbuf_wr_o          [NumChannels],
     output stg_slot_result_t       slot_result_o,
     output logic                   slot_result_valid_o,
     input  logic                   slot_result_ready_i,
     output stg_sync_evt_t          sync_evt_o,
-    output stg_frame_evt_t         frame_evt_o
+    output stg_frame_evt_t         frame_evt_o,
+    output logic             [1:0] mts_rx_o
 );
 
   `include "stg_assert.svh"
+
+  localparam int unsigned ResultDepth = 4;
+  localparam int unsigned ResultIndexW = $clog2(ResultDepth);
 
   localparam logic signed [DevW-1:0] DevMax = {1'b0, {(DevW - 1) {1'b1}}};
   localparam logic signed [DevW-1:0] DevMin = {1'b1, {(DevW - 1) {1'b0}}};
@@ -28,6 +34,12 @@ module stg_frame_proc
   logic             [StaticSlotW-1:0] slot_q;
   logic             [     CycleW-1:0] cycle_q;
   logic                               slot_end;
+  logic             [NumChannels-1:0] in_slot;
+  logic             [NumChannels-1:0] chan_start;
+  logic             [      SlotW-1:0] chan_slot      [NumChannels];
+  logic             [NumChannels-1:0] dyn_stop;
+  logic                               dyn_joint;
+  logic             [            1:0] mts_rx_q;
 
   stg_chan_status_t                   status         [NumChannels];
   stg_header_t                        slot_header    [NumChannels];
@@ -42,9 +54,14 @@ module stg_frame_proc
   logic             [NumChannels-1:0] evt_take;
   logic             [            7:0] delay_comp     [NumChannels];
 
-  stg_slot_result_t                   result_q;
+  stg_slot_result_t                   result_fifo_q  [ResultDepth];
+  logic             [ResultIndexW-1:0] result_head_q;
+  logic             [ResultIndexW:0]   result_count_q;
+  stg_slot_result_t                   push_result    [2];
+  logic             [            1:0] push_valid;
+  logic                               result_pop;
+  logic                               result_overflow;
   stg_slot_result_t                   result_d;
-  logic                               result_valid_q;
   logic                               sync_stage_q;
   logic             [NumChannels-1:0] sync_cand_q;
   logic             [     StampW-1:0] sync_diff_q    [NumChannels];
@@ -79,6 +96,16 @@ module stg_frame_proc
   assign delay_comp[ChA] = cfg_i.delay_comp_a;
   assign delay_comp[ChB] = cfg_i.delay_comp_b;
 
+  // Give each channel its static slot or its own dynamic slot
+  always_comb begin
+    for (int ch = 0; ch < NumChannels; ch++) begin
+      in_slot[ch]    = in_static || dyn_slot_i[ch].open;
+      chan_start[ch] = in_static ? tb_i.slot_start : dyn_slot_i[ch].start;
+      chan_slot[ch]  = in_static ? SlotW'(tb_i.slot) : dyn_slot_i[ch].slot_id;
+      dyn_stop[ch]   = dyn_slot_i[ch].stop;
+    end
+  end
+
   // Process each channel
   for (genvar ch = 0; ch < NumChannels; ch++) begin : g_chan
     stg_frame_proc_chan u_chan (
@@ -87,9 +114,10 @@ module stg_frame_proc
         .node_id_i      (cfg_i.node_id),
         .tss_len_i      (cfg_i.tss_len),
         .delay_comp_i   (delay_comp[ch]),
-        .static_i       (in_static),
-        .slot_start_i   (tb_i.slot_start),
-        .slot_i         (tb_i.slot),
+        .in_slot_i      (in_slot[ch]),
+        .dynamic_i      (!in_static),
+        .slot_start_i   (chan_start[ch]),
+        .slot_id_i      (chan_slot[ch]),
         .cycle_i        (tb_i.cycle),
         .dec_evt_i      (dec_evt_i[ch]),
         .own_tx_i       (own_tx_i[ch]),
@@ -126,21 +154,92 @@ module stg_frame_proc
     end
   end
 
-  // Hold the slot result until the message handler takes it
-  always_ff @(posedge clk_i or negedge rst_n_i) begin
-    if (!rst_n_i) begin
-      result_q       <= '0;
-      result_valid_q <= 1'b0;
-    end else if (slot_end) begin
-      result_q       <= result_d;
-      result_valid_q <= 1'b1;
-    end else if (slot_result_ready_i) begin
-      result_valid_q <= 1'b0;
+  // Form dynamic results, one for both channels when their slots end together with one ID
+  assign dyn_joint = dyn_stop == 2'b11 && dyn_slot_i[ChA].slot_id == dyn_slot_i[ChB].slot_id;
+
+  always_comb begin
+    push_valid     = '0;
+    push_result[0] = result_d;
+    push_result[1] = '0;
+    if (slot_end) begin
+      push_valid[0] = 1'b1;
+    end else if (dyn_joint) begin
+      push_valid[0]          = 1'b1;
+      push_result[0].slot_id = dyn_slot_i[ChA].slot_id;
+    end else begin
+      for (int ch = 0; ch < NumChannels; ch++) begin
+        push_result[ch]         = '0;
+        push_result[ch].slot_id = dyn_slot_i[ch].slot_id;
+        push_result[ch].cycle   = cycle_q;
+        if (dyn_stop[ch]) begin
+          push_valid[ch] = 1'b1;
+          if (ch == ChA) begin
+            push_result[ch].status_a = status[ChA];
+          end else begin
+            push_result[ch].status_b = status[ChB];
+          end
+          if (status[ch].valid_frame) begin
+            push_result[ch].channel   = 1'(ch);
+            push_result[ch].header    = slot_header[ch];
+            push_result[ch].delivered = !slot_header[ch].null_frame;
+          end
+        end
+      end
     end
   end
 
-  assign slot_result_o       = result_q;
-  assign slot_result_valid_o = result_valid_q;
+  // Queue the slot results until the message handler takes them
+  assign result_pop = slot_result_valid_o && slot_result_ready_i;
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    logic [ResultIndexW-1:0] tail;
+    logic [  ResultIndexW:0] count;
+    if (!rst_n_i) begin
+      for (int i = 0; i < ResultDepth; i++) begin
+        result_fifo_q[i] <= '0;
+      end
+      result_head_q  <= '0;
+      result_count_q <= '0;
+    end else begin
+      tail  = result_head_q + result_count_q[ResultIndexW-1:0];
+      count = result_count_q - (ResultIndexW + 1)'(result_pop);
+      if (result_pop) begin
+        result_head_q <= result_head_q + 1'b1;
+      end
+      for (int p = 0; p < 2; p++) begin
+        if (push_valid[p] && count < (ResultIndexW + 1)'(ResultDepth)) begin
+          result_fifo_q[tail] <= push_result[p];
+          tail  = tail + 1'b1;
+          count = count + 1'b1;
+        end
+      end
+      result_count_q <= count;
+    end
+  end
+
+  always_comb begin
+    logic [ResultIndexW:0] room;
+    room = (ResultIndexW + 1)'(ResultDepth) - result_count_q +
+        (ResultIndexW + 1)'(result_pop);
+    result_overflow = (ResultIndexW + 1)'(push_valid[0]) + (ResultIndexW + 1)'(push_valid[1]) >
+        room;
+  end
+
+  assign slot_result_o       = result_fifo_q[result_head_q];
+  assign slot_result_valid_o = result_count_q != '0;
+
+  // Flag media test symbols received in the symbol window
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      mts_rx_q <= '0;
+    end else begin
+      for (int ch = 0; ch < NumChannels; ch++) begin
+        mts_rx_q[ch] <= dec_evt_i[ch].symbol_cas && tb_i.running && tb_i.segment == SEG_SYMBOL;
+      end
+    end
+  end
+
+  assign mts_rx_o = mts_rx_q;
 
   // Take the deviations at slot end
   // The time base still holds the action point of the ending slot on this clock.
@@ -222,7 +321,8 @@ module stg_frame_proc
   assign frame_evt_o = frame_evt_q;
 
   // Check the slot result handoff
-  `STG_ASSERT(slot_result_no_overrun, slot_end |-> !slot_result_valid_o || slot_result_ready_i)
+  `STG_ASSERT(slot_result_no_overrun, !result_overflow)
+  `STG_ASSERT(static_dynamic_apart, !(slot_end && dyn_stop != '0))
   `STG_ASSERT(slot_result_held,
               slot_result_valid_o && !slot_result_ready_i |=> slot_result_valid_o && $stable
               (slot_result_o))

@@ -8,11 +8,15 @@ module stg_frame_proc_chan
     input  logic             [      NodeW-1:0] node_id_i,
     input  logic             [            3:0] tss_len_i,
     input  logic             [            7:0] delay_comp_i,
-    input  logic                               static_i,
+    input  logic                               in_slot_i,
+    input  logic                               dynamic_i,
     input  logic                               slot_start_i,
-    input  logic             [StaticSlotW-1:0] slot_i,
+    input  logic             [      SlotW-1:0] slot_id_i,
     input  logic             [     CycleW-1:0] cycle_i,
+    // The line level is used by media access only
+    /* verilator lint_off UNUSEDSIGNAL */
     input  stg_dec_evt_t                       dec_evt_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic                               own_tx_i,
     output stg_tbuf_wr_t                       tbuf_wr_o,
     output stg_chan_status_t                   status_o,
@@ -103,7 +107,7 @@ module stg_frame_proc_chan
   logic                         frame_ends_slot_frame;
   logic        [    StampW-1:0] ap_offset;
 
-  assign context_reset = !static_i || slot_start_i;
+  assign context_reset = !in_slot_i || slot_start_i;
   assign frame_good = dec_evt_i.frame_end && dec_evt_i.frame_err == '0 && header_ok_q;
 
   // Take the sender's action point back from the first byte start edge
@@ -164,7 +168,7 @@ module stg_frame_proc_chan
     // Activity carried over the slot start ends only when the channel goes idle. Being active at
     // the slot start alone is no error, since with a short action point offset the idle detection
     // of the last frame can reach past the slot start.
-    if (static_i) begin
+    if (in_slot_i) begin
       activity_d = activity_d || dec_evt_i.active;
       if (dec_evt_i.idle) begin
         carry_d = 1'b0;
@@ -177,11 +181,11 @@ module stg_frame_proc_chan
     // Open a frame
     if (dec_evt_i.frame_start) begin
       in_frame_d   = 1'b1;
-      frame_late_d = static_i && carry_d;
+      frame_late_d = in_slot_i && carry_d;
       frame_ap_d   = dec_evt_i.tstamp - ap_offset;
       header_ok_d  = 1'b0;
       vector_d     = '0;
-      if (static_i) begin
+      if (in_slot_i) begin
         started_d = 1'b1;
         if (carry_d) begin
           boundary_d = 1'b1;
@@ -197,14 +201,14 @@ module stg_frame_proc_chan
     if (dec_evt_i.header_valid) begin
       header_d    = dec_evt_i.header;
       header_ok_d = dec_evt_i.header_crc_ok && in_frame_q;
-      if (static_i && dec_evt_i.header_crc_ok && started_d && !have_frame_d) begin
+      if (in_slot_i && dec_evt_i.header_crc_ok && started_d && !have_frame_d) begin
         select_frame = 1'b1;
         have_frame_d = 1'b1;
         frame_open_d = 1'b1;
         slot_header_d = dec_evt_i.header;
         slot_ap_d = frame_ap_q;
         frame_start_bad_d = frame_late_q;
-        frame_match_d     = dec_evt_i.header.slot_id == SlotW'(slot_i)
+        frame_match_d     = dec_evt_i.header.slot_id == slot_id_i
                             && dec_evt_i.header.cycle == cycle_i;
         byte_count_d = '0;
         pack_d = '0;
@@ -218,7 +222,7 @@ module stg_frame_proc_chan
     if (dec_evt_i.byte_valid) begin
       if (dec_evt_i.byte_vector) begin
         vector_d = {vector_q[55:0], dec_evt_i.byte_data};
-      end else if (static_i && frame_open_d && !byte_count_q[ByteCountW-1]) begin
+      end else if (in_slot_i && frame_open_d && !byte_count_q[ByteCountW-1]) begin
         byte_count_d = byte_count_q + 1'b1;
         unique case (byte_count_q[1:0])
           2'd0: pack_d[7:0] = dec_evt_i.byte_data;
@@ -238,7 +242,7 @@ module stg_frame_proc_chan
     // Close the frame and queue its event
     if (dec_evt_i.frame_end) begin
       in_frame_d = 1'b0;
-      if (static_i) begin
+      if (in_slot_i) begin
         if (dec_evt_i.frame_err != '0) begin
           syntax_d = 1'b1;
         end
@@ -255,7 +259,8 @@ module stg_frame_proc_chan
       end
       if (frame_good) begin
         evt_pending_d   = 1'b1;
-        evt_scheduled_d = frame_ends_slot_frame && frame_match_d && !frame_start_bad_d;
+        evt_scheduled_d = frame_ends_slot_frame && frame_match_d && !frame_start_bad_d &&
+            !dynamic_i;
         evt_own_d       = header_q.node_id == node_id_i;
       end
     end

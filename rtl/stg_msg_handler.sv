@@ -19,6 +19,8 @@ module stg_msg_handler
     input  stg_slot_result_t slot_result_i,
     input  logic             slot_result_valid_i,
     output logic             slot_result_ready_o,
+    // An open port reads as no dynamic segment event
+    input  stg_dyn_evt_t     dyn_evt_i = '0,
     output stg_mh_evt_t      evt_o
 );
 
@@ -34,6 +36,7 @@ module stg_msg_handler
   stg_buf_sel_t                        set_pending;
   stg_buf_sel_t                        clear_flags;
   stg_buf_sel_t                        tx_sent             [  NumChannels];
+  logic                                tx_dynamic          [  NumChannels];
   stg_range_req_t                      range_req;
   logic                                range_done;
   logic                                range_ok;
@@ -46,6 +49,7 @@ module stg_msg_handler
   // Locks
   stg_buf_sel_t                        match_lock_req      [  NumChannels];
   logic                                match_lock_gnt;
+  logic                                match_hold;
   stg_buf_sel_t                        tx_held             [  NumChannels] [2];
   stg_buf_sel_t                        host_lock_req;
   logic                                host_lock_gnt;
@@ -93,6 +97,7 @@ module stg_msg_handler
       .set_pending_i   (set_pending),
       .clear_flags_i   (clear_flags),
       .tx_sent_i       (tx_sent),
+      .tx_dynamic_i    (tx_dynamic),
       .range_req_i     (range_req),
       .range_done_o    (range_done),
       .range_ok_o      (range_ok),
@@ -116,7 +121,9 @@ module stg_msg_handler
       .match_gnt_o     (match_lock_gnt),
       .tx_release_i    (tx_release_i),
       .tx_sent_o       (tx_sent),
+      .tx_dynamic_o    (tx_dynamic),
       .tx_held_o       (tx_held),
+      .host_hold_i     (match_hold),
       .host_req_i      (host_lock_req),
       .host_gnt_o      (host_lock_gnt),
       .host_release_i  (host_lock_release),
@@ -143,6 +150,7 @@ module stg_msg_handler
       .match_req_i  (match_req_i),
       .match_ready_o(match_ready_o),
       .match_rsp_o  (match_rsp_o),
+      .hold_o       (match_hold),
       .entries_i    (entries),
       .pending_i    (pending),
       .table_wr_i   (table_wr.valid),
@@ -181,7 +189,8 @@ module stg_msg_handler
       .hram_wdata_i        (hram_wdata),
       .hram_rdata_o        (hram_rdata),
       .ibf_refused_o       (ibf_refused),
-      .obf_refused_o       (obf_refused)
+      .obf_refused_o       (obf_refused),
+      .dyn_evt_i           (dyn_evt_i)
   );
 
   stg_msg_xfer u_xfer (

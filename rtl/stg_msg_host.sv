@@ -33,7 +33,8 @@ module stg_msg_host
     input  logic            [            31:0] hram_wdata_i,
     output logic            [            31:0] hram_rdata_o,
     output logic                               ibf_refused_o,
-    output logic                               obf_refused_o
+    output logic                               obf_refused_o,
+    input  stg_dyn_evt_t                       dyn_evt_i
 );
 
   `include "stg_assert.svh"
@@ -53,6 +54,7 @@ module stg_msg_host
     REG_FIFO_STATUS,
     REG_FIFO_FILTER,
     REG_FIFO_CFG,
+    REG_DYN_STATUS,
     REG_IBF_CFG,
     REG_IBF_PTR,
     REG_IBF_CMD,
@@ -89,6 +91,9 @@ module stg_msg_host
   logic                            overflow_q;
   logic         [            31:0] filter_q;
   logic         [             2:0] fifo_cfg_q;
+  logic         [             1:0] deferred_q;
+  logic         [             1:0] muted_q;
+  logic         [        BufW-1:0] deferred_buffer_q;
 
   // Host port of the buffer RAM
   logic                            hram_a_en;
@@ -138,6 +143,7 @@ module stg_msg_host
           RegFifoStatus: target = REG_FIFO_STATUS;
           RegFifoFilter: target = REG_FIFO_FILTER;
           RegFifoCfg:    target = REG_FIFO_CFG;
+          RegDynStatus:  target = REG_DYN_STATUS;
           RegIbfCfg:     target = REG_IBF_CFG;
           RegIbfPtr:     target = REG_IBF_PTR;
           RegIbfCmd:     target = REG_IBF_CMD;
@@ -169,6 +175,8 @@ module stg_msg_host
       REG_FIFO_STATUS: read_value = {23'd0, overflow_q, fifo_count_i};
       REG_FIFO_FILTER: read_value = filter_q;
       REG_FIFO_CFG:    read_value = {29'd0, fifo_cfg_q};
+      REG_DYN_STATUS:
+      read_value = {9'd0, deferred_buffer_q, 6'd0, muted_q, 6'd0, deferred_q};
       REG_IBF_CFG:     read_value = ibf_cfg_q[ibf_host_q];
       REG_IBF_PTR:     read_value = ibf_ptr_q[ibf_host_q];
       REG_IBF_STATUS:  read_value = {17'd0, ibf_last_q, 7'd0, ibf_busy_q};
@@ -198,6 +206,15 @@ module stg_msg_host
       hram_a_wdata = (hram_a_rdata & ~strobe_mask) | (rbus_req_i.wdata & strobe_mask);
     end
   end
+
+  // Clear dynamic status bits written with 1 in enabled lanes
+  logic dyn_status_write;
+  logic [1:0] deferred_clear;
+  logic [1:0] muted_clear;
+
+  assign dyn_status_write = accept && rbus_req_i.write && target == REG_DYN_STATUS;
+  assign deferred_clear = dyn_status_write && rbus_req_i.wstrb[0] ? rbus_req_i.wdata[1:0] : 2'b00;
+  assign muted_clear = dyn_status_write && rbus_req_i.wstrb[1] ? rbus_req_i.wdata[9:8] : 2'b00;
 
   // Check the data range before an input command is accepted
   assign ibf_cfg_host    = ibf_cfg_q[ibf_host_q];
@@ -268,9 +285,12 @@ module stg_msg_host
           obf_header_q[h][w] <= '0;
         end
       end
-      overflow_q <= 1'b0;
-      filter_q   <= '0;
-      fifo_cfg_q <= '0;
+      overflow_q        <= 1'b0;
+      filter_q          <= '0;
+      fifo_cfg_q        <= '0;
+      deferred_q        <= '0;
+      muted_q           <= '0;
+      deferred_buffer_q <= '0;
     end else begin
       unique case (state_q)
         BUS_IDLE: begin
@@ -290,6 +310,7 @@ module stg_msg_host
                     overflow_q <= 1'b0;
                   end
                 end
+                REG_DYN_STATUS: ;
                 REG_FIFO_FILTER: begin
                   if (is_config) begin
                     filter_q <= (filter_q & ~strobe_mask) |
@@ -378,6 +399,13 @@ module stg_msg_host
 
       if (fifo_overflow_i) begin
         overflow_q <= 1'b1;
+      end
+
+      // Let new dynamic events win over a clear in the same clock
+      deferred_q <= (deferred_q & ~deferred_clear) | dyn_evt_i.deferred;
+      muted_q    <= (muted_q & ~muted_clear) | dyn_evt_i.muted;
+      if (dyn_evt_i.deferred != '0) begin
+        deferred_buffer_q <= dyn_evt_i.buffer;
       end
     end
   end

@@ -10,7 +10,9 @@ module stg_msg_locks
     output logic            match_gnt_o,
     input  stg_tx_release_t tx_release_i    [NumChannels],
     output stg_buf_sel_t    tx_sent_o       [NumChannels],
+    output logic            tx_dynamic_o    [NumChannels],
     output stg_buf_sel_t    tx_held_o       [NumChannels][2],
+    input  logic            host_hold_i,
     input  stg_buf_sel_t    host_req_i,
     output logic            host_gnt_o,
     input  logic            host_release_i,
@@ -64,7 +66,9 @@ module stg_msg_locks
         end
       end
     end
-    host_gnt_o = host_req_i.valid && !host_q.valid && !held_by_writer(host_req_i.buffer) &&
+    // Hold new host locks back while a match waits, so one host transfer at most delays it
+    host_gnt_o = host_req_i.valid && !host_hold_i && !host_q.valid &&
+        !held_by_writer(host_req_i.buffer) &&
         !held_by_transmit(host_req_i.buffer) && !(match_gnt_o && match_names(host_req_i.buffer));
     commit_gnt_o = commit_req_i.valid && !commit_q.valid && !held_by_writer(commit_req_i.buffer) &&
         !held_by_transmit(commit_req_i.buffer) && !(match_gnt_o && match_names(commit_req_i.buffer))
@@ -89,6 +93,7 @@ module stg_msg_locks
       end
       tx_sent_o[ch].valid  = release_hit[ch] && tx_release_i[ch].sent;
       tx_sent_o[ch].buffer = tx_release_i[ch].buffer;
+      tx_dynamic_o[ch]     = tx_release_i[ch].dynamic;
       if (match_gnt_o && match_req_i[ch].valid) begin
         if (!tx_d[ch][0].valid) begin
           tx_d[ch][0] = match_req_i[ch];

@@ -9,6 +9,7 @@ module stg_msg_match
     input  stg_match_req_t                  match_req_i,
     output logic                            match_ready_o,
     output stg_match_rsp_t                  match_rsp_o,
+    output logic                            hold_o,
     input  stg_buf_entry_t                  entries_i    [ NumBuffers],
     input  logic           [NumBuffers-1:0] pending_i,
     input  logic                            table_wr_i,
@@ -20,6 +21,10 @@ module stg_msg_match
 );
 
   `include "stg_assert.svh"
+
+  // Longest answer in clk_i cycles, counted from the first clock a request is presented
+  localparam int unsigned LatencyBound = 128;
+  localparam int unsigned AgeW = 8;
 
   typedef enum logic [2:0] {
     MATCH_IDLE,
@@ -35,6 +40,7 @@ module stg_msg_match
   match_state_e                  state_d;
   logic         [     SlotW-1:0] slot_id_q;
   logic         [    CycleW-1:0] cycle_q;
+  logic         [           1:0] skip_q;
   logic         [NumBuffers-1:0] hits_q         [NumChannels];
   logic                          encode_start;
   logic                          encode_valid   [NumChannels];
@@ -59,8 +65,8 @@ module stg_msg_match
                             cycle_match(
           entries_i[i].cycle_base, entries_i[i].repetition, cycle_q
       );
-      hits_d[ChA][i] = hit && entries_i[i].channel_a;
-      hits_d[ChB][i] = hit && entries_i[i].channel_b;
+      hits_d[ChA][i] = hit && entries_i[i].channel_a && !skip_q[ChA];
+      hits_d[ChB][i] = hit && entries_i[i].channel_b && !skip_q[ChB];
     end
   end
 
@@ -143,6 +149,7 @@ module stg_msg_match
       state_q        <= MATCH_IDLE;
       slot_id_q      <= '0;
       cycle_q        <= '0;
+      skip_q         <= '0;
       desc_q[ChA]    <= '0;
       desc_q[ChB]    <= '0;
       changed_q      <= 1'b0;
@@ -152,6 +159,7 @@ module stg_msg_match
       if (match_ready_o && match_req_i.valid) begin
         slot_id_q <= match_req_i.slot_id;
         cycle_q   <= match_req_i.cycle;
+        skip_q    <= match_req_i.skip;
       end
 
       // Restart the compare when the table changes before the locks are taken
@@ -167,6 +175,7 @@ module stg_msg_match
           desc_q[ch].buffer  <= encode_index[ch];
           desc_q[ch].pending <= 1'b0;
           desc_q[ch].length  <= '0;
+          desc_q[ch].shadow  <= entries_i[encode_index[ch]].shadow;
         end
         read_channel_q <= encode_found[ChA] ? 1'b0 : 1'b1;
       end
@@ -200,6 +209,10 @@ module stg_msg_match
 
   assign match_ready_o = active_q && state_q == MATCH_IDLE;
 
+  // Hold host locks back until this request and any queued one hold theirs
+  assign hold_o = match_req_i.valid ||
+      state_q inside {MATCH_COMPARE, MATCH_ENCODE, MATCH_LOCK};
+
   // Answer with the pending flags sampled under the lock
   always_comb begin
     match_rsp_o              = '0;
@@ -213,6 +226,31 @@ module stg_msg_match
   end
 
   `STG_ASSERT(match_request_held, match_req_i.valid && !match_ready_o |=> match_req_i.valid)
+
+  // Measure each answer against the look-ahead latency bound
+  logic [AgeW-1:0] wait_age_q;
+  logic [AgeW-1:0] run_age_q;
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      wait_age_q <= '0;
+      run_age_q  <= '0;
+    end else begin
+      if (match_req_i.valid && match_ready_o) begin
+        wait_age_q <= '0;
+        run_age_q  <= wait_age_q + 1'b1;
+      end else begin
+        if (match_req_i.valid && wait_age_q != '1) begin
+          wait_age_q <= wait_age_q + 1'b1;
+        end
+        if (state_q != MATCH_IDLE && run_age_q != '1) begin
+          run_age_q <= run_age_q + 1'b1;
+        end
+      end
+    end
+  end
+
+  `STG_ASSERT(match_latency_bound, match_rsp_o.valid |-> run_age_q <= AgeW'(LatencyBound))
   `STG_ASSERT(encoders_aligned, encode_valid[ChA] == encode_valid[ChB])
 
 endmodule

@@ -12,6 +12,7 @@ module stg_msg_table
     input  stg_buf_sel_t                    set_pending_i,
     input  stg_buf_sel_t                    clear_flags_i,
     input  stg_buf_sel_t                    tx_sent_i       [NumChannels],
+    input  logic                            tx_dynamic_i    [NumChannels],
     input  stg_range_req_t                  range_req_i,
     output logic                            range_done_o,
     output logic                            range_ok_o,
@@ -78,7 +79,8 @@ module stg_msg_table
       new_data_d[clear_new_data_i.buffer] = 1'b0;
     end
     for (int ch = 0; ch < NumChannels; ch++) begin
-      if (tx_sent_i[ch].valid && !entries_q[tx_sent_i[ch].buffer].continuous) begin
+      if (tx_sent_i[ch].valid &&
+          (tx_dynamic_i[ch] || !entries_q[tx_sent_i[ch].buffer].continuous)) begin
         pending_d[tx_sent_i[ch].buffer] = 1'b0;
       end
     end

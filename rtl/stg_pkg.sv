@@ -160,6 +160,7 @@ package stg_pkg;
     logic                symbol_wus;
     logic                idle;
     logic                active;
+    logic                low;
   } stg_dec_evt_t;
 
   // Time base to every engine unit
@@ -285,11 +286,12 @@ package stg_pkg;
     logic           wus_req;
   } stg_poc_ctrl_t;
 
-  // Media access to message handler, look-ahead for the next static slot
+  // Media access to message handler, look-ahead for the next slot, skip leaves channels out
   typedef struct packed {
     logic              valid;
     logic [SlotW-1:0]  slot_id;
     logic [CycleW-1:0] cycle;
+    logic [1:0]        skip;
   } stg_match_req_t;
 
   // Transmit descriptor of one channel
@@ -298,6 +300,7 @@ package stg_pkg;
     logic [BufW-1:0]    buffer;
     logic               pending;
     logic [LengthW-1:0] length;
+    logic               shadow;
   } stg_tx_desc_t;
 
   // Message handler answer to a match request, buffers locked and headers read
@@ -309,19 +312,36 @@ package stg_pkg;
     stg_tx_desc_t      tx_a;
   } stg_match_rsp_t;
 
-  // Release of a transmit lock, per channel
+  // Release of a transmit lock, per channel, a sent dynamic frame always clears pending
   typedef struct packed {
     logic            valid;
     logic            sent;
     logic [BufW-1:0] buffer;
+    logic            dynamic;
   } stg_tx_release_t;
 
-  // Media access to encoder
+  // Media access to encoder, a dynamic frame stretches its closing 0
   typedef struct packed {
     logic            valid;
     stg_header_t     header;
     logic [BufW-1:0] buffer;
+    logic            dynamic;
   } stg_tx_req_t;
+
+  // Dynamic slot of one channel, media access to frame processing
+  typedef struct packed {
+    logic             open;
+    logic             start;
+    logic             stop;
+    logic [SlotW-1:0] slot_id;
+  } stg_dyn_slot_t;
+
+  // Dynamic segment events, media access to the message handler, strobes
+  typedef struct packed {
+    logic [1:0]      deferred;
+    logic [BufW-1:0] buffer;
+    logic [1:0]      muted;
+  } stg_dyn_evt_t;
 
   // Encoder payload fetch
   typedef struct packed {
@@ -353,7 +373,8 @@ package stg_pkg;
   // Buffer configuration word (header word 0)
   typedef struct packed {
     logic              enable;
-    logic [4:0]        reserved;
+    logic [3:0]        reserved;
+    logic              shadow;
     logic              irq_enable;
     logic              fifo;
     logic              continuous;
@@ -481,6 +502,7 @@ package stg_pkg;
   localparam logic [15:0] RegFifoStatus   = 16'h0420;
   localparam logic [15:0] RegFifoFilter   = 16'h0424;
   localparam logic [15:0] RegFifoCfg      = 16'h0428;
+  localparam logic [15:0] RegDynStatus    = 16'h042C;
   localparam logic [15:0] RegGuardianBase = 16'h0800;
   localparam logic [15:0] RegGuardianLast = 16'h0BFC;
   localparam logic [15:0] RegGdCtrl       = 16'h0800;

@@ -23,6 +23,8 @@ module stg_poc_cfg_check
   localparam int unsigned MinStaticSlots = 2;
   localparam int unsigned MinTssLen = 3;
   localparam int unsigned MinNitLen = 2;
+  // Channel idle after a dynamic frame, 11 bits
+  localparam int unsigned IdleUt = 88;
 
   // Fixed part of a static frame in bits: frame start, frame end and 19 bytes of 10 bits
   localparam int unsigned FrameFixedBits = 2 + 2 + 10 * (5 + 2 + 8 + 4);
@@ -37,6 +39,10 @@ module stg_poc_cfg_check
     logic tss_len;
     logic action_point;
     logic cycle_len;
+    logic minislot_ap;
+    logic minislot_idle;
+    logic shadow_slot;
+    logic shadow_delay;
   } rules_t;
 
   logic   [ProductW-1:0] static_sum_q;
@@ -53,6 +59,12 @@ module stg_poc_cfg_check
   rules_t                rules;
   logic   [  SlotLenW:0] twice_ap;
   logic   [     UtW-1:0] frame_bits;
+  logic   [     UtW-1:0] minislot_gap_ut_q;
+  logic                  minislot_gap_ok_q;
+  logic   [     UtW-1:0] shadow_ut_q;
+  logic   [     UtW-1:0] takeover_ut_q;
+  logic   [     UtW-1:0] takeover_need_ut_q;
+  logic   [         6:0] minislot_room;
   logic   [         1:0] stage_q;
   logic                  pass_q;
 
@@ -72,6 +84,9 @@ module stg_poc_cfg_check
   assign frame_bits = UtW'(cfg_i.tss_len) + UtW'(FrameFixedBits) +
       (UtW'(cfg_i.static_payload) << 4) + (UtW'(cfg_i.static_payload) << 2);
 
+  // Keep the minislot action point D from the minislot end
+  assign minislot_room = 7'(cfg_i.minislot_len) - 7'(cfg_i.minislot_ap);
+
   // Compute products and simple range rules
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
@@ -86,6 +101,11 @@ module stg_poc_cfg_check
       slot_room_ok_q <= 1'b0;
       nit_len_ok_q   <= 1'b0;
       simple_q       <= '0;
+      minislot_gap_ut_q  <= '0;
+      minislot_gap_ok_q  <= 1'b0;
+      shadow_ut_q        <= '0;
+      takeover_ut_q      <= '0;
+      takeover_need_ut_q <= '0;
     end else begin
       static_sum_q <= ProductW'(cfg_i.static_slots) * ProductW'(cfg_i.static_slot_len);
       dynamic_sum_q <= ProductW'(cfg_i.minislots) * ProductW'(cfg_i.minislot_len);
@@ -109,6 +129,21 @@ module stg_poc_cfg_check
       simple_q.tss_len <= cfg_i.tss_len >= 4'(MinTssLen);
       simple_q.action_point <= cfg_i.action_point != '0;
       simple_q.cycle_len <= cfg_i.cycle_len <= MtCycleW'(MaxCycleLen);
+      simple_q.minislot_ap <= cfg_i.minislots == '0 ||
+          (6'(cfg_i.minislot_ap) >= cfg_i.action_point &&
+           cfg_i.minislot_len >= 6'(cfg_i.minislot_ap) &&
+           minislot_room >= 7'(cfg_i.action_point));
+
+      // Dynamic frames need an idle channel two minislots on, less twice D
+      minislot_gap_ok_q <= {cfg_i.minislot_len, 1'b0} >= {cfg_i.action_point, 1'b0};
+      minislot_gap_ut_q <= mt_to_ut(SlotLenW'({cfg_i.minislot_len, 1'b0}) -
+                                    SlotLenW'({cfg_i.action_point, 1'b0}), cfg_i.rate);
+
+      // Shadow takeover needs room for the delay and a delay past D and both margins
+      shadow_ut_q <= (frame_bits + UtW'(cfg_i.shadow_delay)) << 3;
+      takeover_ut_q <= UtW'(cfg_i.shadow_delay) << 3;
+      takeover_need_ut_q <= mt_to_ut(SlotLenW'(cfg_i.action_point), cfg_i.rate) +
+          (UtW'(cfg_i.bg_margin) << 1);
     end
   end
 
@@ -118,6 +153,11 @@ module stg_poc_cfg_check
     rules.cycle_sum         = static_sum_q + dynamic_sum_q + tail_sum_q == ProductW'(cycle_len_q);
     rules.slot_fits_frame   = slot_room_ok_q && slot_room_ut_q >= frame_ut_q;
     rules.nit_covers_offset = nit_len_ok_q && nit_room_ut_q >= offset_limit_q;
+    rules.minislot_idle     = cfg_i.minislots == '0 ||
+        (minislot_gap_ok_q && minislot_gap_ut_q >= UtW'(IdleUt));
+    rules.shadow_slot       = cfg_i.shadow_delay == '0 ||
+        (slot_room_ok_q && slot_room_ut_q >= shadow_ut_q);
+    rules.shadow_delay      = cfg_i.shadow_delay == '0 || takeover_ut_q >= takeover_need_ut_q;
   end
 
   // Sequence the check over the pipeline

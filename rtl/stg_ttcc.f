@@ -16,6 +16,7 @@ ${STG_ROOT}/rtl/stg_time_base_init.sv
 ${STG_ROOT}/rtl/stg_time_base.sv
 ${STG_ROOT}/rtl/stg_clock_sync_sort.sv
 ${STG_ROOT}/rtl/stg_clock_sync.sv
+${STG_ROOT}/rtl/stg_media_access_dyn.sv
 ${STG_ROOT}/rtl/stg_media_access.sv
 ${STG_ROOT}/rtl/stg_poc_cfg_check.sv
 ${STG_ROOT}/rtl/stg_poc.sv

@@ -79,6 +79,11 @@ module stg_ttcc
   stg_rbus_rsp_t    rbus_rsp;
   stg_mh_evt_t      mh_evt;
   logic [63:0]      tx_vector;
+  logic             minislot_ap;
+  stg_dyn_slot_t    dyn_slot [NumChannels];
+  stg_dyn_evt_t     dyn_evt;
+  logic [1:0]       mts_sent;
+  logic [1:0]       mts_rx;
 
   // Release the engine reset synchronously
   stg_rst_sync u_rst_sync (
@@ -185,6 +190,7 @@ module stg_ttcc
       .utick_i(tb.utick),
       .stamp_i(tb.stamp),
       .rxd_i  (rxd_i[ch]),
+      .stretch_i(tb.running && tb.segment == SEG_DYNAMIC),
       .evt_o  (dec_evt[ch])
     );
 
@@ -197,6 +203,7 @@ module stg_ttcc
       .tx_go_i    (tx_go[ch]),
       .cas_go_i   (cas_go[ch]),
       .wus_go_i   (wus_go[ch]),
+      .minislot_ap_i(minislot_ap),
       .vector_i   (tx_vector),
       .fetch_req_o(fetch_req[ch]),
       .fetch_rsp_i(fetch_rsp[ch]),
@@ -217,12 +224,14 @@ module stg_ttcc
     .poc_i              (poc),
     .dec_evt_i          (dec_evt),
     .own_tx_i           (own_tx),
+    .dyn_slot_i         (dyn_slot),
     .tbuf_wr_o          (tbuf_wr),
     .slot_result_o      (slot_result),
     .slot_result_valid_o(slot_result_valid),
     .slot_result_ready_i(slot_result_ready),
     .sync_evt_o         (sync_evt),
-    .frame_evt_o        (frame_evt)
+    .frame_evt_o        (frame_evt),
+    .mts_rx_o           (mts_rx)
   );
 
   // Media access
@@ -232,6 +241,8 @@ module stg_ttcc
     .cfg_i       (cfg),
     .tb_i        (tb),
     .poc_i       (poc),
+    .dec_evt_i   (dec_evt),
+    .mem_flag_i  (1'b0),
     .match_req_o (match_req),
     .match_ready_i(match_ready),
     .match_rsp_i (match_rsp),
@@ -240,10 +251,15 @@ module stg_ttcc
     .tx_go_o     (tx_go),
     .cas_go_o    (cas_go),
     .wus_go_o    (wus_go),
+    .minislot_ap_o(minislot_ap),
     .enc_busy_i  (enc_busy),
     .enc_done_i  (enc_done),
     .own_tx_o    (own_tx),
-    .lock_late_o (lock_late)
+    .lock_late_o (lock_late),
+    .dyn_slot_o  (dyn_slot),
+    .dyn_evt_o   (dyn_evt),
+    .mts_pending_i(2'b00),
+    .mts_sent_o  (mts_sent)
   );
 
   // Message handler
@@ -263,11 +279,16 @@ module stg_ttcc
     .slot_result_i      (slot_result),
     .slot_result_valid_i(slot_result_valid),
     .slot_result_ready_o(slot_result_ready),
+    .dyn_evt_i          (dyn_evt),
     .evt_o              (mh_evt)
   );
 
   // Membership vector for transmitted frames, sent once membership exists
   assign tx_vector = '0;
+
+  // Media test symbol strobes, for the host interface's MTS_CTRL
+  logic unused_mts;
+  assign unused_mts = ^{mts_sent, mts_rx};
 
   // Guardian enables, held open until the guardian exists
   assign bgen_n_o = 2'b00;
