@@ -56,6 +56,7 @@ module tb_frame_proc;
   int unsigned            slot_len = 3100;
   int unsigned            ap_offset = 40;
   int unsigned            dyn_len = 600;
+  int unsigned            sym_len = 0;
   int unsigned            nit_len = 300;
   int unsigned            cycle_len;
   int unsigned            run_start = 6000;
@@ -77,6 +78,8 @@ module tb_frame_proc;
   logic                   slot_result_ready;
   stg_sync_evt_t          sync_evt;
   stg_frame_evt_t         frame_evt;
+  stg_dyn_slot_t          dyn_slot             [Chans];
+  logic             [1:0] mts_rx;
 
   stg_frame_proc u_dut (
       .clk_i              (clk),
@@ -86,12 +89,14 @@ module tb_frame_proc;
       .poc_i              (poc),
       .dec_evt_i          (dec_evt),
       .own_tx_i           (own_tx),
+      .dyn_slot_i         (dyn_slot),
       .tbuf_wr_o          (tbuf_wr),
       .slot_result_o      (slot_result),
       .slot_result_valid_o(slot_result_valid),
       .slot_result_ready_i(slot_result_ready),
       .sync_evt_o         (sync_evt),
-      .frame_evt_o        (frame_evt)
+      .frame_evt_o        (frame_evt),
+      .mts_rx_o           (mts_rx)
   );
 
   // Generated traffic
@@ -190,6 +195,10 @@ module tb_frame_proc;
     if (!act_map[f.ch].exists(f.idle_at)) act_map[f.ch][f.idle_at] = 0;
     act_map[f.ch][f.tss_start] += 1;
     act_map[f.ch][f.idle_at] -= 1;
+    if (!low_map[f.ch].exists(f.tss_start)) low_map[f.ch][f.tss_start] = 0;
+    if (!low_map[f.ch].exists(f.fs >= 0 ? f.fs - 2 : f.fe)) low_map[f.ch][f.fs >= 0 ? f.fs - 2 : f.fe] = 0;
+    low_map[f.ch][f.tss_start] += 1;
+    low_map[f.ch][f.fs >= 0 ? f.fs - 2 : f.fe] -= 1;
     busy_until[f.ch] = f.idle_at;
   endfunction
 
@@ -465,8 +474,10 @@ module tb_frame_proc;
         for (int ch = 0; ch < Chans; ch++) plan_slot(ch, k, s, own, shared_h, shared_pay);
       end
 
-      // Unscheduled frames in the dynamic segment and the NIT
-      if ($urandom_range(1, 0)) begin
+      // Dynamic slots, or unscheduled frames in the dynamic segment, and the NIT
+      if (dyn_test) begin
+        plan_dynamic(k);
+      end else if ($urandom_range(1, 0)) begin
         int ch = $urandom_range(1, 0);
         int at = slot_start_clk(k, slots + 1) + 30;
         if (busy_until[ch] < at - 1) begin
@@ -517,12 +528,14 @@ module tb_frame_proc;
       int o = off - slots * slot_len;
       v.segment = SEG_DYNAMIC;
       v.static_end = o == 0;
-      // Dynamic slot boundaries must not produce slot results
-      v.slot_end = o % 150 == 0;
-      v.slot_start = o % 150 == 0;
+      // Static slot strobes in the dynamic segment must not produce slot results
+      v.slot_end = o == 0 || (!dyn_test && o % 150 == 0);
+      v.slot_start = !dyn_test && o % 150 == 0;
+    end else if (off < int'(slots * slot_len + dyn_len + sym_len)) begin
+      v.segment = SEG_SYMBOL;
     end else begin
       v.segment   = SEG_NIT;
-      v.nit_start = off == int'(slots * slot_len + dyn_len);
+      v.nit_start = off == int'(slots * slot_len + dyn_len + sym_len);
     end
     return v;
   endfunction
@@ -568,8 +581,11 @@ module tb_frame_proc;
       if (act_map[ch].exists(t)) active_count[ch] += act_map[ch][t];
       ev.active = active_count[ch] > 0;
       ev.idle = !ev.active;
+      if (low_map[ch].exists(t)) low_count[ch] += low_map[ch][t];
+      ev.low = low_count[ch] > 0;
       dec_evt[ch] = ev;
       own_tx[ch] = own_at(t, ch);
+      dyn_slot[ch] = dyn_slot_at(t, ch);
     end
   end
 
@@ -585,7 +601,8 @@ module tb_frame_proc;
       slot_result_ready = 1'b0;
     end else begin
       slot_result_ready = $urandom_range(3, 0) == 0;
-      if ($urandom_range(30, 0) == 0) ready_hold = $urandom_range(400, 1);
+      // Dynamic slots can end a minislot apart, so the holds stay short there
+      if ($urandom_range(30, 0) == 0) ready_hold = $urandom_range(dyn_test ? 30 : 400, 1);
     end
   end
 
@@ -691,6 +708,7 @@ module tb_frame_proc;
           r.delivered = !frames[sf[ch]].header.null_frame;
         end
         if (!reset_slot) exp_results.push_back(r);
+        if (dyn_test && s == int'(slots)) expect_dynamic(k);
         for (int ch = 0; ch < Chans; ch++) begin
           if (st[ch].valid_frame) seen["valid frame"]++;
           if (st[ch].syntax_err) seen["syntax error"]++;
@@ -752,6 +770,8 @@ module tb_frame_proc;
       exp_frame_clk.insert(pos, f.fe);
     end
   endfunction
+
+  `include "tb_frame_proc_dyn.svh"
 
   // Print a frame event
   function automatic string evt_text(input stg_frame_evt_t e);
@@ -825,6 +845,24 @@ module tb_frame_proc;
         end
         got_results++;
         if (got_results % 50 == 0) $display("%0d slot results checked", got_results);
+      end
+
+      // Media test symbols in the symbol window
+      for (int ch = 0; ch < Chans; ch++) begin
+        if (mts_rx[ch]) begin
+          if (exp_mts[ch].size() == 0 || int'(cyc) < exp_mts[ch][0] ||
+              int'(cyc) > exp_mts[ch][0] + 4) begin
+            fail($sformatf("unexpected received-MTS strobe on channel %0d", ch));
+          end else begin
+            void'(exp_mts[ch].pop_front());
+            got_mts++;
+          end
+        end
+        if (exp_mts[ch].size() > 0 && int'(cyc) > exp_mts[ch][0] + 4) begin
+          fail($sformatf("no received-MTS strobe on channel %0d for the symbol at %0d", ch,
+                         exp_mts[ch][0]));
+          void'(exp_mts[ch].pop_front());
+        end
       end
 
       // Sync events
@@ -902,7 +940,12 @@ module tb_frame_proc;
     void'($value$plusargs("backpressure=%d", backpressure));
     void'($value$plusargs("test=%s", test_name));
     void'($urandom(seed));
-    cycle_len = slots * slot_len + dyn_len + nit_len;
+    if (test_name == "dynamic") begin
+      dyn_test = 1'b1;
+      dyn_len = DynMinislots * MinislotClocks;
+      sym_len = 200;
+    end
+    cycle_len = slots * slot_len + dyn_len + sym_len + nit_len;
     if (test_name == "reset") begin
       reset_test = 1;
       reset_k = cycles / 2;
@@ -925,12 +968,16 @@ module tb_frame_proc;
       dec_evt[ch].idle = 1'b1;
       busy_until[ch] = 0;
       active_count[ch] = 0;
+      low_count[ch] = 0;
+      dyn_next[ch] = 0;
+      dyn_slot[ch] = '0;
     end
     $display("tb_frame_proc: test %s seed %0d cycles %0d slots %0d tss %0d delay %0d/%0d",
              test_name, seed, cycles, slots, cfg.tss_len, cfg.delay_comp_a, cfg.delay_comp_b);
 
     generate_traffic();
     expect_all();
+    expect_mts();
     $display(
         "%0d transmissions placed, %0d slot results, %0d sync events, %0d frame events expected",
         frames.size(), exp_results.size(), exp_sync.size(), exp_frames.size());
@@ -967,6 +1014,12 @@ module tb_frame_proc;
     end
     if (got_results == 0 || got_frames == 0 || got_sync == 0 || got_tbuf == 0)
       fail("a stream was never exercised");
+    if (dyn_test) begin
+      $display("dynamic: %0d slot results, %0d combined, %0d received-MTS strobes checked",
+               dyn_results, dyn_combined, got_mts);
+      if (dyn_results == 0 || dyn_combined == 0 || got_mts == 0)
+        fail("dynamic slots or symbols were not exercised");
+    end
     if (seen.size() < 10) fail("too few kinds of slot outcome were exercised");
     if (reset_test) begin
       $display("%0d outputs of the reset slot skipped, %0d frames lost in the reset", skipped,
