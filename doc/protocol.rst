@@ -733,7 +733,8 @@ A node starts a frame on channel c at the action point of the first minislot
 of dynamic slot s when all of these hold:
 
 #. the lowest-numbered enabled transmit buffer that matches s, the cycle count
-   and channel c (see *Stanger-TTCC interface*, section Matching) is pending,
+   and channel c (see *Stanger-TTCC interface*, section Matching) is pending
+   at that action point,
 #. the node is in NORMAL_ACTIVE,
 #. the channel has had no activity since slot s began,
 #. the channel is not muted (see below),
@@ -744,7 +745,11 @@ of dynamic slot s when all of these hold:
 A buffer that is not pending sends nothing, because the dynamic segment has no
 null frames. A dynamic frame carries the sync, startup and membership flags as
 0, the buffer's length and the node ID. Its buffer loses the pending bit when
-the frame has been sent, whatever its continuous bit.
+the frame ends, one bit after the rising edge of its end sequence, whatever
+its continuous bit. A buffer that serves both channels is therefore sent on
+both when both channels reach its slot in step. When they are out of step, the
+later channel sends it only if its action point comes no later than the
+minislot action point at which the earlier channel's frame rose.
 
 The latest-transmit check makes sure that the slot, including the stretched
 end and the minislot after it, ends before the dynamic segment ends. For a

@@ -171,6 +171,12 @@ module stg_media_access
         (NeedW'(length) << 5);
   endfunction
 
+  // Tell whether a release reports a sent dynamic frame of an entry's buffer
+  function automatic logic sent_dynamic(input stg_tx_release_t done, input logic entry_dynamic,
+                                        input logic [BufW-1:0] entry_buffer);
+    return done.valid && done.sent && done.dynamic && entry_dynamic && done.buffer == entry_buffer;
+  endfunction
+
   // Decode schedule events
   // The coldstart request is made during the CAS, before the schedule runs.
   assign keep = tb_i.running || poc_i.tb_run ||
@@ -336,7 +342,7 @@ module stg_media_access
       rsp_entry[ch].need = dynamic_need(cfg_i.tss_len, desc.length) + rate_margin;
       rsp_entry[ch].header.sync = key && sync && !rsp_entry[ch].shadow;
       rsp_entry[ch].header.startup = key && startup && !rsp_entry[ch].shadow;
-      rsp_entry[ch].header.null_frame = !desc.hit || !desc.pending;
+      rsp_entry[ch].header.null_frame = !dynamic && (!desc.hit || !desc.pending);
       rsp_entry[ch].header.slot_id = match_rsp_i.slot_id;
       rsp_entry[ch].header.cycle = match_rsp_i.cycle;
       rsp_entry[ch].header.length = desc.hit ? desc.length : '0;
@@ -476,6 +482,23 @@ module stg_media_access
       end
 
       dyn_evt_d.muted[ch] = dyn_mute_evt[ch];
+    end
+
+    // A dynamic frame that ends clears the pending copy of its buffer on the other channel,
+    // also for two clocks after, until the buffer table shows the cleared bit to new answers
+    for (int unsigned ch = 0; ch < NumChannels; ch++) begin
+      for (int unsigned other = 0; other < NumChannels; other++) begin
+        if (other != ch) begin
+          if (sent_dynamic(release_d[other], act_d[ch].dynamic, act_d[ch].buffer) ||
+              sent_dynamic(release_q[other], act_d[ch].dynamic, act_d[ch].buffer)) begin
+            act_d[ch].pending = 1'b0;
+          end
+          if (sent_dynamic(release_d[other], stage_d[ch].dynamic, stage_d[ch].buffer) ||
+              sent_dynamic(release_q[other], stage_d[ch].dynamic, stage_d[ch].buffer)) begin
+            stage_d[ch].pending = 1'b0;
+          end
+        end
+      end
     end
   end
 
