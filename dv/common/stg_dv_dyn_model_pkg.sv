@@ -41,6 +41,15 @@ package stg_dv_dyn_model_pkg;
     bit cut;
   } dyn_frame_t;
 
+  // One dynamic slot of one channel, from its first minislot to the minislot after its end
+  typedef struct {
+    int ch;
+    int slot_id;
+    int start_ms;
+    int end_ms;
+    int frame;
+  } dyn_slot_rec_t;
+
   // A pending frame held back by the latest-transmit check
   typedef struct {
     int ch;
@@ -158,7 +167,8 @@ package stg_dv_dyn_model_pkg;
     // sent on one channel loses its pending bit when that frame ends, so the other channel sends
     // it too only when its request came before that end.
     function automatic void predict(int cycle, dyn_disturb_t d, output dyn_frame_t frames[$],
-                                    output dyn_deferred_t deferred[$]);
+                                    output dyn_deferred_t deferred[$],
+                                    output dyn_slot_rec_t slots[$]);
       int ms[2];
       int slot_id[2];
       int request_ms[2];
@@ -167,6 +177,7 @@ package stg_dv_dyn_model_pkg;
       int muted_from[16];
       frames = {};
       deferred = {};
+      slots = {};
       muted_from = d.muted_from;
       for (int ch = 0; ch < 2; ch++) begin
         ms[ch] = 0;
@@ -216,6 +227,7 @@ package stg_dv_dyn_model_pkg;
         if (sender >= 0) begin
           dyn_frame_t f;
           dyn_buffer_t b;
+          dyn_slot_rec_t r;
           int k;
           void'(find(sender, number, b));
           f.ch = ch;
@@ -229,6 +241,12 @@ package stg_dv_dyn_model_pkg;
           f.cut = d.cut_slot[ch] == slot_id[ch];
           frames.push_back(f);
           frames_predicted++;
+          r.ch = ch;
+          r.slot_id = slot_id[ch];
+          r.start_ms = ms[ch];
+          r.end_ms = f.next_ms < t.minislots ? f.next_ms : t.minislots;
+          r.frame = frames.size() - 1;
+          slots.push_back(r);
           k = key(sender, number);
           if (!cleared_at.exists(k) || cleared_at[k] > f.rise_ms) cleared_at[k] = f.rise_ms;
 
@@ -241,6 +259,13 @@ package stg_dv_dyn_model_pkg;
           end
           ms[ch] = f.next_ms;
         end else begin
+          dyn_slot_rec_t r;
+          r.ch = ch;
+          r.slot_id = slot_id[ch];
+          r.start_ms = ms[ch];
+          r.end_ms = ms[ch] + 1;
+          r.frame = -1;
+          slots.push_back(r);
           ms[ch]++;
         end
         slot_id[ch]++;

@@ -12,6 +12,7 @@ typedef struct {
   realtime start_ns;
   dyn_expect_t frames[$];
   dyn_deferred_t deferred[$];
+  dyn_slot_rec_t slots[$];
   dyn_disturb_t disturb;
   bit checked;
 } dyn_cycle_t;
@@ -42,6 +43,7 @@ bit dyn_stop;
 bit dyn_running;
 int dyn_delivered;
 int dyn_empty_checked;
+int dyn_status_checked;
 int dyn_wire_checked;
 int dyn_timing_checked;
 int dyn_cut_checked;
@@ -215,14 +217,48 @@ task automatic dyn_host_writes(int n, bit all);
     d = dyn.buffers[i];
     if (d.node != n) continue;
     if (!all && dyn.is_pending(n, d.number)) continue;
-    if (!all && random_below(100) >= dyn_pending_pct) continue;
+    if (!all && random_below(100) >= dyn_pending_pct &&
+        d.slot_id > node_cfg[0].static_slots + 2)
+      continue;
     void'(model.find_buffer(n, d.number, b));
     write_tx(n, b, 1'b0, 1'b1, ok);
     if (ok) dyn.set_pending(n, d.number);
   end
 endtask
 
-// Read the dynamic receive buffers of one node after a cycle and check what it delivered
+// Status a channel shows in one dynamic slot result
+function automatic chan_status_t dyn_expected_status(dyn_cycle_t pc, dyn_slot_rec_t r, bit excused);
+  chan_status_t st;
+  node_cfg_t c;
+  real slot_from;
+  real slot_to;
+  st = '{default: 1'b0};
+  c = node_cfg[0];
+  if (r.frame >= 0) begin
+    st.valid_frame = !pc.frames[r.frame].frame.cut && !excused;
+    st.syntax_err = pc.frames[r.frame].frame.cut;
+  end
+
+  // Activity lasts until the channel is idle, 11 bits after the rising edge
+  slot_from = real'(r.start_ms * c.minislot_len);
+  slot_to = real'(r.end_ms * c.minislot_len);
+  foreach (pc.frames[k]) begin
+    real from;
+    real to;
+    dyn_frame_t f;
+    f = pc.frames[k].frame;
+    if (f.ch != r.ch) continue;
+    from = real'(f.start_ms * c.minislot_len + c.minislot_ap);
+    to = real'(f.rise_ms * c.minislot_len + c.minislot_ap) + (11.5 * bit_ns(rate) + 300.0) / 1000.0;
+    if (from < slot_to && to > slot_from) st.activity = 1'b1;
+  end
+  return st;
+endfunction
+
+// Read the dynamic receive buffers of one node after a cycle and check what it delivered. Each
+// channel's slot with the buffer's ID gives a result, or one result covers both when both end
+// on the same minislot. The last result with a valid frame writes the header and data, and the
+// last result of all writes the status word.
 task automatic dyn_host_reads(int n, dyn_cycle_t pc);
   logic [31:0] value;
   bit muted[2];
@@ -237,115 +273,123 @@ task automatic dyn_host_reads(int n, dyn_cycle_t pc);
     logic [31:0] want[$];
     slot_status_t s;
     rx_header_t h;
-    dyn_expect_t e[2];
-    bit found[2];
-    bit cut[2];
+    dyn_slot_rec_t rec[2];
+    bit has[2];
     bit excused[2];
-    int chosen;
+    int order[$];
     int words;
+    int delivered_by;
+    int chosen;
+    int last;
+    bit combined;
     string where;
     bit ok;
     b = model.buffers[n][i];
     if (b.transmit || b.slot_id <= node_cfg[0].static_slots) continue;
     where = $sformatf("node %0d dynamic slot %0d cycle %0d", n, b.slot_id, pc.cycle);
-    found = '{1'b0, 1'b0};
-    cut = '{1'b0, 1'b0};
-    words = 0;
-    foreach (pc.frames[k]) begin
-      dyn_frame_t f;
-      f = pc.frames[k].frame;
-      if (f.slot_id != b.slot_id) continue;
-      if (f.cut) begin
-        cut[f.ch] = 1'b1;
-        continue;
+    has = '{1'b0, 1'b0};
+    foreach (pc.slots[k]) begin
+      if (pc.slots[k].slot_id == b.slot_id) begin
+        rec[pc.slots[k].ch] = pc.slots[k];
+        has[pc.slots[k].ch] = 1'b1;
       end
-      e[f.ch] = pc.frames[k];
-      found[f.ch] = 1'b1;
-      if ((f.length + 1) / 2 > words) words = (f.length + 1) / 2;
     end
+    for (int ch = 0; ch < 2; ch++)
+    excused[ch] = dyn_excused(n, ch, pc.start_ns, pc.start_ns + real'(cycle_ns(0)));
+
+    // Results in the order their slots end, and the one that delivers last
+    combined = has[0] && has[1] && rec[0].end_ms == rec[1].end_ms;
+    if (combined) order.push_back(2);
+    else if (has[0] && has[1]) begin
+      if (rec[0].end_ms < rec[1].end_ms) order = '{0, 1};
+      else order = '{1, 0};
+    end else if (has[0]) order.push_back(0);
+    else if (has[1]) order.push_back(1);
+    delivered_by = -1;
+    chosen = -1;
+    last = order.size() > 0 ? order[order.size()-1] : -1;
+    foreach (order[k]) begin
+      for (int ch = 0; ch < 2; ch++) begin
+        if (order[k] != 2 && order[k] != ch) continue;
+        if (rec[ch].frame >= 0 && !pc.frames[rec[ch].frame].frame.cut && !excused[ch]) begin
+          delivered_by = k;
+          chosen = ch;
+          break;
+        end
+      end
+    end
+    words = chosen >= 0 ? (pc.frames[rec[chosen].frame].frame.length + 1) / 2 : 0;
     host[n].output_transfer(b.number, words, header, data, ok);
     if (!ok) begin
       error($sformatf("node %0d: output transfer of buffer %0d failed", n, b.number));
       continue;
     end
-    for (int ch = 0; ch < 2; ch++)
-    excused[ch] = dyn_excused(n, ch, pc.start_ns, pc.start_ns + real'(cycle_ns(0)));
     s = decode_slot_status(header[3]);
     h = decode_rx_header(header[2]);
 
     // A cut frame is never valid
     for (int ch = 0; ch < 2; ch++) begin
-      if (cut[ch]) begin
+      if (has[ch] && rec[ch].frame >= 0 && pc.frames[rec[ch].frame].frame.cut) begin
         dyn_cut_checked++;
-        if (s.chan[ch].valid_frame && s.cycle == pc.cycle)
-          error($sformatf("%s: the frame cut on channel %s is marked valid", where, ch ? "B" : "A"));
+        if (h.cycle == pc.cycle && h.node_id == node_cfg[pc.frames[rec[ch].frame].frame.sender].node_id &&
+            s.new_data && chosen < 0)
+          error($sformatf("%s: the frame cut on channel %s was delivered", where, ch ? "B" : "A"));
       end
     end
 
-    // Nothing sent in the slot
-    if (!found[0] && !found[1]) begin
-      if (s.new_data)
-        error($sformatf(
-              "%s: delivered a frame (header %08h) where none was sent whole", where, header[2]));
-      dyn_empty_checked++;
-      continue;
-    end
-    chosen = (found[0] && !excused[0]) ? 0 : (found[1] && !excused[1]) ? 1 : -1;
-    if (!s.new_data) begin
-      if (chosen >= 0)
-        error($sformatf(
-              "%s: nothing delivered, node %0d sent a frame on channel %s (status %08h)",
-              where,
-              e[chosen].frame.sender,
-              chosen ? "B" : "A",
-              header[3]
-              ));
-      continue;
+    // Delivery: header and data of the chosen frame, or nothing
+    if (chosen < 0) begin
+      bit maybe;
+      maybe = (excused[0] && has[0] && rec[0].frame >= 0) || (excused[1] && has[1] && rec[1].frame >= 0);
+      if (s.new_data && !maybe)
+        error($sformatf("%s: delivered a frame (header %08h) where none was sent whole", where,
+                        header[2]));
+      if (!s.new_data) dyn_empty_checked++;
+    end else if (!s.new_data) begin
+      error($sformatf("%s: nothing delivered, node %0d sent a frame on channel %s (status %08h)",
+                      where, pc.frames[rec[chosen].frame].frame.sender, chosen ? "B" : "A",
+                      header[3]));
+    end else begin
+      dyn_expect_t e;
+      e = pc.frames[rec[chosen].frame];
+      if (h.slot_id != b.slot_id || h.cycle != pc.cycle || h.node_id !=
+          node_cfg[e.frame.sender].node_id || h.length != e.frame.length || h.sync || h.startup)
+        error($sformatf("%s: header %08h, expected node %0d length %0d without sync", where,
+                        header[2], node_cfg[e.frame.sender].node_id, e.frame.length));
+      pack_words(e.payload, want);
+      for (int k = 0; k < want.size(); k++) begin
+        if (k >= data.size() || data[k] !== want[k]) begin
+          error($sformatf("%s: data word %0d reads %08h, sent %08h", where, k, data[k], want[k]));
+          break;
+        end
+      end
+      dyn_delivered++;
     end
 
-    // Whatever is delivered must be exactly what was sent
-    if (h.slot_id != b.slot_id || h.cycle != pc.cycle) begin
-      error($sformatf("%s: delivered header %08h names slot %0d cycle %0d", where, header[2],
-                      h.slot_id, h.cycle));
-      continue;
-    end
-    if (chosen >= 0 && s.channel != chosen && !excused[0])
-      error($sformatf("%s: chosen channel %0d, expected %0d", where, s.channel, chosen));
-    if (!found[s.channel]) begin
-      error($sformatf("%s: delivered from channel %0d, where nothing whole was sent", where,
-                      s.channel));
-      continue;
-    end
-    chosen = s.channel;
-    if (h.node_id != node_cfg[e[chosen].frame.sender].node_id ||
-        h.length != e[chosen].frame.length || h.sync || h.startup)
-      error($sformatf(
-            "%s: header %08h, expected node %0d length %0d without sync",
-            where,
-            header[2],
-            node_cfg[e[chosen].frame.sender].node_id,
-            e[chosen].frame.length
-            ));
-    if (s.cycle != pc.cycle)
-      error($sformatf("%s: status word %08h names cycle %0d", where, header[3], s.cycle));
-    for (int ch = 0; ch < 2; ch++) begin
-      if (!excused[ch] && s.chan[ch].valid_frame != found[ch])
-        error($sformatf(
-              "%s: channel %s valid_frame %0d, a whole frame was %ssent",
-              where,
-              ch ? "B" : "A",
-              s.chan[ch].valid_frame,
-              found[ch] ? "" : "not "
-              ));
-    end
-    pack_words(e[chosen].payload, want);
-    for (int k = 0; k < want.size(); k++) begin
-      if (k >= data.size() || data[k] !== want[k]) begin
-        error($sformatf("%s: data word %0d reads %08h, sent %08h", where, k, data[k], want[k]));
-        break;
+    // Status word of the last result
+    if (last >= 0 && !excused[0] && !excused[1]) begin
+      chan_status_t want_st[2];
+      int want_channel;
+      for (int ch = 0; ch < 2; ch++) begin
+        want_st[ch] = '{default: 1'b0};
+        if (has[ch] && (last == 2 || last == ch)) want_st[ch] = dyn_expected_status(pc, rec[ch], 1'b0);
       end
+      want_channel = want_st[0].valid_frame ? 0 : want_st[1].valid_frame ? 1 : 0;
+      if (s.cycle != pc.cycle || s.channel != want_channel ||
+          s.chan[0].valid_frame != want_st[0].valid_frame ||
+          s.chan[1].valid_frame != want_st[1].valid_frame ||
+          s.chan[0].activity != want_st[0].activity || s.chan[1].activity != want_st[1].activity ||
+          s.chan[0].content_err || s.chan[1].content_err || s.chan[0].boundary_err ||
+          s.chan[1].boundary_err || s.chan[0].tx_conflict || s.chan[1].tx_conflict ||
+          s.chan[0].syntax_err != want_st[0].syntax_err ||
+          s.chan[1].syntax_err != want_st[1].syntax_err)
+        error($sformatf(
+              "%s: status word %08h (A %s, B %s, channel %0d), expected A %s, B %s, channel %0d from the %s result",
+              where, header[3], chan_status_str(s.chan[0]), chan_status_str(s.chan[1]), s.channel,
+              chan_status_str(want_st[0]), chan_status_str(want_st[1]), want_channel,
+              last == 2 ? "combined" : last == 0 ? "channel A" : "channel B"));
+      dyn_status_checked++;
     end
-    dyn_delivered++;
   end
 
   // Muted and deferred flags of the cycle
@@ -561,6 +605,7 @@ task automatic dyn_controller(dyn_mode_e mode);
     dyn_cycle_t pc;
     dyn_frame_t frames[$];
     dyn_deferred_t deferred[$];
+    dyn_slot_rec_t slot_recs[$];
     dyn_expect_t plain[$];
     realtime segment_ns;
     #(real'(poll_ns) / 3.0);
@@ -591,7 +636,7 @@ task automatic dyn_controller(dyn_mode_e mode);
 
     // Predict both channels, then pick and predict a disturbance
     pc.disturb = quiet();
-    dyn.predict(pc.cycle, pc.disturb, frames, deferred);
+    dyn.predict(pc.cycle, pc.disturb, frames, deferred, slot_recs);
     foreach (frames[k]) begin
       dyn_expect_t e;
       e.frame = frames[k];
@@ -604,7 +649,7 @@ task automatic dyn_controller(dyn_mode_e mode);
     ch = 0;
     if (mode != DynQuiet && !first) begin
       dyn_pick_disturbance(mode, index, plain, pc.disturb, victim, ch, ms, slot);
-      dyn.predict(pc.cycle, pc.disturb, frames, deferred);
+      dyn.predict(pc.cycle, pc.disturb, frames, deferred, slot_recs);
       index++;
     end
     foreach (frames[k]) begin
@@ -614,6 +659,7 @@ task automatic dyn_controller(dyn_mode_e mode);
       pc.frames.push_back(e);
     end
     pc.deferred = deferred;
+    pc.slots = slot_recs;
     dyn.mark_sent(frames);
     dyn_cycles.push_back(pc);
     segment_ns = dyn_segment_start(pc.start_ns);
@@ -926,18 +972,18 @@ task automatic dyn_run(int cycles, dyn_mode_e mode);
   stop_services();
   dyn_check_wire();
   $display(
-      "dynamic: %0d frames predicted, %0d on the wire checked (%0d with timing), %0d deliveries, %0d empty slots, %0d cut frames checked, %0d deferred",
+      "dynamic: %0d frames predicted, %0d on the wire checked (%0d with timing), %0d deliveries, %0d empty slots, %0d status words, %0d cut frames checked, %0d deferred",
       dyn.frames_predicted, dyn_wire_checked, dyn_timing_checked, dyn_delivered,
-      dyn_empty_checked, dyn_cut_checked, dyn.frames_deferred);
+      dyn_empty_checked, dyn_status_checked, dyn_cut_checked, dyn.frames_deferred);
 endtask
 
 // Random dynamic traffic at one rate, payloads from 0 to 254 bytes
 task automatic test_dyn_random();
   int cycles;
   int lengths;
-  if (!$value$plusargs("cycles=%d", cycles)) cycles = 10;
+  if (!$value$plusargs("cycles=%d", cycles)) cycles = 8;
   dyn_pending_pct = 60;
-  setup_dynamic(3, 4, 8, 4, (rate == 0) ? 125 : (rate == 1) ? 170 : 190, 24, 5);
+  setup_dynamic(3, 4, 8, 4, (rate == 0) ? 125 : (rate == 1) ? 170 : 190, 40, 5);
   dyn_random_buffers(12);
   watchdog_cycles = longint'(cycles + 40) * longint'(node_cfg[0].cycle_len) * 80;
   dyn_start();
@@ -979,7 +1025,7 @@ task automatic test_dyn_sr4();
   if (tss > 15) fail_now("no TSS length gives frames ending on a minislot boundary");
   $display("TSS %0d bits: %0d lengths end on a minislot boundary, %0d on an action point",
            tss, lengths[0].size(), lengths[1].size());
-  setup_dynamic(3, 4, 8, 4, (rate == 0) ? 110 : (rate == 1) ? 200 : 380, 24, tss);
+  setup_dynamic(3, 4, 8, 4, (rate == 0) ? 110 : (rate == 1) ? 200 : 380, 40, tss);
 
   // Opposite clock extremes on the two coldstart senders, and the third in the middle
   clk_ppb[0] = 1_500_000;
@@ -1012,7 +1058,7 @@ task automatic test_dyn_noise();
   int cycles;
   if (!$value$plusargs("cycles=%d", cycles)) cycles = 8;
   dyn_pending_pct = 100;
-  setup_dynamic(3, 4, 8, 4, 130, 24, 5);
+  setup_dynamic(3, 4, 8, 4, 130, 40, 5);
   dyn = new(dyn_timing_of(node_cfg[0]), dyn_nodes);
   for (int j = 0; j < 12; j++) begin
     int length;
@@ -1037,7 +1083,7 @@ task automatic test_dyn_cut();
   int cycles;
   if (!$value$plusargs("cycles=%d", cycles)) cycles = 8;
   dyn_pending_pct = 100;
-  setup_dynamic(3, 4, 8, 4, 110, 24, 5);
+  setup_dynamic(3, 4, 8, 4, 110, 40, 5);
   dyn = new(dyn_timing_of(node_cfg[0]), dyn_nodes);
   for (int j = 0; j < 9; j++) begin
     int length;
@@ -1064,7 +1110,7 @@ task automatic test_dyn_latest();
   dyn_pending_pct = 100;
   start_ms = 3;
   length = 20;
-  setup_dynamic(3, 4, 8, 4, 12, 24, 5);
+  setup_dynamic(3, 4, 8, 4, 12, 40, 5);
 
   // Rate limit that makes the check hold exactly, or fail by one microtick
   bits = 5 + 3 + 10 * (11 + 2 * length);

@@ -490,7 +490,7 @@ task automatic test_mts();
   bit short_window;
   bit ok;
   short_window = $test$plusargs("short_window");
-  setup_dynamic(3, 4, 8, 4, 10, 24, 5);
+  setup_dynamic(3, 4, 8, 4, 10, 40, 5);
   dyn = new(dyn_timing_of(node_cfg[0]), dyn_nodes);
   for (int n = 0; n < Nodes; n++) begin
     node_cfg[n].symbol_window = 2 * node_cfg[n].action_point + (240 + ut_per_mt(rate) - 1) /

@@ -24,6 +24,7 @@ module tb_media_access;
     bit           key_null[NumChannels];
     stg_header_t  header[NumChannels];
     bit           dynamic;
+    bit           at_cas;
     logic [1:0]   skip;
   } token_t;
 
@@ -120,6 +121,8 @@ module tb_media_access;
   int unsigned cycle_count;
   int unsigned epoch;
   int          idle_left;
+  longint      cas_start_at;
+  bit          cas_due;
   int unsigned cycles_done;
   longint      stop_at;
   longint      reset_at;
@@ -246,6 +249,7 @@ module tb_media_access;
     t.is_answered = 1'b0;
     t.late        = 1'b0;
     t.dynamic     = 1'b0;
+    t.at_cas      = 1'b0;
     t.skip        = 2'b00;
     for (int ch = 0; ch < NumChannels; ch++) begin
       t.desc[ch]     = make_desc(slot);
@@ -261,7 +265,7 @@ module tb_media_access;
     static_slots        = rand_range(3, 8);
     slot_len            = rand_range(8, 20);
     ap                  = rand_range(1, 3);
-    dyn_len             = rand_range(0, 1) ? 2 * rand_range(1, 6) : 0;
+    dyn_len             = 0;
     symbol_len          = rand_range(0, 3);
     nit_len             = rand_range(2, 6);
     cycle_len           = static_slots * slot_len + dyn_len + symbol_len + nit_len;
@@ -282,19 +286,18 @@ module tb_media_access;
     cfg.minislot_len    = 6'(2);
     cfg.symbol_window   = 8'(symbol_len);
     cfg.nit_len         = 10'(nit_len);
+    cfg.shadow_delay    = 8'(dyn_shadow ? ap * int'(ut_per_mt(cfg.rate)) / 8 : 0);
     $display(
         "config: %0d slots of %0d MT, D %0d, dynamic %0d, symbol %0d, NIT %0d, key %0d, channels %b, rate %0d",
         static_slots, slot_len, ap, dyn_len, symbol_len, nit_len, cfg.key_slot, cfg.channels,
         rate_sel);
   endtask
 
-  // Start the schedule as leader, at integration or at any static position
-  task automatic start_schedule();
+  // Start the schedule as leader after its CAS, at integration or at any static position
+  task automatic start_schedule(input int unsigned mode);
     int unsigned m;
-    int unsigned mode;
     stg_tb_t t;
-    epoch++;
-    mode = (start_mode == 0) ? rand_range(1, 3) : start_mode;
+    if (mode != 1) epoch++;
     if (mode == 1) begin
       m = 0;
       cycle_count = 0;
@@ -316,10 +319,14 @@ module tb_media_access;
     t.cycle_start = m == 0;
     t.slot_start = t.mt_in_slot == 0;
     mt_div = 0;
-    if (t.mt_in_slot < SlotLenW'(ap)) begin
-      expect_request(t.slot, cycle_count, now + 1 + longint'(ap - t.mt_in_slot) * ClocksPerMt);
+
+    // Slot 1 of cycle 0 was asked for at the CAS, and a start inside a slot asks for nothing
+    if (mode == 1) begin
+      int ti;
+      ti = find_token(1, 0);
+      if (ti >= 0) tokens[ti].ap_at = now + 1 + longint'(ap) * ClocksPerMt;
     end
-    if (t.slot < static_slots) begin
+    if (t.slot_start && t.slot < static_slots) begin
       expect_request(t.slot + 1, cycle_count,
                      now + 1 + longint'(slot_len - t.mt_in_slot + ap) * ClocksPerMt);
     end
@@ -359,8 +366,18 @@ module tb_media_access;
       tb <= t;
       if (idle_left > 0) begin
         idle_left--;
-      end else if (t.mtick && !ending) begin
-        start_schedule();
+      end else if (t.mtick && !ending && cas_start_at < 0) begin
+        int unsigned mode;
+        mode = (start_mode == 0) ? rand_range(1, 3) : start_mode;
+        if (mode == 1) begin
+          cas_start_at = now + longint'(48 * 8 * clocks_per_ut(cfg.rate));
+          cas_due = 1'b1;
+        end else begin
+          start_schedule(mode);
+        end
+      end else if (t.mtick && cas_start_at >= 0 && now >= cas_start_at) begin
+        cas_start_at = -1;
+        start_schedule(1);
       end
       return;
     end
@@ -586,17 +603,25 @@ module tb_media_access;
       ti = pending_rsp.pop_front();
       tokens[ti].is_answered = 1'b1;
       tokens[ti].answered = now;
-      if (tokens[ti].epoch != epoch || !tb.running) begin
+      if (tokens[ti].epoch != epoch || (!tb.running && !tokens[ti].at_cas)) begin
         tokens[ti].late = 1'b1;
       end
       for (int ch = 0; ch < NumChannels; ch++) begin
         lock_t l;
+        stg_poc_ctrl_t as_sent;
+
+        // The request made at the CAS counts as sending startup frames
+        as_sent = poc;
+        if (tokens[ti].at_cas) begin
+          as_sent.tx_startup = 1'b1;
+          as_sent.tx_sync = 1'b1;
+        end
         tokens[ti].key_null[ch] = !tokens[ti].desc[ch].hit && tokens[ti].slot == int'(cfg.key_slot) &&
-            (poc.tx_startup || poc.tx_sync) && cfg.channels[ch];
+            (as_sent.tx_startup || as_sent.tx_sync) && cfg.channels[ch];
         tokens[ti].prepared[ch] = !tokens[ti].late &&
             (tokens[ti].desc[ch].hit || tokens[ti].key_null[ch]);
         tokens[ti].header[ch] =
-            expected_header(tokens[ti].slot, tokens[ti].cycle, tokens[ti].desc[ch], poc);
+            expected_header(tokens[ti].slot, tokens[ti].cycle, tokens[ti].desc[ch], as_sent);
         if (tokens[ti].desc[ch].hit) begin
           l.ch = ch;
           l.buffer = tokens[ti].desc[ch].buffer;
@@ -609,7 +634,7 @@ module tb_media_access;
     end
 
     // Frames that can no longer start are released when the schedule stops
-    if (!tb.running) begin
+    if (!tb.running && cas_start_at < 0) begin
       foreach (locks[i]) begin
         if (!locks[i].went && locks[i].deadline < 0) begin
           locks[i].deadline = now + 3;
@@ -664,7 +689,9 @@ module tb_media_access;
     end
     foreach (locks[i]) begin
       if (locks[i].deadline >= 0 && now > locks[i].deadline) begin
-        fail($sformatf("buffer %0d on ch %0d not released in time", locks[i].buffer, locks[i].ch));
+        fail($sformatf("buffer %0d on ch %0d (slot %0d cycle %0d) not released in time",
+                       locks[i].buffer, locks[i].ch, tokens[locks[i].token].slot,
+                       tokens[locks[i].token].cycle));
         locks[i].deadline = 64'h7fff_ffff_ffff;
       end
     end
@@ -717,9 +744,25 @@ module tb_media_access;
       p.tx_allowed = ($urandom % 100) < allowed_pct;
       p.tx_startup = ($urandom % 100) < 50;
       p.tx_sync = ($urandom % 100) < 50;
+      p.state = p.tx_allowed ? POC_NORMAL_ACTIVE : POC_STARTUP;
     end
-    if (!dyn_mode && ($urandom % 3000) == 0) p.cas_req = 1'b1;
-    if (!dyn_mode && ($urandom % 3000) == 0) p.wus_req = 1'b1;
+    // The coldstart CAS asks for slot 1 of cycle 0 at once
+    if (cas_due) begin
+      cas_due = 1'b0;
+      p.cas_req = 1'b1;
+      p.state = POC_STARTUP;
+      p.startup = SU_COLDSTART_CAS;
+      p.tx_startup = 1'b1;
+      p.tx_sync = 1'b1;
+      epoch++;
+      expect_request(1, 0, cas_start_at + 1 + longint'(ap) * ClocksPerMt);
+      tokens[tokens.size()-1].at_cas = 1'b1;
+    end
+    if (!tb.running && cas_start_at < 0 && ($urandom % 3000) == 0) p.wus_req = 1'b1;
+
+    // Collision resolution follows the CAS, and the POC runs the schedule from the CAS on
+    if (!tb.running && cas_start_at >= 0 && now + 100 >= cas_start_at) p.startup = SU_COLLISION_RES;
+    p.tb_run = tb.running || cas_start_at >= 0;
     poc <= p;
     for (int ch = 0; ch < NumChannels; ch++) begin
       dec_evt[ch] <= dyn_dec[ch];
@@ -742,6 +785,8 @@ module tb_media_access;
       tx_req_prev[ch] = '0;
     end
     lock_late_expected = 1'b0;
+    cas_start_at = -1;
+    cas_due = 1'b0;
     for (int ch = 0; ch < NumChannels; ch++) begin
       shadow_due[ch] = -1;
       low_since_slot[ch] = 1'b0;

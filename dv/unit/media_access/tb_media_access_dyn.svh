@@ -245,6 +245,7 @@ task automatic dyn_boundary(int ch, int ms, longint at);
   if (!ends && ms != 0) return;
   if (ms != 0) begin
     dyn_expected.push_back('{at, ch, KindSlotStop, c.slot_id});
+    dyn_release_unsent(ch, c.slot_id);
     c.slot_id++;
   end
   if (c.slot_id > 2047 || ms >= int'(cfg.minislots)) begin
@@ -405,6 +406,7 @@ task automatic dyn_accept_request();
   t.is_answered = 1'b0;
   t.late = 1'b0;
   t.dynamic = 1'b1;
+  t.at_cas = 1'b0;
   t.skip = match_req.skip;
   for (int ch = 0; ch < NumChannels; ch++) begin
     int b;
@@ -625,7 +627,9 @@ task automatic dyn_decoders();
       ti = find_token(tb.slot, tb.cycle);
       if (ti >= 0 && tokens[ti].desc[ch].shadow && rand_range(0, 1) == 0) begin
         dyn_tx_t t;
-        t = dyn_make_tx(ch, 1'b0, now + longint'(rand_range(0, 60)), 2, int'(tb.slot), 1'b0,
+        // Keep the master's first low well clear of the shadow's decision clock
+        t = dyn_make_tx(ch, 1'b0, now + longint'(rand_range(
+                        0, 8 * int'(cfg.shadow_delay) * dyn_cpu() - 60)), 2, int'(tb.slot), 1'b0,
                         now + 2000);
         dyn_line[ch].push_back(t);
       end
@@ -638,3 +642,13 @@ task automatic dyn_decoders();
     if (!dyn_mode) dyn_dec[ch] = dyn_decode(ch);
   end
 endtask
+
+// A prepared dynamic frame that never started is released at its slot end
+function automatic void dyn_release_unsent(int ch, int slot_id);
+  foreach (locks[i]) begin
+    if (locks[i].ch == ch && locks[i].deadline < 0 && !locks[i].went &&
+        tokens[locks[i].token].dynamic && tokens[locks[i].token].slot == slot_id &&
+        tokens[locks[i].token].epoch == epoch)
+      locks[i].deadline = now + longint'(cfg.minislot_len) * ClocksPerMt;
+  end
+endfunction
