@@ -428,8 +428,11 @@ one slot ahead.
    late. Nothing is sent in the slot, not even the null frame of a key slot,
    the buffer lock is released at once, and the transmit-lock-late flag is set.
 #. The buffer lock is released when the frame ends, or at the slot end for a
-   prepared frame that was never started, or at the end of the dynamic segment
-   for a dynamic slot that never came, or when the schedule stops. A static
+   prepared frame that was never started (for a dynamic slot, the end of that
+   slot on the frame's channel, which is also where a frame that is not
+   pending, deferred or muted gives its lock back), or at the end of the
+   dynamic segment for a dynamic slot that never came, or when the schedule
+   stops. The release follows one clk_i cycle after the event. A static
    buffer without the continuous bit loses its pending bit when its frame has
    been sent, and a dynamic buffer always does.
 
