@@ -162,16 +162,14 @@ package stg_dv_dyn_model_pkg;
       return best;
     endfunction
 
-    // Walk the minislots of both channels of one cycle in time order. A request for slot s on a
-    // channel is made at the start of slot s - 1 there, and reads the pending bit then. A buffer
-    // sent on one channel loses its pending bit when that frame ends, so the other channel sends
-    // it too only when its request came before that end.
+    // Walk the minislots of both channels of one cycle in time order. A buffer sent on one channel
+    // loses its pending bit when that frame ends, so the other channel sends it too only when its
+    // action point comes no later than the one at which the first frame rose.
     function automatic void predict(int cycle, dyn_disturb_t d, output dyn_frame_t frames[$],
                                     output dyn_deferred_t deferred[$],
                                     output dyn_slot_rec_t slots[$]);
       int ms[2];
       int slot_id[2];
-      int request_ms[2];
       bit done[2];
       int cleared_at[int];
       int muted_from[16];
@@ -182,7 +180,6 @@ package stg_dv_dyn_model_pkg;
       for (int ch = 0; ch < 2; ch++) begin
         ms[ch] = 0;
         slot_id[ch] = t.static_slots + 1;
-        request_ms[ch] = -1;
         done[ch] = 1'b0;
       end
       while (!done[0] || !done[1]) begin
@@ -203,12 +200,11 @@ package stg_dv_dyn_model_pkg;
           if (b < 0) continue;
           k = key(n, b);
           if (!is_pending(n, b)) continue;
-          if (cleared_at.exists(k) && request_ms[ch] > cleared_at[k]) continue;
+          if (cleared_at.exists(k) && ms[ch] > cleared_at[k]) continue;
           if (muted_from[2*n+ch] >= 0 && ms[ch] >= muted_from[2*n+ch]) continue;
           sender = n;
           number = b;
         end
-        request_ms[ch] = ms[ch];
         if (sender >= 0) begin
           dyn_buffer_t b;
           void'(find(sender, number, b));

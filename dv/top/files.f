@@ -3,6 +3,7 @@ ${STG_ROOT}/dv/common/stg_dv_pkg.sv
 ${STG_ROOT}/dv/common/stg_dv_axi_if.sv
 ${STG_ROOT}/dv/common/stg_dv_host_pkg.sv
 ${STG_ROOT}/dv/common/stg_dv_model_pkg.sv
+${STG_ROOT}/dv/common/stg_dv_dyn_model_pkg.sv
 ${STG_ROOT}/dv/common/stg_dv_delay.sv
 ${STG_ROOT}/dv/common/stg_dv_osc.sv
 ${STG_ROOT}/dv/common/stg_dv_transceiver.sv

@@ -11,6 +11,7 @@ module tb_top #(
   import stg_dv_pkg::*;
   import stg_dv_host_pkg::*;
   import stg_dv_model_pkg::*;
+  import stg_dv_dyn_model_pkg::*;
 
   localparam int Drivers = MaxNodes + 1;
 
@@ -340,6 +341,9 @@ module tb_top #(
   `include "tb_top_drift.svh"
   `include "tb_top_host.svh"
   `include "tb_top_faults.svh"
+  `include "tb_top_lookahead.svh"
+  `include "tb_top_dyn.svh"
+  `include "tb_top_shadow.svh"
   `include "tb_top_cluster.svh"
   `include "tb_top_targets.svh"
 
@@ -385,6 +389,16 @@ module tb_top #(
       "collision": test_collision();
       "stuck": test_stuck();
       "three_sync": test_three_sync();
+      "lookahead": test_lookahead();
+      "dyn_random": test_dyn_random();
+      "dyn_sr4": test_dyn_sr4();
+      "dyn_noise": test_dyn_noise();
+      "dyn_cut": test_dyn_cut();
+      "dyn_latest": test_dyn_latest();
+      "dyn_cfg_check": test_dyn_cfg_check();
+      "shadow_takeover": test_shadow_takeover();
+      "shadow_lag": test_shadow_lag();
+      "mts": test_mts();
       default: fail_now($sformatf("unknown or missing test name \"%s\" (+test=<name>)", test_name));
     endcase
     finish_test();

@@ -53,10 +53,10 @@ int dyn_muted_seen;
 int dyn_deferred_seen;
 int dyn_stretch_seen[3];
 int dyn_length_seen[128];
-realtime txen_rise[Nodes][2][$];
+realtime txen_rise[MaxNodes][2][$];
 
 // Record transmit ends at every node's pins
-for (genvar n = 0; n < Nodes; n++) begin : g_dyn_probe
+for (genvar n = 0; n < MaxNodes; n++) begin : g_dyn_probe
   for (genvar ch = 0; ch < 2; ch++) begin : g_chan
     always @(posedge txen_n_all[n][ch]) begin
       if (rst_n[n] && !tx_block[n]) txen_rise[n][ch].push_back($realtime);
@@ -78,16 +78,17 @@ function automatic dyn_timing_t dyn_timing_of(node_cfg_t c);
 endfunction
 
 // Cluster with a short static segment of key-slot null frames and a dynamic segment
-task automatic setup_dynamic(int nodes, int action_point, int minislot_len, int minislot_ap,
+task automatic setup_dynamic(int count, int action_point, int minislot_len, int minislot_ap,
                              int minislots, int static_extra_mt, int tss_len);
-  dyn_nodes = nodes;
-  for (int n = 0; n < Nodes; n++) begin
+  dyn_nodes = count;
+  if (nodes != count) fail_now($sformatf("this test needs +nodes=%0d", count));
+  for (int n = 0; n < nodes; n++) begin
     node_cfg_t c;
-    c = make_cfg(n, 0, nodes + 1, 0);
+    c = make_cfg(n, 0, count + 1, 0);
     c.tss_len = tss_len;
     c.action_point = action_point;
     c.static_payload = 0;
-    c.static_slots = nodes + 1;
+    c.static_slots = count + 1;
     c.slot_len = 2 * action_point + frame_mt(0, 1'b1, c.tss_len, rate) + static_extra_mt;
     c.minislots = minislots;
     c.minislot_len = minislot_len;
@@ -152,7 +153,7 @@ endfunction
 
 // Random dynamic buffers: every slot has one owner, lengths from 0 to 127 words
 function automatic void dyn_random_buffers(int slots);
-  int count[Nodes];
+  int count[MaxNodes];
   dyn = new(dyn_timing_of(node_cfg[0]), dyn_nodes);
   foreach (count[n]) count[n] = 0;
   for (int j = 0; j < slots; j++) begin
@@ -943,18 +944,22 @@ endtask
 task automatic dyn_start(bit powered = 1'b0);
   dyn_report_setup();
   if (!powered) power_up();
-  for (int n = 0; n < Nodes; n++) begin
+  for (int n = 0; n < nodes; n++) begin
     service_write[n] = 1'b0;
     service_read[n] = 1'b0;
     if (n >= dyn_nodes) tx_block[n] = 1'b1;
   end
-  for (int n = 0; n < dyn_nodes; n++) begin
-    fork
-      automatic int node = n;
-      bring_up(node, node_cfg[node].coldstart);
-    join_none
-  end
-  wait fork;
+  fork
+    begin
+      for (int n = 0; n < dyn_nodes; n++) begin
+        fork
+          automatic int node = n;
+          bring_up(node, node_cfg[node].coldstart);
+        join_none
+      end
+      wait fork;
+    end
+  join
   start_services();
   wait_dyn_normal(40);
 endtask
@@ -1115,9 +1120,9 @@ task automatic test_dyn_latest();
   // Rate limit that makes the check hold exactly, or fail by one microtick
   bits = 5 + 3 + 10 * (11 + 2 * length);
   rhs = (node_cfg[0].minislots - start_ms - 2) * node_cfg[0].minislot_len * ut_per_mt(rate);
-  for (int n = 0; n < Nodes; n++) node_cfg[n].rate_limit = rhs - 8 * bits - 1 + margin;
+  for (int n = 0; n < nodes; n++) node_cfg[n].rate_limit = rhs - 8 * bits - 1 + margin;
   model.cfg = {};
-  for (int n = 0; n < Nodes; n++) model.add_node(node_cfg[n]);
+  for (int n = 0; n < nodes; n++) model.add_node(node_cfg[n]);
   $display("latest transmit: frame of %0d bits from minislot %0d, %0d uT available, rate limit %0d",
            bits, start_ms, rhs, node_cfg[0].rate_limit);
   dyn = new(dyn_timing_of(node_cfg[0]), dyn_nodes);

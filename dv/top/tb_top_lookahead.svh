@@ -2,9 +2,9 @@
 
 // Tightest legal timing: D of 1 MT and the shortest NIT that the offset limit allows
 task automatic setup_lookahead(int payload_words);
-  for (int n = 0; n < Nodes; n++) begin
+  for (int n = 0; n < nodes; n++) begin
     node_cfg_t c;
-    c = make_cfg(n, payload_words, 2 * Nodes, 2);
+    c = make_cfg(n, payload_words, 2 * nodes, 2);
     c.action_point = 1;
     c.offset_limit = ut_per_mt(rate) / 2;
     c.nit_len = 2 + (2 * c.offset_limit + ut_per_mt(rate) - 1) / ut_per_mt(rate);
@@ -18,7 +18,7 @@ task automatic setup_lookahead(int payload_words);
   end
 
   // Node 0 sends a full buffer in slot 1 every cycle, every other node receives it
-  for (int n = 0; n < Nodes; n++) begin
+  for (int n = 0; n < nodes; n++) begin
     buffer_t b;
     if (n == 0) begin
       b = make_buffer(0, 1'b1, 1, 0, 0, 1'b1, 1'b1, payload_words);
@@ -30,7 +30,7 @@ task automatic setup_lookahead(int payload_words);
       b = make_buffer(9, 1'b0, 1, 1, 1, 1'b1, 1'b1, payload_words);
       model.add_buffer(n, b);
     end
-    b = make_buffer(1, 1'b1, n + 1 + Nodes, 0, 0, 1'b1, 1'b1, 2);
+    b = make_buffer(1, 1'b1, n + 1 + nodes, 0, 0, 1'b1, 1'b1, 2);
     b.continuous = 1'b1;
     model.add_buffer(n, b);
   end
@@ -159,11 +159,11 @@ task automatic test_lookahead();
   void'(model.find_buffer(0, 0, target));
   watchdog_cycles = longint'(cycles + 60) * longint'(node_cfg[0].cycle_len) * 80;
   power_up();
-  for (int n = 0; n < Nodes; n++) service_read[n] = 1'b1;
+  for (int n = 0; n < nodes; n++) service_read[n] = 1'b1;
 
   // Start hammering as soon as node 0 runs, so that cycle 0 meets a busy lock too
   hammer_stop = 1'b0;
-  for (int n = 1; n < Nodes; n++) begin
+  for (int n = 1; n < nodes; n++) begin
     fork
       automatic int node = n;
       bring_up(node, 1'b1);
@@ -199,7 +199,7 @@ task automatic test_lookahead();
              cycle0[ch]);
     if (cycle0[ch] == 0) error($sformatf("channel %s: no slot 1 frame in cycle 0", ch ? "B" : "A"));
   end
-  for (int n = 0; n < Nodes; n++) begin
+  for (int n = 0; n < nodes; n++) begin
     logic [31:0] flags;
     host[n].read_ok(RegErrorFlags, flags);
     $display("node %0d: ERROR_FLAGS %08h", n, flags);
@@ -211,6 +211,6 @@ task automatic test_lookahead();
            target.number);
   if (hammer_transfers < 4 * cycles)
     error($sformatf("only %0d transfers, the lock was rarely busy", hammer_transfers));
-  if (model.frames_checked < (Nodes - 1) * cycles / 2)
+  if (model.frames_checked < (nodes - 1) * cycles / 2)
     error($sformatf("only %0d delivered frames checked", model.frames_checked));
 endtask

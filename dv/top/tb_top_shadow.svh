@@ -29,7 +29,8 @@ endfunction
 // Three nodes: two coldstart nodes, and a plain node that owns slot 3 with node 1 as its shadow
 task automatic setup_shadow(int action_point, int margin_ut);
   dyn_nodes = 3;
-  for (int n = 0; n < Nodes; n++) begin
+  if (nodes != 3) fail_now("this test needs +nodes=3");
+  for (int n = 0; n < nodes; n++) begin
     node_cfg_t c;
     c = make_cfg(n, 127, 4, 0);
     c.action_point = action_point;
@@ -88,14 +89,18 @@ endtask
 // Start the shadow cluster
 task automatic shadow_start();
   power_up();
-  for (int n = 0; n < Nodes; n++) if (n >= dyn_nodes) tx_block[n] = 1'b1;
-  for (int n = 0; n < dyn_nodes; n++) begin
-    fork
-      automatic int node = n;
-      bring_up(node, node_cfg[node].coldstart);
-    join_none
-  end
-  wait fork;
+  for (int n = 0; n < nodes; n++) if (n >= dyn_nodes) tx_block[n] = 1'b1;
+  fork
+    begin
+      for (int n = 0; n < dyn_nodes; n++) begin
+        fork
+          automatic int node = n;
+          bring_up(node, node_cfg[node].coldstart);
+        join_none
+      end
+      wait fork;
+    end
+  join
   load_shadow_buffer();
   start_services();
   wait_dyn_normal(40);
@@ -223,25 +228,33 @@ task automatic shadow_phase(string name, int cycles, int sender, bit crashed);
     if (cycle == last_cycle || macrotick < ShadowSlot * node_cfg[0].slot_len + 4) continue;
     last_cycle = cycle;
     if (done > 0) begin
-      for (int n = 0; n < dyn_nodes; n++) begin
-        if (n == sender) continue;
-        fork
-          automatic int node = n;
-          shadow_read(node, cycle, sender, 1'b1);
-        join_none
-      end
-      wait fork;
+      fork
+        begin
+          for (int n = 0; n < dyn_nodes; n++) begin
+            if (n == sender) continue;
+            fork
+              automatic int node = n;
+              shadow_read(node, cycle, sender, 1'b1);
+            join_none
+          end
+          wait fork;
+        end
+      join
       starts.push_back($realtime);
       counts.push_back(cycle);
       shadow_checked_cycles++;
     end else begin
-      for (int n = 0; n < dyn_nodes; n++) begin
-        fork
-          automatic int node = n;
-          shadow_read(node, cycle, sender, 1'b0);
-        join_none
-      end
-      wait fork;
+      fork
+        begin
+          for (int n = 0; n < dyn_nodes; n++) begin
+            fork
+              automatic int node = n;
+              shadow_read(node, cycle, sender, 1'b0);
+            join_none
+          end
+          wait fork;
+        end
+      join
     end
     done++;
   end
@@ -492,7 +505,7 @@ task automatic test_mts();
   short_window = $test$plusargs("short_window");
   setup_dynamic(3, 4, 8, 4, 10, 40, 5);
   dyn = new(dyn_timing_of(node_cfg[0]), dyn_nodes);
-  for (int n = 0; n < Nodes; n++) begin
+  for (int n = 0; n < nodes; n++) begin
     node_cfg[n].symbol_window = 2 * node_cfg[n].action_point + (240 + ut_per_mt(rate) - 1) /
         ut_per_mt(rate) - int'(short_window);
     node_cfg[n].cycle_len += node_cfg[n].symbol_window;
@@ -500,7 +513,7 @@ task automatic test_mts();
     node_cfg[n].noise_timeout = node_cfg[n].cycle_len * 2;
   end
   model.cfg = {};
-  for (int n = 0; n < Nodes; n++) model.add_node(node_cfg[n]);
+  for (int n = 0; n < nodes; n++) model.add_node(node_cfg[n]);
   $display("mts: symbol window %0d MT, D %0d MT", node_cfg[0].symbol_window,
            node_cfg[0].action_point);
   watchdog_cycles = longint'(80) * longint'(node_cfg[0].cycle_len) * 80;

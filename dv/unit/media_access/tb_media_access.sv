@@ -478,8 +478,9 @@ module tb_media_access;
     end
 
     // CAS and wakeup go to the configured channels
-    if (cas_go != (poc.cas_req ? cfg.channels : 2'b00)) begin
-      fail("cas_go does not follow cas_req");
+    // A media test symbol goes to the encoder as a CAS on its channel
+    if (cas_go != ((poc.cas_req ? cfg.channels : 2'b00) | mts_sent)) begin
+      fail("cas_go does not follow cas_req and mts_sent");
     end
     if (wus_go != (poc.wus_req ? cfg.channels : 2'b00)) begin
       fail("wus_go does not follow wus_req");
@@ -677,7 +678,8 @@ module tb_media_access;
                  locks[found].went
                  ));
           end
-          if (tx_release[ch].dynamic != tokens[locks[found].token].dynamic)
+          // The dynamic flag matters only for a sent frame, whose pending bit it clears
+          if (tx_release[ch].sent && tx_release[ch].dynamic != tokens[locks[found].token].dynamic)
             fail($sformatf("release of buffer %0d ch %0d dynamic %0b", tx_release[ch].buffer, ch,
                            tx_release[ch].dynamic));
           dyn_release(ch, tx_release[ch]);
@@ -698,8 +700,9 @@ module tb_media_access;
 
     // Own transmission model for the next clock
     for (int ch = 0; ch < NumChannels; ch++) begin
-      if (tb.slot_end || tb.static_end || !tb.running) own_model[ch] = 1'b0;
-      if (tx_go[ch]) own_model[ch] = 1'b1;
+      if (tb.slot_end || tb.static_end || !tb.running || tb.segment != SEG_STATIC)
+        own_model[ch] = 1'b0;
+      if (tx_go[ch] && tb.segment == SEG_STATIC) own_model[ch] = 1'b1;
     end
   endtask
 
@@ -908,9 +911,10 @@ module tb_media_access;
     if (n_go == 0 || n_release_sent == 0) fail("no frame was sent");
     if (dyn_mode || dyn_shadow)
       $display(
-          "dynamic summary: %0d segments, %0d dynamic frames, %0d deferred, %0d other frames, %0d shadow frames, %0d shadows kept quiet, %0d MTS",
-          dyn_segments, dyn_n_go, dyn_n_deferred, dyn_n_other, dyn_n_shadow_go, dyn_n_shadow_quiet,
-          dyn_n_mts);
+          "dynamic summary: %0d segments, %0d dynamic frames, %0d deferred, %0d muted, %0d other frames, %0d shadow frames, %0d shadows kept quiet, %0d MTS",
+          dyn_segments, dyn_n_go, dyn_n_deferred, dyn_n_muted, dyn_n_other, dyn_n_shadow_go,
+          dyn_n_shadow_quiet, dyn_n_mts);
+    if ((dyn_noise_pct > 0 || dyn_bad_pct > 0) && dyn_n_muted == 0) fail("no channel was muted");
     if (dyn_mode && dyn_n_go == 0) fail("no dynamic frame was sent");
     if (dyn_shadow && (dyn_n_shadow_go == 0 || dyn_n_shadow_quiet == 0))
       fail("shadow frames sent and held back were not both exercised");

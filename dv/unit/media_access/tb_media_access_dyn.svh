@@ -38,6 +38,7 @@ typedef struct {
   bit     go_expected;
   int     go_ms;
   int     buffer;
+  int     length;
 } dyn_count_t;
 
 // Event seen on a DUT output or expected by the model
@@ -58,6 +59,9 @@ localparam int KindRequest = 5;
 localparam int KindMts = 6;
 
 bit           dyn_mode;
+longint       dyn_buf_rise[int];
+longint       dyn_start_seen[NumChannels] = '{-1, -1};
+logic   [1:0] dyn_mts_sent_q = 2'b00;
 int           dyn_req_expected[NumChannels][$];
 int           dyn_req_seen[NumChannels][$];
 int unsigned  dyn_noise_pct;
@@ -265,14 +269,10 @@ task automatic dyn_boundary(int ch, int ms, longint at);
     ti = dyn_token(c.slot_id, ch);
     if (ti >= 0 && tokens[ti].desc[ch].hit && tokens[ti].desc[ch].pending && !c.muted &&
         poc.tx_allowed) begin
-      if (dyn_fits(ms, tokens[ti].desc[ch].length)) begin
-        c.go_expected = 1'b1;
-        c.go_ms = ms;
-        c.buffer = tokens[ti].desc[ch].buffer;
-      end else begin
-        dyn_expected.push_back('{at, ch, KindDeferred, tokens[ti].desc[ch].buffer});
-        dyn_n_deferred++;
-      end
+      c.go_expected = 1'b1;
+      c.go_ms = ms;
+      c.buffer = tokens[ti].desc[ch].buffer;
+      c.length = int'(tokens[ti].desc[ch].length);
     end
   end
   dyn_count[ch] = c;
@@ -311,14 +311,20 @@ task automatic dyn_follow(int ch, stg_dec_evt_t e, stg_dec_evt_t previous);
         c.ended_activity = 1'b1;
         c.activity_end = now;
         if (!t.header_ok || t.err.coding || t.err.length || int'(t.header.slot_id) != c.slot_id) begin
-          if (!c.muted) dyn_expected.push_back('{now, ch, KindMuted, 0});
+          if (!c.muted) begin
+            dyn_expected.push_back('{now, ch, KindMuted, 0});
+            dyn_n_muted++;
+          end
           c.muted = 1'b1;
         end
       end
       if (t.noise && now == t.idle_at) begin
         c.ended_activity = 1'b1;
         c.activity_end = now;
-        if (!c.muted) dyn_expected.push_back('{now, ch, KindMuted, 0});
+        if (!c.muted) begin
+          dyn_expected.push_back('{now, ch, KindMuted, 0});
+          dyn_n_muted++;
+        end
         c.muted = 1'b1;
       end
     end
@@ -351,6 +357,7 @@ task automatic dyn_step();
         dyn_ap_clk.push_back(now + longint'((m * int'(cfg.minislot_len) + int'(cfg.minislot_ap)) *
                                             ClocksPerMt));
       end
+      dyn_buf_rise.delete();
       for (int ch = 0; ch < NumChannels; ch++) begin
         dyn_count[ch].slot_id = static_slots + 1;
         dyn_count[ch].muted = 1'b0;
@@ -366,9 +373,19 @@ task automatic dyn_step();
       for (int ch = 0; ch < NumChannels; ch++) begin
         if (dyn_count[ch].go_expected && dyn_count[ch].go_ms ==
             (mt - dyn_start_mt) / int'(cfg.minislot_len)) begin
-          if (dyn_count[ch].activity)
+          int b;
+          b = dyn_count[ch].buffer;
+
+          // Pending at this action point, unless the other channel's frame of the buffer rose before
+          if (dyn_count[ch].activity || (dyn_buf_rise.exists(b) && now > dyn_buf_rise[b])) begin
             dyn_count[ch].go_expected = 1'b0;
-          else dyn_expected.push_back('{now, ch, KindGo, dyn_count[ch].slot_id});
+          end else if (!dyn_fits(dyn_count[ch].go_ms, dyn_count[ch].length)) begin
+            dyn_count[ch].go_expected = 1'b0;
+            dyn_expected.push_back('{now, ch, KindDeferred, b});
+            dyn_n_deferred++;
+          end else begin
+            dyn_expected.push_back('{now, ch, KindGo, dyn_count[ch].slot_id});
+          end
         end
       end
     end
@@ -454,6 +471,8 @@ task automatic dyn_on_go(int ch);
     rise = now + 8000;
   end
   enc_left[ch] = int'(rise - now) + 1 + 8 * dyn_cpu();
+  if (!dyn_buf_rise.exists(int'(tx_req[ch].buffer)) || dyn_buf_rise[int'(tx_req[ch].buffer)] > rise)
+    dyn_buf_rise[int'(tx_req[ch].buffer)] = rise;
   t = dyn_make_tx(ch, 1'b1, now, int'(tx_req[ch].header.length), slot, 1'b0, rise);
   dyn_line[ch].push_back(t);
   foreach (locks[i]) begin
@@ -501,11 +520,17 @@ endtask
 // DUT outputs of the dynamic segment and the symbol window, recorded for the comparison
 task automatic dyn_record();
   for (int ch = 0; ch < NumChannels; ch++) begin
-    if (dyn_slot[ch].start) dyn_seen.push_back('{now, ch, KindSlotStart, int'(dyn_slot[ch].slot_id)});
+    // The slot ID of a new slot is read while the slot is open, one clock after its start
+    if (dyn_start_seen[ch] >= 0) begin
+      dyn_seen.push_back('{dyn_start_seen[ch], ch, KindSlotStart, int'(dyn_slot[ch].slot_id)});
+      dyn_start_seen[ch] = -1;
+    end
+    if (dyn_slot[ch].start) dyn_start_seen[ch] = now;
     if (dyn_slot[ch].stop) dyn_seen.push_back('{now, ch, KindSlotStop, int'(dyn_slot[ch].slot_id)});
     if (dyn_evt.deferred[ch]) dyn_seen.push_back('{now, ch, KindDeferred, int'(dyn_evt.buffer)});
     if (dyn_evt.muted[ch]) dyn_seen.push_back('{now, ch, KindMuted, 0});
-    if (mts_sent[ch]) dyn_seen.push_back('{now, ch, KindMts, 0});
+    if (mts_sent[ch] && !dyn_mts_sent_q[ch]) dyn_seen.push_back('{now, ch, KindMts, 0});
+    dyn_mts_sent_q[ch] = mts_sent[ch];
   end
   if (minislot_ap) begin
     bit found;
