@@ -127,13 +127,15 @@ package stg_dv_dyn_model_pkg;
     endfunction
 
     // Minislot at whose action point the stretched closing 0 of a frame ends: the first action
-    // point at or after the end of the first bit of the closing 0
+    // point at or after the end of the first bit of the closing 0 on txd_o. That bit ends one
+    // clock after the microtick it would end on, because txd_o starts one clock after the
+    // action-point microtick, so an action point on that microtick is too early.
     function automatic int rise_minislot(int start_ms, int length_words);
       longint low_end;
       int ms;
       low_end = ap_ut(start_ms) + 8 * longint'(bits_to_low_end(length_words));
       ms = start_ms + 1;
-      while (ap_ut(ms) < low_end) ms++;
+      while (ap_ut(ms) <= low_end) ms++;
       return ms;
     endfunction
 

@@ -367,6 +367,17 @@ task automatic dyn_host_reads(int n, dyn_cycle_t pc);
       dyn_delivered++;
     end
 
+    // After a cut the channel's slot edges depend on where the decoder saw the error and on the
+    // rest of the stretched low, so only the absence of a valid frame is checked there
+    for (int ch = 0; ch < 2; ch++) begin
+      if (pc.disturb.cut_slot[ch] >= 0 && b.slot_id >= pc.disturb.cut_slot[ch]) begin
+        if (s.cycle == pc.cycle && s.chan[ch].valid_frame)
+          error($sformatf("%s: channel %s shows a valid frame after the cut", where,
+                          ch ? "B" : "A"));
+        excused[ch] = 1'b1;
+      end
+    end
+
     // Status word of the last result
     if (last >= 0 && !excused[0] && !excused[1]) begin
       chan_status_t want_st[2];

@@ -771,7 +771,6 @@ module tb_media_access;
       dec_evt[ch] <= dyn_dec[ch];
       if (tb.slot_start) low_since_slot[ch] = 1'b0;
       if (dyn_dec[ch].low) low_since_slot[ch] = 1'b1;
-      if (mts_sent[ch]) dyn_mts_pending[ch] = 1'b0;
     end
     if (dyn_mode && tb.mtick && tb.nit_start && mts_test) dyn_mts_pending = 2'(rand_range(1, 3));
     mts_pending <= dyn_mts_pending;

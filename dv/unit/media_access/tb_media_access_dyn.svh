@@ -464,8 +464,8 @@ task automatic dyn_on_go(int ch);
       tx_req[ch].buffer != tokens[ti].desc[ch].buffer)
     fail($sformatf("dynamic slot %0d ch %0d: tx_req %0b dynamic %0b header %h buffer %0d", slot, ch,
                    tx_req[ch].valid, tx_req[ch].dynamic, tx_req[ch].header, tx_req[ch].buffer));
-  rise = dyn_rise_after(now + longint'(8 * dyn_bits_low_end(int'(tx_req[ch].header.length)) *
-                                      dyn_cpu()));
+  rise = dyn_rise_after(now + 1 + longint'(8 * dyn_bits_low_end(int'(tx_req[ch].header.length)) *
+                                          dyn_cpu()));
   if (rise < 0) begin
     fail($sformatf("dynamic slot %0d ch %0d: the frame cannot end in the segment", slot, ch));
     rise = now + 8000;
@@ -500,7 +500,7 @@ task automatic dyn_other_traffic(int ch);
     longint rise;
     length = rand_range(0, 6);
     bad = rand_range(0, 99) < dyn_bad_pct;
-    rise = dyn_rise_after(now + longint'(8 * dyn_bits_low_end(length) * dyn_cpu()));
+    rise = dyn_rise_after(now + 1 + longint'(8 * dyn_bits_low_end(length) * dyn_cpu()));
     if (rise < 0 || dyn_ms_of(rise) + 2 > int'(cfg.minislots)) return;
     dyn_line[ch].push_back(dyn_make_tx(ch, 1'b0, now, length, c.slot_id + (bad && rand_range(0, 1)),
                                        bad && rand_range(0, 1), rise));
@@ -617,7 +617,8 @@ task automatic dyn_edges();
         locks[i].deadline = now + longint'(ClocksPerMt);
     end
   end
-  if (mt == static_slots * slot_len + dyn_len + 2) dyn_compare();
+  // Compare in the NIT, after the symbol window's test symbols
+  if (mt == static_slots * slot_len + dyn_len + symbol_len + 2) dyn_compare();
 endtask
 
 // Pending bits follow the releases of sent dynamic frames
@@ -631,6 +632,9 @@ bit mts_test;
 // The MTS goes at the symbol window's action point on every requested channel
 task automatic dyn_mts_expect();
   int mt;
+
+  // The host interface clears a request once its symbol has started
+  for (int ch = 0; ch < NumChannels; ch++) if (mts_sent[ch] && !tb.mtick) dyn_mts_pending[ch] = 1'b0;
   if (!tb.running || !tb.mtick || !mts_test) return;
   mt = int'(tb.mt_in_cycle);
   if (mt == static_slots * slot_len + dyn_len + ap && symbol_len > 0 &&
@@ -642,6 +646,7 @@ task automatic dyn_mts_expect();
       end
     end
   end
+  for (int ch = 0; ch < NumChannels; ch++) if (mts_sent[ch]) dyn_mts_pending[ch] = 1'b0;
 endtask
 
 // Decoders of both channels, and a master's frame now and then in a slot the node shadows
