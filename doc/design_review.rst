@@ -118,8 +118,11 @@ yet. *Stanger-TTCC verification* describes each test.
        in RAM. The RAM priority is encoder fetch, header read, host transfer,
        receive commit.
      - Unit testbench msg_handler, test max_payload. Top-level test
-       two_nodes_static, with payloads up to 254 bytes both ways. An assertion
-       that no transmit lock is late: planned.
+       two_nodes_static, with payloads up to 254 bytes both ways. Top-level
+       test lookahead, with D of 1 MT, the shortest NIT and back-to-back host
+       transfers on the buffer of slot 1, checks its frame in cycle 0 and
+       every later cycle and no transmit-lock-late flag. An assertion that no
+       transmit lock is late: planned.
    * - DR-10
      - With 4 coldstart nodes as the only sync nodes and one crashed, 3
        readings remain. Counting that as a failed correction drives the whole
@@ -170,9 +173,14 @@ yet. *Stanger-TTCC verification* describes each test.
        minislot action point, which rule 9 of the configuration check keeps
        D from both minislot ends. Every node ends the dynamic slot at the end
        of the minislot after the one in which it saw that rising edge.
-     - Top-level test dyn_* with receivers at both ends of the precision and
-       a frame ending on a minislot boundary (name to come from the test
-       list). Configuration check cases for rules 9 and 10: planned.
+     - Top-level test dyn_sr4, with senders at +1,500 and -1,500 ppm and
+       frames whose unstretched end falls on a minislot boundary, on a
+       minislot action point and just after one. Top-level tests
+       dyn_random_10m, dyn_random_5m and dyn_random_2m5 check every dynamic
+       frame's minislot and stretched end. Top-level test dyn_cfg_check for
+       rules 9 and 10. Unit testbench media_access, tests dyn_quiet,
+       dyn_other, dyn_noise and dyn_5m, and unit testbench frame_proc, test
+       dynamic.
    * - SR-5
      - A shadow that takes over after its delay ends its frame inside the
        next slot's window, because the slot was sized only for 2D plus the
@@ -181,10 +189,11 @@ yet. *Stanger-TTCC verification* describes each test.
      - When shadow takeover is enabled (MA_CFG shadow_delay not 0), rule 11
        of the configuration check requires (static_slot_len - 2D) x
        ut_per_mt >= 8 x (F + shadow_delay) for every static slot.
-     - Top-level test dyn_* of a delayed full-length shadow frame in a
-       minimum-length slot (name to come from the test list). A
-       configuration check case with the slot one macrotick too short:
-       planned.
+     - Top-level test shadow_takeover, in which the master is silent by a
+       disabled buffer and by a crash, and the shadow's full-length frame in
+       the shortest slot that rule 11 allows reaches every node. Top-level
+       test dyn_cfg_check with the slot at the rule 11 limit and one
+       macrotick short. Unit testbench media_access, test shadow.
    * - TR-4
      - A 1 us noise burst on one node's receiver in an empty minislot makes
        it count a frame and end the dynamic slot a minislot late, so it sends
@@ -195,9 +204,10 @@ yet. *Stanger-TTCC verification* describes each test.
        with a correct header CRC, no coding or length error and the slot ID
        of the node's own count mutes that channel for the rest of the dynamic
        segment. DYN_STATUS records it.
-     - Top-level test dyn_* with noise bursts on one receiver in empty
-       minislots and on frames, checking that no two nodes drive a channel at
-       once (name to come from the test list).
+     - Top-level test dyn_noise, with 1 us bursts on one receiver in empty
+       minislots and on other nodes' frames, checking that no two nodes drive
+       a channel at once, the muted flags and every delivery. Top-level test
+       dyn_cut. Unit testbench media_access, test dyn_noise.
    * - TR-5
      - The guardian opens a shadow's window at D minus the margin like an
        owner's, so a faulty shadow engine destroys the healthy master's frame
@@ -209,7 +219,9 @@ yet. *Stanger-TTCC verification* describes each test.
        heard before the shadow decides. The guardian opens a shadow window
        only at the takeover delay less the margin, after an idle channel since
        the slot start.
-     - Top-level test dyn_* of a master lagging by the precision with a
-       healthy shadow, no collision (name to come from the test list).
+     - Top-level test shadow_lag, with the master 0.9 us late behind a
+       0.5 us line and the shortest takeover delay that rule 12 allows: the
+       master keeps the slot and no two nodes drive at once. Top-level test
+       dyn_cfg_check with the delay at the rule 12 limit and one bit short.
        Guardian unit test with a shadow engine that sends at the action
        point: planned with the guardian.

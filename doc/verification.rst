@@ -170,6 +170,10 @@ reset_a              A reset in the middle of a static slot
 reset_b              The reset case with 3 static slots
 reset_c              The reset case with another seed
 reset_d              The reset case with another seed
+dynamic              Dynamic slots of each channel as media access opens them, in step on both
+                     channels or apart: good, misnumbered, corrupted and cut frames and symbols,
+                     one result per channel or one for both, and received-MTS strobes for
+                     symbols in the symbol window
 ==================== ==========================================================================
 
 Host interface (host_if)
@@ -199,7 +203,11 @@ Media access (media_access)
 ---------------------------
 
 A clock-level model of the time base, the message handler, the encoder and the
-POC predicts every match request, transmit request, start and release.
+POC predicts every match request, transmit request, start and release. In the
+dynamic tests the testbench also plays both decoders, and a reference slot
+count per channel, written from the slot counting rules, predicts every
+dynamic slot start and stop, frame start, deferral and mute. The slot edges
+are compared within 4 clocks, frame and symbol starts within 1 clock.
 
 ==================== ==========================================================================
 Test                 Checks
@@ -212,6 +220,17 @@ schedule_stops       Schedule stops, and starts at random positions
 rate_5m              The basic case at 5 Mbit/s
 rate_2m5             The basic case at 2.5 Mbit/s
 reset_midrun         Resets in mid-traffic, the schedule starting in the first clock after
+dyn_quiet            Dynamic slots of the node's own frames only: requests per channel, starts at
+                     minislot action points, stretched ends, latest-transmit deferrals and
+                     releases that clear the pending bit
+dyn_other            The dynamic case with frames of other senders in the slots
+dyn_noise            The dynamic case with noise bursts and misnumbered or corrupted frames, each
+                     muting its channel for the rest of the segment
+dyn_5m               The dynamic case with other senders and noise at 5 Mbit/s
+shadow               Shadow buffers in static slots: the start after the takeover delay, and
+                     silence once the master's frame has been heard
+mts                  Media test symbols at the symbol window's action point on the requested
+                     channels
 ==================== ==========================================================================
 
 Message handler (msg_handler)
@@ -342,7 +361,44 @@ reset_clk             A clk_i reset of one node in its own frame, an access in t
                       after it, and its return, then a bg_clk_i reset of the other node
 noise                 Every receive sample inverted at 1e-3 and injected cut and corrupted
                       frames, 5,000 frames with at least 99.9% accepted and no wrong content
+lookahead             D of 1 MT, the shortest NIT and back-to-back host transfers on the buffer
+                      of slot 1: its frame goes out from cycle 0 on in every cycle, and
+                      ERROR_FLAGS[6] stays clear
+dyn_random_10m        Three nodes with random dynamic traffic, payloads of 0 to 254 bytes: every
+                      frame on the wire in the predicted slot and minislot, its stretched end at
+                      the sender's minislot action point, every receive buffer and DYN_STATUS
+                      against the dynamic reference model
+dyn_random_5m         The random dynamic case at 5 Mbit/s
+dyn_random_2m5        The random dynamic case at 2.5 Mbit/s
+dyn_sr4               Frames whose unstretched end falls on a minislot boundary, on a minislot
+                      action point and just after one, from nodes at +1,500 and -1,500 ppm:
+                      every node counts every dynamic slot the same
+dyn_noise             1 us noise bursts on one receiver in empty minislots and on other nodes'
+                      frames: the node mutes that channel, and no two nodes drive at once
+dyn_cut               A dynamic frame cut before its end sequence in every cycle: never valid,
+                      and every node mutes that channel for the rest of the segment
+dyn_latest_pass       A frame that meets the latest-transmit check exactly is sent
+dyn_latest_fail       The frame one microtick past the limit is deferred, stays pending and is
+                      reported in DYN_STATUS
+dyn_cfg_check         Rules 9 to 12 of the configuration check at their limits and one step past
+shadow_takeover       A master silent by a disabled buffer and by a crash: the shadow's
+                      full-length frame, started at its takeover delay in the shortest slot
+                      rule 11 allows, reaches every node, and the master takes the slot back
+shadow_lag            A master lagging by 0.9 us behind a 0.5 us line, against a shadow with the
+                      shortest delay rule 12 allows: the master keeps the slot, no collision
+mts                   Media test symbols requested in MTS_CTRL at the symbol window's action
+                      point, flagged at every node, and refused outside normal operation
+mts_short             A symbol window one macrotick too short: requests stay pending until HALT
+                      drops them
 ===================== =========================================================================
+
+The tests lookahead and dyn_cfg_check are in the top-level list. The other
+dynamic segment, shadow and media test symbol tests need three nodes, so they
+are in the cluster list (``make test-cluster``) with ``+nodes=3``. In these
+tests a dynamic reference model, written from *Stanger-TTCC protocol*, section
+Dynamic segment, walks the minislots of both channels and predicts every
+dynamic frame, its minislot and stretched end, every deferral and the result
+that each receiver commits.
 
 Mutants
 =======
@@ -378,15 +434,6 @@ Membership
 Passive recovery
     One disturbed cycle that sends every node passive, and the cluster
     restarting once it has passed.
-
-Dynamic segment
-    The dynamic slot counters of all nodes agree when a frame ends on a
-    minislot boundary, with receivers at both ends of the precision.
-
-Shadow takeover
-    A shadow's delayed full-length frame in a minimum-length slot ends before
-    the slot end, and the configuration check refuses a shadow slot one
-    macrotick too short.
 
 Precision target
     An 8-node cluster with 6 sync nodes, oscillators across 1,500 ppm either

@@ -126,8 +126,10 @@ In what is built, these issues are open.
 - The full layout flow (`make pnr`) does not exist yet. The power grid of the
   SRAM macros (VDD!, VDDARRAY! and VSS! joined from Metal4 by Metal5 stripes)
   is not connected by the flow's default grid.
-- A match response delayed by a long host transfer can miss the action point
-  of slot 1 in cycle 0 when D is 1 MT. No test covers this case.
+- The media test symbol register (MTS_CTRL) is not built, and a write to it
+  answers SLVERR. The cluster tests mts and mts_short therefore fail and are
+  marked known. The engine's side of the media test symbol is checked by the
+  unit tests media_access mts and frame_proc dynamic.
 - The time base spreads a negative offset correction over at most half of the
   NIT, so the configuration check demands a NIT of at least twice the offset
   correction limit plus 2 MT.
