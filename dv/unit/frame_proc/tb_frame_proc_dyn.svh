@@ -4,7 +4,7 @@ localparam int DynMinislots = 60;
 localparam int MinislotClocks = 80;
 localparam int MinislotApClocks = 30;
 
-// One dynamic slot of a channel: clocks start to stop - 1
+// One dynamic slot of a channel: clocks start to stop, where stop is the next slot's start
 typedef struct {
   int id;
   int k;
@@ -22,18 +22,25 @@ int     dyn_next[Chans];
 int     low_map[Chans][int];
 int     low_count[Chans];
 
-// Media access as frame processing sees it: the slot of a channel at a clock
+// Media access as frame processing sees it. A slot's stop and the next slot's start come on
+// the clock of their minislot boundary, and the new slot ID follows one clock later.
 function automatic stg_dyn_slot_t dyn_slot_at(input int t, input int ch);
   stg_dyn_slot_t v;
   v = '0;
   if (!dyn_test) return v;
-  while (dyn_next[ch] < dslots[ch].size() && dslots[ch][dyn_next[ch]].stop <= t) dyn_next[ch]++;
+  while (dyn_next[ch] < dslots[ch].size() && dslots[ch][dyn_next[ch]].stop < t) dyn_next[ch]++;
   if (dyn_next[ch] >= dslots[ch].size()) return v;
-  if (t >= dslots[ch][dyn_next[ch]].start) begin
+  if (t == dslots[ch][dyn_next[ch]].stop) begin
+    v.stop = 1'b1;
     v.open = 1'b1;
     v.slot_id = SlotW'(dslots[ch][dyn_next[ch]].id);
+    if (dyn_next[ch] + 1 < dslots[ch].size() && dslots[ch][dyn_next[ch]+1].start == t)
+      v.start = 1'b1;
+  end else if (t >= dslots[ch][dyn_next[ch]].start) begin
+    v.open = 1'b1;
     v.start = t == dslots[ch][dyn_next[ch]].start;
-    v.stop = t == dslots[ch][dyn_next[ch]].stop - 1;
+    v.slot_id = SlotW'(t == dslots[ch][dyn_next[ch]].start && dyn_next[ch] > 0 ?
+                       dslots[ch][dyn_next[ch]-1].id : dslots[ch][dyn_next[ch]].id);
   end
   return v;
 endfunction
