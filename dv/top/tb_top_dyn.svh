@@ -51,7 +51,6 @@ int dyn_bursts_empty;
 int dyn_bursts_frame;
 int dyn_muted_seen;
 int dyn_deferred_seen;
-int dyn_stretch_seen[3];
 int dyn_length_seen[128];
 realtime txen_rise[MaxNodes][2][$];
 

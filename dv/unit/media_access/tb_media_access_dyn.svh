@@ -55,8 +55,7 @@ localparam int KindSlotStop = 1;
 localparam int KindGo = 2;
 localparam int KindDeferred = 3;
 localparam int KindMuted = 4;
-localparam int KindRequest = 5;
-localparam int KindMts = 6;
+localparam int KindMts = 5;
 
 bit           dyn_mode;
 longint       dyn_buf_rise[int];
