@@ -613,7 +613,7 @@ task automatic dyn_edges();
   if (mt == static_slots * slot_len + dyn_len) begin
     foreach (locks[i]) begin
       if (locks[i].deadline < 0 && !locks[i].went && tokens[locks[i].token].dynamic)
-        locks[i].deadline = now + longint'(ClocksPerMt);
+        locks[i].deadline = now + 8;
     end
   end
   // Compare in the NIT, after the symbol window's test symbols
@@ -678,6 +678,6 @@ function automatic void dyn_release_unsent(int ch, int slot_id);
     if (locks[i].ch == ch && locks[i].deadline < 0 && !locks[i].went &&
         tokens[locks[i].token].dynamic && tokens[locks[i].token].slot == slot_id &&
         tokens[locks[i].token].epoch == epoch)
-      locks[i].deadline = now + longint'(cfg.minislot_len) * ClocksPerMt;
+      locks[i].deadline = now + 8;
   end
 endfunction
