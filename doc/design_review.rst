@@ -8,9 +8,9 @@ reported each fault with its failing case. Rows DR-01 to DR-10 come from the
 review of the whole plan, rows SR-1 to SR-5 from a second review of the parts
 not built yet, and rows TR-1 to TR-5 from a review of the guardian, membership,
 dynamic segment and shadow takeover rules before they were built. Every fix is
-in the plan and in *Stanger-TTCC protocol* or *Stanger-TTCC interface*. The last column names the unit and top-level tests
-that exist, as their test lists name them, and says planned where none exists
-yet. *Stanger-TTCC verification* describes each test.
+in the plan and in *Stanger-TTCC protocol* or *Stanger-TTCC interface*. The
+last column names the unit and top-level tests that exist, as their test lists
+name them, and says planned where none exists yet. *Stanger-TTCC verification* describes each test.
 
 .. list-table::
    :header-rows: 1
@@ -123,8 +123,11 @@ yet. *Stanger-TTCC verification* describes each test.
        in RAM. The RAM priority is encoder fetch, header read, host transfer,
        receive commit.
      - Unit testbench msg_handler, test max_payload. Top-level test
-       two_nodes_static, with payloads up to 254 bytes both ways. An assertion
-       that no transmit lock is late: planned.
+       two_nodes_static, with payloads up to 254 bytes both ways. Top-level
+       test lookahead, with D of 1 MT, the shortest NIT and back-to-back host
+       transfers on the buffer of slot 1, checks its frame in cycle 0 and
+       every later cycle and no transmit-lock-late flag. An assertion that no
+       transmit lock is late: planned.
    * - DR-10
      - With 4 coldstart nodes as the only sync nodes and one crashed, 3
        readings remain. Counting that as a failed correction drives the whole
@@ -174,22 +177,31 @@ yet. *Stanger-TTCC verification* describes each test.
        minislot by some nodes and in the next by others, so they disagree on
        the dynamic slot number and two nodes send in one dynamic slot.
      - High
-     - The closing 0 of a dynamic frame is stretched to the next minislot
-       action point, and every node ends the dynamic slot a fixed number of
-       minislots after the one holding the rising edge.
-     - Planned: a top-level test with receivers at both ends of the
-       precision and a frame ending on a minislot boundary.
+     - The encoder stretches the closing 0 of a dynamic frame to the next
+       minislot action point, which rule 9 of the configuration check keeps
+       D from both minislot ends. Every node ends the dynamic slot at the end
+       of the minislot after the one in which it saw that rising edge.
+     - Top-level test dyn_sr4, with senders at +1,500 and -1,500 ppm and
+       frames whose unstretched end falls on a minislot boundary, on a
+       minislot action point and just after one. Top-level tests
+       dyn_random_10m, dyn_random_5m and dyn_random_2m5 check every dynamic
+       frame's minislot and stretched end. Top-level test dyn_cfg_check for
+       rules 9 and 10. Unit testbench media_access, tests dyn_quiet,
+       dyn_other, dyn_noise and dyn_5m, and unit testbench frame_proc, test
+       dynamic.
    * - SR-5
      - A shadow that takes over after its delay ends its frame inside the
        next slot's window, because the slot was sized only for 2D plus the
        frame.
      - Medium
-     - For a static slot with a shadow, the configuration check requires a
-       slot length of at least 2D plus the takeover delay plus the longest
-       static frame.
-     - Planned: a configuration check case with a shadow slot one macrotick
-       too short, and a top-level test of a delayed full-length shadow frame
-       in a minimum-length slot.
+     - When shadow takeover is enabled (MA_CFG shadow_delay not 0), rule 11
+       of the configuration check requires (static_slot_len - 2D) x
+       ut_per_mt >= 8 x (F + shadow_delay) for every static slot.
+     - Top-level test shadow_takeover, in which the master is silent by a
+       disabled buffer and by a crash, and the shadow's full-length frame in
+       the shortest slot that rule 11 allows reaches every node. Top-level
+       test dyn_cfg_check with the slot at the rule 11 limit and one
+       macrotick short. Unit testbench media_access, test shadow.
    * - TR-1
      - The guardian's first cycle after an unchecked start runs at the nominal
        rate. With 16 ms cycles, the guardian at -1,500 ppm and the engine at
@@ -238,29 +250,32 @@ yet. *Stanger-TTCC verification* describes each test.
        tr3_two_faced_follow. Planned: top-level shadow takeover and precision
        tests with guardians armed.
    * - TR-4
-     - A 1 us noise burst on one receiver in an empty minislot makes that node
-       count a frame and end the dynamic slot a minislot late. It sends its
-       slot 10 frame where every other node counts slot 11 and collides with
-       that slot's owner. The guardian opens the dynamic segment whole and
-       stops neither.
+     - A 1 us noise burst on one node's receiver in an empty minislot makes
+       it count a frame and end the dynamic slot a minislot late, so it sends
+       its slot 10 frame where the others count slot 11 and collides with that
+       slot's owner. A burst on a real frame shifts the count the other way.
      - High
-     - A node that sees activity in the dynamic segment that does not end as a
-       frame with a correct header and its own slot count sends nothing more
-       on that channel for the rest of the dynamic segment.
-     - Planned: top-level dynamic segment test with noise bursts on one
-       receiver, in empty minislots and on frames, in which no two nodes drive
-       a channel at once.
+     - Activity on a channel in a dynamic slot that does not end as a frame
+       with a correct header CRC, no coding or length error and the slot ID
+       of the node's own count mutes that channel for the rest of the dynamic
+       segment. DYN_STATUS records it.
+     - Top-level test dyn_noise, with 1 us bursts on one receiver in empty
+       minislots and on other nodes' frames, checking that no two nodes drive
+       a channel at once, the muted flags and every delivery. Top-level test
+       dyn_cut. Unit testbench media_access, test dyn_noise.
    * - TR-5
      - The guardian opens a shadow's window at D minus the margin like an
-       owner's, so a faulty shadow engine that sends at the action point
-       destroys the healthy master's frame every cycle. With a 10-bit takeover
-       delay and a master lagging by 0.9 us plus 0.5 us of line delay, two
-       correct nodes collide.
+       owner's, so a faulty shadow engine destroys the healthy master's frame
+       every cycle. With a 10-bit takeover delay and a master lagging by
+       0.9 us plus 0.5 us line delay, two correct nodes collide.
      - High
-     - A shadow's window opens only at the action point plus the takeover
-       delay minus the margin, and only if the guardian's monitor has seen the
-       channel idle since the slot start. Arming and the configuration check
-       require the takeover delay to be at least D plus twice the margin.
-     - Unit testbench guardian, tests tr5_shadow_faulty and
-       tr5_shadow_healthy. Planned: top-level test of a master lagging by the
-       precision with a healthy shadow, without collision.
+     - Rule 12 of the configuration check requires 8 x shadow_delay >= D x
+       ut_per_mt + 2 x bg_margin, so a master lagging by the precision is
+       heard before the shadow decides. The guardian opens a shadow window
+       only at the takeover delay less the margin, after an idle channel since
+       the slot start.
+     - Top-level test shadow_lag, with the master 0.9 us late behind a
+       0.5 us line and the shortest takeover delay that rule 12 allows: the
+       master keeps the slot and no two nodes drive at once. Top-level test
+       dyn_cfg_check with the delay at the rule 12 limit and one bit short.
+       Unit testbench guardian, tests tr5_shadow_faulty and tr5_shadow_healthy.

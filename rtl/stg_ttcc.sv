@@ -94,6 +94,9 @@ module stg_ttcc
   logic             wus_mute;
   logic [1:0]       enc_txd;
   logic [1:0]       enc_txen_n;
+  logic             minislot_ap;
+  stg_dyn_slot_t    dyn_slot [NumChannels];
+  stg_dyn_evt_t     dyn_evt;
 
   // Release the engine reset synchronously
   stg_rst_sync u_rst_sync (
@@ -213,6 +216,7 @@ module stg_ttcc
       .utick_i(tb.utick),
       .stamp_i(tb.stamp),
       .rxd_i  (rxd_i[ch]),
+      .stretch_i(tb.running && tb.segment == SEG_DYNAMIC),
       .evt_o  (dec_evt[ch])
     );
 
@@ -225,6 +229,7 @@ module stg_ttcc
       .tx_go_i    (tx_go[ch]),
       .cas_go_i   (cas_go[ch]),
       .wus_go_i   (wus_go[ch] && cfg.wakeup_channel == 1'(ch)),
+      .minislot_ap_i(minislot_ap),
       .vector_i   (tx_vector),
       .fetch_req_o(fetch_req[ch]),
       .fetch_rsp_i(fetch_rsp[ch]),
@@ -249,12 +254,14 @@ module stg_ttcc
     .poc_i              (poc),
     .dec_evt_i          (dec_evt),
     .own_tx_i           (own_tx),
+    .dyn_slot_i         (dyn_slot),
     .tbuf_wr_o          (tbuf_wr),
     .slot_result_o      (slot_result),
     .slot_result_valid_o(slot_result_valid),
     .slot_result_ready_i(slot_result_ready),
     .sync_evt_o         (sync_evt),
-    .frame_evt_o        (frame_evt)
+    .frame_evt_o        (frame_evt),
+    .mts_rx_o           (mts_rx)
   );
 
   // Media access
@@ -264,6 +271,7 @@ module stg_ttcc
     .cfg_i       (cfg),
     .tb_i        (tb),
     .poc_i       (poc),
+    .dec_evt_i   (dec_evt),
     .mem_flag_i  (mem_flag),
     .match_req_o (match_req),
     .match_ready_i(match_ready),
@@ -273,10 +281,15 @@ module stg_ttcc
     .tx_go_o     (tx_go),
     .cas_go_o    (cas_go),
     .wus_go_o    (wus_go),
+    .minislot_ap_o(minislot_ap),
     .enc_busy_i  (enc_busy),
     .enc_done_i  (enc_done),
     .own_tx_o    (own_tx),
-    .lock_late_o (lock_late)
+    .lock_late_o (lock_late),
+    .dyn_slot_o  (dyn_slot),
+    .dyn_evt_o   (dyn_evt),
+    .mts_pending_i(mts_pending),
+    .mts_sent_o  (mts_sent)
   );
 
   // Message handler
@@ -296,6 +309,7 @@ module stg_ttcc
     .slot_result_i      (slot_result),
     .slot_result_valid_i(slot_result_valid),
     .slot_result_ready_o(slot_result_ready),
+    .dyn_evt_i          (dyn_evt),
     .evt_o              (mh_evt)
   );
 
@@ -313,14 +327,6 @@ module stg_ttcc
     .majority_o (majority),
     .status_o   (mem_status)
   );
-
-  // Host interface sources of units not yet in this build
-  assign mts_sent = 2'b00;
-  assign mts_rx = 2'b00;
-
-  // Keep media test symbol requests until the encoders take them
-  logic unused_mts_pending;
-  assign unused_mts_pending = ^mts_pending;
 
   // Local bus guardian on its own clock
   stg_guardian u_guardian (

@@ -23,6 +23,9 @@ module tb_media_access;
     bit           prepared[NumChannels];
     bit           key_null[NumChannels];
     stg_header_t  header[NumChannels];
+    bit           dynamic;
+    bit           at_cas;
+    logic [1:0]   skip;
   } token_t;
 
   // Transmit lock held by the modelled message handler
@@ -52,6 +55,12 @@ module tb_media_access;
   logic            [1:0] enc_done;
   logic            [1:0] own_tx;
   logic                  lock_late;
+  stg_dec_evt_t          dec_evt     [NumChannels];
+  logic                  minislot_ap;
+  stg_dyn_slot_t         dyn_slot    [NumChannels];
+  stg_dyn_evt_t          dyn_evt;
+  logic            [1:0] mts_pending;
+  logic            [1:0] mts_sent;
 
   stg_media_access dut (
       .clk_i        (clk),
@@ -59,6 +68,7 @@ module tb_media_access;
       .cfg_i        (cfg),
       .tb_i         (tb),
       .poc_i        (poc),
+      .dec_evt_i    (dec_evt),
       .mem_flag_i   (1'b0),
       .match_req_o  (match_req),
       .match_ready_i(match_ready),
@@ -68,10 +78,15 @@ module tb_media_access;
       .tx_go_o      (tx_go),
       .cas_go_o     (cas_go),
       .wus_go_o     (wus_go),
+      .minislot_ap_o(minislot_ap),
       .enc_busy_i   (enc_busy),
       .enc_done_i   (enc_done),
       .own_tx_o     (own_tx),
-      .lock_late_o  (lock_late)
+      .lock_late_o  (lock_late),
+      .dyn_slot_o   (dyn_slot),
+      .dyn_evt_o    (dyn_evt),
+      .mts_pending_i(mts_pending),
+      .mts_sent_o   (mts_sent)
   );
 
   // Test knobs
@@ -106,6 +121,8 @@ module tb_media_access;
   int unsigned cycle_count;
   int unsigned epoch;
   int          idle_left;
+  longint      cas_start_at;
+  bit          cas_due;
   int unsigned cycles_done;
   longint      stop_at;
   longint      reset_at;
@@ -120,6 +137,9 @@ module tb_media_access;
   bit          own_model          [NumChannels];
   bit          lock_late_expected;
   stg_tx_req_t tx_req_prev        [NumChannels];
+  longint      shadow_due         [NumChannels];
+  int          shadow_token       [NumChannels];
+  bit          low_since_slot     [NumChannels];
 
   // Counters for the summary
   int unsigned n_requests;
@@ -160,6 +180,7 @@ module tb_media_access;
     d.buffer  = BufW'($urandom % NumBuffers);
     d.pending = ($urandom % 100) < 80;
     d.length  = LengthW'($urandom % 128);
+    d.shadow  = dyn_shadow && slot != int'(cfg.key_slot) && ($urandom % 100) < 40;
     return d;
   endfunction
 
@@ -170,8 +191,8 @@ module tb_media_access;
     bit key;
     key          = slot == int'(cfg.key_slot);
     h            = '0;
-    h.sync       = key && (p.tx_sync || p.tx_startup);
-    h.startup    = key && p.tx_startup;
+    h.sync       = key && !d.shadow && (p.tx_sync || p.tx_startup);
+    h.startup    = key && !d.shadow && p.tx_startup;
     h.null_frame = !d.hit || !d.pending;
     h.slot_id    = SlotW'(slot);
     h.cycle      = CycleW'(cycle);
@@ -227,6 +248,9 @@ module tb_media_access;
     t.is_accepted = 1'b0;
     t.is_answered = 1'b0;
     t.late        = 1'b0;
+    t.dynamic     = 1'b0;
+    t.at_cas      = 1'b0;
+    t.skip        = 2'b00;
     for (int ch = 0; ch < NumChannels; ch++) begin
       t.desc[ch]     = make_desc(slot);
       t.prepared[ch] = 1'b0;
@@ -241,7 +265,7 @@ module tb_media_access;
     static_slots        = rand_range(3, 8);
     slot_len            = rand_range(8, 20);
     ap                  = rand_range(1, 3);
-    dyn_len             = rand_range(0, 1) ? 2 * rand_range(1, 6) : 0;
+    dyn_len             = 0;
     symbol_len          = rand_range(0, 3);
     nit_len             = rand_range(2, 6);
     cycle_len           = static_slots * slot_len + dyn_len + symbol_len + nit_len;
@@ -258,23 +282,22 @@ module tb_media_access;
     cfg.static_slots    = StaticSlotW'(static_slots);
     cfg.static_slot_len = SlotLenW'(slot_len);
     cfg.action_point    = 6'(ap);
-    cfg.minislots       = 11'(dyn_len / 2);
+    cfg.minislots       = '0;
     cfg.minislot_len    = 6'(2);
     cfg.symbol_window   = 8'(symbol_len);
     cfg.nit_len         = 10'(nit_len);
+    cfg.shadow_delay    = 8'(dyn_shadow ? ap * int'(ut_per_mt(cfg.rate)) / 8 : 0);
     $display(
         "config: %0d slots of %0d MT, D %0d, dynamic %0d, symbol %0d, NIT %0d, key %0d, channels %b, rate %0d",
         static_slots, slot_len, ap, dyn_len, symbol_len, nit_len, cfg.key_slot, cfg.channels,
         rate_sel);
   endtask
 
-  // Start the schedule as leader, at integration or at any static position
-  task automatic start_schedule();
+  // Start the schedule as leader after its CAS, at integration or at any static position
+  task automatic start_schedule(input int unsigned mode);
     int unsigned m;
-    int unsigned mode;
     stg_tb_t t;
-    epoch++;
-    mode = (start_mode == 0) ? rand_range(1, 3) : start_mode;
+    if (mode != 1) epoch++;
     if (mode == 1) begin
       m = 0;
       cycle_count = 0;
@@ -296,10 +319,14 @@ module tb_media_access;
     t.cycle_start = m == 0;
     t.slot_start = t.mt_in_slot == 0;
     mt_div = 0;
-    if (t.mt_in_slot < SlotLenW'(ap)) begin
-      expect_request(t.slot, cycle_count, now + 1 + longint'(ap - t.mt_in_slot) * ClocksPerMt);
+
+    // Slot 1 of cycle 0 was asked for at the CAS, and a start inside a slot asks for nothing
+    if (mode == 1) begin
+      int ti;
+      ti = find_token(1, 0);
+      if (ti >= 0) tokens[ti].ap_at = now + 1 + longint'(ap) * ClocksPerMt;
     end
-    if (t.slot < static_slots) begin
+    if (t.slot_start && t.slot < static_slots) begin
       expect_request(t.slot + 1, cycle_count,
                      now + 1 + longint'(slot_len - t.mt_in_slot + ap) * ClocksPerMt);
     end
@@ -339,8 +366,18 @@ module tb_media_access;
       tb <= t;
       if (idle_left > 0) begin
         idle_left--;
-      end else if (t.mtick && !ending) begin
-        start_schedule();
+      end else if (t.mtick && !ending && cas_start_at < 0) begin
+        int unsigned mode;
+        mode = (start_mode == 0) ? rand_range(1, 3) : start_mode;
+        if (mode == 1) begin
+          cas_start_at = now + longint'(48 * 8 * clocks_per_ut(cfg.rate));
+          cas_due = 1'b1;
+        end else begin
+          start_schedule(mode);
+        end
+      end else if (t.mtick && cas_start_at >= 0 && now >= cas_start_at) begin
+        cas_start_at = -1;
+        start_schedule(1);
       end
       return;
     end
@@ -409,7 +446,9 @@ module tb_media_access;
     if (k < tokens.size() && tokens[k].trigger < now && !match_req.valid) begin
       fail($sformatf("no match request for slot %0d cycle %0d", tokens[k].slot, tokens[k].cycle));
     end
-    if (match_req.valid) begin
+    if (match_req.valid && dyn_mode && int'(match_req.slot_id) > static_slots) begin
+      if (match_ready) dyn_accept_request();
+    end else if (match_req.valid) begin
       if (k >= tokens.size() || tokens[k].trigger >= now) begin
         fail($sformatf(
              "unexpected match request slot %0d cycle %0d", match_req.slot_id, match_req.cycle));
@@ -439,8 +478,9 @@ module tb_media_access;
     end
 
     // CAS and wakeup go to the configured channels
-    if (cas_go != (poc.cas_req ? cfg.channels : 2'b00)) begin
-      fail("cas_go does not follow cas_req");
+    // A media test symbol goes to the encoder as a CAS on its channel
+    if (cas_go != ((poc.cas_req ? cfg.channels : 2'b00) | mts_sent)) begin
+      fail("cas_go does not follow cas_req and mts_sent");
     end
     if (wus_go != (poc.wus_req ? cfg.channels : 2'b00)) begin
       fail("wus_go does not follow wus_req");
@@ -455,6 +495,7 @@ module tb_media_access;
 
     // Own transmission from go to slot end
     for (int ch = 0; ch < NumChannels; ch++) begin
+      if (dyn_mode && tb.segment != SEG_STATIC) continue;
       if (own_tx[ch] != own_model[ch]) begin
         fail($sformatf("own_tx[%0d] %0b, expected %0b", ch, own_tx[ch], own_model[ch]));
       end
@@ -468,9 +509,35 @@ module tb_media_access;
       tx_req_prev[ch] = tx_req[ch];
     end
 
-    // Go only on the action point clock
+    // Go only on the action point clock, a shadow's delayed clock or in the dynamic segment
     for (int ch = 0; ch < NumChannels; ch++) begin
-      if (tx_go[ch] && !(tb.running && tb.action_point)) begin
+      if (tx_go[ch] && dyn_mode && tb.segment == SEG_DYNAMIC) begin
+        dyn_on_go(ch);
+      end else if (shadow_due[ch] == now) begin
+        int si;
+        bit want;
+        si = shadow_token[ch];
+        want = !low_since_slot[ch] && poc.tx_allowed && !enc_busy[ch];
+        if (tx_go[ch] != want)
+          fail($sformatf("slot %0d ch %0d: shadow tx_go %0b, expected %0b (line low since the slot start %0b)",
+                         tokens[si].slot, ch, tx_go[ch], want, low_since_slot[ch]));
+        if (want) dyn_n_shadow_go++;
+        else dyn_n_shadow_quiet++;
+        if (tx_go[ch]) begin
+          n_go++;
+          enc_left[ch] = rand_range(20, (slot_len - 2 * ap) * ClocksPerMt / 2);
+          if (tx_req[ch].header != tokens[si].header[ch])
+            fail($sformatf("slot %0d ch %0d: shadow header %h, expected %h", tokens[si].slot, ch,
+                           tx_req[ch].header, tokens[si].header[ch]));
+          foreach (locks[i]) begin
+            if (locks[i].token == si && locks[i].ch == ch) begin
+              locks[i].went = 1'b1;
+              locks[i].deadline = -1;
+            end
+          end
+        end
+        shadow_due[ch] = -1;
+      end else if (tx_go[ch] && !(tb.running && tb.action_point)) begin
         fail($sformatf("tx_go[%0d] off the action point", ch));
       end
     end
@@ -488,7 +555,11 @@ module tb_media_access;
         bit prepared;
         bit go_expected;
         prepared = ti >= 0 && tokens[ti].is_answered && tokens[ti].prepared[ch];
-        go_expected = prepared && permit && !enc_busy[ch];
+        go_expected = prepared && permit && !enc_busy[ch] && !tokens[ti].desc[ch].shadow;
+        if (prepared && tokens[ti].desc[ch].shadow && poc.tx_allowed) begin
+          shadow_due[ch] = now + longint'(8 * int'(cfg.shadow_delay) * int'(clocks_per_ut(cfg.rate)));
+          shadow_token[ch] = ti;
+        end
         if (prepared) begin
           if (!tx_req[ch].valid || tx_req[ch].header != tokens[ti].header[ch] ||
               tx_req[ch].buffer != (tokens[ti].desc[ch].hit ? tokens[ti].desc[ch].buffer : '0)) begin
@@ -533,17 +604,25 @@ module tb_media_access;
       ti = pending_rsp.pop_front();
       tokens[ti].is_answered = 1'b1;
       tokens[ti].answered = now;
-      if (tokens[ti].epoch != epoch || !tb.running) begin
+      if (tokens[ti].epoch != epoch || (!tb.running && !tokens[ti].at_cas)) begin
         tokens[ti].late = 1'b1;
       end
       for (int ch = 0; ch < NumChannels; ch++) begin
         lock_t l;
+        stg_poc_ctrl_t as_sent;
+
+        // The request made at the CAS counts as sending startup frames
+        as_sent = poc;
+        if (tokens[ti].at_cas) begin
+          as_sent.tx_startup = 1'b1;
+          as_sent.tx_sync = 1'b1;
+        end
         tokens[ti].key_null[ch] = !tokens[ti].desc[ch].hit && tokens[ti].slot == int'(cfg.key_slot) &&
-            (poc.tx_startup || poc.tx_sync) && cfg.channels[ch];
+            (as_sent.tx_startup || as_sent.tx_sync) && cfg.channels[ch];
         tokens[ti].prepared[ch] = !tokens[ti].late &&
             (tokens[ti].desc[ch].hit || tokens[ti].key_null[ch]);
         tokens[ti].header[ch] =
-            expected_header(tokens[ti].slot, tokens[ti].cycle, tokens[ti].desc[ch], poc);
+            expected_header(tokens[ti].slot, tokens[ti].cycle, tokens[ti].desc[ch], as_sent);
         if (tokens[ti].desc[ch].hit) begin
           l.ch = ch;
           l.buffer = tokens[ti].desc[ch].buffer;
@@ -556,7 +635,7 @@ module tb_media_access;
     end
 
     // Frames that can no longer start are released when the schedule stops
-    if (!tb.running) begin
+    if (!tb.running && cas_start_at < 0) begin
       foreach (locks[i]) begin
         if (!locks[i].went && locks[i].deadline < 0) begin
           locks[i].deadline = now + 3;
@@ -599,6 +678,11 @@ module tb_media_access;
                  locks[found].went
                  ));
           end
+          // The dynamic flag matters only for a sent frame, whose pending bit it clears
+          if (tx_release[ch].sent && tx_release[ch].dynamic != tokens[locks[found].token].dynamic)
+            fail($sformatf("release of buffer %0d ch %0d dynamic %0b", tx_release[ch].buffer, ch,
+                           tx_release[ch].dynamic));
+          dyn_release(ch, tx_release[ch]);
           if (tx_release[ch].sent) n_release_sent++;
           else n_release_unsent++;
           locks.delete(found);
@@ -607,15 +691,18 @@ module tb_media_access;
     end
     foreach (locks[i]) begin
       if (locks[i].deadline >= 0 && now > locks[i].deadline) begin
-        fail($sformatf("buffer %0d on ch %0d not released in time", locks[i].buffer, locks[i].ch));
+        fail($sformatf("buffer %0d on ch %0d (slot %0d cycle %0d) not released in time",
+                       locks[i].buffer, locks[i].ch, tokens[locks[i].token].slot,
+                       tokens[locks[i].token].cycle));
         locks[i].deadline = 64'h7fff_ffff_ffff;
       end
     end
 
     // Own transmission model for the next clock
     for (int ch = 0; ch < NumChannels; ch++) begin
-      if (tb.slot_end || tb.static_end || !tb.running) own_model[ch] = 1'b0;
-      if (tx_go[ch]) own_model[ch] = 1'b1;
+      if (tb.slot_end || tb.static_end || !tb.running || tb.segment != SEG_STATIC)
+        own_model[ch] = 1'b0;
+      if (tx_go[ch] && tb.segment == SEG_STATIC) own_model[ch] = 1'b1;
     end
   endtask
 
@@ -653,14 +740,40 @@ module tb_media_access;
     p = poc;
     p.cas_req = 1'b0;
     p.wus_req = 1'b0;
-    if (tb.nit_start || ($urandom % 4000) == 0) begin
+    if (dyn_mode) begin
+      p.state = POC_NORMAL_ACTIVE;
+      p.tx_allowed = 1'b1;
+    end else if (tb.nit_start || ($urandom % 4000) == 0) begin
       p.tx_allowed = ($urandom % 100) < allowed_pct;
       p.tx_startup = ($urandom % 100) < 50;
       p.tx_sync = ($urandom % 100) < 50;
+      p.state = p.tx_allowed ? POC_NORMAL_ACTIVE : POC_STARTUP;
     end
-    if (($urandom % 3000) == 0) p.cas_req = 1'b1;
-    if (($urandom % 3000) == 0) p.wus_req = 1'b1;
+    // The coldstart CAS asks for slot 1 of cycle 0 at once
+    if (cas_due) begin
+      cas_due = 1'b0;
+      p.cas_req = 1'b1;
+      p.state = POC_STARTUP;
+      p.startup = SU_COLDSTART_CAS;
+      p.tx_startup = 1'b1;
+      p.tx_sync = 1'b1;
+      epoch++;
+      expect_request(1, 0, cas_start_at + 1 + longint'(ap) * ClocksPerMt);
+      tokens[tokens.size()-1].at_cas = 1'b1;
+    end
+    if (!tb.running && cas_start_at < 0 && ($urandom % 3000) == 0) p.wus_req = 1'b1;
+
+    // Collision resolution follows the CAS, and the POC runs the schedule from the CAS on
+    if (!tb.running && cas_start_at >= 0 && now + 100 >= cas_start_at) p.startup = SU_COLLISION_RES;
+    p.tb_run = tb.running || cas_start_at >= 0;
     poc <= p;
+    for (int ch = 0; ch < NumChannels; ch++) begin
+      dec_evt[ch] <= dyn_dec[ch];
+      if (tb.slot_start) low_since_slot[ch] = 1'b0;
+      if (dyn_dec[ch].low) low_since_slot[ch] = 1'b1;
+    end
+    if (dyn_mode && tb.mtick && tb.nit_start && mts_test) dyn_mts_pending = 2'(rand_range(1, 3));
+    mts_pending <= dyn_mts_pending;
   endtask
 
   // Clear the models for a reset
@@ -674,6 +787,17 @@ module tb_media_access;
       tx_req_prev[ch] = '0;
     end
     lock_late_expected = 1'b0;
+    cas_start_at = -1;
+    cas_due = 1'b0;
+    for (int ch = 0; ch < NumChannels; ch++) begin
+      shadow_due[ch] = -1;
+      low_since_slot[ch] = 1'b0;
+      dyn_dec[ch] = '0;
+      dyn_dec[ch].idle = 1'b1;
+      dec_evt[ch] = dyn_dec[ch];
+    end
+    dyn_mts_pending = 2'b00;
+    mts_pending = 2'b00;
     last_due = 0;
     stop_at = -1;
     idle_left = 0;
@@ -686,11 +810,21 @@ module tb_media_access;
     enc_done = '0;
   endtask
 
+  `include "tb_media_access_dyn.svh"
+
   // Run the clock-by-clock model
   always @(posedge clk) begin
     if (rst_n) begin
       check_outputs();
+      if (dyn_mode) dyn_record();
+      dyn_decoders();
       drive_models();
+      if (dyn_mode) begin
+        dyn_step();
+        for (int ch = 0; ch < NumChannels; ch++) dyn_other_traffic(ch);
+        dyn_edges();
+        dyn_mts_expect();
+      end
       advance_time_base();
       now++;
     end
@@ -719,11 +853,19 @@ module tb_media_access;
     need_late  = $test$plusargs("need_late");
     need_null  = $test$plusargs("need_null");
     need_stops = $test$plusargs("need_stops");
+    dyn_mode   = $test$plusargs("dyn");
+    dyn_shadow = $test$plusargs("shadow");
+    mts_test   = $test$plusargs("mts");
+    if (!$value$plusargs("noise=%d", dyn_noise_pct)) dyn_noise_pct = 0;
+    if (!$value$plusargs("bad=%d", dyn_bad_pct)) dyn_bad_pct = 0;
+    if (!$value$plusargs("other=%d", dyn_other_pct)) dyn_other_pct = 0;
     void'($urandom(seed));
     $display("tb_media_access: seed %0d, %0d cycles, late %0d%%, stops %0d%%, ready %0d%%", seed,
              cycles_to_run, late_pct, stop_pct, ready_pct);
 
-    setup();
+    if (mts_test) dyn_mts_pending = 2'b01;
+    if (dyn_mode) dyn_setup();
+    else setup();
     clear_models();
     now = 0;
     reset_at = -1;
@@ -766,6 +908,16 @@ module tb_media_access;
         n_requests, n_go, n_late, n_null, n_release_sent, n_release_unsent, n_cas, n_stops,
         n_resets);
     if (n_go == 0 || n_release_sent == 0) fail("no frame was sent");
+    if (dyn_mode || dyn_shadow)
+      $display(
+          "dynamic summary: %0d segments, %0d dynamic frames, %0d deferred, %0d muted, %0d other frames, %0d shadow frames, %0d shadows kept quiet, %0d MTS",
+          dyn_segments, dyn_n_go, dyn_n_deferred, dyn_n_muted, dyn_n_other, dyn_n_shadow_go,
+          dyn_n_shadow_quiet, dyn_n_mts);
+    if ((dyn_noise_pct > 0 || dyn_bad_pct > 0) && dyn_n_muted == 0) fail("no channel was muted");
+    if (dyn_mode && dyn_n_go == 0) fail("no dynamic frame was sent");
+    if (dyn_shadow && (dyn_n_shadow_go == 0 || dyn_n_shadow_quiet == 0))
+      fail("shadow frames sent and held back were not both exercised");
+    if (mts_test && dyn_n_mts == 0) fail("no media test symbol was sent");
     if (need_late && n_late == 0) fail("no late lock was exercised");
     if (need_null && n_null == 0) fail("no key slot null frame was exercised");
     if (need_stops && n_stops == 0) fail("no schedule stop was exercised");
