@@ -10,7 +10,7 @@ module stg_chan_dec
     input  logic         [StampW-1:0] stamp_i,
     input  logic                      rxd_i,
     // An open port keeps the frame end unstretched
-    input  logic                      stretch_i = 1'b0,
+    input  logic                      stretch_i,
     output stg_dec_evt_t              evt_o
 );
 

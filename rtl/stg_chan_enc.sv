@@ -12,7 +12,7 @@ module stg_chan_enc
     input  logic                  cas_go_i,
     input  logic                  wus_go_i,
     // An open port leaves no action point to end a stretched frame
-    input  logic                  minislot_ap_i = 1'b0,
+    input  logic                  minislot_ap_i,
     input  logic           [63:0] vector_i,
     output stg_fetch_req_t        fetch_req_o,
     input  stg_fetch_rsp_t        fetch_rsp_i,

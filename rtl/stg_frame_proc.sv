@@ -11,7 +11,7 @@ module stg_frame_proc
     input  stg_dec_evt_t           dec_evt_i          [NumChannels],
     input  logic             [1:0] own_tx_i,
     // An open port reads as no dynamic slot
-    input  stg_dyn_slot_t          dyn_slot_i         [NumChannels] = '{default: '0},
+    input  stg_dyn_slot_t          dyn_slot_i         [NumChannels],
     output stg_tbuf_wr_t           tbuf_wr_o          [NumChannels],
     output stg_slot_result_t       slot_result_o,
     output logic                   slot_result_valid_o,

@@ -58,6 +58,7 @@ module stg_guardian_mon
   logic coding_err;
   logic cas;
   logic wus;
+  logic low;
 
   stg_chan_dec_bit u_bit (
       .clk_i       (clk_i),
@@ -67,7 +68,9 @@ module stg_guardian_mon
       .stamp_i     ('0),
       .rxd_i       (rxd_i),
       .abort_i     (abort_q),
+      .stretch_i   (1'b0),
       .idle_o      (idle_o),
+      .low_o       (low),
       .byte_start_o(byte_start),
       .first_byte_o(first_byte),
       .edge_stamp_o(edge_stamp),
@@ -82,7 +85,7 @@ module stg_guardian_mon
   // Symbols and stamps are not needed here
   logic unused_bit;
 
-  assign unused_bit = ^{edge_stamp, cas, wus};
+  assign unused_bit = ^{edge_stamp, cas, wus, low};
 
   // Raw level for stuck detection, ahead of the glitch filter
   logic rxd_sync;

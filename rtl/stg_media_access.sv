@@ -10,8 +10,7 @@ module stg_media_access
     input  stg_cfg_t              cfg_i,
     input  stg_tb_t               tb_i,
     input  stg_poc_ctrl_t         poc_i,
-    // Open ports read as a quiet line, no membership and no test symbol request
-    input  stg_dec_evt_t          dec_evt_i    [NumChannels] = '{default: '0},
+    input  stg_dec_evt_t          dec_evt_i    [NumChannels],
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic                  mem_flag_i,
     output stg_match_req_t        match_req_o,
@@ -29,7 +28,7 @@ module stg_media_access
     output logic                  lock_late_o,
     output stg_dyn_slot_t         dyn_slot_o   [NumChannels],
     output stg_dyn_evt_t          dyn_evt_o,
-    input  logic            [1:0] mts_pending_i = 2'b00,
+    input  logic            [1:0] mts_pending_i,
     output logic            [1:0] mts_sent_o
 );
 

@@ -20,7 +20,7 @@ module stg_msg_handler
     input  logic             slot_result_valid_i,
     output logic             slot_result_ready_o,
     // An open port reads as no dynamic segment event
-    input  stg_dyn_evt_t     dyn_evt_i = '0,
+    input  stg_dyn_evt_t     dyn_evt_i,
     output stg_mh_evt_t      evt_o
 );
 

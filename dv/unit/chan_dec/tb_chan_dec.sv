@@ -80,6 +80,7 @@ module tb_chan_dec;
       .utick_i(utick),
       .stamp_i(stamp),
       .rxd_i  (rxd),
+      .stretch_i(1'b0),
       .evt_o  (evt)
   );
 

@@ -112,6 +112,7 @@ module tb_chan_enc;
         .tx_go_i    (tx_go[ch]),
         .cas_go_i   (cas_go[ch]),
         .wus_go_i   (wus_go[ch]),
+        .minislot_ap_i(1'b0),
         .vector_i   (vector[ch]),
         .fetch_req_o(fetch_req[ch]),
         .fetch_rsp_i(fetch_rsp[ch]),
@@ -133,6 +134,7 @@ module tb_chan_enc;
         .utick_i(utick),
         .stamp_i(stamp),
         .rxd_i  (line[ch]),
+        .stretch_i(1'b0),
         .evt_o  (dec_evt[ch])
     );
   end

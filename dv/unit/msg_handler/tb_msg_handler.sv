@@ -76,6 +76,7 @@ module tb_msg_handler;
       .poc_i              (tb.poc),
       .rbus_req_i         (tb.rbus_req),
       .rbus_rsp_o         (tb.rbus_rsp),
+      .dyn_evt_i          ('0),
       .match_req_i        (tb.match_req),
       .match_ready_o      (tb.match_ready),
       .match_rsp_o        (tb.match_rsp),
