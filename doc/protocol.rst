@@ -569,8 +569,9 @@ Collision           3      Listen, then 480 bit times
 The outcome is written to WAKEUP_STATUS result and raises the wakeup_done
 interrupt on the clock on which the node returns to READY. FREEZE in WAKEUP
 enters HALT at once, drives nothing more of the pattern and reports no
-outcome. The encoder still counts out the pattern time, so a new WAKEUP is
-refused until 480 bit times after that pattern started.
+outcome. The encoder stops the pattern at once, but the node still counts out
+the pattern time, so a new WAKEUP is refused until 480 bit times after that
+pattern started.
 
 In every state the node flags each WUS that the decoder of a channel detects
 (see `Syntax`_) as a received wakeup pattern on that channel, in WAKEUP_STATUS

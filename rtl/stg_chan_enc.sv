@@ -11,7 +11,7 @@ module stg_chan_enc
     input  logic                  tx_go_i,
     input  logic                  cas_go_i,
     input  logic                  wus_go_i,
-    // An open port leaves no action point to end a stretched frame
+    input  logic                  wus_stop_i,
     input  logic                  minislot_ap_i,
     input  logic           [63:0] vector_i,
     output stg_fetch_req_t        fetch_req_o,
@@ -393,6 +393,15 @@ module stg_chan_enc
           byte_load  = 1'b0;
         end
       end
+    end
+
+    // Stop a wakeup pattern at once, so the line is released from the output flops
+    if (wus_stop_i && (phase_q == PhWusLow || phase_q == PhWusHigh)) begin
+      phase_d  = PhIdle;
+      txd_d    = 1'b1;
+      txen_n_d = 1'b1;
+      busy_d   = 1'b0;
+      done_d   = 1'b1;
     end
   end
 

@@ -92,8 +92,6 @@ module stg_ttcc
   logic             mem_flag;
   logic             majority;
   logic             wus_mute;
-  logic [1:0]       enc_txd;
-  logic [1:0]       enc_txen_n;
   logic             minislot_ap;
   stg_dyn_slot_t    dyn_slot [NumChannels];
   stg_dyn_evt_t     dyn_evt;
@@ -229,20 +227,17 @@ module stg_ttcc
       .tx_go_i    (tx_go[ch]),
       .cas_go_i   (cas_go[ch]),
       .wus_go_i   (wus_go[ch] && cfg.wakeup_channel == 1'(ch)),
+      .wus_stop_i (wus_mute),
       .minislot_ap_i(minislot_ap),
       .vector_i   (tx_vector),
       .fetch_req_o(fetch_req[ch]),
       .fetch_rsp_i(fetch_rsp[ch]),
-      .txd_o      (enc_txd[ch]),
-      .txen_n_o   (enc_txen_n[ch]),
+      .txd_o      (txd_o[ch]),
+      .txen_n_o   (txen_n_o[ch]),
       .busy_o     (enc_busy[ch]),
       .done_o     (enc_done[ch]),
       .underrun_o (enc_underrun[ch])
     );
-
-    // Hold the line released for the rest of a wakeup pattern that was stopped
-    assign txd_o[ch]    = enc_txd[ch] || wus_mute;
-    assign txen_n_o[ch] = enc_txen_n[ch] || wus_mute;
   end
 
   // Frame processing

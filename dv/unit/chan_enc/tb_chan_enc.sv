@@ -112,6 +112,7 @@ module tb_chan_enc;
         .tx_go_i    (tx_go[ch]),
         .cas_go_i   (cas_go[ch]),
         .wus_go_i   (wus_go[ch]),
+        .wus_stop_i (1'b0),
         .minislot_ap_i(1'b0),
         .vector_i   (vector[ch]),
         .fetch_req_o(fetch_req[ch]),
