@@ -679,8 +679,15 @@ module tb_poc;
     c.static_slot_len = SlotLenW'(min_slot(c) + $urandom % 20);
     if (c.static_slot_len > 2047) c.static_slot_len = 2047;
     c.key_slot = StaticSlotW'(1 + $urandom % c.static_slots);
-    c.minislots = 11'($urandom % 50);
-    c.minislot_len = 6'(2 + $urandom % 20);
+    // Keep minislot action points D from both minislot ends, and room for an idle channel
+    c.minislots = c.action_point > 20 ? 11'd0 : 11'($urandom % 50);
+    if (c.minislots != 0) begin
+      c.minislot_ap  = 5'(c.action_point + $urandom % 5);
+      c.minislot_len = 6'(c.minislot_ap + c.action_point + $urandom % 10);
+      while ((2 * c.minislot_len - 2 * c.action_point) * nominal(c) < 88) begin
+        c.minislot_len++;
+      end
+    end
     c.symbol_window = 8'($urandom % 100);
     c.offset_limit = 16'($urandom % 2000);
     c.nit_len = 10'(2 + (2 * c.offset_limit + nominal(c) - 1) / nominal(c) + $urandom % 10);
@@ -799,13 +806,14 @@ module tb_poc;
     c.action_point = 5;
     c.static_slots = 4;
     c.static_slot_len = 2000;
-    c.minislots = 996;
-    c.minislot_len = 8;
+    c.minislots = 796;
+    c.minislot_len = 10;
+    c.minislot_ap = 5;
     c.offset_limit = 100;
-    c.nit_len = 32;
+    c.nit_len = 40;
     c = with_sum(c);
     expect_check(c, 1'b1, "cycle of 16000 MT");
-    c.nit_len = 33;
+    c.nit_len = 41;
     c = with_sum(c);
     expect_check(c, 1'b0, "cycle of 16001 MT");
   endtask
