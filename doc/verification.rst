@@ -382,7 +382,9 @@ The noise target with long payloads simulates about 0.75 s of two nodes for
 its 5,000 frames, because every static slot must hold the longest frame. It
 runs as four parts of 1,250 frames on their own seeds, so that it shares the
 cores of ``make test`` instead of setting its length, and the figure is the
-sum of the four parts.
+sum of the four parts. The four parts are marked as known failures, because
+about 2% of the long frames are rejected with a syntax error, where the short
+frames of the noise test are all accepted.
 
 Cluster tests
 -------------
@@ -440,6 +442,34 @@ stuck_from_start         Channel A held low from before the reset release: start
 stuck_mid                Channel B held low for 8 cycles of normal operation and released: no
                          node leaves normal operation, status and delivery against the model
 ======================== ======================================================================
+
+Three cluster tests are marked as known failures in their list. restart_cycle0
+misses the restart target, because the coldstart nodes keep the lost leader's
+startup frame of cycle 0 as the first of a pair and so do not join the next
+leader, whose attempt fails its consistency check. stuck_from_start finds that
+a channel held low since the reset release shows no activity in the slot
+status and does not delay the coldstart, although *Stanger-TTCC protocol*
+makes a channel active after reset until it has been idle once. collision does
+not yet produce a collision, because the second coldstart node sends no CAS
+within 23 us of the first.
+
+These figures were measured with ``make test-cluster TEST=<test>`` and
+``make test-top TEST=<test>``.
+
+============================================= ============ ================ ==================
+Figure                                        Target       Measured         Test
+============================================= ============ ================ ==================
+Worst spread of the live cycle starts, 200    1 us         PRECISION_NS     precision
+cycles of 250 us, 8 nodes, one two-faced
+Restart from reset, leader crashed before     10 ms        5.142 ms         restart_before_cas
+its CAS
+Restart, leader crashed after its CAS         10 ms        6.189 ms         restart_after_cas
+Restart, leader crashed after its first       10 ms        11.446 ms        restart_cycle0
+startup frame
+Restart, leader crashed in cycle 2            10 ms        5.084 ms         restart_cycle2
+Frames accepted with payloads of 0 to 254     99.9% of     NOISE_FIGURE     noise_254_a to
+bytes, each sample inverted at 1e-3           5,000                         noise_254_d
+============================================= ============ ================ ==================
 
 Mutants
 =======

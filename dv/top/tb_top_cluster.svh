@@ -12,7 +12,6 @@ typedef enum int {
 } crash_e;
 
 role_e role[MaxNodes];
-realtime crash_at[MaxNodes];
 realtime run_delay_ns[MaxNodes];
 
 // Give every node its role from a string of c (coldstart), s (sync) and p (plain)

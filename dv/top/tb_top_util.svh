@@ -21,6 +21,7 @@ realtime reset_release;
 // Faulty nodes are left out of every expectation, crashed ones out of the host services too
 bit faulty[MaxNodes];
 bit crashed[MaxNodes];
+realtime crash_at[MaxNodes];
 bit run_issued[MaxNodes];
 bit quick_bring_up;
 int stuck_reads;
@@ -654,7 +655,8 @@ function automatic void check_wire(realtime from_ns, realtime to_ns, output int 
               ));
         continue;
       end
-      p = model.plan(sender, slot, cycle, ch);
+      // A crashed node's frames from before its crash were scheduled
+      p = model.plan(sender, slot, cycle, ch, crashed[sender] && f.start_ns < crash_at[sender]);
       if (!p.sent) begin
         error($sformatf(
               "channel %s: node %0d sent in slot %0d cycle %0d, not scheduled",
