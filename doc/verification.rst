@@ -446,7 +446,8 @@ stuck_mid                Channel B held low for 8 cycles of normal operation and
 Three cluster tests are marked as known failures in their list. restart_cycle0
 misses the restart target, because the coldstart nodes keep the lost leader's
 startup frame of cycle 0 as the first of a pair and so do not join the next
-leader, whose attempt fails its consistency check. stuck_from_start finds that
+leader, whose attempt fails its consistency check. A second run with another
+seed and the leader's clocks stopped instead took 11.404 ms. stuck_from_start finds that
 a channel held low since the reset release shows no activity in the slot
 status and does not delay the coldstart, although *Stanger-TTCC protocol*
 makes a channel active after reset until it has been idle once. collision does
@@ -456,20 +457,18 @@ within 23 us of the first.
 These figures were measured with ``make test-cluster TEST=<test>`` and
 ``make test-top TEST=<test>``.
 
-============================================= ============ ================ ==================
-Figure                                        Target       Measured         Test
-============================================= ============ ================ ==================
-Worst spread of the live cycle starts, 200    1 us         PRECISION_NS     precision
-cycles of 250 us, 8 nodes, one two-faced
-Restart from reset, leader crashed before     10 ms        5.142 ms         restart_before_cas
-its CAS
-Restart, leader crashed after its CAS         10 ms        6.189 ms         restart_after_cas
-Restart, leader crashed after its first       10 ms        11.446 ms        restart_cycle0
-startup frame
-Restart, leader crashed in cycle 2            10 ms        5.084 ms         restart_cycle2
-Frames accepted with payloads of 0 to 254     99.9% of     NOISE_FIGURE     noise_254_a to
-bytes, each sample inverted at 1e-3           5,000                         noise_254_d
-============================================= ============ ================ ==================
+========================================== ============== ================== ==================
+Figure                                     Target         Measured           Test
+========================================== ============== ================== ==================
+Precision, 8 nodes, 200 cycles of 250 us   within 1 us    PRECISION_NS       precision
+Restart, leader lost before its CAS        within 10 ms   5.142 ms           restart_before_cas
+Restart, leader lost after its CAS         within 10 ms   6.189 ms           restart_after_cas
+Restart, leader lost after a startup frame within 10 ms   11.446 ms          restart_cycle0
+Restart, leader lost in cycle 2            within 10 ms   5.084 ms           restart_cycle2
+Noise at 1e-3, payloads of 0 to 254 bytes  99.9% of 5,000 4,933 of 5,021     noise_254_a to
+                                                          (98.25%), none     noise_254_d
+                                                          wrong
+========================================== ============== ================== ==================
 
 Mutants
 =======
