@@ -460,7 +460,7 @@ These figures were measured with ``make test-cluster TEST=<test>`` and
 ========================================== ============== ================== ==================
 Figure                                     Target         Measured           Test
 ========================================== ============== ================== ==================
-Precision, 8 nodes, 200 cycles of 250 us   within 1 us    PRECISION_NS       precision
+Precision, 8 nodes, 200 cycles of 250 us   within 1 us    649.4 ns           precision
 Restart, leader lost before its CAS        within 10 ms   5.142 ms           restart_before_cas
 Restart, leader lost after its CAS         within 10 ms   6.189 ms           restart_after_cas
 Restart, leader lost after a startup frame within 10 ms   11.446 ms          restart_cycle0
