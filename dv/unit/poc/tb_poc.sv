@@ -682,8 +682,12 @@ module tb_poc;
     // Keep minislot action points D from both minislot ends, and room for an idle channel
     c.minislots = c.action_point > 20 ? 11'd0 : 11'($urandom % 50);
     if (c.minislots != 0) begin
-      c.minislot_ap  = 5'(c.action_point + $urandom % 5);
-      c.minislot_len = 6'(c.minislot_ap + c.action_point + $urandom % 10);
+      int unsigned ap;
+      int unsigned len;
+      ap = int'(c.action_point) + $urandom % 5;
+      len = ap + int'(c.action_point) + $urandom % 10;
+      c.minislot_ap  = 5'(ap);
+      c.minislot_len = 6'(len);
       while ((2 * c.minislot_len - 2 * c.action_point) * nominal(c) < 88) begin
         c.minislot_len++;
       end
@@ -709,8 +713,13 @@ module tb_poc;
       if (cfg_err[0]) err_seen = 1'b1;
     end
     check((poc[0].state == POC_READY) == pass && err_seen == !pass, $sformatf(
-          "%s: state %s, cfg_err %0b, expected pass %0b",
+          "%s (D %0d, minislots %0d of %0d MT, action point %0d, rate %0d): state %s, cfg_err %0b, expected pass %0b",
           what,
+          c.action_point,
+          c.minislots,
+          c.minislot_len,
+          c.minislot_ap,
+          c.rate,
           state_name(
               poc[0].state
           ),
