@@ -264,7 +264,6 @@ module tb_host_if;
   logic m_cmd_expect;
   logic m_correction_seen;
   logic [3:0] m_cmd_value;
-  logic [63:0] m_members;
   logic [31:0] m_member_hold;
   logic [31:0] m_time_hold;
   logic [1:0] m_wakeup_result;
@@ -344,7 +343,6 @@ module tb_host_if;
     m_cmd_expect = 1'b0;
     m_cmd_value = '0;
     m_correction_seen = 1'b0;
-    m_members = '0;
     m_member_hold = '0;
     m_time_hold = '0;
     m_wakeup_result = '0;
@@ -402,7 +400,7 @@ module tb_host_if;
         16'h014: data = {28'b0, fail_count};
         16'h018: data = {30'b0, dec_idle};
         16'h01C: data = m_slot_status;
-        16'h020: data = m_members[31:0];
+        16'h020: data = mem_status.members[31:0];
         16'h024: data = m_member_hold;
         16'h028: data = {22'b0, m_val[16'h028][9:8], 6'b0, m_wakeup_result};
         16'h02C: data = {8'b0, m_chan_err[0][2], m_chan_err[0][1], m_chan_err[0][0]};
@@ -430,7 +428,7 @@ module tb_host_if;
           24'b0, cs.rate_clamped, cs.offset_clamped, cs.missing_sync, cs.few_readings, cs.readings
         };
         default: begin
-          if (addr >= 16'h320 && addr < 16'h360) data = sync_id_word(int'(addr[5]), int'(addr[4:2]));
+          if (addr >= 16'h320 && addr < 16'h360) data = sync_id_word(int'(addr[6]), int'(addr[4:2]));
           else data = m_val[addr];
         end
       endcase
@@ -707,7 +705,7 @@ module tb_host_if;
       // Sample the read accepted one clock ago
       if (rd_sample) begin
         model_read(rd_sample_addr, value, err, why);
-        if (rd_sample_addr == 16'h020) m_member_hold = m_members[63:32];
+        if (rd_sample_addr == 16'h020) m_member_hold = mem_status.members[63:32];
         if (rd_sample_addr == 16'h038) m_time_hold = cycle_status_now();
         if (rd_sample_addr == 16'h024 && last_read_addr == 16'h020) count_member_pair++;
         if (rd_sample_addr == 16'h03C && last_read_addr == 16'h038) count_time_pair++;
@@ -822,10 +820,7 @@ module tb_host_if;
       irq_set[11] = rel_fire;
 
       // Membership, wakeup and guardian events
-      if (mem_status.update) begin
-        m_members = mem_status.members;
-        count_member_update++;
-      end
+      if (mem_status.update) count_member_update++;
       irq_set[12] = mem_status.update && mem_status.changed;
       irq_set[13] = mem_status.minority;
       if (poc_evt.wakeup_done) begin
@@ -892,9 +887,11 @@ module tb_host_if;
         m_sync_cycle[parity] = m_correction_cycle;
         m_offset_history[parity] = cs.offset;
         foreach (m_pending_ids[i]) m_sync_ids[parity][i] = m_pending_ids[i];
-        m_pending_ids.delete();
         count_sync_list++;
       end
+
+      // Readings of a cycle never reach the list of another
+      if (tbv.cycle_start || !tbv.running) m_pending_ids.delete();
       if (cs_reading.valid && m_pending_ids.size() < SyncEntries) m_pending_ids.push_back(cs_reading.slot);
 
       // Update the model registers
@@ -1194,6 +1191,9 @@ module tb_host_if;
     tbv.static_end = 1'b0;
     tbv.mtick = 1'b0;
     if ($urandom_range(0, 2999) == 0) tbv.running = !tbv.running;
+
+    // Run only with a cycle length of 2 or more, and end each cycle before that many macroticks
+    if (m_val[16'h108][13:0] < 14'd2) tbv.running = 1'b0;
     tb_mt_phase++;
     if (tb_mt_phase >= tb_mt_clocks) begin
       tb_mt_phase = 0;
@@ -1211,7 +1211,7 @@ module tb_host_if;
     end
     tb_phase++;
     tbv.ut_in_cycle = 21'(tb_phase);
-    if (tb_phase >= tb_cycle_clocks) begin
+    if (tb_phase >= tb_cycle_clocks || tbv.mt_in_cycle >= m_val[16'h108][13:0]) begin
       tb_phase = 0;
       tb_mt_phase = 0;
       tb_cycle_clocks = $urandom_range(40, 200);
@@ -1272,14 +1272,15 @@ module tb_host_if;
     end
 
     // Slot results and sync readings come only while the schedule runs, in the static segment
-    slot_result_valid = tbv.running && tb_phase < tb_static_clocks && $urandom_range(0, 7) == 0 &&
+    slot_result_valid = tbv.running && tb_phase > 0 && tb_phase < tb_static_clocks &&
+        $urandom_range(0, 7) == 0 &&
         m_val[16'h108][25:16] >= 10'd2;
     slot_result = stg_slot_result_t'({$urandom, $urandom, $urandom});
     slot_result.slot_id = random_static_slot();
     if ($urandom_range(0, 1) == 0) slot_result.status_a = '0;
     if ($urandom_range(0, 1) == 0) slot_result.status_b = '0;
     cs_reading = '0;
-    if (tbv.running && tb_phase < tb_static_clocks && $urandom_range(0, 11) == 0) begin
+    if (tbv.running && tb_phase > 0 && tb_phase < tb_static_clocks && $urandom_range(0, 11) == 0) begin
       cs_reading.valid = 1'b1;
       cs_reading.slot = 10'($urandom);
       cs_reading.odd = tbv.cycle[0];
@@ -1298,11 +1299,12 @@ module tb_host_if;
     mh_evt.fetch_underrun = $urandom_range(0, 99) == 0;
     mh_evt.lock_late = $urandom_range(0, 299) == 0;
 
-    // Membership changes only at a cycle start, where the vector is replaced
+    // The membership unit holds the vector, which changes only with its update strobe at a cycle
+    // start, and is 0 after a reset
     mem_status.update = 1'b0;
     mem_status.changed = 1'b0;
     mem_status.minority = 1'b0;
-    if (tbv.cycle_start && $urandom_range(0, 1) == 0) begin
+    if (rst_n && tbv.cycle_start && $urandom_range(0, 1) == 0) begin
       mem_status.update = 1'b1;
       mem_status.changed = $urandom_range(0, 1) == 0;
       mem_status.minority = $urandom_range(0, 3) == 0;
