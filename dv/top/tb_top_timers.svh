@@ -239,17 +239,25 @@ task automatic start_quiet_cluster();
   start_irq_watch();
 endtask
 
+// Count the node threads of a test that have ended. The interrupt watchers run on, so a test
+// waits for this count rather than for every child process.
+int nodes_done;
+
 task automatic test_timer_abs();
   int rounds;
   if (!$value$plusargs("rounds=%d", rounds)) rounds = 4;
   start_quiet_cluster();
+  nodes_done = 0;
   for (int n = 0; n < nodes; n++) begin
     fork
       automatic int node = n;
-      for (int round = 0; round < rounds; round++) abs_timer_round(node, round);
+      begin
+        for (int round = 0; round < rounds; round++) abs_timer_round(node, round);
+        nodes_done++;
+      end
     join_none
   end
-  wait fork;
+  wait (nodes_done == nodes);
   irq_watch_stop = 1'b1;
   #(1000.0);
 endtask
@@ -470,6 +478,7 @@ task automatic test_timer_rel();
 
   // Continuous, single-shot and count 0 in normal operation, on both lines
   start_quiet_cluster();
+  nodes_done = 0;
   for (int n = 0; n < nodes; n++) begin
     fork
       automatic int node = n;
@@ -485,10 +494,11 @@ task automatic test_timer_rel();
         rel_timer_run(node, "relative timer", r, 1 - node % 2, 1);
         r = '{enable: 1'b1, continuous: 1'b0, count: 1};
         rel_timer_run(node, "relative timer", r, node % 2, 1);
+        nodes_done++;
       end
     join_none
   end
-  wait fork;
+  wait (nodes_done == nodes);
   irq_watch_stop = 1'b1;
   #(1000.0);
   for (int n = 0; n < nodes; n++) timer_same_cycle(n);
