@@ -217,7 +217,21 @@ random_b             The random case with another seed
 random_c             The random case with another seed
 header               The C register header compiles alone and matches the map and the
                      package types
+timer_past_cycle_len A timer set to the cycle length fires when the time base shows that
+                     macrotick (known failure, see below)
+position_stopped     CYCLE_STATUS, TIME_LO and TIME_HI with the schedule stopped and a
+                     position shown by the time base (known failure, see below)
 ==================== ==========================================================================
+
+Two tests of the host interface drive the time base past what it produces, and
+are marked as known failures. In timer_past_cycle_len the time base shows
+macrotick 40 in a cycle of 40 MT, and an absolute timer set to macrotick 40
+fires, although a macrotick that is not smaller than the cycle length never
+fires. In position_stopped the time base shows a position while the
+schedule is stopped, and CYCLE_STATUS, TIME_LO and TIME_HI return it instead
+of 0. Neither case is expected from the time base, and at the top level
+timer_rel reads the three registers as 0 in CONFIG. A read after the schedule
+stops in mid-cycle (HALT) is not covered.
 
 Media access (media_access)
 ---------------------------

@@ -2230,6 +2230,32 @@ module tb_host_if;
     end
   endtask
 
+  // A timer set to a macrotick at or past the cycle length, shown by the time base
+  task automatic test_timer_past_cycle_len();
+    expect_write(16'h108, {6'b0, 10'd8, 2'b0, 14'd40}, 4'hF, Okay);
+    expect_write(16'h214, timer_word(1'b1, 1'b1, 3'd0, 6'd0, 14'd40), 4'hF, Okay);
+    tbv.running = 1'b1;
+    macrotick_at(14'd39);
+    macrotick_at(14'd40);
+    expect_read(16'h200, 32'h0, Okay);
+    macrotick_at(14'd41);
+    expect_read(16'h200, 32'h0, Okay);
+    tbv = '0;
+  endtask
+
+  // The position registers while the time base shows a position with the schedule stopped
+  task automatic test_position_stopped();
+    tbv.running = 1'b0;
+    tbv.ut_in_cycle = 21'h01234;
+    tbv.mt_in_cycle = 14'd77;
+    tbv.cycle = 6'd9;
+    tbv.segment = SEG_DYNAMIC;
+    expect_read(16'h010, 32'h0, Okay);
+    expect_read(16'h038, 32'h0, Okay);
+    expect_read(16'h03C, 32'h0, Okay);
+    tbv = '0;
+  endtask
+
   task automatic require(input string name, input int count);
     $display("  %-28s %0d", name, count);
     if (count == 0) fail({"never exercised: ", name});
@@ -2263,6 +2289,8 @@ module tb_host_if;
     if (test_name == "reset") test_reset();
     else if (test_name == "registers") test_registers();
     else if (test_name == "same_cycle") test_same_cycle(num_ops);
+    else if (test_name == "timer_past_cycle_len") test_timer_past_cycle_len();
+    else if (test_name == "position_stopped") test_position_stopped();
     else run_random(num_ops, 1'b1);
     wait_idle();
 
