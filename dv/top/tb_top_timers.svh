@@ -239,17 +239,25 @@ task automatic start_quiet_cluster();
   start_irq_watch();
 endtask
 
+// Count the node threads of a test that have ended. The interrupt watchers run on, so a test
+// waits for this count rather than for every child process.
+int nodes_done;
+
 task automatic test_timer_abs();
   int rounds;
   if (!$value$plusargs("rounds=%d", rounds)) rounds = 4;
   start_quiet_cluster();
+  nodes_done = 0;
   for (int n = 0; n < nodes; n++) begin
     fork
       automatic int node = n;
-      for (int round = 0; round < rounds; round++) abs_timer_round(node, round);
+      begin
+        for (int round = 0; round < rounds; round++) abs_timer_round(node, round);
+        nodes_done++;
+      end
     join_none
   end
-  wait fork;
+  wait (nodes_done == nodes);
   irq_watch_stop = 1'b1;
   #(1000.0);
 endtask
@@ -316,8 +324,14 @@ task automatic rel_timer_run(int n, string what, rel_timer_t t, int line, int fi
            t.continuous ? "continuous" : "single-shot", seen, line);
 endtask
 
+// Move to the middle of the node's clock period, where its outputs are settled
+task automatic settle(int n);
+  host[n].clocks(1);
+  #(6.0);
+endtask
+
 // Present a write and a read of one register so that both are accepted at one clock edge.
-// Ready is sampled on the falling edge, where every output of the node is settled.
+// Ready is sampled in the middle of the clock period, where every output of the node is settled.
 task automatic same_cycle_access(int n, logic [15:0] addr, logic [31:0] value,
                                  output logic [31:0] read_value, output bit together);
   virtual stg_dv_axi_if bus;
@@ -329,7 +343,7 @@ task automatic same_cycle_access(int n, logic [15:0] addr, logic [31:0] value,
   bit ar_fire;
   int count;
   bus = axi_vif[n];
-  @(negedge bus.clk);
+  settle(n);
   bus.req.awvalid = 1'b1;
   bus.req.awaddr = addr;
   bus.req.wvalid = 1'b1;
@@ -348,7 +362,7 @@ task automatic same_cycle_access(int n, logic [15:0] addr, logic [31:0] value,
     aw_fire = bus.req.awvalid && bus.awready;
     w_fire  = bus.req.wvalid && bus.wready;
     ar_fire = bus.req.arvalid && bus.arready;
-    @(posedge bus.clk);
+    host[n].clocks(1);
     #0.001;
     count++;
     if (aw_fire) begin
@@ -363,26 +377,26 @@ task automatic same_cycle_access(int n, logic [15:0] addr, logic [31:0] value,
       bus.req.arvalid = 1'b0;
       ar_at = clk_count[n];
     end
-    @(negedge bus.clk);
+    #(6.0);
   end
 
   // Take the read response, then the write response, each on a settled falling edge
   count = 0;
-  while (!bus.rvalid && count++ < 1000) @(negedge bus.clk);
+  while (!bus.rvalid && count++ < 1000) settle(n);
   read_value = bus.rdata;
   if (!bus.rvalid || bus.rresp != RespOkay)
     error($sformatf("node %0d: same-cycle read of %04h answered %0d", n, addr, bus.rresp));
   bus.req.rready = 1'b1;
-  @(posedge bus.clk);
+  host[n].clocks(1);
   #0.001;
   bus.req.rready = 1'b0;
   count = 0;
-  @(negedge bus.clk);
-  while (!bus.bvalid && count++ < 1000) @(negedge bus.clk);
+  settle(n);
+  while (!bus.bvalid && count++ < 1000) settle(n);
   if (!bus.bvalid || bus.bresp != RespOkay)
     error($sformatf("node %0d: same-cycle write of %04h answered %0d", n, addr, bus.bresp));
   bus.req.bready = 1'b1;
-  @(posedge bus.clk);
+  host[n].clocks(1);
   #0.001;
   bus.req.bready = 1'b0;
   together = aw_at != 0 && aw_at == w_at && w_at == ar_at;
@@ -464,6 +478,7 @@ task automatic test_timer_rel();
 
   // Continuous, single-shot and count 0 in normal operation, on both lines
   start_quiet_cluster();
+  nodes_done = 0;
   for (int n = 0; n < nodes; n++) begin
     fork
       automatic int node = n;
@@ -479,10 +494,11 @@ task automatic test_timer_rel();
         rel_timer_run(node, "relative timer", r, 1 - node % 2, 1);
         r = '{enable: 1'b1, continuous: 1'b0, count: 1};
         rel_timer_run(node, "relative timer", r, node % 2, 1);
+        nodes_done++;
       end
     join_none
   end
-  wait fork;
+  wait (nodes_done == nodes);
   irq_watch_stop = 1'b1;
   #(1000.0);
   for (int n = 0; n < nodes; n++) timer_same_cycle(n);
