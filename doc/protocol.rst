@@ -646,7 +646,11 @@ Integration
     cycle count completes a pair, and the node integrates on it as in
     `Macrotick generation`_, using the odd frame's slot ID, cycle count and
     sender action point. It stays in INTEGRATION_CHECK, sending nothing, until
-    the NIT of that cycle.
+    the NIT of that cycle. A kept frame is dropped when its pair has not come
+    within cycle_len + static_slot_len nominal macroticks, so that the frame
+    of a leader lost in cycle 0 does not block the pair of the next leader,
+    whose cycles also start at 0. An even startup frame that arrives after the
+    drop is kept in its place.
 
 Joining
     A coldstart node with coldstart allowed enters JOIN from INTEGRATION_CHECK.

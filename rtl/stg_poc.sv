@@ -70,6 +70,8 @@ module stg_poc
   logic           [ListenW-1:0] noise_d;
   candidate_t                   candidate_q;
   candidate_t                   candidate_d;
+  logic           [ MtCycleW:0] candidate_age_q;
+  logic                         candidate_stale;
   sender_t                      first_q;
   sender_t                      first_d;
   logic                         seen_q;
@@ -207,6 +209,21 @@ module stg_poc
   assign recover = !heard_q && cfg_i.recovery_cycles != '0 && silent_next >= cfg_i.recovery_cycles;
   assign pair_good = pair_q && corr_seen_q && majority_i;
 
+  // Age the integration candidate in nominal macroticks, so that the frame of a leader lost
+  // before its odd cycle cannot block the pair of the next leader, which also starts at cycle 0
+  assign candidate_stale = candidate_q.valid &&
+      candidate_age_q > (MtCycleW + 1)'(cfg_i.cycle_len) + (MtCycleW + 1)'(cfg_i.static_slot_len);
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      candidate_age_q <= '0;
+    end else if (candidate_d.valid && candidate_d != candidate_q) begin
+      candidate_age_q <= '0;
+    end else if (candidate_q.valid && tb_i.mtick && !candidate_stale) begin
+      candidate_age_q <= candidate_age_q + 1'b1;
+    end
+  end
+
   // Next state
   always_comb begin
     state_d        = state_q;
@@ -273,9 +290,14 @@ module stg_poc
       first_d  = '0;
     end
 
+    // Drop a candidate whose pair has not come one cycle later
+    if (candidate_stale) begin
+      candidate_d = '0;
+    end
+
     // Keep the first even-cycle startup frame of its cycle as the integration candidate
     if (state_q == POC_STARTUP && pair_even &&
-        (!candidate_q.valid || candidate_q.cycle != frame_evt_i.header.cycle) &&
+        (!candidate_q.valid || candidate_stale || candidate_q.cycle != frame_evt_i.header.cycle) &&
         (sub_q == SU_LISTEN || sub_q == SU_INTEGRATION_LISTEN || sub_q == SU_COLLISION_RES)) begin
       candidate_d.valid   = 1'b1;
       candidate_d.node_id = frame_evt_i.header.node_id;
