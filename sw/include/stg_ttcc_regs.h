@@ -415,6 +415,7 @@
 #define STG_GD_STATUS_BABBLE_A           (1u << 10)
 #define STG_GD_STATUS_BABBLE_B           (1u << 11)
 #define STG_GD_STATUS_STARTUP_WINDOW     (1u << 12)
+#define STG_GD_STATUS_RATE_KNOWN         (1u << 13)
 #define STG_GD_STATUS_VIOLATIONS_SHIFT   16u
 #define STG_GD_STATUS_VIOLATIONS_MASK    0xFFFF0000u
 
@@ -602,51 +603,5 @@ enum stg_segment {
   STG_SEG_SYMBOL = 2,
   STG_SEG_NIT = 3
 };
-
-/* Guardian registers, in the bg_clk_i domain */
-#define STG_REG_GD_CTRL         0x0800u
-#define STG_REG_GD_STATUS       0x0804u
-#define STG_REG_GD_MEASURED     0x0808u
-#define STG_REG_GD_RATE         0x080Cu
-#define STG_REG_GD_LINE_CFG     0x0810u
-#define STG_REG_GD_CYCLE_CFG    0x0814u
-#define STG_REG_GD_STATIC_CFG   0x0818u
-#define STG_REG_GD_SEG_CFG      0x081Cu
-#define STG_REG_GD_WINDOW_CFG   0x0820u
-#define STG_REG_GD_LISTEN_CFG   0x0824u
-#define STG_REG_GD_LIMIT_CFG    0x0828u
-#define STG_REG_GD_RATE_CFG     0x082Cu
-#define STG_REG_GD_SLOT_TABLE(w) (0x0A00u + 4u * (unsigned)(w))
-
-/* GD_CTRL */
-#define STG_GD_CTRL_ARM                 0x00000001u
-#define STG_GD_CTRL_CLEAR_BABBLE_A      0x00000100u
-#define STG_GD_CTRL_CLEAR_BABBLE_B      0x00000200u
-#define STG_GD_CTRL_CLEAR_STUCK_A       0x00000400u
-#define STG_GD_CTRL_CLEAR_STUCK_B       0x00000800u
-
-/* GD_STATUS */
-#define STG_GD_STATUS_STATE_SHIFT       0u
-#define STG_GD_STATUS_STATE_MASK        0x00000007u
-#define STG_GD_STATE_UNARMED            0u
-#define STG_GD_STATE_UNSYNC             1u
-#define STG_GD_STATE_PROVISIONAL        2u
-#define STG_GD_STATE_SYNC               3u
-#define STG_GD_STATE_BLOCKED            4u
-#define STG_GD_STATUS_STUCK_A           0x00000100u
-#define STG_GD_STATUS_STUCK_B           0x00000200u
-#define STG_GD_STATUS_BABBLE_A          0x00000400u
-#define STG_GD_STATUS_BABBLE_B          0x00000800u
-#define STG_GD_STATUS_STARTUP_WINDOW    0x00001000u
-#define STG_GD_STATUS_RATE_KNOWN        0x00002000u
-#define STG_GD_STATUS_VIOLATIONS_SHIFT  16u
-#define STG_GD_STATUS_VIOLATIONS_MASK   0xFFFF0000u
-
-/* GD_SLOT_TABLE codes, four bits per slot, channel A in the lower two */
-#define STG_GD_SLOT_CLOSED              0u
-#define STG_GD_SLOT_OWNER               1u
-#define STG_GD_SLOT_SHADOW              2u
-#define STG_GD_SLOT_SHIFT(slot)         (4u * (((unsigned)(slot) - 1u) % 8u))
-#define STG_GD_SLOT_WORD(slot)          (((unsigned)(slot) - 1u) / 8u)
 
 #endif /* STG_TTCC_REGS_H */

@@ -108,6 +108,8 @@ module tb_host_if;
   logic [1:0] mts_rx = '0;
   stg_rbus_req_t rbus_req;
   stg_rbus_rsp_t rbus_rsp = '0;
+  stg_rbus_req_t mh_rbus_req;
+  stg_rbus_rsp_t mh_rbus_rsp;
   stg_rbus_req_t gd_rbus_req;
   stg_rbus_rsp_t gd_rbus_rsp;
   logic [1:0] irq;
@@ -157,15 +159,12 @@ module tb_host_if;
       .mts_pending_o      (mts_pending),
       .mts_sent_i         (mts_sent),
       .mts_rx_i           (mts_rx),
-      .rbus_req_o         (rbus_req),
-      .rbus_rsp_i         (rbus_rsp),
+      .rbus_req_o         (mh_rbus_req),
+      .rbus_rsp_i         (mh_rbus_rsp),
       .gd_rbus_req_o      (gd_rbus_req),
       .gd_rbus_rsp_i      (gd_rbus_rsp),
       .irq_o              (irq)
   );
-
-  // Answer the guardian register bus as a guardian held in reset does
-  assign gd_rbus_rsp = '{valid: gd_rbus_req.valid, err: 1'b1, rdata: '0};
 
   // Test knobs
   string test_name = "random";
@@ -253,7 +252,8 @@ module tb_host_if;
 
   function automatic logic is_forwarded(input logic [15:0] addr);
     return addr[1:0] == 2'b00 &&
-        ((addr >= 16'h0400 && addr <= 16'h04FF) || (addr >= 16'h1000 && addr <= 16'h13FF));
+        ((addr >= 16'h0400 && addr <= 16'h04FF) || (addr >= 16'h1000 && addr <= 16'h13FF) ||
+         is_guardian(addr));
   endfunction
 
   function automatic logic is_guardian(input logic [15:0] addr);
@@ -541,6 +541,13 @@ module tb_host_if;
   logic rbus_seen = 1'b0;
   logic rbus_answered = 1'b0;
   stg_rbus_req_t rbus_cur;
+
+  // Serve the message handler and guardian buses as one forwarded bus, the guardian region
+  // standing in for the guardian's registers
+  assign rbus_req = mh_rbus_req.valid ? mh_rbus_req : gd_rbus_req;
+  assign mh_rbus_rsp = is_guardian(rbus_cur.addr) ? '0 : rbus_rsp;
+  assign gd_rbus_rsp = is_guardian(rbus_cur.addr) ? rbus_rsp : '0;
+
   int rbus_delay = 0;
   int rbus_err_percent = 15;
   logic [31:0] mh_mem[logic [15:0]];
@@ -989,6 +996,7 @@ module tb_host_if;
               accepted: edge_count
           };
           count_forward++;
+          if (is_guardian(tb_aw_addr)) count_guardian++;
         end else begin
           wr_apply = 1'b1;
           wr_apply_addr = tb_aw_addr;
@@ -1064,7 +1072,7 @@ module tb_host_if;
       rbus_delay--;
       return;
     end
-    err = $urandom_range(0, 99) < rbus_err_percent;
+    err = is_guardian(rbus_cur.addr) || $urandom_range(0, 99) < rbus_err_percent;
     if (err) count_forward_err++;
     if (!mh_mem.exists(rbus_cur.addr)) mh_mem[rbus_cur.addr] = $urandom;
     data = mh_mem[rbus_cur.addr];
