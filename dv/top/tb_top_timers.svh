@@ -2,7 +2,6 @@
 
 localparam logic [15:0] RegMemberLo = 16'h0020;
 localparam logic [15:0] RegMemberHi = 16'h0024;
-localparam logic [15:0] RegWakeupStatus = 16'h0028;
 localparam logic [15:0] RegChanErrA = 16'h002C;
 localparam logic [15:0] RegChanErrB = 16'h0030;
 localparam logic [15:0] RegMtsCtrl = 16'h0034;
