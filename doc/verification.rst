@@ -307,7 +307,7 @@ Test                 Checks
 ==================== ==========================================================================
 cmd_table            Every command code in every state against the command table
 cfg_check            Each configuration rule at its limit and one step past it
-wakeup               One wakeup pattern of 480 bit times, then READY
+wakeup               A listen of the listen timeout, one pattern of 480 bit times, then READY
 wakeup_2m5           The wakeup case at 2.5 Mbit/s
 listen_timeout       The listen timeout on a silent bus, without and with coldstart allowed
 listen_restart       Frames and symbols restart the listen timeout

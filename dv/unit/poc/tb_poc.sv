@@ -810,27 +810,47 @@ module tb_poc;
     expect_check(c, 1'b0, "cycle of 16001 MT");
   endtask
 
+  // Listen for the listen timeout on a quiet channel, then send one pattern
   task automatic test_wakeup();
     longint start;
-    longint clocks;
+    longint wus_at;
+    longint listen;
+    longint pattern;
+    longint pattern_clocks;
     int unsigned strobes;
+    bit left_wakeup;
     goto_state(POC_READY);
     cmd_valid[0] = 1'b1;
     cmd[0] = CMD_WAKEUP;
     tick();
     cmd_valid[0] = 1'b0;
     start = now;
+    wus_at = -1;
     strobes = 0;
-    while (poc[0].state != POC_READY && now - start < 100000) begin
-      if (poc[0].wus_req) strobes++;
+    left_wakeup = 1'b0;
+    while (poc[0].state != POC_READY && now - start < 200000) begin
+      if (poc[0].state != POC_WAKEUP) left_wakeup = 1'b1;
+      if (poc[0].wus_req) begin
+        strobes++;
+        if (wus_at < 0) wus_at = now;
+      end
       tick();
     end
-    clocks = now - start;
+    check(!left_wakeup, "stayed in WAKEUP until READY");
     check(strobes == 1, $sformatf("wus_req strobes %0d, expected 1", strobes));
-    check(clocks + clocks_per_ut(cfg[0].rate) >= 480 * 8 * clocks_per_ut(cfg[0].rate
-          ) && clocks <= 480 * 8 * clocks_per_ut(cfg[0].rate) + 8, $sformatf(
-          "wakeup lasted %0d clocks", clocks));
     check(poc[0].state == POC_READY, "back to READY after wakeup");
+
+    // Check the listen, then the pattern time
+    listen = wus_at - start;
+    pattern = now - wus_at;
+    pattern_clocks = 480 * 8 * clocks_per_ut(cfg[0].rate);
+    $display("wakeup: listen %0d clocks for %0d MT, pattern %0d clocks", listen,
+             cfg[0].listen_timeout, pattern);
+    check(wus_at >= 0 && listen + 80 >= cfg[0].listen_timeout * 80 &&
+            listen <= cfg[0].listen_timeout * 80 + 2, $sformatf(
+          "listen lasted %0d clocks, listen timeout %0d MT", listen, cfg[0].listen_timeout));
+    check(pattern + clocks_per_ut(cfg[0].rate) >= pattern_clocks &&
+            pattern <= pattern_clocks + 8, $sformatf("pattern lasted %0d clocks", pattern));
   endtask
 
   // Listen timeout on a silent bus, without and then with coldstart allowed
