@@ -697,8 +697,8 @@ module tb_host_if;
       // Check response timing and unexpected responses
       if (bvalid && !exp_b.valid) fail("B response without an accepted write");
       if (rvalid && !exp_r.valid) fail("R response without an accepted read");
-      if (exp_b.valid && exp_b.due == edge_count && !bvalid) fail("B response late");
-      if (exp_r.valid && exp_r.due == edge_count && !rvalid) fail("R response late");
+      if (exp_b.valid && exp_b.due == edge_count && !bvalid) fail({"B response late, ", exp_b.what});
+      if (exp_r.valid && exp_r.due == edge_count && !rvalid) fail({"R response late, ", exp_r.what});
       if (exp_b.valid && exp_b.due > edge_count && bvalid) fail("B response early");
       if (exp_r.valid && exp_r.due > edge_count && rvalid) fail("R response early");
       if (bvalid && !bready) count_b_stall++;
