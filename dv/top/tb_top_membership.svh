@@ -519,8 +519,6 @@ task automatic set_wakeup_cfg(int n, int channel, int listen_mt);
   host[n].write_ok(RegPocCfg, poc_cfg_word(node_cfg[n]) | (32'(channel & 1) << 16));
 endtask
 
-localparam logic [15:0] RegWakeupStatus = 16'h0028;
-
 bit wakeup_unreadable;
 
 // Issue WAKEUP and wait for the node to return to READY, returning the outcome (-1 when
