@@ -124,10 +124,10 @@ The following is not built yet, and the tests that need it are planned.
 
 In what is built, these issues are open.
 
-- MEMBERSHIP_LO, MEMBERSHIP_HI and WAKEUP_STATUS answer SLVERR, so the cluster
-  tests membership_agree, membership_crash, membership_passive,
-  membership_recovery, wakeup_sleeping, wakeup_traffic and wakeup_collision
-  are marked known. Their checks of the wire and of POC_STATUS pass.
+- The cluster tests membership_agree, membership_crash, membership_passive,
+  membership_recovery and wakeup_traffic are marked known. Every node runs
+  the startup, but none reaches normal operation, and 12 ms after reset
+  every node reads POC_STATUS 0 (CONFIG). The cause is not traced.
 - `make model` fails. A faulty coldstart node can make a coldstart node join
   one cycle count behind the others, or bring a plain node into
   NORMAL_ACTIVE alone (findings 1 and 2 of the model check). The cluster test
