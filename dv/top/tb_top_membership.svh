@@ -2,6 +2,7 @@
 
 localparam logic [15:0] RegMembershipLo = 16'h0020;
 localparam logic [15:0] RegMembershipHi = 16'h0024;
+localparam logic [15:0] RegWakeupStatus = 16'h0028;
 
 // One membership vector read by a host after a cycle end
 typedef struct {
@@ -518,8 +519,6 @@ task automatic set_wakeup_cfg(int n, int channel, int listen_mt);
   host[n].write_ok(RegStartupCfg, startup_cfg_word(node_cfg[n]));
   host[n].write_ok(RegPocCfg, poc_cfg_word(node_cfg[n]) | (32'(channel & 1) << 16));
 endtask
-
-localparam logic [15:0] RegWakeupStatus = 16'h0028;
 
 bit wakeup_unreadable;
 
