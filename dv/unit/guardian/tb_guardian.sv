@@ -54,6 +54,7 @@ module tb_guardian;
       .jitter_ps_i(0),
       .seed_i     (seed),
       .start_i    (osc_start),
+      .hold_i     (1'b0),
       .clk_o      (clk)
   );
 
@@ -64,6 +65,7 @@ module tb_guardian;
       .jitter_ps_i(0),
       .seed_i     (seed),
       .start_i    (osc_start),
+      .hold_i     (1'b0),
       .clk_o      (bg_clk)
   );
 
