@@ -1,5 +1,4 @@
 ${STG_ROOT}/dv/common/stg_dv_pkg.sv
 ${STG_ROOT}/dv/common/stg_dv_osc.sv
-${STG_ROOT}/dv/common/stg_dv_delay.sv
 ${STG_ROOT}/dv/unit/guardian/grd_model_pkg.sv
 ${STG_ROOT}/dv/unit/guardian/tb_guardian.sv

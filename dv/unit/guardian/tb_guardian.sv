@@ -103,13 +103,10 @@ module tb_guardian;
 
   assign own_low = ~own_txd & ~txen_n & ~bgen_n;
 
+  // Delay the own line by the same amount on both edges
+  initial own_echo = 2'b11;
   for (genvar ch = 0; ch < 2; ch++) begin : g_echo
-    stg_dv_delay echo (
-        .in_i     (~own_low[ch]),
-        .rise_ps_i(int'(LineNs * 1000.0)),
-        .fall_ps_i(int'(LineNs * 1000.0)),
-        .out_o    (own_echo[ch])
-    );
+    always @(own_low[ch]) own_echo[ch] <= #(LineNs) ~own_low[ch];
   end
 
   assign rxd = ~(remote_low | stuck_low | ~own_echo);
