@@ -387,9 +387,36 @@ runs the tests below, and the eight-node build (dv/cluster) the cluster tests
 of the next section, where a test activates the first nodes it needs with
 ``+nodes``. Every oscillator edge costs a whole simulation step of every node,
 so a node costs more the larger the build is. The eight-node build therefore
-leaves out receive noise, and the long cluster runs hold bg_clk_i
-(``+bg_clk_idle``), which the engine does not use while the guardian is not
-built.
+leaves out receive noise.
+
+Every test programs and arms the guardian of each node before it issues RUN,
+as a production host does, and waits until GD_STATUS shows a learned rate
+(about 2.1 ms after the reset release). The testbench derives the guardian
+registers from the node's own configuration by the rules of *Stanger-TTCC
+protocol*, section Bus guardian:
+
+=============== ==============================================================
+Register field  Value
+=============== ==============================================================
+Slot table      Owner for the key slot and the slot of every static transmit
+                buffer, shadow for the slots a test marks as shadow
+Dynamic permit  Set when the node has a transmit buffer in the dynamic segment
+Rate bound      Twice the largest oscillator offset of the cluster plus 100 ppm
+Margin          5 ticks of CDC latency, the offset correction limit, and the
+                drift of one cycle at the rate bound, plus 2 ticks
+Tolerance       5 ticks, the offset correction limit, the drift of one cycle,
+                80 ticks of precision and the longest line delay to the node
+Listen timeout  The engine's listen timeout
+Stuck limit     One static slot
+Babble limit    The longest of a static slot, the dynamic segment and a
+                wakeup pattern of 480 bits
+=============== ==============================================================
+
+A test stops at once when the margin does not fit below D or the tolerance
+does not fit behind the static segment, so the cluster tests use an action
+point of 8 MT. A test that holds bg_clk_i (``+bg_clk_idle``) cannot arm a
+guardian and needs ``+ignore_bgen``, with which the transceivers ignore
+bgen_n_o. No test in the lists holds bg_clk_i.
 
 ===================== =========================================================================
 Test                  Checks
@@ -506,6 +533,29 @@ stuck_from_start         Channel A held low from before the reset release: start
                          B, every slot on A with activity alone
 stuck_mid                Channel B held low for 8 cycles of normal operation and released: no
                          node leaves normal operation, status and delivery against the model
+======================== ======================================================================
+
+Guardians in the cluster
+------------------------
+
+These tests run four nodes with their guardians armed and read GD_STATUS of
+every live node through its host port. Each checks every frame on the wire
+and every delivery against the reference model, outside the window named in
+its line.
+
+======================== ======================================================================
+Test                     Checks
+======================== ======================================================================
+guardian_stuck           Channel B held low for 8 cycles of normal operation: every guardian
+                         in SYNC with stuck_b set and no babble flag, traffic on channel A
+                         delivered, and both stuck flags clear after GD_CTRL clears them
+guardian_reset_bg        The bg_clk_i domain of one node reset alone in mid-cycle: its
+                         guardian registers answer SLVERR during the reset while POC_STATUS
+                         answers OKAY, the node never drives, GD_STATUS reads 0 once the
+                         release has passed the synchronizer, and after the host reprograms
+                         and re-arms it the guardian returns to SYNC. From the reset until
+                         one cycle after that, the receive checks accept any status and only
+                         the driver monitor checks the wire
 ======================== ======================================================================
 
 Membership and wakeup in the cluster

@@ -259,49 +259,61 @@ package stg_dv_host_pkg;
       write_check(RegFifoCfg, fifo_cfg_word(cfg), errors);
     endtask
 
-    // Guardian register offsets
-    localparam logic [15:0] GdCtrl = 16'h0800;
-    localparam logic [15:0] GdLineCfg = 16'h0810;
-    localparam logic [15:0] GdCycleCfg = 16'h0814;
-    localparam logic [15:0] GdStaticCfg = 16'h0818;
-    localparam logic [15:0] GdSegCfg = 16'h081C;
-    localparam logic [15:0] GdWindowCfg = 16'h0820;
-    localparam logic [15:0] GdListenCfg = 16'h0824;
-    localparam logic [15:0] GdLimitCfg = 16'h0828;
-    localparam logic [15:0] GdRateCfg = 16'h082C;
-    localparam logic [15:0] GdSlotTable = 16'h0A00;
-
     // Program the guardian for the node's schedule and arm it
     // Owner slots open on the node's channels. The limits follow the node's own timeouts, with
     // 80 ticks per macrotick, a babble limit of one static slot and a stuck limit of one cycle.
-    task automatic configure_guardian(node_cfg_t cfg, int owner_slots[$], int margin, int tolerance,
-                                      int rate_bound, ref int errors);
+    task automatic configure_guardian(node_cfg_t cfg, int owner_slots[$], int shadow_slots[$],
+                                      int margin, int tolerance, int rate_bound, int stuck_limit,
+                                      int babble_limit, bit dynamic_permit, ref int errors);
       logic [31:0] table_word[128];
-      logic [3:0] code;
+      logic [31:0] segment_word;
+      logic [3:0] owner_code;
+      logic [3:0] shadow_code;
+      logic [1:0] resp;
       int slot;
-      code = ((cfg.channels & 1) != 0 ? 4'h1 : 4'h0) | ((cfg.channels & 2) != 0 ? 4'h4 : 4'h0);
+
+      // Build the slot table, owner codes first
+      owner_code = ((cfg.channels & 1) != 0 ? 4'h1 : 4'h0) |
+          ((cfg.channels & 2) != 0 ? 4'h4 : 4'h0);
+      shadow_code = ((cfg.channels & 1) != 0 ? 4'h2 : 4'h0) |
+          ((cfg.channels & 2) != 0 ? 4'h8 : 4'h0);
       foreach (table_word[w]) table_word[w] = '0;
       foreach (owner_slots[i]) begin
         slot = owner_slots[i] - 1;
-        table_word[slot/8] |= 32'(code) << (4 * (slot % 8));
+        table_word[slot/8] |= 32'(owner_code) << (4 * (slot % 8));
       end
+      foreach (shadow_slots[i]) begin
+        slot = shadow_slots[i] - 1;
+        table_word[slot/8] &= ~(32'hf << (4 * (slot % 8)));
+        table_word[slot/8] |= 32'(shadow_code) << (4 * (slot % 8));
+      end
+
+      // Write the schedule and limits
+      segment_word = 32'((cfg.minislots * cfg.minislot_len) & 'h3fff) |
+          (32'(cfg.symbol_window & 'hff) << 16);
+      if (dynamic_permit) segment_word |= 32'(cfg.channels & 3) << 24;
       write_check(GdLineCfg, 32'(cfg.rate & 3) | (32'(cfg.tss_len & 'hf) << 4) | (32'd80 << 8),
                   errors);
       write_check(GdCycleCfg, cycle_cfg_word(cfg), errors);
       write_check(GdStaticCfg, 32'(cfg.slot_len & 'h7ff) | (32'(cfg.action_point & 'h3f) << 16) |
                   (32'(cfg.shadow_delay & 'hff) << 24), errors);
-      write_check(GdSegCfg, 32'((cfg.minislots * cfg.minislot_len) & 'h3fff) |
-                  (32'(cfg.symbol_window & 'hff) << 16), errors);
+      write_check(GdSegCfg, segment_word, errors);
       write_check(GdWindowCfg, 32'(margin & 'h1fff) | (32'(cfg.key_slot & 'h3ff) << 16), errors);
-      write_check(GdListenCfg, 32'(cfg.listen_timeout & 'hffff) |
-                  (32'(cfg.cycle_len & 'hffff) << 16), errors);
-      write_check(GdLimitCfg, 32'(cfg.slot_len & 'hffff) | (32'(tolerance & 'hffff) << 16),
+      write_check(GdListenCfg, 32'(cfg.listen_timeout & 'hffff) | (32'(stuck_limit & 'hffff) << 16),
+                  errors);
+      write_check(GdLimitCfg, 32'(babble_limit & 'hffff) | (32'(tolerance & 'hffff) << 16),
                   errors);
       write_check(GdRateCfg, 32'(rate_bound & 'hffff), errors);
       for (int w = 0; w <= (cfg.static_slots - 1) / 8; w++) begin
         write_check(GdSlotTable + 16'(4 * w), table_word[w], errors);
       end
-      write_ok(GdCtrl, 32'h1);
+
+      // Arm and check that the guardian left UNARMED
+      write(GdCtrl, 32'h1, resp);
+      if (resp != RespOkay) begin
+        $display("%t %s: ERROR arming the guardian answered SLVERR", $realtime, name);
+        errors++;
+      end
     endtask
 
     // Wait until the shadow half of a host buffer is free

@@ -48,6 +48,21 @@ package stg_dv_pkg;
   localparam logic [15:0] RegObfStatus = 16'h1214;
   localparam logic [15:0] RegObfData = 16'h1300;
 
+  // Guardian register offsets
+  localparam logic [15:0] GdCtrl = 16'h0800;
+  localparam logic [15:0] GdStatus = 16'h0804;
+  localparam logic [15:0] GdMeasured = 16'h0808;
+  localparam logic [15:0] GdRate = 16'h080C;
+  localparam logic [15:0] GdLineCfg = 16'h0810;
+  localparam logic [15:0] GdCycleCfg = 16'h0814;
+  localparam logic [15:0] GdStaticCfg = 16'h0818;
+  localparam logic [15:0] GdSegCfg = 16'h081C;
+  localparam logic [15:0] GdWindowCfg = 16'h0820;
+  localparam logic [15:0] GdListenCfg = 16'h0824;
+  localparam logic [15:0] GdLimitCfg = 16'h0828;
+  localparam logic [15:0] GdRateCfg = 16'h082C;
+  localparam logic [15:0] GdSlotTable = 16'h0A00;
+
   localparam logic [31:0] IdValue = 32'h5354_0100;
   localparam logic [1:0] RespOkay = 2'b00;
   localparam logic [1:0] RespSlverr = 2'b10;

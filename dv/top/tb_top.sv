@@ -355,6 +355,7 @@ module tb_top #(
   `include "tb_top_targets.svh"
   `include "tb_top_membership.svh"
   `include "tb_top_timers.svh"
+  `include "tb_top_guardian.svh"
 
   // Test selection
   initial begin
@@ -398,6 +399,8 @@ module tb_top #(
       "collision": test_collision();
       "stuck": test_stuck();
       "three_sync": test_three_sync();
+      "guardian_stuck": test_guardian_stuck();
+      "guardian_reset_bg": test_guardian_reset_bg();
       "membership_agree": test_membership_agree();
       "membership_crash": test_membership_crash();
       "membership_passive": test_membership_passive();

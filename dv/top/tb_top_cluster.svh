@@ -121,6 +121,7 @@ task automatic configure_node(int n);
   bit ok;
   $display("%t node %0d: configure", $realtime, n);
   host[n].reset_signals();
+  prepare_guardian(n);
   host[n].configure(node_cfg[n], errors);
   foreach (model.buffers[n][i]) begin
     buffer_t b;
@@ -154,6 +155,7 @@ task automatic ready_node(int n);
              ));
   end
   if (node_cfg[n].coldstart) host[n].poc_command(CmdAllowColdstart);
+  wait_guardian_rate(n);
 endtask
 
 task automatic run_node(int n);

@@ -23,6 +23,9 @@ bit faulty[MaxNodes];
 bit crashed[MaxNodes];
 bit run_issued[MaxNodes];
 bit quick_bring_up;
+
+// Static slots that a node's guardian opens as shadow
+bit guardian_shadow[MaxNodes][int];
 int stuck_reads;
 
 // Per-channel windows around line faults, in which the receive checks accept any status
@@ -262,6 +265,115 @@ task automatic read_back_buffers(int n);
   end
 endtask
 
+// Rate bound of the guardian: both oscillators of a node at the cluster's tolerance, plus jitter
+function automatic int guardian_rate_bound();
+  int worst_ppb;
+  worst_ppb = 0;
+  for (int n = 0; n < nodes; n++) begin
+    if (clk_ppb[n] > worst_ppb) worst_ppb = clk_ppb[n];
+    if (-clk_ppb[n] > worst_ppb) worst_ppb = -clk_ppb[n];
+    if (bg_ppb[n] > worst_ppb) worst_ppb = bg_ppb[n];
+    if (-bg_ppb[n] > worst_ppb) worst_ppb = -bg_ppb[n];
+  end
+  return 2 * worst_ppb / 1000 + 100;
+endfunction
+
+// Program and arm a node's guardian from its own configuration
+task automatic arm_guardian(int n);
+  node_cfg_t c;
+  int owner_slots[$];
+  int shadow_slots[$];
+  int ticks_per_ut;
+  int rate_bound;
+  int drift;
+  int line_ticks;
+  int margin;
+  int tolerance;
+  int stuck_limit;
+  int babble_limit;
+  bit dynamic_permit;
+  logic [31:0] status;
+  c = node_cfg[n];
+  ticks_per_ut = clocks_per_ut(c.rate);
+
+  // Collect the owner, shadow and dynamic slots
+  owner_slots.push_back(c.key_slot);
+  dynamic_permit = 1'b0;
+  foreach (model.buffers[n][i]) begin
+    buffer_t b;
+    b = model.buffers[n][i];
+    if (!b.transmit) continue;
+    if (b.slot_id > c.static_slots) dynamic_permit = 1'b1;
+    else if (guardian_shadow[n].exists(b.slot_id)) shadow_slots.push_back(b.slot_id);
+    else owner_slots.push_back(b.slot_id);
+  end
+
+  // Derive the margin and tolerance from the offset limit, drift and line delay
+  rate_bound = guardian_rate_bound();
+  drift = int'(longint'(c.cycle_len) * 80 * rate_bound / 1_000_000) + 1;
+  line_ticks = 0;
+  for (int m = 0; m < nodes; m++) begin
+    for (int ch = 0; ch < 2; ch++) begin
+      if (int'(line_delay_ns(m, n, ch) / 12.5) + 1 > line_ticks)
+        line_ticks = int'(line_delay_ns(m, n, ch) / 12.5) + 1;
+    end
+  end
+  margin = 5 + c.offset_limit * ticks_per_ut + drift + 2;
+  tolerance = 5 + c.offset_limit * ticks_per_ut + drift + 80 + line_ticks;
+  if (margin >= c.action_point * 80)
+    fail_now($sformatf("node %0d: guardian margin %0d ticks does not fit D x T = %0d ticks", n,
+                       margin, c.action_point * 80));
+  if (tolerance >= (c.cycle_len - c.static_slots * c.slot_len) * 80)
+    fail_now($sformatf("node %0d: guardian tolerance %0d ticks does not fit behind the static segment",
+                       n, tolerance));
+
+  // Limit stuck and babble periods to what no legal transmission reaches
+  stuck_limit = c.slot_len;
+  babble_limit = c.slot_len;
+  if (c.minislots * c.minislot_len > babble_limit) babble_limit = c.minislots * c.minislot_len;
+  if (480 * (1 << c.rate) / 10 + 1 > babble_limit) babble_limit = 480 * (1 << c.rate) / 10 + 1;
+
+  // Leave a guardian that is armed already, which only its own reset unlocks
+  host[n].read_ok(GdStatus, status);
+  if (status[2:0] != 3'd0) begin
+    $display("%t node %0d: guardian armed already (state %0d)", $realtime, n, status[2:0]);
+    return;
+  end
+  host[n].configure_guardian(c, owner_slots, shadow_slots, margin, tolerance, rate_bound,
+                             stuck_limit, babble_limit, dynamic_permit, errors);
+  host[n].read_ok(GdStatus, status);
+  if (status[2:0] == 3'd0) error($sformatf("node %0d: guardian still UNARMED after arming", n));
+  $display("%t node %0d: guardian armed, margin %0d, tolerance %0d, rate bound %0d ppm", $realtime,
+           n, margin, tolerance, rate_bound);
+endtask
+
+// Wait until a node's guardian has learned the engine rate
+task automatic wait_guardian_rate(int n);
+  logic [31:0] status;
+  realtime start;
+  if (bg_clk_hold[n]) return;
+  start = $realtime;
+  forever begin
+    host[n].read_ok(GdStatus, status);
+    if (status[13]) break;
+    if ($realtime - start > 4.0e6)
+      fail_now($sformatf("node %0d: guardian learned no rate within 4 ms (GD_STATUS %08h)", n,
+                         status));
+    #(20_000.0);
+  end
+  $display("%t node %0d: guardian rate known", $realtime, n);
+endtask
+
+// Arm the guardian unless the test holds bg_clk_i, which needs +ignore_bgen instead
+task automatic prepare_guardian(int n);
+  if (bg_clk_hold[n]) begin
+    if (!ignore_bgen)
+      fail_now($sformatf("node %0d: bg_clk_i held without +ignore_bgen, so no frame can pass", n));
+    return;
+  end
+  arm_guardian(n);
+endtask
+
 // Configure a node, load its buffers and start it
 task automatic bring_up(int n, bit allow_coldstart);
   poc_state_e state;
@@ -269,6 +381,7 @@ task automatic bring_up(int n, bit allow_coldstart);
   bit ok;
   $display("%t node %0d: configure", $realtime, n);
   host[n].reset_signals();
+  prepare_guardian(n);
   host[n].configure(node_cfg[n], errors);
   foreach (model.buffers[n][i]) begin
     buffer_t b;
@@ -293,6 +406,7 @@ task automatic bring_up(int n, bit allow_coldstart);
         "node %0d: POC state %0d after READY, expected READY (error flags %08h)", n, state, flags));
   end
   if (allow_coldstart) host[n].poc_command(CmdAllowColdstart);
+  wait_guardian_rate(n);
   host[n].poc_command(CmdRun);
   $display("%t node %0d: running the startup", $realtime, n);
   $fflush;
