@@ -32,6 +32,7 @@ module tb_top #(
   logic [MaxNodes-1:0] node_on;
   logic [MaxNodes-1:0] clk_hold;
   logic [MaxNodes-1:0] bg_clk_hold;
+  bit engine_babble[MaxNodes];
   logic [MaxNodes-1:0] rst_n;
   logic [MaxNodes-1:0] bg_rst_n;
   logic [MaxNodes-1:0] clk;
@@ -160,6 +161,12 @@ module tb_top #(
         .txen_n_o     (txen_n),
         .bgen_n_o     (bgen_n)
     );
+
+    // Hold the engine transmit enable low inside the node, ahead of its guardian
+    always @(engine_babble[n]) begin
+      if (engine_babble[n]) force u_dut.txen_n_o = 2'b00;
+      else release u_dut.txen_n_o;
+    end
 
     // Replace the engine outputs while the node babbles
     assign pad_txd    = babble[n] ? babble_txd[n] : txd;
@@ -400,6 +407,7 @@ module tb_top #(
       "stuck": test_stuck();
       "three_sync": test_three_sync();
       "guardian_stuck": test_guardian_stuck();
+      "guardian_babble": test_guardian_babble();
       "guardian_reset_bg": test_guardian_reset_bg();
       "membership_agree": test_membership_agree();
       "membership_crash": test_membership_crash();

@@ -13,11 +13,11 @@ task automatic read_guardians(output logic [31:0] status[MaxNodes]);
 endtask
 
 // Expect every live guardian in SYNC, with the given stuck flags and no babble flag
-task automatic check_guardians(string step, bit [1:0] stuck_expected);
+task automatic check_guardians(string step, bit [1:0] stuck_expected, int skip = -1);
   logic [31:0] status[MaxNodes];
   read_guardians(status);
   for (int n = 0; n < nodes; n++) begin
-    if (crashed[n]) continue;
+    if (crashed[n] || n == skip) continue;
     $display("%t %s: node %0d GD_STATUS %08h (state %0d, stuck %b, babble %b, violations %0d)",
              $realtime, step, n, status[n], status[n][2:0], status[n][9:8], status[n][11:10],
              status[n][31:16]);
@@ -167,4 +167,49 @@ task automatic test_guardian_reset_bg();
   check_wire(resync_at + 2.0 * real'(cycle_ns(0)), $realtime - real'(cycle_ns(0)), frames);
   $display("guardian_reset_bg: %0d frames after the resynchronization", frames);
   report_model(lengths);
+endtask
+
+// An engine that holds its transmit enable low is cut off by its own guardian
+task automatic test_guardian_babble();
+  int frames;
+  int lengths;
+  int victim;
+  logic [31:0] status[MaxNodes];
+  realtime all_at;
+  realtime fault_at;
+  victim = 3;
+  set_roles("ccsp");
+  spread_oscillators(500, 40);
+  setup_cluster(4, 250, 8, 1'b1);
+  watchdog_cycles = longint'(120) * longint'(node_cfg[0].cycle_len) * 80;
+  start_nodes(1'b1, 1'b1);
+  wait_live_normal(40.0 * real'(cycle_ns(0)), all_at);
+  check_drivers = 1'b1;
+  #(4.0 * real'(cycle_ns(0)));
+  check_guardians("before the fault", 2'b00);
+
+  // Force the engine enable of the plain node low for 6 cycles
+  #(real'(random_below(cycle_ns(0))));
+  fault_at = $realtime;
+  faulty[victim] = 1'b1;
+  model.normal[victim] = 1'b0;
+  $display("%t guardian_babble: node %0d engine enable held low for 6 cycles", $realtime, victim);
+  engine_babble[victim] = 1'b1;
+  #(6.0 * real'(cycle_ns(0)));
+  engine_babble[victim] = 1'b0;
+  $display("%t guardian_babble: node %0d engine enable released", $realtime, victim);
+
+  // Expect babble on both channels of the victim alone
+  #(2.0 * real'(cycle_ns(0)));
+  read_guardians(status);
+  $display("%t guardian_babble: node %0d GD_STATUS %08h", $realtime, victim, status[victim]);
+  if (status[victim][11:10] != 2'b11)
+    error($sformatf("node %0d babble flags %b, expected 11", victim, status[victim][11:10]));
+  check_guardians("after the babble", 2'b00, victim);
+  stop_services();
+  check_wire(all_at + real'(cycle_ns(0)), $realtime - real'(cycle_ns(0)), frames);
+  report_model(lengths);
+  $display("guardian_babble: %0d frames on the wire, fault %0.3f ms after normal operation", frames,
+           (fault_at - all_at) / 1.0e6);
+  if (frames == 0) error("no frame was checked");
 endtask

@@ -52,6 +52,7 @@ task automatic set_defaults();
     clk_hold[n] = 1'b0;
     bg_clk_hold[n] = 1'b0;
     babble[n] = 1'b0;
+    engine_babble[n] = 1'b0;
     babble_txd[n] = 2'b11;
     clk_ppb[n] = 0;
     bg_ppb[n] = 0;
