@@ -549,6 +549,10 @@ Test                     Checks
 guardian_stuck           Channel B held low for 8 cycles of normal operation: every guardian
                          in SYNC with stuck_b set and no babble flag, traffic on channel A
                          delivered, and both stuck flags clear after GD_CTRL clears them
+guardian_babble          The engine enable of the plain node, forced low inside the node for 6
+                         cycles of normal operation: its guardian flags babble on both
+                         channels, every other guardian stays in SYNC without a flag, and
+                         the frames of the other nodes are delivered
 guardian_reset_bg        The bg_clk_i domain of one node reset alone in mid-cycle: its
                          guardian registers answer SLVERR during the reset while POC_STATUS
                          answers OKAY, the node never drives, GD_STATUS reads 0 once the
