@@ -74,9 +74,11 @@ yet. *Stanger-TTCC verification* describes each test.
      - The guardian measures each accepted cycle in its own ticks and drives
        its macrotick from a DDA. The configuration check keeps the margin
        below D and above CDC latency, offset limit and residual drift.
-     - Planned: a top-level test with guardian and engine oscillators at
-       opposite ppm extremes and 1 ms and 16 ms cycles, and the formal proof of
-       the guardian windows.
+     - Cluster tests precision (250 us cycles) and restart_before_cas,
+       restart_after_cas, restart_cycle0 and restart_cycle2 (1 ms cycles), with
+       clk_i and bg_clk_i spread across +-1,500 ppm and every guardian armed.
+       Not yet run with the guardians armed. Planned: opposite ppm extremes
+       with 16 ms cycles, and the formal proof of the guardian windows.
    * - DR-06
      - An unsynchronized guardian grants a CAS-long window every cycle, so a
        faulty engine pulses into another node's frame or fakes a CAS that
@@ -85,9 +87,10 @@ yet. *Stanger-TTCC verification* describes each test.
      - The startup window opens only after the guardian's own monitor has
        seen both channels idle for its listen timeout, once per idle period,
        and is sized for the CAS or the whole wakeup pattern.
-     - Planned: a top-level test with a babbling engine behind an
-       unsynchronized guardian in normal traffic and in startup, and a whole
-       wakeup pattern passing.
+     - Cluster test guardian_babble, an engine enable held low behind a
+       synchronized guardian in normal traffic. Not yet run. Planned: a
+       babbling engine behind an unsynchronized guardian in normal traffic and
+       in startup, and a whole wakeup pattern passing.
    * - DR-07
      - Membership from counted vectors with a varying denominator lets a node
        back from reset adopt its own view, and a faulty sender seen by half the
@@ -204,8 +207,10 @@ yet. *Stanger-TTCC verification* describes each test.
        Without a learned rate it opens nothing and accepts no cycle start.
      - Unit testbench guardian, tests tr1_coldstart_1ms, tr1_coldstart_1ms_rev,
        tr1_coldstart_16ms and tr1_coldstart_16ms_rev, with guardian and engine
-       at opposite ppm extremes. Planned: top-level startup test with the same
-       oscillators, late key slots and guardians armed.
+       at opposite ppm extremes. Cluster tests restart_before_cas,
+       restart_after_cas, restart_cycle0 and restart_cycle2 start with every
+       guardian armed and oscillators across +-1,500 ppm, not yet run with the
+       guardians armed. Planned: opposite extremes and late key slots.
    * - TR-2
      - A faulty engine whose guardian reaches its listen timeout first gets an
        unchecked cycle start, then sends non-startup frames in its key slot
@@ -235,8 +240,9 @@ yet. *Stanger-TTCC verification* describes each test.
        prediction alone when it has none. A frame whose slot ID differs from
        the guardian's slot count is a violation.
      - Unit testbench guardian, tests tr3_forged, tr3_evidence and
-       tr3_two_faced_follow. Planned: top-level shadow takeover and precision
-       tests with guardians armed.
+       tr3_two_faced_follow. Cluster test precision with a two-faced sync
+       node and every guardian armed, not yet run with the guardians armed.
+       Planned: top-level shadow takeover test.
    * - TR-4
      - A 1 us noise burst on one receiver in an empty minislot makes that node
        count a frame and end the dynamic slot a minislot late. It sends its

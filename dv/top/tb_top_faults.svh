@@ -313,6 +313,17 @@ task automatic test_reset_clk();
   host[1].read_ok(RegPocStatus, value);
   if (value[3:0] != 4'(PocConfig)) error($sformatf("node 1: POC_STATUS %08h after reset", value));
 
+  // Expect the guardian to drop to UNSYNC and block while the engine is down
+  if (!bg_clk_hold[1]) begin
+    #(2.0 * real'(cycle_ns(0)));
+    host[1].read_ok(GdStatus, value);
+    $display("%t reset_clk: node 1 GD_STATUS %08h, bgen_n %b", $realtime, value, bgen_n_all[1]);
+    if (value[2:0] != 3'd1)
+      error($sformatf("node 1: guardian state %0d without cycle starts, expected UNSYNC",
+                      value[2:0]));
+    if (bgen_n_all[1] != 2'b11) error("node 1: guardian open without cycle starts");
+  end
+
   // Reconfigure node 1 and let it rejoin
   service_stop = 1'b0;
   fork
@@ -356,11 +367,33 @@ task automatic test_reset_clk();
         error("node 0: ID read failed after the guardian reset");
     end
   join
+
+  // Reprogram and re-arm the guardian, whose registers the reset has cleared
+  for (int ch = 0; ch < 2; ch++) dont_care_from[ch].push_back(reset_at);
+  if (!bg_clk_hold[0]) begin
+    for (int i = 0; i < 64; i++) begin
+      logic [1:0] resp;
+      host[0].read(GdStatus, value, resp);
+      if (resp == RespOkay) break;
+    end
+    arm_guardian(0);
+    wait_guardian_rate(0);
+    for (int i = 0; i < 400; i++) begin
+      host[0].read_ok(GdStatus, value);
+      if (value[2:0] == 3'd3) break;
+      #(real'(cycle_ns(0)) / 4.0);
+    end
+    if (value[2:0] != 3'd3) error($sformatf("node 0: guardian not in SYNC after the re-arm (%08h)",
+                                            value));
+  end
+  for (int ch = 0; ch < 2; ch++) dont_care_to[ch].push_back($realtime + real'(cycle_ns(0)));
+  back_at = $realtime;
   #(10.0 * real'(cycle_ns(0)));
-  count = cycles_with_frames(0, reset_at, $realtime, gaps);
+  count = cycles_with_frames(0, back_at + real'(cycle_ns(0)), $realtime, gaps);
   $display(
-      "reset_clk: node 0 sent its key slot in %0d cycles after its guardian reset, %0d gaps, bgen_n now %b",
+      "reset_clk: node 0 sent its key slot in %0d cycles after its guardian was re-armed, %0d gaps, bgen_n now %b",
       count, gaps, bgen_n_all[0]);
+  if (gaps != 0) error("node 0 missed cycles after its guardian was re-armed");
   if (normal_since[0] < 0 || normal_since[1] < 0) error("a node left normal operation");
   stop_services();
   check_wire(back_at + real'(cycle_ns(0)), $realtime - real'(cycle_ns(0)), frames);
