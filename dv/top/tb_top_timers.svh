@@ -329,7 +329,7 @@ task automatic same_cycle_access(int n, logic [15:0] addr, logic [31:0] value,
   bit ar_fire;
   int count;
   bus = axi_vif[n];
-  @(negedge bus.clk);
+  @(negedge clk[n]);
   bus.req.awvalid = 1'b1;
   bus.req.awaddr = addr;
   bus.req.wvalid = 1'b1;
@@ -348,7 +348,7 @@ task automatic same_cycle_access(int n, logic [15:0] addr, logic [31:0] value,
     aw_fire = bus.req.awvalid && bus.awready;
     w_fire  = bus.req.wvalid && bus.wready;
     ar_fire = bus.req.arvalid && bus.arready;
-    @(posedge bus.clk);
+    @(posedge clk[n]);
     #0.001;
     count++;
     if (aw_fire) begin
@@ -363,26 +363,26 @@ task automatic same_cycle_access(int n, logic [15:0] addr, logic [31:0] value,
       bus.req.arvalid = 1'b0;
       ar_at = clk_count[n];
     end
-    @(negedge bus.clk);
+    @(negedge clk[n]);
   end
 
   // Take the read response, then the write response, each on a settled falling edge
   count = 0;
-  while (!bus.rvalid && count++ < 1000) @(negedge bus.clk);
+  while (!bus.rvalid && count++ < 1000) @(negedge clk[n]);
   read_value = bus.rdata;
   if (!bus.rvalid || bus.rresp != RespOkay)
     error($sformatf("node %0d: same-cycle read of %04h answered %0d", n, addr, bus.rresp));
   bus.req.rready = 1'b1;
-  @(posedge bus.clk);
+  @(posedge clk[n]);
   #0.001;
   bus.req.rready = 1'b0;
   count = 0;
-  @(negedge bus.clk);
-  while (!bus.bvalid && count++ < 1000) @(negedge bus.clk);
+  @(negedge clk[n]);
+  while (!bus.bvalid && count++ < 1000) @(negedge clk[n]);
   if (!bus.bvalid || bus.bresp != RespOkay)
     error($sformatf("node %0d: same-cycle write of %04h answered %0d", n, addr, bus.bresp));
   bus.req.bready = 1'b1;
-  @(posedge bus.clk);
+  @(posedge clk[n]);
   #0.001;
   bus.req.bready = 1'b0;
   together = aw_at != 0 && aw_at == w_at && w_at == ar_at;
