@@ -369,7 +369,10 @@ task automatic test_reset_clk();
   join
 
   // Reprogram and re-arm the guardian, whose registers the reset has cleared
-  for (int ch = 0; ch < 2; ch++) dont_care_from[ch].push_back(reset_at);
+  for (int ch = 0; ch < 2; ch++) begin
+    dont_care_from[ch].push_back(reset_at);
+    dont_care_to[ch].push_back(reset_at + 1.0e9);
+  end
   if (!bg_clk_hold[0]) begin
     for (int i = 0; i < 64; i++) begin
       logic [1:0] resp;
@@ -386,7 +389,7 @@ task automatic test_reset_clk();
     if (value[2:0] != 3'd3) error($sformatf("node 0: guardian not in SYNC after the re-arm (%08h)",
                                             value));
   end
-  for (int ch = 0; ch < 2; ch++) dont_care_to[ch].push_back($realtime + real'(cycle_ns(0)));
+  for (int ch = 0; ch < 2; ch++) dont_care_to[ch][$] = $realtime + real'(cycle_ns(0));
   back_at = $realtime;
   #(10.0 * real'(cycle_ns(0)));
   count = cycles_with_frames(0, back_at + real'(cycle_ns(0)), $realtime, gaps);

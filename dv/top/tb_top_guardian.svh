@@ -103,7 +103,10 @@ task automatic test_guardian_reset_bg();
   bg_rst_n[victim] = 1'b0;
 
   // Accept any status of the slots received while the guardian is down
-  for (int ch = 0; ch < 2; ch++) dont_care_from[ch].push_back(reset_at);
+  for (int ch = 0; ch < 2; ch++) begin
+    dont_care_from[ch].push_back(reset_at);
+    dont_care_to[ch].push_back(reset_at + 1.0e9);
+  end
   #(2000.0);
 
   // Expect SLVERR from the guardian registers and OKAY from the rest of the port
@@ -154,7 +157,7 @@ task automatic test_guardian_reset_bg();
     #(real'(cycle_ns(0)) / 4.0);
   end
   if (resync_at < 0) fail_now("the guardian did not return to SYNC after the re-arm");
-  for (int ch = 0; ch < 2; ch++) dont_care_to[ch].push_back(resync_at + real'(cycle_ns(0)));
+  for (int ch = 0; ch < 2; ch++) dont_care_to[ch][$] = resync_at + real'(cycle_ns(0));
   $display("%t guardian_reset_bg: guardian down %0.3f ms, re-armed after %0.3f ms, SYNC again",
            $realtime, (resync_at - reset_at) / 1.0e6, (rearmed_at - reset_at) / 1.0e6);
 
