@@ -194,6 +194,14 @@ task automatic test_guardian_babble();
   // Force the engine enable of the plain node low for 6 cycles
   #(real'(random_below(cycle_ns(0))));
   fault_at = $realtime;
+
+  // Check the wire before the fault, while the victim still counts as a good node
+  check_wire(all_at + real'(cycle_ns(0)), fault_at, frames);
+  $display("guardian_babble: %0d frames before the fault", frames);
+  for (int ch = 0; ch < 2; ch++) begin
+    dont_care_from[ch].push_back(fault_at - real'(cycle_ns(0)));
+    dont_care_to[ch].push_back(fault_at + real'(cycle_ns(0)));
+  end
   faulty[victim] = 1'b1;
   model.normal[victim] = 1'b0;
   $display("%t guardian_babble: node %0d engine enable held low for 6 cycles", $realtime, victim);
@@ -210,9 +218,9 @@ task automatic test_guardian_babble();
     error($sformatf("node %0d babble flags %b, expected 11", victim, status[victim][11:10]));
   check_guardians("after the babble", 2'b00, victim);
   stop_services();
-  check_wire(all_at + real'(cycle_ns(0)), $realtime - real'(cycle_ns(0)), frames);
+  check_wire(fault_at + real'(cycle_ns(0)), $realtime - real'(cycle_ns(0)), frames);
   report_model(lengths);
-  $display("guardian_babble: %0d frames on the wire, fault %0.3f ms after normal operation", frames,
+  $display("guardian_babble: %0d frames after the fault, which came %0.3f ms after normal operation", frames,
            (fault_at - all_at) / 1.0e6);
   if (frames == 0) error("no frame was checked");
 endtask
