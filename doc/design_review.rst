@@ -77,8 +77,9 @@ yet. *Stanger-TTCC verification* describes each test.
      - Cluster tests precision (250 us cycles) and restart_before_cas,
        restart_after_cas, restart_cycle0 and restart_cycle2 (1 ms cycles), with
        clk_i and bg_clk_i spread across +-1,500 ppm and every guardian armed.
-       Not yet run with the guardians armed. Planned: opposite ppm extremes
-       with 16 ms cycles, and the formal proof of the guardian windows.
+       Of these only restart_after_cas has been run with the guardians armed,
+       and it passed. Planned: opposite ppm extremes with 16 ms cycles, and
+       the formal proof of the guardian windows.
    * - DR-06
      - An unsynchronized guardian grants a CAS-long window every cycle, so a
        faulty engine pulses into another node's frame or fakes a CAS that
@@ -88,7 +89,8 @@ yet. *Stanger-TTCC verification* describes each test.
        seen both channels idle for its listen timeout, once per idle period,
        and is sized for the CAS or the whole wakeup pattern.
      - Cluster test guardian_babble, an engine enable held low behind a
-       synchronized guardian in normal traffic. Not yet run. Planned: a
+       synchronized guardian in normal traffic. Its current version has not
+       been run. Planned: a
        babbling engine behind an unsynchronized guardian in normal traffic and
        in startup, and a whole wakeup pattern passing.
    * - DR-07
@@ -209,8 +211,9 @@ yet. *Stanger-TTCC verification* describes each test.
        tr1_coldstart_16ms and tr1_coldstart_16ms_rev, with guardian and engine
        at opposite ppm extremes. Cluster tests restart_before_cas,
        restart_after_cas, restart_cycle0 and restart_cycle2 start with every
-       guardian armed and oscillators across +-1,500 ppm, not yet run with the
-       guardians armed. Planned: opposite extremes and late key slots.
+       guardian armed and oscillators across +-1,500 ppm. Of these only
+       restart_after_cas has been run with the guardians armed, and it passed.
+       Planned: opposite extremes and late key slots.
    * - TR-2
      - A faulty engine whose guardian reaches its listen timeout first gets an
        unchecked cycle start, then sends non-startup frames in its key slot
