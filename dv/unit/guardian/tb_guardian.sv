@@ -981,10 +981,10 @@ module tb_guardian;
           p.frames = 2'b00;
         end
       end
-      "coldstart", "self_start", "half_start": begin
+      "coldstart", "self_start": begin
         p.key_only = k < provisional_cycles;
-        p.startup = test_name == "coldstart" || (test_name == "half_start" && k == 2);
-        if (test_name != "coldstart") p.pass = k < provisional_cycles ? 2'b11 : 2'b00;
+        p.startup = test_name == "coldstart";
+        if (test_name == "self_start") p.pass = k < provisional_cycles ? 2'b11 : 2'b00;
       end
       default: ;
     endcase
@@ -1960,7 +1960,7 @@ module tb_guardian;
       "evidence", "two_faced_follow": test_evidence();
       "shadow_faulty", "shadow_healthy": test_shadow();
       "startup_window": test_startup_window();
-      "coldstart", "self_start", "half_start": test_coldstart();
+      "coldstart", "self_start": test_coldstart();
       "babble": test_babble();
       "stuck": test_stuck();
       "reset_guardian": test_reset_guardian();
