@@ -24,6 +24,7 @@ bit crashed[MaxNodes];
 realtime crash_at[MaxNodes];
 bit run_issued[MaxNodes];
 bit quick_bring_up;
+bit arm_guardians;
 
 // Static slots that a node's guardian opens as shadow
 bit guardian_shadow[MaxNodes][int];
@@ -86,7 +87,8 @@ task automatic set_defaults();
     star_truncate_bits[1] = star_truncate_bits[0];
   star_bit_ps = 100_000 << rate;
   inject = 2'b11;
-  ignore_bgen = $test$plusargs("ignore_bgen");
+  arm_guardians = $test$plusargs("arm_guardians");
+  ignore_bgen = $test$plusargs("ignore_bgen") || !arm_guardians;
   service_stop = 1'b0;
   check_new_data_reg = 1'b0;
   service_loops = 0;
@@ -366,8 +368,11 @@ task automatic wait_guardian_rate(int n);
   $display("%t node %0d: guardian rate known", $realtime, n);
 endtask
 
-// Arm the guardian unless the test holds bg_clk_i, which needs +ignore_bgen instead
+// Arm the guardian where the test asks for it. Without +arm_guardians the guardian stays
+// unarmed and the transceivers ignore bgen_n_o, because most schedules here use a D that no
+// guardian margin fits.
 task automatic prepare_guardian(int n);
+  if (!arm_guardians) return;
   if (bg_clk_hold[n]) begin
     if (!ignore_bgen)
       fail_now($sformatf("node %0d: bg_clk_i held without +ignore_bgen, so no frame can pass", n));
