@@ -355,7 +355,7 @@ endtask
 task automatic wait_guardian_rate(int n);
   logic [31:0] status;
   realtime start;
-  if (bg_clk_hold[n]) return;
+  if (bg_clk_hold[n] || !arm_guardians) return;
   start = $realtime;
   forever begin
     host[n].read_ok(GdStatus, status);
