@@ -74,12 +74,13 @@ name them, and says planned where none exists yet. *Stanger-TTCC verification* d
      - The guardian measures each accepted cycle in its own ticks and drives
        its macrotick from a DDA. The configuration check keeps the margin
        below D and above CDC latency, offset limit and residual drift.
-     - Cluster tests precision (250 us cycles) and restart_before_cas,
-       restart_after_cas, restart_cycle0 and restart_cycle2 (1 ms cycles), with
-       clk_i and bg_clk_i spread across +-1,500 ppm and every guardian armed.
-       Of these only restart_after_cas has been run with the guardians armed,
-       and it passed. Planned: opposite ppm extremes with 16 ms cycles, and
-       the formal proof of the guardian windows.
+     - Unit testbench guardian, tests drift_fast_1ms, drift_slow_1ms,
+       drift_engine_1ms, drift_engine_16ms, drift_fast_16ms_int2 and
+       drift_slow_16ms_int2, with the guardian at +-1,500 ppm against the
+       cluster. drift_fast_16ms and drift_slow_16ms are known failures.
+       Cluster tests guardian_stuck, guardian_babble and guardian_reset_bg with
+       every guardian armed. Planned: the precision and restart targets with
+       every guardian armed.
    * - DR-06
      - An unsynchronized guardian grants a CAS-long window every cycle, so a
        faulty engine pulses into another node's frame or fakes a CAS that
@@ -88,11 +89,12 @@ name them, and says planned where none exists yet. *Stanger-TTCC verification* d
      - The startup window opens only after the guardian's own monitor has
        seen both channels idle for its listen timeout, once per idle period,
        and is sized for the CAS or the whole wakeup pattern.
-     - Cluster test guardian_babble, an engine enable held low behind a
-       synchronized guardian in normal traffic. Its current version has not
-       been run. Planned: a
-       babbling engine behind an unsynchronized guardian in normal traffic and
-       in startup, and a whole wakeup pattern passing.
+     - Unit testbench guardian, tests dr06_startup_window,
+       dr06_startup_window_2m5 and dr06_stuck_b_startup. Cluster test
+       guardian_babble, an engine enable held low behind a synchronized
+       guardian in normal traffic. Planned: a babbling engine behind an
+       unsynchronized guardian in a cluster, and a whole wakeup pattern passing
+       an armed guardian in a cluster.
    * - DR-07
      - Membership from counted vectors with a varying denominator lets a node
        back from reset adopt its own view, and a faulty sender seen by half the
@@ -154,8 +156,11 @@ name them, and says planned where none exists yet. *Stanger-TTCC verification* d
      - The guardian accepts a cycle start only when it agrees with the frames
        it decodes itself, and an unchecked one only after its own idle listen
        timeout.
-     - Planned: a top-level test with a withheld and a shifted cycle start
-       during traffic.
+     - Unit testbench guardian, tests sr1_withhold, sr1_early and sr1_random.
+       sr1_walk_no_sync is a known failure: with no sync frame in a cycle, a
+       start just inside the tolerance is accepted every cycle. Planned: a
+       top-level test with a withheld and a shifted cycle start during
+       traffic.
    * - SR-2
      - One disturbed cycle sends every node passive. Passive nodes send
        nothing, so no node receives a frame again and the cluster stays
@@ -220,12 +225,9 @@ name them, and says planned where none exists yet. *Stanger-TTCC verification* d
        rate only within the ppm bound, and runs its first cycle at that rate.
        Without a learned rate it opens nothing and accepts no cycle start.
      - Unit testbench guardian, tests tr1_coldstart_1ms, tr1_coldstart_1ms_rev,
-       tr1_coldstart_16ms and tr1_coldstart_16ms_rev, with guardian and engine
-       at opposite ppm extremes. Cluster tests restart_before_cas,
-       restart_after_cas, restart_cycle0 and restart_cycle2 start with every
-       guardian armed and oscillators across +-1,500 ppm. Of these only
-       restart_after_cas has been run with the guardians armed, and it passed.
-       Planned: opposite extremes and late key slots.
+       tr1_coldstart_16ms, tr1_coldstart_16ms_rev and
+       tr1_coldstart_slow_config, with guardian and engine at opposite ppm
+       extremes. Planned: the cluster restart tests with every guardian armed.
    * - TR-2
      - A faulty engine whose guardian reaches its listen timeout first gets an
        unchecked cycle start, then sends non-startup frames in its key slot
@@ -255,9 +257,8 @@ name them, and says planned where none exists yet. *Stanger-TTCC verification* d
        prediction alone when it has none. A frame whose slot ID differs from
        the guardian's slot count is a violation.
      - Unit testbench guardian, tests tr3_forged, tr3_evidence and
-       tr3_two_faced_follow. Cluster test precision with a two-faced sync
-       node and every guardian armed, not yet run with the guardians armed.
-       Planned: top-level shadow takeover test.
+       tr3_two_faced_follow. Planned: the precision test with its two-faced
+       sync node and a shadow takeover test, each with every guardian armed.
    * - TR-4
      - A 1 us noise burst on one node's receiver in an empty minislot makes
        it count a frame and end the dynamic slot a minislot late, so it sends
