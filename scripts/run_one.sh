@@ -6,6 +6,10 @@ IFS=$'\t' read -r binary log mark line <<<"$1"
 name=${line%% *}
 args=${line#"$name"}
 timeout_s=${STG_TEST_TIMEOUT:-3600}
+# A list line may cap its own wall time with +wall_limit=<seconds>
+if [[ $args =~ \+wall_limit=([0-9]+) ]]; then
+  timeout_s=${BASH_REMATCH[1]}
+fi
 start=$(date +%s)
 # shellcheck disable=SC2086
 timeout "$timeout_s" "$binary" +verilator+rand+reset+2 $args >"$log" 2>&1
