@@ -570,16 +570,12 @@ stuck_mid                Channel B held low for 8 cycles of normal operation and
                          node leaves normal operation, status and delivery against the model
 ======================== ======================================================================
 
-Three cluster tests are marked as known failures in their list. restart_cycle0
-misses the restart target, because the coldstart nodes keep the lost leader's
-startup frame of cycle 0 as the first of a pair and so do not join the next
-leader, whose attempt fails its consistency check. A second run with another
-seed and the leader's clocks stopped instead took 11.404 ms. stuck_from_start finds that
-a channel held low since the reset release shows no activity in the slot
-status and does not delay the coldstart, although *Stanger-TTCC protocol*
-makes a channel active after reset until it has been idle once. collision does
-not yet produce a collision, because the second coldstart node sends no CAS
-within 23 us of the first.
+The cluster tests marked as known failures in their lists, and the reason
+for each, are listed in the README of the block. restart_cycle0 first missed
+the restart target at 11.446 ms, because the coldstart nodes kept the lost
+leader's startup frame of cycle 0 as the first of a pair and did not join the
+next leader. A kept frame whose pair does not come within a cycle is now
+dropped (*Stanger-TTCC protocol*, section Startup).
 
 These figures were measured with ``make test-cluster TEST=<test>`` and
 ``make test-top TEST=<test>``.
@@ -590,10 +586,10 @@ Figure                                     Target         Measured           Tes
 Precision, 8 nodes, 200 cycles of 250 us   within 1 us    649.4 ns           precision
 Restart, leader lost before its CAS        within 10 ms   5.142 ms           restart_before_cas
 Restart, leader lost after its CAS         within 10 ms   6.189 ms           restart_after_cas
-Restart, leader lost after a startup frame within 10 ms   11.446 ms          restart_cycle0
-Restart, leader lost in cycle 2            within 10 ms   5.084 ms           restart_cycle2
-Noise at 1e-3, payloads of 0 to 254 bytes  99.9% of 5,000 4,933 of 5,021     noise_254_a to
-                                                          (98.25%), none     noise_254_d
+Restart, leader lost after a startup frame within 10 ms   6.213 ms           restart_cycle0
+Restart, leader lost in cycle 2            within 10 ms   5.086 ms           restart_cycle2
+Noise at 1e-3, payloads of 0 to 254 bytes  99.9% of 5,000 4,904 of 5,015     noise_254_a to
+                                                          (97.79%), none     noise_254_d
                                                           wrong
 ========================================== ============== ================== ==================
 
