@@ -299,7 +299,8 @@ Bits   Field       Access Reset Description
 25:24  segment     RO     0     0 static, 1 dynamic, 2 symbol window, 3 NIT
 ====== =========== ====== ===== ===========================================
 
-The fields read 0 while the schedule is not running.
+All fields read 0 while the schedule is not running (POC_STATUS[8] is 0),
+whatever position the time base last held.
 
 **ERROR_COUNT** (0x0014)
 
@@ -614,8 +615,9 @@ as in `Matching`_, and a repetition of 7 behaves as 6. The timer fires when the
 time base starts its macrotick in a selected cycle while the schedule runs
 (POC_STATUS[8]). Macrotick m starts at the clk_i edge after which CYCLE_STATUS
 shows m, and the timer's IRQ_STATUS bit is set at the next edge, one clock
-later, with irq_o as described in `Interrupts`_. A macrotick that is not
-smaller than cycle_len never fires.
+later, with irq_o as described in `Interrupts`_. A write of a macrotick that
+is not smaller than cycle_len is accepted, and the timer stays armed but never
+fires, because no cycle reaches that macrotick.
 
 * The schedule runs in STARTUP once the node has started or integrated, and in
   NORMAL_ACTIVE and NORMAL_PASSIVE, so the timers fire there alike. In startup

@@ -426,6 +426,7 @@ module stg_host_if_regs
       .clk_i      (clk_i),
       .rst_n_i    (rst_n_i),
       .tb_i       (tb_i),
+      .cycle_len_i(cfg_o.cycle_len),
       .wr_i       (timer_wr),
       .wr_data_i  (wr_data_i),
       .wr_mask_i  (wr_mask),
@@ -598,7 +599,8 @@ module stg_host_if_regs
       22'b0, poc_i.coldstart_allowed, tb_i.running, poc_i.startup, poc_i.state
     };
     read_value[IdxErrorFlags] = 32'(err_q);
-    read_value[IdxCycleStatus] = {6'b0, tb_i.segment, 2'b0, tb_i.cycle, 2'b0, tb_i.mt_in_cycle};
+    read_value[IdxCycleStatus] = tb_i.running ?
+        {6'b0, tb_i.segment, 2'b0, tb_i.cycle, 2'b0, tb_i.mt_in_cycle} : '0;
     read_value[IdxErrorCount] = 32'(fail_count_i);
     read_value[IdxChanStatus] = 32'(dec_idle_i);
     read_value[IdxSlotStatus] = slot_status_q;
@@ -608,7 +610,7 @@ module stg_host_if_regs
     read_value[IdxChanErrA] = chan_err[ChA];
     read_value[IdxChanErrB] = chan_err[ChB];
     read_value[IdxMtsCtrl] = {22'b0, mts_rx_q, 5'b0, mts_refused_q, mts_request_q};
-    read_value[IdxTimeLo] = 32'(tb_i.ut_in_cycle);
+    read_value[IdxTimeLo] = tb_i.running ? 32'(tb_i.ut_in_cycle) : '0;
     read_value[IdxTimeHi] = time_hi_q;
     for (int index = 0; index < NumCfgRegs; index++) begin
       read_value[int'(IdxNodeCfg)+index] = cfg_q[index];

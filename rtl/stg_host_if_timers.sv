@@ -9,6 +9,7 @@ module stg_host_if_timers
     input  logic                    clk_i,
     input  logic                    rst_n_i,
     input  stg_tb_t                 tb_i,
+    input  logic    [ MtCycleW-1:0] cycle_len_i,
     // register writes, one strobe per timer register
     input  logic    [NumTimers-1:0] wr_i,
     input  logic    [         31:0] wr_data_i,
@@ -56,10 +57,13 @@ module stg_host_if_timers
   end
 
   // Fire the absolute timers at their macrotick in the selected cycles
+  // A macrotick at or past the cycle length is never reached, so such a timer stays armed and
+  // silent whatever position the time base shows.
   always_comb begin
     for (int index = 0; index < NumAbsTimers; index++) begin
       fire[index] = cfg_q[index][EnableBit] && tb_i.running && tb_i.mtick &&
           tb_i.mt_in_cycle == cfg_q[index][MtCycleW-1:0] &&
+          cfg_q[index][MtCycleW-1:0] < cycle_len_i &&
           cycle_match(cfg_q[index][21:16], cfg_q[index][26:24], tb_i.cycle);
     end
   end
@@ -112,6 +116,7 @@ module stg_host_if_timers
 
   // Check timer rules
   `STG_ASSERT(AbsFireOnlyRunning, |fire[NumAbsTimers-1:0] |-> tb_i.running && tb_i.mtick)
+  `STG_ASSERT(AbsFireInCycle, |fire[NumAbsTimers-1:0] |-> tb_i.mt_in_cycle < cycle_len_i)
   `STG_ASSERT(RelIdleWhenDisabled, !cfg_q[RelIndex][EnableBit] |-> count_q == '0)
   `STG_ASSERT(SingleShotStops,
               fire[0] && !cfg_q[0][ContinuousBit] && !wr_i[0] |=> !cfg_q[0][EnableBit])

@@ -2335,6 +2335,8 @@ module tb_host_if;
       require("same-cycle forwarded", count_same_forward);
       require("AW before W", count_aw_first);
       require("W before AW", count_w_first);
+    end else if (test_name == "timer_past_cycle_len" || test_name == "position_stopped") begin
+      require("directed reads", reads_done);
     end else begin
       require("AW before W", count_aw_first);
       require("W before AW", count_w_first);
