@@ -14,6 +14,16 @@ done
 [ -f "$root/dv/top/tests.txt" ] && builds+=("$root/dv/top tb_top $out/top")
 [ -f "$root/dv/cluster/tests.txt" ] && builds+=("$root/dv/cluster tb_top $out/cluster")
 
+# Check the register offsets of the specification, the C header and the RTL
+regs_fail=0
+if python3 "$root/scripts/check_regs.py" >"$out/check-regs.log" 2>&1; then
+  echo "PASS check_regs"
+else
+  regs_fail=1
+  echo "FAIL check_regs, log $out/check-regs.log"
+  grep MISMATCH "$out/check-regs.log" | sed 's/^/    /'
+fi
+
 # Build the testbenches, a few at a time
 printf '%s\n' "${builds[@]}" | STG_BUILD_JOBS=2 xargs -P "$(( (jobs + 1) / 2 ))" -L 1 bash "$root/scripts/build_tb.sh" \
   >"$out/test-build.log" 2>&1
@@ -33,8 +43,8 @@ for entry in "${builds[@]}"; do
 done
 sort -t $'\t' -k1,1nr "$out/test-runs.tsv" | cut -f 2- |
   xargs -P "$jobs" -d '\n' -n 1 bash "$root/scripts/run_one.sh" | tee "$out/test-results.txt"
-pass=$(grep -c '^PASS' "$out/test-results.txt")
-fail=$(( $(grep -c '^FAIL' "$out/test-results.txt") + fail_builds ))
+pass=$(( $(grep -c '^PASS' "$out/test-results.txt") + 1 - regs_fail ))
+fail=$(( $(grep -c '^FAIL' "$out/test-results.txt") + fail_builds + regs_fail ))
 known=$(grep -c '^KNOWN-FAIL' "$out/test-results.txt")
 echo "known failures: $known"
 echo "test: $pass passed, $fail failed"

@@ -51,6 +51,7 @@
 #define STG_REG_FIFO_STATUS     0x0420u
 #define STG_REG_FIFO_FILTER     0x0424u
 #define STG_REG_FIFO_CFG        0x0428u
+#define STG_REG_DYN_STATUS      0x042Cu
 #define STG_REG_GUARDIAN_BASE   0x0800u
 #define STG_REG_GUARDIAN_LAST   0x0BFCu
 #define STG_REG_GD_CTRL         0x0800u
@@ -374,6 +375,14 @@
 #define STG_FIFO_CFG_CHANNEL_A           (1u << 0)
 #define STG_FIFO_CFG_CHANNEL_B           (1u << 1)
 #define STG_FIFO_CFG_REJECT_NULL         (1u << 2)
+
+/* DYN_STATUS */
+#define STG_DYN_STATUS_DEFERRED_A        (1u << 0)
+#define STG_DYN_STATUS_DEFERRED_B        (1u << 1)
+#define STG_DYN_STATUS_MUTED_A           (1u << 8)
+#define STG_DYN_STATUS_MUTED_B           (1u << 9)
+#define STG_DYN_STATUS_BUFFER_SHIFT      16u
+#define STG_DYN_STATUS_BUFFER_MASK       0x007F0000u
 
 /* IBF_CMD */
 #define STG_IBF_CMD_BUFFER_SHIFT         0u

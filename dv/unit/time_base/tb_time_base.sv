@@ -25,6 +25,23 @@ module tb_time_base;
       .tb_o   (tb)
   );
 
+  // Configuration check, fed the layout and the correction limits of the stimulus
+  stg_cfg_t check_cfg;
+  logic check_start = 1'b0;
+  logic check_busy;
+  logic check_done;
+  logic check_pass;
+
+  stg_poc_cfg_check u_check (
+      .clk_i  (clk),
+      .rst_n_i(rst_n),
+      .cfg_i  (check_cfg),
+      .start_i(check_start),
+      .busy_o (check_busy),
+      .done_o (check_done),
+      .pass_o (check_pass)
+  );
+
   // Run control
   string test_name;
   int seed;
@@ -33,6 +50,9 @@ module tb_time_base;
   int layout;
   int offset_max;
   int rate_max;
+  bit at_bound;
+  int bound_pick;
+  int max_negative_offset_seen;
   longint max_clocks;
   int errors = 0;
 
@@ -307,6 +327,21 @@ module tb_time_base;
           if ($urandom_range(0, 4) == 0) corr_offset = 0;
           corr_rate_valid = tb.cycle[0];
           corr_rate = rate_max == 0 ? 0 : $signed($urandom_range(0, 2 * rate_max)) - rate_max;
+          // Drive the limits themselves in two cycles of three
+          if (at_bound) begin
+            bound_pick = $urandom_range(0, 2);
+            unique case (bound_pick)
+              0: begin
+                corr_offset = -offset_max;
+                corr_rate   = -rate_max;
+              end
+              1: begin
+                corr_offset = -offset_max;
+                corr_rate   = rate_max;
+              end
+              default: ;
+            endcase
+          end
         end
       end
       was_running = tb.running;
@@ -335,6 +370,7 @@ module tb_time_base;
       if (corr_rate_valid) pending_rate = corr_rate;
       if (corr_offset > max_abs_offset_seen) max_abs_offset_seen = corr_offset;
       if (-corr_offset > max_abs_offset_seen) max_abs_offset_seen = -corr_offset;
+      if (-corr_offset > max_negative_offset_seen) max_negative_offset_seen = -corr_offset;
       if (corr_rate_valid && corr_rate > max_abs_rate_seen) max_abs_rate_seen = corr_rate;
       if (corr_rate_valid && -corr_rate > max_abs_rate_seen) max_abs_rate_seen = -corr_rate;
     end
@@ -435,6 +471,71 @@ module tb_time_base;
     nominal = cycle_len * upm;
   endtask
 
+  // Largest offset limit that the NIT rule admits, from the protocol's configuration check
+  function automatic int offset_bound(input int nit_mt);
+    return (nit_mt - 2) * upm / 2;
+  endfunction
+
+  // Run the configuration check on the layout and the correction limits of this test
+  task automatic run_check(input int offset_limit, output bit pass, output bit nit_rule,
+                           output bit time_rules);
+    string verdict;
+    string rule;
+    check_cfg = cfg;
+    check_cfg.tss_len = 4'd3;
+    check_cfg.offset_limit = 16'(offset_limit);
+    check_cfg.rate_limit = 16'(rate_max);
+    @(negedge clk);
+    check_start = 1'b1;
+    @(negedge clk);
+    check_start = 1'b0;
+    while (!check_done) @(negedge clk);
+    @(negedge clk);
+    pass = check_pass;
+    nit_rule = u_check.rules.nit_covers_offset;
+    time_rules = u_check.rules.cycle_sum && u_check.rules.action_point && u_check.rules.cycle_len;
+    verdict = pass ? "passed" : "refused";
+    rule = nit_rule ? "holds" : "fails, 2 x offset limit > (NIT - 2) x ut_per_mt";
+    $display(
+        "[%0t] configuration check, offset limit %0d uT, rate limit %0d uT, NIT %0d MT: %s, rule 3 %s",
+        $time, offset_limit, rate_max, cfg.nit_len, verdict, rule);
+  endtask
+
+  // Require that the configuration check admits the timing of the stimulus
+  // The layouts are time base layouts whose slots are too short for a frame, so only the rules
+  // on the segments, D, the cycle length and the NIT are required here.
+  task automatic check_stimulus_legal();
+    bit pass;
+    bit nit_rule;
+    bit time_rules;
+    run_check(offset_max, pass, nit_rule, time_rules);
+    if (!time_rules) fail("the layout breaks a time base rule of the configuration check");
+    if (!nit_rule)
+      fail("the offset limit of the stimulus breaks rule 3 of the configuration check");
+  endtask
+
+  // An offset limit past the NIT rule is refused by the check, and the time base is not started
+  task automatic test_cfg_refused();
+    bit pass;
+    bit nit_rule;
+    bit time_rules;
+    int bound;
+    bound = offset_bound(int'(cfg.nit_len));
+    $display("[%0t] rule 3 bound for a %0d MT NIT at %0d uT per MT: %0d uT", $time, cfg.nit_len,
+             upm, bound);
+    if (offset_max <= bound) fail("the refusal test needs an offset limit past the bound");
+    run_check(offset_max, pass, nit_rule, time_rules);
+    if (pass) fail("the configuration check admitted an offset limit past rule 3");
+    if (nit_rule) fail("rule 3 did not name the offset limit");
+    if (!time_rules) fail("another time base rule failed as well");
+    run_check(bound + 1, pass, nit_rule, time_rules);
+    if (nit_rule) fail("rule 3 admitted the bound plus 1");
+    run_check(bound, pass, nit_rule, time_rules);
+    if (!nit_rule) fail("rule 3 refused the bound");
+    if (tb.running) fail("the schedule runs although READY would be refused");
+    position_checks++;
+  endtask
+
   task automatic wait_cycles(int count);
     int target;
     target = cycles_seen + count;
@@ -460,6 +561,9 @@ module tb_time_base;
     repeat (5 * upm * cpu) @(negedge clk);
     if (cycles < 66) fail("run too short to cross the 63 to 0 wrap");
     if (max_abs_rate_seen == 0 && rate_max != 0) fail("no rate correction was driven");
+    if (at_bound && max_negative_offset_seen != offset_max)
+      fail($sformatf(
+           "largest negative offset %0d, the bound is %0d", max_negative_offset_seen, offset_max));
     $display("largest offset %0d and rate %0d driven", max_abs_offset_seen, max_abs_rate_seen);
   endtask
 
@@ -621,6 +725,7 @@ module tb_time_base;
     if (!$value$plusargs("layout=%d", layout)) layout = 0;
     if (!$value$plusargs("offset=%d", offset_max)) offset_max = 0;
     if (!$value$plusargs("rate_corr=%d", rate_max)) rate_max = 0;
+    at_bound = $test$plusargs("bound");
     void'($urandom(seed));
     configure();
     max_clocks = longint'(cycles + 4) * 3 * nominal * cpu + 100000;
@@ -634,7 +739,9 @@ module tb_time_base;
     repeat (5) @(negedge clk);
     rst_n = 1'b1;
 
+    if (test_name != "cfg_refused") check_stimulus_legal();
     case (test_name)
+      "cfg_refused": test_cfg_refused();
       "coldstart": test_coldstart();
       "integrate": test_integrate();
       "integrate_edges": test_integrate_edges();
