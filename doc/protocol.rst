@@ -760,7 +760,10 @@ F the length in bits of a frame of the longest static payload with the vector
 
 Rule 3 follows from `Macrotick generation`_. A negative offset correction
 shortens the NIT by at most one microtick in two, so it needs twice its size,
-and the 2 macroticks cover the time until the correction is ready. Rule 9 puts
+and the 2 macroticks cover the time until the correction is ready. The rule
+takes the NIT at its nominal length. A negative rate correction shortens the
+NIT by up to nit_len x rate_limit / cycle_len microticks, which the check does
+not test, so you must keep that amount well below one macrotick. Rule 9 puts
 every minislot action point D away from both ends of its minislot, so that all
 nodes see the rising edge of a dynamic frame in the same minislot. Rule 10
 lets the channel reach idle (11 bits, 88 microticks) between the end of one

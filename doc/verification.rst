@@ -221,21 +221,18 @@ random_b             The random case with another seed
 random_c             The random case with another seed
 header               The C register header compiles alone and matches the map and the
                      package types
-timer_past_cycle_len A timer set to the cycle length fires when the time base shows that
-                     macrotick (known failure, see below)
-position_stopped     CYCLE_STATUS, TIME_LO and TIME_HI with the schedule stopped and a
-                     position shown by the time base (known failure, see below)
+timer_past_cycle_len An absolute timer set to macrotick 40 of a 40 MT cycle stays silent when
+                     the time base shows macroticks 39 to 41
+position_stopped     CYCLE_STATUS, TIME_LO and TIME_HI read 0 with the schedule stopped while
+                     the time base shows a position
 ==================== ==========================================================================
 
-Two tests of the host interface drive the time base past what it produces, and
-are marked as known failures. In timer_past_cycle_len the time base shows
-macrotick 40 in a cycle of 40 MT, and an absolute timer set to macrotick 40
-fires, although a macrotick that is not smaller than the cycle length never
-fires. In position_stopped the time base shows a position while the
-schedule is stopped, and CYCLE_STATUS, TIME_LO and TIME_HI return it instead
-of 0. Neither case is expected from the time base, and at the top level
-timer_rel reads the three registers as 0 in CONFIG. A read after the schedule
-stops in mid-cycle (HALT) is not covered.
+The last two tests drive the time base past what it produces, so that the host
+interface is shown to keep the rules of *Stanger-TTCC interface* on its own: a
+timer macrotick that is not smaller than the cycle length never fires, and the
+position registers read 0 whenever the schedule is stopped. At the top level
+timer_rel reads the three position registers as 0 in CONFIG. A read after the
+schedule stops in mid-cycle (HALT) is not covered at the top level.
 
 Media access (media_access)
 ---------------------------
@@ -386,14 +383,27 @@ reset_10m                A reset in mid-cycle, a coldstart and an integration in
                          after it
 reset_2m5                The reset case at 2.5 Mbit/s
 extreme_rate_10m         Rate corrections up to 6,000 uT per cycle
-big_negative_offset_10m  Offsets down to -550 uT in a NIT of 15 MT (known failure, see below)
+big_negative_offset_10m  An offset limit of 550 uT with a NIT of 15 MT: the configuration check
+                         refuses it by rule 3 alone, and rule 3 holds at 520 uT and fails at 521
+offset_bound_10m         Offsets of -520 uT, the rule 3 bound for a NIT of 15 MT, in two cycles
+                         of three, with rate corrections up to 88 uT
+offset_bound_rate_10m    The bound case with rate corrections up to 6,000 uT (known failure,
+                         see below)
 ======================== ======================================================================
 
-big_negative_offset_10m drives offset corrections down to -550 uT with a
-NIT of 15 MT, past the 520 uT that the configuration check allows for that
-NIT (*Stanger-TTCC protocol*, section Configuration check). It trips the
-assertion that the offset fits the NIT and is marked as a known failure
-until its stimulus is settled.
+Every time base test first runs the configuration check (stg_poc_cfg_check)
+on its layout with its offset and rate limits, and requires rules 1, 3, 7 and
+8 to hold, so that no test drives corrections that a legal configuration
+cannot produce. The layouts are too short for a static frame, so the other
+rules are not required. The bound of rule 3 is computed in the testbench from
+*Stanger-TTCC protocol*, section Configuration check.
+
+offset_bound_rate_10m is marked as a known failure. Rule 3 takes the
+NIT at its nominal length, but a rate correction of -6,000 uT per 250 MT cycle
+shortens the 15 MT NIT to about 840 uT, less than twice the 520 uT offset that
+the rule admits, and the assertion that the offset fits the NIT fails. A rate
+limit that shortens the NIT by more than about one macrotick is not caught by
+the configuration check.
 
 Top-level tests
 ===============
@@ -480,12 +490,14 @@ noise_254_c           The long-payload noise case with another seed
 noise_254_d           The long-payload noise case with another seed
 timer_abs             Both absolute timers of both nodes in four rounds, continuous and
                       single-shot, repetitions 0 to 2 and 7, each timer on its own line and
-                      the lines swapped: every firing against the model's cycles at irq_o
+                      the lines swapped: every firing against the model's cycles, and timed
+                      at irq_o within its macrotick
 timer_rel             The relative timer in CONFIG and in normal operation, continuous,
                       single-shot and counts of 0 and 1 on both lines, then a write and a
                       read of each timer register accepted at one clock edge
-reset_regs            A clk_i reset of one node for every new register, the register read at
-                      its reset value and another one written in the first cycle after the
+reset_regs            A clk_i reset of one node for every new register and for SLOT_STATUS,
+                      SYNC_STATUS, SYNC_FLAGS and all 16 sync frame ID words, the register read
+                      at its reset value and another one written in the first cycle after the
                       release, then read back
 ===================== =========================================================================
 
@@ -505,8 +517,12 @@ lists the cycles in which an absolute timer must fire between its enable and
 its disable. A firing within 2 MT of either write is optional, because the
 write lands at an uncertain macrotick. An absolute timer passes when it fires
 in exactly the listed cycles, each time on its own line, with the macrotick
-read back at most 1 MT past the configured one, and with firings a whole
-number of nominal cycles apart within 1 us at irq_o. A single-shot timer must
+read back at most 1 MT past the configured one, with every rise of irq_o
+inside the configured macrotick, and with firings a whole number of nominal
+cycles apart within 1 us at irq_o. The start of the configured macrotick is
+taken from the node's own frame in its key slot, whose txen_n_o falls at the
+action point, D macroticks after the slot start, and a rise may lead that
+start by at most 25 ns (two clocks of the encoder register). A single-shot timer must
 fire once and read back with its enable bit cleared. A relative timer passes
 when its first firing comes between count - 1 and count macroticks after the
 write, and every later one count macroticks after the previous within 1 us.
@@ -678,6 +694,8 @@ Test                  Checks
 lookahead             D of 1 MT, the shortest NIT and back-to-back host transfers on the buffer
                       of slot 1: its frame goes out from cycle 0 on in every cycle, and
                       ERROR_FLAGS[6] stays clear
+lookahead_nit_min     The look-ahead case with the NIT at its 2 MT minimum, an offset limit of
+                      0 and the error limits off, so slot 1 is asked for 3 MT ahead
 dyn_random_10m        Three nodes with random dynamic traffic, payloads of 0 to 254 bytes: every
                       frame on the wire in the predicted slot and minislot, its stretched end at
                       the sender's minislot action point, every receive buffer and DYN_STATUS

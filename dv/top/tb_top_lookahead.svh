@@ -1,13 +1,21 @@
 // Static look-ahead at its worst case
 
 // Tightest legal timing: D of 1 MT and the shortest NIT that the offset limit allows
+// With +nit_min the NIT is the 2 MT minimum, which leaves no room for an offset correction. Every
+// nonzero offset is then clamped and counts as a failed correction, so the error limits are off.
 task automatic setup_lookahead(int payload_words);
+  bit nit_min;
+  nit_min = $test$plusargs("nit_min");
   for (int n = 0; n < nodes; n++) begin
     node_cfg_t c;
     c = make_cfg(n, payload_words, 2 * nodes, 2);
     c.action_point = 1;
-    c.offset_limit = ut_per_mt(rate) / 2;
+    c.offset_limit = nit_min ? 0 : ut_per_mt(rate) / 2;
     c.nit_len = 2 + (2 * c.offset_limit + ut_per_mt(rate) - 1) / ut_per_mt(rate);
+    if (nit_min) begin
+      c.passive_limit = 0;
+      c.halt_limit = 0;
+    end
     c.slot_len = 2 * c.action_point + frame_mt(payload_words, 1'b1, c.tss_len, rate) + 2;
     c.cycle_len = c.static_slots * c.slot_len + c.nit_len;
     c.rate_limit = c.cycle_len * ut_per_mt(rate) * 4 / 1000 + 8;

@@ -23,6 +23,10 @@ localparam int IrqTimer1 = 10;
 localparam int IrqRelTimer = 11;
 localparam logic [31:0] IrqTimers = 32'h0000_0E00;
 
+// The action point is taken from the txen_n_o pin, which follows the macrotick start by the
+// encoder register, so a rise may appear that much ahead of the start derived from it
+localparam real IrqEdgeSlackNs = 25.0;
+
 // One rise of an interrupt line and what the host read right after it
 typedef struct {
   realtime at_ns;
@@ -91,6 +95,59 @@ function automatic int timer_macrotick(int n, int avoid);
   return m;
 endfunction
 
+// Timer rises at irq_o against the start of the configured macrotick
+real irq_lead_min_ns = 1.0e9;
+real irq_lead_max_ns = -1.0e9;
+int irq_timed;
+
+// Start of macrotick m in the cycle of a rise, from the node's own key slot frame. Its txen_n_o
+// falls at the action point, D macroticks after the key slot starts.
+function automatic bit macrotick_start_ns(int n, int m, realtime near_ns, output realtime at_ns);
+  int ap_mt;
+  real best;
+  bit found;
+  ap_mt = (node_cfg[n].key_slot - 1) * node_cfg[n].slot_len + node_cfg[n].action_point;
+  found = 1'b0;
+  best  = 1.0e18;
+  foreach (wire_frames[0][i]) begin
+    wire_frame_t f;
+    realtime tx_ns;
+    longint unsigned tx_clk;
+    real start_ns;
+    f = wire_frames[0][i];
+    if (f.is_symbol || !f.header_crc_ok || f.bytes.size() < 7) continue;
+    if (int'(f.header[35:25]) != node_cfg[n].key_slot) continue;
+    if (int'(f.header[11:6]) != node_cfg[n].node_id) continue;
+    if (!find_tx(n, 0, f.start_ns, tx_ns, tx_clk)) continue;
+    start_ns = tx_ns + real'(m - ap_mt) * 1000.0;
+    if (magnitude(near_ns - start_ns) < best) begin
+      best = magnitude(near_ns - start_ns);
+      at_ns = start_ns;
+      found = 1'b1;
+    end
+  end
+  return found && best < real'(cycle_ns(n)) / 2.0;
+endfunction
+
+// A rise must come within the configured macrotick, after its start and before the next one
+task automatic check_irq_timing(int n, string what, int macrotick, realtime rise_ns);
+  realtime start_ns;
+  real lead;
+  if (!macrotick_start_ns(n, macrotick, rise_ns, start_ns)) begin
+    error($sformatf("node %0d %s: no own frame near the rise at %0t to time it by", n, what,
+                    rise_ns));
+    return;
+  end
+  lead = rise_ns - start_ns;
+  irq_timed++;
+  if (lead < irq_lead_min_ns) irq_lead_min_ns = lead;
+  if (lead > irq_lead_max_ns) irq_lead_max_ns = lead;
+  if (lead < -IrqEdgeSlackNs || lead >= 1000.0 - IrqEdgeSlackNs)
+    error($sformatf(
+          "node %0d %s: irq_o rose %0.1f ns after the start of macrotick %0d, not within it", n,
+          what, lead, macrotick));
+endtask
+
 // Compare the firings seen on one status bit with the model's list
 task automatic check_abs_firings(int n, string what, abs_timer_t t, int status_bit, int line,
                                  int from_cycle, realtime from_ns, realtime to_ns,
@@ -115,6 +172,7 @@ task automatic check_abs_firings(int n, string what, abs_timer_t t, int status_b
       error($sformatf(
             "node %0d %s: fired in cycle %0d, read back macrotick %0d, configured %0d", n, what,
             e.cycle, e.macrotick, t.macrotick));
+    check_irq_timing(n, what, t.macrotick, e.at_ns);
     listed = 1'b0;
     foreach (expected[k]) if (expected[k].cycle == cycle) listed = 1'b1;
     if (!listed)
@@ -259,6 +317,9 @@ task automatic test_timer_abs();
   wait (nodes_done == nodes);
   irq_watch_stop = 1'b1;
   #(1000.0);
+  $display("%t %0d timer rises at irq_o timed, %0.1f to %0.1f ns after the macrotick start",
+           $realtime, irq_timed, irq_lead_min_ns, irq_lead_max_ns);
+  if (irq_timed == 0) error("no timer rise at irq_o was timed");
 endtask
 
 // Rises on the routed line, spaced by the period, the first one period after the start
@@ -534,8 +595,17 @@ task automatic test_reset_regs();
       '{RegSyncCount, 32'h0, 32'h0000_0001, RespSlverr, 32'h0},
       '{RegOffsetHistory, 32'h0, 32'h0000_0001, RespSlverr, 32'h0},
       '{RegSyncIdEven0, 32'h0, 32'h0000_0001, RespSlverr, 32'h0},
-      '{RegSyncIdOdd0, 32'h0, 32'h0000_0001, RespSlverr, 32'h0}
+      '{RegSyncIdOdd0, 32'h0, 32'h0000_0001, RespSlverr, 32'h0},
+      '{RegSlotStatus, 32'h0, 32'h0000_0001, RespSlverr, 32'h0},
+      '{RegSyncStatus, 32'h0, 32'h0001_0001, RespSlverr, 32'h0},
+      '{RegSyncFlags, 32'h0, 32'h0000_00FF, RespSlverr, 32'h0}
   };
+
+  // Every further word of both sync frame ID lists
+  for (int word = 1; word < 8; word++) begin
+    cases.push_back('{RegSyncIdEven0 + 16'(4 * word), 32'h0, 32'h0001_0001, RespSlverr, 32'h0});
+    cases.push_back('{RegSyncIdOdd0 + 16'(4 * word), 32'h0, 32'h0001_0001, RespSlverr, 32'h0});
+  end
   setup_schedule(8, 4);
   watchdog_cycles = longint'(400) * longint'(node_cfg[0].cycle_len) * 80;
   start_cluster(1'b0, 1'b0);
