@@ -384,7 +384,8 @@ reset_10m                A reset in mid-cycle, a coldstart and an integration in
 reset_2m5                The reset case at 2.5 Mbit/s
 extreme_rate_10m         Rate corrections up to 6,000 uT per cycle
 big_negative_offset_10m  An offset limit of 550 uT with a NIT of 15 MT: the configuration check
-                         refuses it by rule 3 alone, and rule 3 holds at 520 uT and fails at 521
+                         refuses it by rule 3 alone, refuses 521 uT the same way and passes
+                         520 uT
 offset_bound_10m         Offsets of -520 uT, the rule 3 bound for a NIT of 15 MT, in two cycles
                          of three, with rate corrections up to 88 uT
 offset_bound_rate_10m    The bound case with rate corrections up to 6,000 uT (known failure,
@@ -392,11 +393,13 @@ offset_bound_rate_10m    The bound case with rate corrections up to 6,000 uT (kn
 ======================== ======================================================================
 
 Every time base test first runs the configuration check (stg_poc_cfg_check)
-on its layout with its offset and rate limits, and requires rules 1, 3, 7 and
-8 to hold, so that no test drives corrections that a legal configuration
-cannot produce. The layouts are too short for a static frame, so the other
-rules are not required. The bound of rule 3 is computed in the testbench from
-*Stanger-TTCC protocol*, section Configuration check.
+with its offset and rate limits, so that no test drives corrections that a
+legal configuration cannot produce. On the layout itself rules 1, 3, 7 and 8
+must hold, because its slots are too short for a static frame. The check must
+then pass outright with the same rate, NIT and limits, static slots long enough
+for a frame and no dynamic segment. The bound of rule 3 is computed in the
+testbench from *Stanger-TTCC protocol*, section Configuration check, and the
+failing rules are named by their numbers there.
 
 offset_bound_rate_10m is marked as a known failure. Rule 3 takes the
 NIT at its nominal length, but a rate correction of -6,000 uT per 250 MT cycle

@@ -471,20 +471,34 @@ module tb_time_base;
     nominal = cycle_len * upm;
   endtask
 
+  // Rule results in the order of the protocol specification
+  typedef bit rules_view_t[13];
+
+  // Longest static frame in bits with the membership vector and no payload, with a 3 bit TSS
+  localparam int FrameBits = 3 + 2 + 10 * (5 + 2 + 8 + 4) + 2;
+
   // Largest offset limit that the NIT rule admits, from the protocol's configuration check
   function automatic int offset_bound(input int nit_mt);
     return (nit_mt - 2) * upm / 2;
   endfunction
 
-  // Run the configuration check on the layout and the correction limits of this test
-  task automatic run_check(input int offset_limit, output bit pass, output bit nit_rule,
-                           output bit time_rules);
+  // Run the configuration check with the NIT, rate and limits of this test. The layouts are time
+  // base layouts whose slots are too short for a frame, so with sized set the check gets static
+  // slots that hold a frame and no dynamic segment instead, which leaves rule 3 unchanged.
+  task automatic run_check(input int offset_limit, input bit sized, output bit pass,
+                           output string failed, output rules_view_t rules);
     string verdict;
-    string rule;
+    string variant;
     check_cfg = cfg;
     check_cfg.tss_len = 4'd3;
     check_cfg.offset_limit = 16'(offset_limit);
     check_cfg.rate_limit = 16'(rate_max);
+    if (sized) begin
+      check_cfg.static_slot_len = SlotLenW'(2 * ap_mt + ceil_div(8 * FrameBits, upm));
+      check_cfg.minislots = '0;
+      check_cfg.cycle_len = MtCycleW'(static_slots * int'(check_cfg.static_slot_len) +
+                                      int'(cfg.symbol_window) + int'(cfg.nit_len));
+    end
     @(negedge clk);
     check_start = 1'b1;
     @(negedge clk);
@@ -492,46 +506,61 @@ module tb_time_base;
     while (!check_done) @(negedge clk);
     @(negedge clk);
     pass = check_pass;
-    nit_rule = u_check.rules.nit_covers_offset;
-    time_rules = u_check.rules.cycle_sum && u_check.rules.action_point && u_check.rules.cycle_len;
-    verdict = pass ? "passed" : "refused";
-    rule = nit_rule ? "holds" : "fails, 2 x offset limit > (NIT - 2) x ut_per_mt";
-    $display(
-        "[%0t] configuration check, offset limit %0d uT, rate limit %0d uT, NIT %0d MT: %s, rule 3 %s",
-        $time, offset_limit, rate_max, cfg.nit_len, verdict, rule);
+
+    // Name the failing rules by their number in the protocol specification
+    rules = '{
+        u_check.rules.cycle_sum,
+        u_check.rules.slot_fits_frame,
+        u_check.rules.nit_covers_offset,
+        u_check.rules.static_slots,
+        u_check.rules.key_slot,
+        u_check.rules.tss_len,
+        u_check.rules.action_point,
+        u_check.rules.cycle_len,
+        u_check.rules.minislot_ap,
+        u_check.rules.minislot_idle,
+        u_check.rules.shadow_slot,
+        u_check.rules.shadow_delay,
+        u_check.rules.recovery
+    };
+    failed = "";
+    foreach (rules[i]) if (!rules[i]) failed = {failed, $sformatf(" %0d", i + 1)};
+    verdict = pass ? "passed" : {"refused by rules", failed};
+    variant = "on the layout";
+    if (sized) variant = "with sized slots";
+    $display("[%0t] configuration check %s, offset limit %0d uT, rate limit %0d uT, NIT %0d MT: %s",
+             $time, variant, offset_limit, rate_max, cfg.nit_len, verdict);
   endtask
 
   // Require that the configuration check admits the timing of the stimulus
-  // The layouts are time base layouts whose slots are too short for a frame, so only the rules
-  // on the segments, D, the cycle length and the NIT are required here.
+  // On the layout itself only the rules on the segments, the NIT, D and the cycle length apply.
   task automatic check_stimulus_legal();
     bit pass;
-    bit nit_rule;
-    bit time_rules;
-    run_check(offset_max, pass, nit_rule, time_rules);
-    if (!time_rules) fail("the layout breaks a time base rule of the configuration check");
-    if (!nit_rule)
-      fail("the offset limit of the stimulus breaks rule 3 of the configuration check");
+    string failed;
+    rules_view_t rules;
+    run_check(offset_max, 1'b0, pass, failed, rules);
+    if (!(rules[0] && rules[2] && rules[6] && rules[7]))
+      fail({"the layout fails a time base rule among rules", failed});
+    run_check(offset_max, 1'b1, pass, failed, rules);
+    if (!pass) fail({"the limits of the stimulus fail rule", failed});
   endtask
 
-  // An offset limit past the NIT rule is refused by the check, and the time base is not started
+  // An offset limit past the NIT rule is refused by rule 3 alone, and the time base is not started
   task automatic test_cfg_refused();
     bit pass;
-    bit nit_rule;
-    bit time_rules;
+    string failed;
+    rules_view_t rules;
     int bound;
     bound = offset_bound(int'(cfg.nit_len));
     $display("[%0t] rule 3 bound for a %0d MT NIT at %0d uT per MT: %0d uT", $time, cfg.nit_len,
              upm, bound);
     if (offset_max <= bound) fail("the refusal test needs an offset limit past the bound");
-    run_check(offset_max, pass, nit_rule, time_rules);
-    if (pass) fail("the configuration check admitted an offset limit past rule 3");
-    if (nit_rule) fail("rule 3 did not name the offset limit");
-    if (!time_rules) fail("another time base rule failed as well");
-    run_check(bound + 1, pass, nit_rule, time_rules);
-    if (nit_rule) fail("rule 3 admitted the bound plus 1");
-    run_check(bound, pass, nit_rule, time_rules);
-    if (!nit_rule) fail("rule 3 refused the bound");
+    run_check(offset_max, 1'b1, pass, failed, rules);
+    if (pass || failed != " 3") fail({"expected a refusal by rule 3 alone, got rules", failed});
+    run_check(bound + 1, 1'b1, pass, failed, rules);
+    if (pass || failed != " 3") fail({"expected a refusal by rule 3 alone, got rules", failed});
+    run_check(bound, 1'b1, pass, failed, rules);
+    if (!pass) fail({"the bound was refused by rule", failed});
     if (tb.running) fail("the schedule runs although READY would be refused");
     position_checks++;
   endtask
