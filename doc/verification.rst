@@ -47,8 +47,11 @@ Command                         What it runs
                                 and slang, on the shipped file list
 ``make elab``                   Yosys with read_slang on the whole design. It fails on a latch,
                                 a combinational loop, an undriven or a multiply driven net
-``make test``                   Builds every testbench and runs every unit and top-level test
-                                list in parallel, then prints one summary line
+``make test``                   Checks the register offsets of *Stanger-TTCC interface*
+                                against the C header and the RTL packages
+                                (``scripts/check_regs.py``), builds every testbench and runs
+                                every unit and top-level test list in parallel, then prints one
+                                summary line
 ``make test-unit UNIT=<name>``  One unit test list. ``TEST=<test>`` runs one line of it
 ``make test-top``               The two-node top-level test list. ``TEST=<test>`` runs one line
                                 of it

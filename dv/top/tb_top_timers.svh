@@ -165,7 +165,7 @@ task automatic check_abs_firings(int n, string what, abs_timer_t t, int status_b
     e = irq_events[n][i];
     if (e.at_ns < from_ns || e.at_ns > to_ns || !e.status[status_bit]) continue;
     cycle = from_cycle + ((e.cycle - from_cycle % 64) + 64) % 64;
-    if (!e.lines[line])
+    if (e.lines != 2'(1 << line))
       error($sformatf("node %0d %s: fired with irq_o %b, routed to line %0d", n, what, e.lines,
                       line));
     if (e.macrotick < t.macrotick || e.macrotick > t.macrotick + 1)
@@ -362,7 +362,7 @@ task automatic rel_timer_run(int n, string what, rel_timer_t t, int line, int fi
     real high;
     e = irq_events[n][i];
     if (!e.status[IrqRelTimer]) continue;
-    if (!e.lines[line])
+    if (e.lines != 2'(1 << line))
       error($sformatf("node %0d %s: fired with irq_o %b, routed to line %0d", n, what, e.lines,
                       line));
 
