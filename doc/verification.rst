@@ -234,8 +234,7 @@ The last two tests drive the time base past what it produces, so that the host
 interface is shown to keep the rules of *Stanger-TTCC interface* on its own: a
 timer macrotick that is not smaller than the cycle length never fires, and the
 position registers read 0 whenever the schedule is stopped. At the top level
-timer_rel reads the three position registers as 0 in CONFIG. A read after the
-schedule stops in mid-cycle (HALT) is not covered at the top level.
+timer_rel reads the three position registers as 0 in CONFIG and after HALT.
 
 Media access (media_access)
 ---------------------------
@@ -499,8 +498,10 @@ timer_abs             Both absolute timers of both nodes in four rounds, continu
                       the lines swapped: every firing against the model's cycles, and timed
                       at irq_o within its macrotick
 timer_rel             The relative timer in CONFIG and in normal operation, continuous,
-                      single-shot and counts of 0 and 1 on both lines, then a write and a
-                      read of each timer register accepted at one clock edge
+                      single-shot and counts of 0 and 1 on both lines, a write and a read of
+                      each timer register accepted at one clock edge, then HALT of one node:
+                      the position registers read 0 and an armed absolute timer stays silent
+                      and enabled
 reset_regs            A clk_i reset of one node for every new register and for SLOT_STATUS,
                       SYNC_STATUS, SYNC_FLAGS and all 16 sync frame ID words, the register read
                       at its reset value and another one written in the first cycle after the

@@ -562,6 +562,63 @@ task automatic test_timer_rel();
   irq_watch_stop = 1'b1;
   #(1000.0);
   for (int n = 0; n < nodes; n++) timer_same_cycle(n);
+  halt_stops_timers(0);
+endtask
+
+// HALT stops the schedule: the position registers read 0, and an armed absolute timer keeps its
+// register without firing
+task automatic halt_stops_timers(int n);
+  abs_timer_t t;
+  logic [31:0] value;
+  logic [31:0] status;
+  int polls;
+  int rises[2];
+  model.normal[n] = 1'b0;
+  host[n].write_ok(RegIrqEnable, 32'(1) << IrqTimer0);
+  host[n].write_ok(RegIrqLine, 32'h0);
+  host[n].write_ok(RegPocCmd, 32'(CmdHalt));
+
+  // Wait for the schedule to stop at the end of its cycle
+  polls = 0;
+  do begin
+    host[n].read_ok(RegPocStatus, value);
+    polls++;
+  end while (value[8] && polls < 10_000);
+  if (value[8] || value[3:0] != 4'd6)
+    error($sformatf("node %0d: POC_STATUS %08h after HALT, expected HALT with the schedule stopped",
+                    n, value));
+  $display("%t node %0d: halted, POC_STATUS %08h", $realtime, n, value);
+
+  // Arm timer 0 for macrotick 10 of every cycle, single-shot
+  t = '{enable: 1'b1, continuous: 1'b0, macrotick: 10, cycle_base: 0, repetition: 0};
+  host[n].write_ok(RegIrqStatus, IrqTimers);
+  host[n].write_ok(RegTimer0Cfg, abs_timer_word(t));
+  rises = irq_rises[n];
+
+  // Read the position registers over three cycle lengths
+  for (int k = 0; k < 30; k++) begin
+    logic [31:0] position;
+    logic [31:0] time_lo;
+    logic [31:0] time_hi;
+    host[n].read_ok(RegCycleStatus, position);
+    host[n].read_ok(RegTimeLo, time_lo);
+    host[n].read_ok(RegTimeHi, time_hi);
+    if (position != 0 || time_lo != 0 || time_hi != 0)
+      error($sformatf("node %0d in HALT: CYCLE_STATUS %08h TIME_LO %08h TIME_HI %08h, expected 0",
+                      n, position, time_lo, time_hi));
+    #(real'(cycle_ns(n)) / 10.0);
+  end
+
+  host[n].read_ok(RegIrqStatus, status);
+  host[n].read_ok(RegTimer0Cfg, value);
+  if (status[IrqTimer0] || irq_rises[n] != rises)
+    error($sformatf("node %0d: timer 0 fired in HALT, IRQ_STATUS %08h", n, status));
+  if (value !== abs_timer_word(t))
+    error($sformatf("node %0d: TIMER0_CFG %08h in HALT, expected %08h armed", n, value,
+                    abs_timer_word(t)));
+  host[n].write_ok(RegTimer0Cfg, 32'h0);
+  $display("%t node %0d: position registers read 0 in HALT, timer 0 stayed armed and silent",
+           $realtime, n);
 endtask
 
 // One register of the reset test: its reset value, and a write with its response and read-back
