@@ -198,15 +198,18 @@ task automatic access_at_release(int n, logic [15:0] read_addr, logic [1:0] read
   bus.req.wvalid  = 1'b1;
   bus.req.wdata   = write_value;
   bus.req.wstrb   = 4'hF;
+  // Sample ready and valid on the falling edge, where they are settled, and drop a valid or
+  // ready only after the rising edge that completes its handshake. Sampling on the rising edge
+  // can see the value of that same edge and drop BREADY before the response is taken.
   fork
     begin
       count = 0;
-      do begin
-        @(posedge clk[n]);
-        count++;
-      end while (!bus.arready && count < 1000);
-      bus.req.arvalid <= 1'b0;
-      do @(posedge clk[n]); while (!bus.rvalid && count++ < 1000);
+      while (!bus.arready && count++ < 1000) @(negedge clk[n]);
+      @(posedge clk[n]);
+      #0.001;
+      bus.req.arvalid = 1'b0;
+      @(negedge clk[n]);
+      while (!bus.rvalid && count++ < 1000) @(negedge clk[n]);
       if (!bus.rvalid) error($sformatf("node %0d: read at reset release never answered", n));
       else if (bus.rresp != read_resp || (read_resp == RespOkay && bus.rdata !== read_value))
         error($sformatf(
@@ -225,22 +228,27 @@ task automatic access_at_release(int n, logic [15:0] read_addr, logic [1:0] read
             bus.rdata,
             bus.rresp
         );
-      bus.req.rready <= 1'b0;
+      @(posedge clk[n]);
+      #0.001;
+      bus.req.rready = 1'b0;
     end
     begin
       int aw;
-      int w;
+      bit aw_take;
+      bit w_take;
       aw = 0;
-      w  = 0;
-      while ((bus.awvalid || bus.wvalid) && aw < 1000) begin
-        @(posedge clk[n]);
+      while ((bus.req.awvalid || bus.req.wvalid) && aw < 1000) begin
         aw++;
-        if (bus.awready) bus.req.awvalid <= 1'b0;
-        if (bus.wready) bus.req.wvalid <= 1'b0;
+        aw_take = bus.req.awvalid && bus.awready;
+        w_take  = bus.req.wvalid && bus.wready;
+        @(posedge clk[n]);
         #0.001;
+        if (aw_take) bus.req.awvalid = 1'b0;
+        if (w_take) bus.req.wvalid = 1'b0;
+        @(negedge clk[n]);
       end
-      w = 0;
-      do @(posedge clk[n]); while (!bus.bvalid && w++ < 1000);
+      aw = 0;
+      while (!bus.bvalid && aw++ < 1000) @(negedge clk[n]);
       if (!bus.bvalid) error($sformatf("node %0d: write at reset release never answered", n));
       else if (bus.bresp != write_resp)
         error($sformatf(
@@ -253,7 +261,9 @@ task automatic access_at_release(int n, logic [15:0] read_addr, logic [1:0] read
             write_addr,
             bus.bresp
         );
-      bus.req.bready <= 1'b0;
+      @(posedge clk[n]);
+      #0.001;
+      bus.req.bready = 1'b0;
     end
   join
   @(posedge clk[n]);
