@@ -779,8 +779,9 @@ specified.
 
 These rules join the check when their parts are built:
 
-* For the guardian, the window margin is smaller than D and covers the CDC
-  latency, the offset correction limit and the residual drift within a cycle.
+* For the guardian, the margin and tolerance rules of `Bus guardian`_
+  (section Configuration), which need the cluster's precision and oscillator
+  spread and so stay with you.
 
 Dynamic segment
 ===============
@@ -1355,15 +1356,47 @@ Configuration
 
 Arming checks that m < D x T and, when any slot from 1 to 1,023 is marked
 shadow on either channel, that t >= D x T + 2 x m (see *Stanger-TTCC
-interface*, GD_CTRL). The following rules are yours to keep, and the guardian
-does not check them:
+interface*, GD_CTRL). The guardian does not check the rules below, and you must
+keep them, or an armed guardian can cut a correct frame of its own node. All
+figures are in ticks. With U the engine's ut_per_mt, an engine figure of x
+microticks is x x T / U ticks, so let
 
-* m covers the CDC latency (5 ticks), the offset correction limit and the
-  drift within a cycle,
-* tol covers the offset correction limit, the cluster precision and the line
-  delay, and is smaller than C - N x S,
-* the segments add up to the cycle length as in `Configuration check`_, and
-  the guardian registers describe the same schedule as the engine's.
+* O be offset_limit (SYNC_LIMITS) in ticks,
+* R be the spread of the cluster's oscillators over one cycle in ticks, for
+  example 3,000 ppm of C when every oscillator is within 1,500 ppm,
+* P be the precision of the cluster in ticks,
+* E be the longest delay from the pins of any sender to this node's rxd_i in
+  ticks.
+
+The margin and the tolerance must then meet
+
+#. 7 + O + R <= m < D x T
+#. 7 + 2 x O + R + P + E <= tol < C - N x S
+
+The guardian runs every cycle at the length it measured for the cycle before,
+and that length holds the offset correction that the engine applied in its
+NIT. Within the static and dynamic segments a correct engine therefore leaves
+the guardian's schedule by at most one offset correction and one step of its
+rate correction, and a step is at most R because a rate reading is the drift of
+another correct node over one cycle. The 7 ticks are the latency of the cycle
+start (up to 5 ticks) and the 2 ticks by which bgen_n_o follows a window. Rule 1
+makes m cover this at both edges of the window. A cycle start adds the offset
+correction of its own cycle, so \|e\| <= 7 + 2 x O + R, and a sync frame of
+another correct node adds at most P and E to its deviation, so \|e - d\| stays
+within the left side of rule 2. The upper bounds keep the windows of adjacent
+slots apart and let a cycle start be checked before the next cycle begins.
+
+Since m must be smaller than D x T, D x T has to exceed 7 + O + R, which can
+ask for a larger D than D = Q + d + 1 of `Action point and window offset`_
+does. For example, at 10 Mbit/s (T = U = 80) with a cycle of 250 MT, 8
+static slots of 30 MT, D = 4 MT, a NIT of 10 MT, offset_limit 160, oscillators
+within 1,500 ppm (R = 60), a precision of 1 us (P = 80) and E up to 20, a margin
+of 240 and a tolerance of 520 keep both rules (227 <= 240 < 320 and
+487 <= 520 < 800). An offset_limit of 320 (4 MT) would need m >= 387 and so
+D >= 5 MT, which does not fit 8 such slots into 250 MT.
+
+The segments must add up to the cycle length as in `Configuration check`_,
+and the guardian registers must describe the same schedule as the engine's.
 
 Resets
 ------
