@@ -1281,8 +1281,12 @@ between cycle starts. The time base then runs at the cluster's rate before
 the engine's first cycle start, even when the engine's oscillator differs
 from it. A frame decoded before a rate has been learned
 becomes a candidate too, and the time base carries it at one microtick per
-tick until the rate is known, so its prediction is off by the guardian's own
-drift over that time. The candidate lapses when p passes C + tol.
+tick until the rate is known. The guardian then steps the ticks counted so far
+(from the candidate's edge) again at the learned rate, one a tick, and adds or
+drops the microticks by which the two counts differ, so that once this replay
+has ended the candidate's prediction no longer holds the guardian's own drift.
+A new candidate or an accepted start ends the replay. The candidate lapses when
+p passes C + tol.
 
 Cycle start check
 -----------------
@@ -1397,6 +1401,24 @@ D >= 5 MT, which does not fit 8 such slots into 250 MT.
 
 The segments must add up to the cycle length as in `Configuration check`_,
 and the guardian registers must describe the same schedule as the engine's.
+
+Limits
+------
+
+Without bus evidence the guardian has only its own prediction, and it learns
+the rate from the engine's starts. In a cycle in which it keeps no deviation,
+a faulty engine can therefore start up to tol away from the prediction, and
+because the next prediction runs at the rate measured over that cycle, it can
+do so again in every such cycle and move its windows by up to tol per cycle.
+The guardian does not bound this more tightly, because a correct sync node
+that hears no other sync node changes its cycle length legally as well (its
+rate damping moves the rate correction toward zero every double cycle). From
+the first cycle with a sync frame of another node the bus checks the starts
+again.
+
+A two-faced sync node that shows this guardian frames shifted the same way as
+a faulty engine's starts gives deviations that agree with the engine, so the
+two together can drag the windows by up to twice tol.
 
 Resets
 ------

@@ -82,6 +82,7 @@ module stg_guardian_time
   logic [TickW+1:0] sum;
   logic [TickW+1:0] den_ext;
   logic [TickW+1:0] den_twice;
+  logic [1:0] rate_inc;
   logic [1:0] inc;
 
   assign den_ext = {2'b00, den_q};
@@ -90,13 +91,13 @@ module stg_guardian_time
 
   always_comb begin
     if (!rate_known_q) begin
-      inc = 2'd1;
+      rate_inc = 2'd1;
     end else if (sum >= den_twice) begin
-      inc = 2'd2;
+      rate_inc = 2'd2;
     end else if (sum >= den_ext) begin
-      inc = 2'd1;
+      rate_inc = 2'd1;
     end else begin
-      inc = 2'd0;
+      rate_inc = 2'd0;
     end
   end
 
@@ -153,9 +154,9 @@ module stg_guardian_time
       // Step the accumulator, cleared with every cycle start
       if (restart_i || cycle_ok || !rate_known_q || (rate_mark_i && rate_ok && !cycle_rate_q)) begin
         acc_q <= '0;
-      end else if (inc == 2'd2) begin
+      end else if (rate_inc == 2'd2) begin
         acc_q <= sum - den_twice;
-      end else if (inc == 2'd1) begin
+      end else if (rate_inc == 2'd1) begin
         acc_q <= sum - den_ext;
       end else begin
         acc_q <= sum;
@@ -264,6 +265,92 @@ module stg_guardian_time
     end
   end
 
+  // Replay the ticks that ran before the rate was known
+  // A candidate loaded before the first rate interval is carried at one microtick per tick. Once
+  // the rate is learned, those ticks are stepped again through a second accumulator at the
+  // learned ratio, one a tick, and each microtick it finds too many or too few is dropped from or
+  // added to the running count. The replay takes as long as the time it corrects.
+  logic [TickW-1:0] unmeasured_q;
+  logic [TickW-1:0] replay_q;
+  logic signed [TickW+2:0] replay_acc_q;
+  logic signed [TickW+2:0] replay_sum;
+  logic signed [TickW+2:0] replay_den;
+  logic signed [1:0] slip_q;
+  logic signed [1:0] slip_found;
+  logic rate_learn;
+  logic replay_cancel;
+  logic slip_add;
+  logic slip_drop;
+
+  assign rate_learn = rate_mark_i && rate_ok && !rate_known_q;
+  assign replay_cancel = load_i || restart_i || stop_i || !armed_i;
+  assign replay_den = $signed({3'b000, den_q});
+  assign replay_sum = replay_acc_q + $signed({3'b000, num_q}) - replay_den;
+
+  always_comb begin
+    if (replay_q == '0) begin
+      slip_found = 2'sd0;
+    end else if (replay_sum >= replay_den) begin
+      slip_found = 2'sd1;
+    end else if (replay_sum <= -replay_den) begin
+      slip_found = -2'sd1;
+    end else begin
+      slip_found = 2'sd0;
+    end
+  end
+
+  assign slip_add  = (slip_q > 2'sd0) && (rate_inc != 2'd2);
+  assign slip_drop = (slip_q < 2'sd0) && (rate_inc != 2'd0);
+
+  always_comb begin
+    inc = rate_inc;
+    if (slip_add) begin
+      inc = rate_inc + 2'd1;
+    end else if (slip_drop) begin
+      inc = rate_inc - 2'd1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      unmeasured_q <= '0;
+      replay_q     <= '0;
+      replay_acc_q <= '0;
+      slip_q       <= '0;
+    end else begin
+      // Count the ticks carried without a rate
+      if (replay_cancel && rate_known_q) begin
+        unmeasured_q <= '0;
+      end else if (load_i) begin
+        unmeasured_q <= TickW'(age_q[load_ch_i]) + TickW'(1);
+      end else if (!rate_known_q && running_q && unmeasured_q != TickMax) begin
+        unmeasured_q <= unmeasured_q + 1'b1;
+      end
+
+      // Replay them at the learned ratio
+      if (replay_cancel) begin
+        replay_q     <= '0;
+        replay_acc_q <= '0;
+        slip_q       <= '0;
+      end else begin
+        if (rate_learn) begin
+          replay_q     <= running_q ? unmeasured_q : '0;
+          replay_acc_q <= '0;
+        end else if (replay_q != '0) begin
+          replay_q <= replay_q - 1'b1;
+          if (slip_found > 2'sd0) begin
+            replay_acc_q <= replay_sum - replay_den;
+          end else if (slip_found < 2'sd0) begin
+            replay_acc_q <= replay_sum + replay_den;
+          end else begin
+            replay_acc_q <= replay_sum;
+          end
+        end
+        slip_q <= slip_q + slip_found - (slip_add ? 2'sd1 : 2'sd0) + (slip_drop ? 2'sd1 : 2'sd0);
+      end
+    end
+  end
+
   // Note where each frame's edge fell
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
@@ -345,5 +432,6 @@ module stg_guardian_time
   `STG_ASSERT(accumulator_below_denominator, !rate_known_q || acc_q < den_ext)
   `STG_ASSERT(slot_in_range, running_q && in_static_q |-> slot_q != '0)
   `STG_ASSERT(one_control, $onehot0({restart_i, load_i}))
+  `STG_ASSERT(slip_bounded, slip_q != -2'sd2)
 
 endmodule

@@ -892,6 +892,7 @@ module tb_guardian;
   int babble_channel;
   int provisional_cycles = 4;
   int remote_key_slot;
+  int partial_startup_cycle;
 
   // The two-faced node and the faulty engine walk early together by half the tolerance a cycle
   function automatic realtime follow_shift(int k);
@@ -917,11 +918,15 @@ module tb_guardian;
       "shadow_faulty", "shadow_healthy": begin
         if (cfg.perm[ch][s] == PermShadow && in_list(k, shadow_master_silent)) m.send = 1'b0;
       end
-      "walk_no_sync": begin
+      "walk_no_sync", "no_sync": begin
         if (slot_sync[s] && k >= fault_cycle - 1) m.send = 1'b0;
       end
       "coldstart": begin
         m.startup = s == remote_key_slot;
+        if (k < provisional_cycles && s != remote_key_slot) m.send = 1'b0;
+      end
+      "partial_check": begin
+        m.startup = s == remote_key_slot && k == partial_startup_cycle;
         if (k < provisional_cycles && s != remote_key_slot) m.send = 1'b0;
       end
       default: ;
@@ -981,10 +986,10 @@ module tb_guardian;
           p.frames = 2'b00;
         end
       end
-      "coldstart", "self_start": begin
+      "coldstart", "self_start", "partial_check": begin
         p.key_only = k < provisional_cycles;
         p.startup = test_name == "coldstart";
-        if (test_name == "self_start") p.pass = k < provisional_cycles ? 2'b11 : 2'b00;
+        if (test_name != "coldstart") p.pass = k < provisional_cycles ? 2'b11 : 2'b00;
       end
       default: ;
     endcase
@@ -1499,17 +1504,19 @@ module tb_guardian;
     realtime listen_ns;
     realtime cas_time;
     bit leader;
+    bit partial;
     leader = test_name == "coldstart";
+    partial = test_name == "partial_check";
     random_cfg(cfg, rate_sel, target_mt);
     cfg.key_slot = cfg.static_slots * 85 / 100;
     if (cfg.key_slot < 2) cfg.key_slot = 2;
     setup_own(10);
     start_clocks();
-    setup_remote(leader ? 3 : 0, leader ? 50 : 0);
+    setup_remote(leader || partial ? 3 : 0, leader || partial ? 50 : 0);
     remote_key_slot = -1;
     for (int s = 1; s <= cfg.static_slots; s++)
       if (slot_sync[s] && remote_key_slot < 0) remote_key_slot = s;
-    if (!leader) for (int s = 1; s <= MaxSlots; s++) slot_node[s] = -1;
+    if (!leader && !partial) for (int s = 1; s <= MaxSlots; s++) slot_node[s] = -1;
     own_words[cfg.key_slot] = max_payload(cfg, 0);
     key_sync = 1'b1;
     t0 = 0.0;
@@ -1531,8 +1538,11 @@ module tb_guardian;
     unchecked_start = t0;
     startup_allowed = 1'b0;
     schedule_known = 1'b1;
-    remote_first_cycle = leader ? 2 : total + 10;
-    remote_last_cycle = total;
+    remote_first_cycle = leader || partial ? 2 : total + 10;
+    remote_last_cycle = partial ? provisional_cycles - 1 : total;
+    if (partial)
+      $display("startup frames of slot %0d in cycle %0d only, sync frames in cycles 2 and 3",
+               remote_key_slot, partial_startup_cycle);
     for (int k = 0; k <= total; k++) begin
       if (k < provisional_cycles) window_mode[k] = ModeKey;
       else window_mode[k] = leader ? ModeAll : ModeNone;
@@ -1902,6 +1912,129 @@ module tb_guardian;
     if (w != 0) fail($sformatf("slot table word 127 0x%08h after reset", w));
   endtask
 
+  // Wait for the response to the request on rbus_req, and drop the request with it
+  task automatic rbus_finish(output logic [31:0] rdata, output bit err, output bit answered,
+                             input int limit);
+    int waited;
+    answered = 1'b0;
+    rdata = '0;
+    err = 1'b0;
+    for (waited = 0; waited < limit; waited++) begin
+      @(negedge clk);
+      if (rbus_rsp.valid) begin
+        answered = 1'b1;
+        rdata = rbus_rsp.rdata;
+        err = rbus_rsp.err;
+        break;
+      end
+    end
+    @(posedge clk);
+    rbus_req <= '0;
+  endtask
+
+  // Reset one domain at every phase of an access in flight, then access at once
+  task automatic test_reset_sweep();
+    logic [31:0] w;
+    logic [31:0] rdata;
+    logic [31:0] value;
+    bit err;
+    bit answered;
+    bit early;
+    int hold;
+    int lead;
+    int tries;
+    bit engine_side;
+    random_cfg(cfg, rate_sel, target_mt);
+    setup_own(10);
+    start_clocks();
+    program_cfg();
+    for (int round = 0; round < 2 * cycles; round++) begin
+      engine_side = round < cycles;
+      lead = round % cycles;
+      hold = 2 + $urandom % 24;
+      value = 32'($urandom) & 32'h0000_FFFF;
+
+      // Start a read and reset one domain while it is in flight
+      @(negedge clk);
+      rbus_req.valid = 1'b1;
+      rbus_req.write = 1'b0;
+      rbus_req.addr  = RegGdLineCfg;
+      rbus_req.wdata = '0;
+      rbus_req.wstrb = 4'hF;
+      early = 1'b0;
+      for (int i = 0; i < lead; i++) begin
+        @(negedge clk);
+        if (rbus_rsp.valid) early = 1'b1;
+        if (early) break;
+      end
+      if (early) begin
+        checks++;
+        if (rbus_rsp.err || rbus_rsp.rdata != line_word(cfg))
+          fail($sformatf("round %0d: GD_LINE_CFG read answered %s 0x%08h before the reset", round,
+                         rbus_rsp.err ? "SLVERR" : "OKAY", rbus_rsp.rdata));
+        @(posedge clk);
+        rbus_req <= '0;
+        @(negedge clk);
+      end
+      #(real'($urandom % 11) + 0.5);
+      if (engine_side) begin
+        $display("[%0.3f us] round %0d: clk_i reset %0d cycles into a read, held %0d cycles",
+                 now_us(), round, lead, hold);
+        rst_n = 1'b0;
+        rbus_req = '0;
+        repeat (hold) @(negedge clk);
+        rst_n = 1'b1;
+
+        // Write in the first cycle after the release, then read both registers back
+        rbus_req.valid = 1'b1;
+        rbus_req.write = 1'b1;
+        rbus_req.addr  = RegGdRateCfg;
+        rbus_req.wdata = value;
+        rbus_req.wstrb = 4'hF;
+        rbus_finish(rdata, err, answered, 400);
+        checks++;
+        if (!answered) fail($sformatf("round %0d: no answer to the first write after the reset", round));
+        else if (err) fail($sformatf("round %0d: first write after the clk_i reset answered SLVERR", round));
+        reg_read(RegGdRateCfg, w);
+        if (w != value) fail($sformatf("round %0d: GD_RATE_CFG 0x%08h, expected 0x%08h", round, w, value));
+        reg_read(RegGdLineCfg, w);
+        if (w != line_word(cfg))
+          fail($sformatf("round %0d: GD_LINE_CFG 0x%08h, expected 0x%08h", round, w, line_word(cfg)));
+      end else begin
+        $display("[%0.3f us] round %0d: bg_clk_i reset %0d cycles into a read, held %0d cycles",
+                 now_us(), round, lead, hold);
+        bg_rst_n = 1'b0;
+        if (!early) begin
+          rbus_finish(rdata, err, answered, 400);
+          checks++;
+          if (!answered)
+            fail($sformatf("round %0d: no answer to the read in the bg_clk_i reset", round));
+          else if (!err && rdata != line_word(cfg))
+            fail($sformatf("round %0d: read in the bg_clk_i reset answered OKAY with 0x%08h",
+                           round, rdata));
+        end
+        reg_read(RegGdStatus, w, 1'b1);
+        repeat (hold) @(negedge bg_clk);
+        bg_rst_n = 1'b1;
+
+        // Access at once, SLVERR until the release is seen, then the reset values
+        @(negedge clk);
+        tries = 0;
+        do begin
+          reg_access(1'b1, RegGdRateCfg, value, rdata, err);
+          tries++;
+        end while (err && tries < 20);
+        checks++;
+        if (err) fail($sformatf("round %0d: SLVERR 20 accesses after the bg_clk_i release", round));
+        reg_read(RegGdRateCfg, w);
+        if (w != value) fail($sformatf("round %0d: GD_RATE_CFG 0x%08h, expected 0x%08h", round, w, value));
+        reg_read(RegGdLineCfg, w);
+        if (w != 32'h0) fail($sformatf("round %0d: GD_LINE_CFG 0x%08h after the reset", round, w));
+        program_cfg();
+      end
+    end
+  endtask
+
   // Frame builder against the worked example of the wire format
   task automatic test_selftest();
     stg_dv_pkg::header_t h;
@@ -1947,6 +2080,7 @@ module tb_guardian;
     if (!$value$plusargs("late_start=%d", late_start)) late_start = 0;
     if (!$value$plusargs("listen_mt=%d", listen_override)) listen_override = 0;
     if (!$value$plusargs("config_delay_ns=%f", config_delay)) config_delay = 0.0;
+    if (!$value$plusargs("startup_cycle=%d", partial_startup_cycle)) partial_startup_cycle = 2;
     void'($urandom(seed));
     fault_cycle = -1;
     $display("tb_guardian: test %s, seed %0d, rate %0d", test_name, seed, rate_sel);
@@ -1954,13 +2088,13 @@ module tb_guardian;
 
     case (test_name)
       "selftest": test_selftest();
-      "random": test_random();
+      "random", "no_sync": test_random();
       "drift", "drift_engine": test_drift();
       "withhold", "early", "random_start", "forged", "walk_no_sync": test_faulty();
       "evidence", "two_faced_follow": test_evidence();
       "shadow_faulty", "shadow_healthy": test_shadow();
       "startup_window": test_startup_window();
-      "coldstart", "self_start": test_coldstart();
+      "coldstart", "self_start", "partial_check": test_coldstart();
       "babble": test_babble();
       "stuck": test_stuck();
       "reset_guardian": test_reset_guardian();
@@ -1969,6 +2103,7 @@ module tb_guardian;
       "rate_refused": test_rate_refused();
       "stuck_startup": test_stuck_startup();
       "reset_access": test_reset_access();
+      "reset_sweep": test_reset_sweep();
       default: fail({"unknown test ", test_name});
     endcase
 
