@@ -72,12 +72,14 @@ name them, and says planned where none exists yet. *Stanger-TTCC verification* d
        correct frames or opens into the next node's slot.
      - High
      - The guardian measures each accepted cycle in its own ticks and drives
-       its macrotick from a DDA. The configuration check keeps the margin
-       below D and above CDC latency, offset limit and residual drift.
+       its macrotick from a DDA. A candidate carried before the rate is known
+       is stepped again at the learned rate. The configuration rules of the
+       guardian size the margin and tolerance from the CDC latency, the
+       offset limit, the oscillator spread, the precision and the line delay.
      - Unit testbench guardian, tests drift_fast_1ms, drift_slow_1ms,
-       drift_engine_1ms, drift_engine_16ms, drift_fast_16ms_int2 and
-       drift_slow_16ms_int2, with the guardian at +-1,500 ppm against the
-       cluster. drift_fast_16ms and drift_slow_16ms are known failures.
+       drift_fast_16ms, drift_slow_16ms, drift_engine_1ms, drift_engine_16ms,
+       drift_fast_16ms_int2 and drift_slow_16ms_int2, with the guardian at
+       +-1,500 ppm against the cluster.
        Cluster tests guardian_stuck, guardian_babble and guardian_reset_bg with
        every guardian armed. Planned: the precision and restart targets with
        every guardian armed.
@@ -158,7 +160,11 @@ name them, and says planned where none exists yet. *Stanger-TTCC verification* d
        timeout.
      - Unit testbench guardian, tests sr1_withhold, sr1_early and sr1_random.
        sr1_walk_no_sync is a known failure: with no sync frame in a cycle, a
-       start just inside the tolerance is accepted every cycle. Planned: a
+       start just inside the tolerance is accepted every cycle. This is kept
+       as a limit of the specification, because a correct lone sync node
+       changes its cycle length through rate damping as well. Tests
+       no_sync_correct and no_sync_correct_5m check that a correct engine
+       stays synchronized without sync frames. Planned: a
        top-level test with a withheld and a shifted cycle start during
        traffic.
    * - SR-2
@@ -239,7 +245,10 @@ name them, and says planned where none exists yet. *Stanger-TTCC verification* d
        frame from another node in cycles 2 and 3. Otherwise it blocks, and
        grants no startup window or unchecked start until the channels have
        been idle for twice the listen timeout.
-     - Unit testbench guardian, test tr2_self_start. Planned: top-level test
+     - Unit testbench guardian, tests tr2_self_start, and
+       tr2_startup_cycle2_only and tr2_startup_cycle3_only, in which another
+       node's startup frame comes in only one of the two check cycles and the
+       guardian blocks. Planned: top-level test
        of a faulty engine that starts alone before the others, after which the
        good nodes reach normal operation.
    * - TR-3
