@@ -150,7 +150,9 @@ module stg_guardian
   logic rsp_dst_valid;
   logic [RspW-1:0] rsp_dst_data;
 
-  assign req_src_valid = (bridge_q == BridgeIdle) && rbus_req_i.valid && bridge_up;
+  // Launch a request only when it is not answered SLVERR at once, or the guardian would later
+  // execute an access that was refused and answer it in place of the next one
+  assign req_src_valid = (bridge_q == BridgeIdle) && rbus_req_i.valid && bridge_up && bg_up;
 
   stg_cdc_handshake #(
       .Width(ReqW)
@@ -458,6 +460,7 @@ module stg_guardian
   `STG_ASSERT(response_once, rbus_rsp_o.valid |=> !rbus_rsp_o.valid)
   `STG_ASSERT(response_to_request, rbus_rsp_o.valid |-> rbus_req_i.valid)
   `STG_ASSERT(request_held, rbus_req_i.valid && !rbus_rsp_o.valid |=> rbus_req_i.valid)
+  `STG_ASSERT(launch_only_waited, req_src_valid && req_src_ready |=> bridge_q == BridgeWait)
   // Check the enables in reset, evaluated also while reset is low
   `STG_ASSERT_CLK(enables_high_in_reset, bg_clk_i, 1'b1, !bg_rst_n ##1 !bg_rst_n |-> bgen_n_o == '1)
 
