@@ -198,71 +198,62 @@ task automatic access_at_release(int n, logic [15:0] read_addr, logic [1:0] read
   bus.req.wvalid  = 1'b1;
   bus.req.wdata   = write_value;
   bus.req.wstrb   = 4'hF;
-  // Sample every handshake at the falling edge, where the port's outputs are settled, and drop
-  // the valid or ready after the rising edge that completes it. Sampling just after the rising
-  // edge races the port's flops and can leave a valid up for a second transfer.
   fork
     begin
-      logic [31:0] rdata;
-      logic [ 1:0] rresp;
       count = 0;
       do begin
-        @(negedge clk[n]);
+        @(posedge clk[n]);
         count++;
       end while (!bus.arready && count < 1000);
-      @(posedge clk[n]);
       bus.req.arvalid <= 1'b0;
-      do @(negedge clk[n]); while (!bus.rvalid && count++ < 1000);
-      rdata = bus.rdata;
-      rresp = bus.rresp;
-      @(posedge clk[n]);
-      bus.req.rready <= 1'b0;
-      if (count >= 1000) error($sformatf("node %0d: read at reset release never answered", n));
-      else if (rresp != read_resp || (read_resp == RespOkay && rdata !== read_value))
+      do @(posedge clk[n]); while (!bus.rvalid && count++ < 1000);
+      if (!bus.rvalid) error($sformatf("node %0d: read at reset release never answered", n));
+      else if (bus.rresp != read_resp || (read_resp == RespOkay && bus.rdata !== read_value))
         error($sformatf(
-              "node %0d: read %04h at reset release gave %08h resp %0d", n, read_addr, rdata, rresp));
+              "node %0d: read %04h at reset release gave %08h resp %0d",
+              n,
+              read_addr,
+              bus.rdata,
+              bus.rresp
+              ));
       else
         $display(
             "%t node %0d: read %04h in the first cycle after reset: %08h resp %0d",
             $realtime,
             n,
             read_addr,
-            rdata,
-            rresp
+            bus.rdata,
+            bus.rresp
         );
+      bus.req.rready <= 1'b0;
     end
     begin
-      bit aw_take;
-      bit w_take;
-      logic [1:0] bresp;
       int aw;
       int w;
       aw = 0;
+      w  = 0;
       while ((bus.awvalid || bus.wvalid) && aw < 1000) begin
-        @(negedge clk[n]);
-        aw++;
-        aw_take = bus.awvalid && bus.awready;
-        w_take  = bus.wvalid && bus.wready;
         @(posedge clk[n]);
-        if (aw_take) bus.req.awvalid <= 1'b0;
-        if (w_take) bus.req.wvalid <= 1'b0;
+        aw++;
+        if (bus.awready) bus.req.awvalid <= 1'b0;
+        if (bus.wready) bus.req.wvalid <= 1'b0;
+        #0.001;
       end
       w = 0;
-      do @(negedge clk[n]); while (!bus.bvalid && w++ < 1000);
-      bresp = bus.bresp;
-      @(posedge clk[n]);
-      bus.req.bready <= 1'b0;
-      if (w >= 1000) error($sformatf("node %0d: write at reset release never answered", n));
-      else if (bresp != write_resp)
-        error($sformatf("node %0d: write %04h at reset release gave resp %0d", n, write_addr, bresp));
+      do @(posedge clk[n]); while (!bus.bvalid && w++ < 1000);
+      if (!bus.bvalid) error($sformatf("node %0d: write at reset release never answered", n));
+      else if (bus.bresp != write_resp)
+        error($sformatf(
+              "node %0d: write %04h at reset release gave resp %0d", n, write_addr, bus.bresp));
       else
         $display(
             "%t node %0d: write %04h in the first cycle after reset: resp %0d",
             $realtime,
             n,
             write_addr,
-            bresp
+            bus.bresp
         );
+      bus.req.bready <= 1'b0;
     end
   join
   @(posedge clk[n]);
