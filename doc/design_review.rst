@@ -79,7 +79,8 @@ name them, and says planned where none exists yet. *Stanger-TTCC verification* d
        drift_slow_16ms_int2, with the guardian at +-1,500 ppm against the
        cluster. drift_fast_16ms and drift_slow_16ms are known failures.
        Cluster tests guardian_stuck, guardian_babble and guardian_reset_bg with
-       every guardian armed. Planned: the precision and restart targets with
+       every guardian armed. Cluster tests precision_armed and
+       restart_before_cas_armed to restart_cycle2_armed, the targets with
        every guardian armed.
    * - DR-06
      - An unsynchronized guardian grants a CAS-long window every cycle, so a
@@ -145,8 +146,13 @@ name them, and says planned where none exists yet. *Stanger-TTCC verification* d
      - Unit testbench clock_sync, test directed, in which 3 readings raise
        the flag and no failure. Cluster tests restart_before_cas (the restart
        target with exactly 3 live sync nodes, continued for 20 cycles in
-       normal operation) and three_sync (three of six sync nodes crashed, 20
-       cycles).
+       normal operation) and three_sync (three live sync nodes in a
+       six-sync-node configuration for 20 cycles: every correction flagged
+       with 3 readings, ERROR_FLAGS few_readings set, correction_failed and
+       ERROR_COUNT clear, every node NORMAL_ACTIVE, and over 17 cycles every
+       offset correction within the three readings and no clamp).
+       restart_before_cas_armed repeats the restart case with every guardian
+       armed.
    * - SR-1
      - A faulty engine withholds its cycle start until the guardian drops to
        unsynchronized, then sends one shifted by a few slots, which the
@@ -158,9 +164,10 @@ name them, and says planned where none exists yet. *Stanger-TTCC verification* d
        timeout.
      - Unit testbench guardian, tests sr1_withhold, sr1_early and sr1_random.
        sr1_walk_no_sync is a known failure: with no sync frame in a cycle, a
-       start just inside the tolerance is accepted every cycle. Planned: a
-       top-level test with a withheld and a shifted cycle start during
-       traffic.
+       start just inside the tolerance is accepted every cycle. Cluster test
+       guardian_sr1, in which a node's clk_i is held for 250 MT in traffic, so
+       that its engine withholds a cycle start and then runs 250 MT late onto
+       another node's slot, with every guardian armed.
    * - SR-2
      - One disturbed cycle sends every node passive. Passive nodes send
        nothing, so no node receives a frame again and the cluster stays
@@ -227,7 +234,8 @@ name them, and says planned where none exists yet. *Stanger-TTCC verification* d
      - Unit testbench guardian, tests tr1_coldstart_1ms, tr1_coldstart_1ms_rev,
        tr1_coldstart_16ms, tr1_coldstart_16ms_rev and
        tr1_coldstart_slow_config, with guardian and engine at opposite ppm
-       extremes. Planned: the cluster restart tests with every guardian armed.
+       extremes. Cluster tests restart_before_cas_armed to
+       restart_cycle2_armed, with every guardian armed.
    * - TR-2
      - A faulty engine whose guardian reaches its listen timeout first gets an
        unchecked cycle start, then sends non-startup frames in its key slot
@@ -239,9 +247,11 @@ name them, and says planned where none exists yet. *Stanger-TTCC verification* d
        frame from another node in cycles 2 and 3. Otherwise it blocks, and
        grants no startup window or unchecked start until the channels have
        been idle for twice the listen timeout.
-     - Unit testbench guardian, test tr2_self_start. Planned: top-level test
-       of a faulty engine that starts alone before the others, after which the
-       good nodes reach normal operation.
+     - Unit testbench guardian, test tr2_self_start. Cluster test
+       guardian_tr2, in which a node planned as a plain node runs its engine
+       as a coldstart node with a short listen timeout, alone before the
+       others, and forges frames in its spare slot: its guardian blocks after
+       the provisional run, and the good nodes reach normal operation.
    * - TR-3
      - The guardian's bus estimate trusts the last decoded frame. A shadow
        frame 4 us late puts every guardian's estimate 4 us off, every engine
@@ -257,8 +267,9 @@ name them, and says planned where none exists yet. *Stanger-TTCC verification* d
        prediction alone when it has none. A frame whose slot ID differs from
        the guardian's slot count is a violation.
      - Unit testbench guardian, tests tr3_forged, tr3_evidence and
-       tr3_two_faced_follow. Planned: the precision test with its two-faced
-       sync node and a shadow takeover test, each with every guardian armed.
+       tr3_two_faced_follow. Cluster test precision_armed, with its two-faced
+       sync node and every guardian armed. Planned: a shadow takeover test
+       with every guardian armed.
    * - TR-4
      - A 1 us noise burst on one node's receiver in an empty minislot makes
        it count a frame and end the dynamic slot a minislot late, so it sends

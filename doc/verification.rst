@@ -436,7 +436,9 @@ Slot table      Owner for the key slot and the slot of every static transmit
 Dynamic permit  Set when the node has a transmit buffer in the dynamic segment
 Rate bound      Twice the largest oscillator offset of the cluster plus 100 ppm
 Margin          5 ticks of CDC latency, the offset correction limit, and the
-                drift of one cycle at the rate bound, plus 2 ticks
+                drift of one cycle at the rate bound, plus 2 ticks. The armed
+                target tests and guardian_sr1 and guardian_tr2 add 80 ticks,
+                the 1 us precision
 Tolerance       5 ticks, the offset correction limit, the drift of one cycle,
                 80 ticks of precision and the longest line delay to the node
 Listen timeout  The engine's listen timeout
@@ -558,8 +560,18 @@ restart_cycle0           Restart with the leader's reset held after its first st
 restart_cycle2           Restart with the leader's clocks stopped in cycle 2, while the others
                          join
 three_sync               Six sync nodes configured, three crash in normal operation: 20 cycles
-                         of corrections flagged as few readings, none failed, all live nodes
-                         active
+                         of corrections flagged as few readings, none failed, few_readings set
+                         in ERROR_FLAGS, all live nodes active. Over 17 of those cycles every
+                         offset correction lies within the three readings and no correction
+                         is clamped, and the live cycle starts stay within 1 us
+precision_armed          The precision case with every guardian armed, empty payloads, D of
+                         5 MT and an offset correction limit of 240 uT
+restart_before_cas_armed The restart case before the CAS with every guardian armed and D of
+                         9 MT
+restart_after_cas_armed  The restart case after the CAS with every guardian armed
+restart_cycle0_armed     The restart case after the first startup frame with every guardian
+                         armed
+restart_cycle2_armed     The restart case in cycle 2 with every guardian armed
 collision                Two coldstart nodes started together and blinded to the line around
                          the end of their listen timeout, as by a long wire, send their CAS at
                          once: the lower key slot leads from cycle 0 and the other joins from
@@ -569,6 +581,19 @@ stuck_from_start         Channel A held low from before the reset release: start
 stuck_mid                Channel B held low for 8 cycles of normal operation and released: no
                          node leaves normal operation, status and delivery against the model
 ======================== ======================================================================
+
+The armed variants run the same seeds as the unarmed ones, with the guardian
+of every node programmed and armed before RUN and the transceivers gated by
+bgen_n_o. The guardian window of a slot opens D x T - m after the slot
+start, so the margin m must be smaller than D x T (T is 80 ticks). Here m
+covers 5 ticks of CDC latency, the offset correction limit, the drift of one
+cycle at the rate bound of 3,100 ppm, 80 ticks of precision and 2 ticks. In
+cycles of 250 us the drift term is 63 ticks, so D of 5 MT (400 ticks) holds
+the margin only with an offset correction limit of at most 249 uT, and eight
+static slots of 2D plus the frame fit the cycle only with empty payloads. In
+cycles of 1 ms the drift term is 249 ticks, and D of 9 MT (720 ticks) holds
+the margin of 656 ticks with the offset correction limit of 320 uT. Both
+choices keep D = Q + d + 1 with Q of 1 MT.
 
 The cluster tests marked as known failures in their lists, and the reason
 for each, are listed in the README of the block. restart_cycle0 first missed
@@ -618,7 +643,35 @@ guardian_reset_bg        The bg_clk_i domain of one node reset alone in mid-cycl
                          and re-arms it the guardian returns to SYNC. From the reset until
                          one cycle after that, the receive checks accept any status and only
                          the driver monitor checks the wire
+guardian_sr1             The plain node's clk_i held for 250 MT in normal operation while its
+                         bg_clk_i runs on, in cycles of 338 MT, so that its engine withholds
+                         one cycle start and then runs its schedule 250 MT late, with its key
+                         slot frame on the action point of another node's slot. The engine
+                         must try to send late, its guardian must end in UNSYNC with at least
+                         one violation, the node must never drive outside its key slot window
+                         of the cluster schedule, no frame of it may reach the wire after the
+                         hold, no two nodes may drive at once, and every frame of the other
+                         nodes is delivered to each of them
+guardian_tr2             The plain node's engine configured as a coldstart node with a listen
+                         timeout of 0.3 cycles, its guardian with the cluster's, and started
+                         alone 5 cycles before the others. After each of its key slot frames
+                         the testbench drives a frame in its spare slot from its pads. At the
+                         end of the lone run its guardian must be BLOCKED, with at most 4 key
+                         slot frames on the wire. The good nodes must then reach normal
+                         operation, and no forged frame and no frame of the node outside its
+                         key slot may reach the wire before good nodes have sent startup
+                         frames in two consecutive cycles
 ======================== ======================================================================
+
+guardian_sr1 holds the engine's clock rather than forcing the cycle start
+that the guardian sees, because the held clock moves the engine's cycle
+start, its schedule and its transmissions together, as a faulty time base
+does, and needs no access inside the node. The late engine fails its clock
+correction and leaves NORMAL_ACTIVE after one or a few cycles, so it tries
+to send late only in those cycles. guardian_tr2 drives the forged frames at
+the pads, where the transceiver still gates them with bgen_n_o, because an
+engine that keeps to its configuration sends only startup frames before a
+cluster is formed. The guardian does not see these frames on txen_n_o.
 
 Membership and wakeup in the cluster
 ------------------------------------
@@ -882,8 +935,7 @@ Bus guardian
     A top-level test with guardian and engine oscillators at opposite ppm
     extremes and 1 ms and 16 ms cycles. A babbling engine behind an
     unsynchronized guardian in normal traffic and in startup, and a whole
-    wakeup pattern passing. A faulty engine that withholds or shifts its cycle
-    start against the guardian, during traffic.
+    wakeup pattern passing.
 
 Membership
     A faulty sender received by half the cluster and a partition by a star

@@ -413,6 +413,8 @@ module tb_top #(
       "guardian_stuck": test_guardian_stuck();
       "guardian_babble": test_guardian_babble();
       "guardian_reset_bg": test_guardian_reset_bg();
+      "guardian_sr1": test_guardian_sr1();
+      "guardian_tr2": test_guardian_tr2();
       "membership_agree": test_membership_agree();
       "membership_crash": test_membership_crash();
       "membership_passive": test_membership_passive();

@@ -224,3 +224,423 @@ task automatic test_guardian_babble();
            (fault_at - all_at) / 1.0e6);
   if (frames == 0) error("no frame was checked");
 endtask
+
+localparam int GuardianUnsync = 1;
+localparam int GuardianProvisional = 2;
+localparam int GuardianBlocked = 4;
+
+// Times at which a node's transceiver drove each channel
+realtime drive_from[MaxNodes][2][$];
+realtime drive_to[MaxNodes][2][$];
+
+// Times at which a test drove a forged frame from a node's pads
+realtime forged_from[$];
+realtime forged_to[$];
+
+// Record every interval in which a node drives a channel, for the rest of the test
+task automatic record_drives(int n);
+  fork
+    begin
+      logic [1:0] was;
+      was = 2'b00;
+      forever begin
+        @(driving[n]);
+        for (int ch = 0; ch < 2; ch++) begin
+          if (driving[n][ch] && !was[ch]) begin
+            drive_from[n][ch].push_back($realtime);
+            drive_to[n][ch].push_back(1.0e18);
+          end
+          if (!driving[n][ch] && was[ch]) drive_to[n][ch][drive_to[n][ch].size()-1] = $realtime;
+        end
+        was = driving[n];
+      end
+    end
+  join_none
+endtask
+
+// Read one node's guardian status and print it
+task automatic show_guardian(int n, string step, output logic [31:0] status);
+  host[n].read_ok(GdStatus, status);
+  $display("%t %s: node %0d GD_STATUS %08h (state %0d, stuck %b, babble %b, violations %0d)",
+           $realtime, step, n, status, status[2:0], status[9:8], status[11:10], status[31:16]);
+endtask
+
+// Start of static slot 1 of the cluster cycle that holds a time, from the transmit starts of the
+// good nodes at their pins. Returns 0 when no good node sent within a cycle before.
+function automatic bit cluster_slot_one(realtime at, output realtime start);
+  realtime best;
+  bit found;
+  found = 1'b0;
+  for (int n = 0; n < nodes; n++) begin
+    if (faulty[n]) continue;
+    for (int i = txen_fall[n][0].size() - 1; i >= 0; i--) begin
+      realtime t;
+      t = txen_fall[n][0][i];
+      if (t > at) continue;
+      if (at - t > real'(cycle_ns(0))) break;
+      t = t - clk_period_ns(n) -
+          real'((node_cfg[n].key_slot - 1) * node_cfg[n].slot_len + node_cfg[n].action_point) *
+          1000.0;
+      if (!found || t > best) best = t;
+      found = 1'b1;
+      break;
+    end
+  end
+  start = best;
+  return found;
+endfunction
+
+// SR-1: a node's engine runs its schedule late behind its armed guardian. Its clk_i oscillator
+// is held for the shift while bg_clk_i runs on. The engine first withholds its cycle start and
+// then resumes with its cycle start, its schedule and its transmissions all late by the shift,
+// which is the faulty engine of SR-1 seen only at the ports. The cycle length is chosen so that
+// the shifted key slot frame falls on another node's action point.
+task automatic test_guardian_sr1();
+  int frames;
+  int lengths;
+  int victim;
+  int shift_mt;
+  int cycle_mt;
+  int margin_ticks;
+  int attempts;
+  int outside;
+  int own_frames;
+  int tx_before;
+  logic [31:0] status;
+  logic [31:0] poc;
+  realtime all_at;
+  realtime stop_at;
+  realtime resume_at;
+  victim = 3;
+  if (!$value$plusargs("shift_mt=%d", shift_mt)) shift_mt = 250;
+  if (!$value$plusargs("cycle_mt=%d", cycle_mt)) cycle_mt = 338;
+  set_roles("ccsp");
+  spread_oscillators(500, 40);
+  guardian_precision_ticks = 80;
+  setup_cluster(4, cycle_mt, 8, 1'b1);
+  watchdog_cycles = longint'(120) * longint'(node_cfg[0].cycle_len) * 80;
+  for (int n = 0; n < nodes; n++) record_drives(n);
+  start_nodes(1'b1, 1'b1);
+  wait_live_normal(40.0 * real'(cycle_ns(0)), all_at);
+  check_drivers = 1'b1;
+  #(4.0 * real'(cycle_ns(0)));
+  check_guardians("before the fault", 2'b00);
+
+  // Stop the victim's clk_i just after its own frame, for the shift
+  tx_before = txen_fall[victim][0].size();
+  wait_tx_starts(victim, tx_before + 1);
+  #(real'(frame_mt(node_cfg[victim].static_payload, 1'b1, 5, rate) + 2) * 1000.0);
+  faulty[victim] = 1'b1;
+  crashed[victim] = 1'b1;
+  checked_apart[victim] = 1'b1;
+  model.normal[victim] = 1'b0;
+  for (int ch = 0; ch < 2; ch++) begin
+    dont_care_from[ch].push_back($realtime - 30_000.0);
+    dont_care_to[ch].push_back($realtime + 1000.0);
+  end
+  stop_at = $realtime;
+  tx_before = txen_fall[victim][0].size();
+  $display("%t guardian_sr1: node %0d clk_i held for %0d MT, bg_clk_i running", $realtime, victim,
+           shift_mt);
+  clk_hold[victim] = 1'b1;
+  #(real'(shift_mt) * 1000.0);
+  clk_hold[victim] = 1'b0;
+  resume_at = $realtime;
+  $display("%t guardian_sr1: node %0d clk_i running again, its schedule %0d MT late", $realtime,
+           victim, shift_mt);
+
+  // Read the victim's guardian once its first late frame is due, and again later
+  #(2.0 * real'(cycle_ns(0)));
+  show_guardian(victim, "after the first late frame", status);
+  host[victim].read_ok(RegPocStatus, poc);
+  $display("%t guardian_sr1: node %0d POC_STATUS %08h", $realtime, victim, poc);
+  #(8.0 * real'(cycle_ns(0)));
+  show_guardian(victim, "end of the test", status);
+  host[victim].read_ok(RegPocStatus, poc);
+  $display("%t guardian_sr1: node %0d POC_STATUS %08h", $realtime, victim, poc);
+  if (int'(status[2:0]) == GuardianSync || int'(status[2:0]) == GuardianProvisional ||
+      int'(status[2:0]) == GuardianUnarmed)
+    error($sformatf("node %0d guardian in state %0d behind a late engine, expected UNSYNC",
+                    victim, status[2:0]));
+  if (status[31:16] == 0) error("the late cycle starts counted no guardian violation");
+  check_guardians("end of the test", 2'b00, victim);
+  stop_services();
+
+  // The victim's engine must have tried to send late
+  attempts = 0;
+  for (int ch = 0; ch < 2; ch++)
+    foreach (txen_fall[victim][ch][i]) if (txen_fall[victim][ch][i] > resume_at) attempts++;
+  if (attempts == 0) error("the late engine never tried to send, SR-1 was not exercised");
+
+  // Every drive of the victim lies inside its key slot window of the cluster schedule
+  margin_ticks = 5 + node_cfg[victim].offset_limit + guardian_precision_ticks + 2 +
+      int'(longint'(node_cfg[victim].cycle_len) * 80 * guardian_rate_bound() / 1_000_000) + 1;
+  outside = 0;
+  own_frames = 0;
+  for (int ch = 0; ch < 2; ch++) begin
+    foreach (drive_from[victim][ch][i]) begin
+      realtime slot_one;
+      realtime open_ns;
+      realtime close_ns;
+      if (drive_from[victim][ch][i] < all_at) continue;
+      if (!cluster_slot_one(drive_from[victim][ch][i], slot_one)) begin
+        error($sformatf("no cluster cycle found for a drive of node %0d at %0t", victim,
+                        drive_from[victim][ch][i]));
+        continue;
+      end
+      open_ns = slot_one + real'((node_cfg[victim].key_slot - 1) * node_cfg[victim].slot_len +
+                                 node_cfg[victim].action_point) * 1000.0 -
+          real'(margin_ticks) * 12.5 - 1000.0;
+      close_ns = slot_one + real'(node_cfg[victim].key_slot * node_cfg[victim].slot_len -
+                                  node_cfg[victim].action_point) * 1000.0 +
+          real'(margin_ticks) * 12.5 + 1000.0;
+      if (drive_from[victim][ch][i] >= open_ns && drive_to[victim][ch][i] <= close_ns) begin
+        own_frames++;
+        continue;
+      end
+      outside++;
+      error($sformatf("node %0d drove channel %s from %0t to %0t, outside its window %0t to %0t",
+                      victim, ch ? "B" : "A", drive_from[victim][ch][i], drive_to[victim][ch][i],
+                      open_ns, close_ns));
+    end
+  end
+
+  // Every frame on the wire from the victim is its own key slot frame from before the fault
+  for (int ch = 0; ch < 2; ch++) begin
+    foreach (wire_frames[ch][i]) begin
+      wire_frame_t f;
+      f = wire_frames[ch][i];
+      if (f.is_symbol || f.start_ns < resume_at || !f.header_crc_ok) continue;
+      if (int'(f.header[11:6]) == node_cfg[victim].node_id)
+        error($sformatf("frame of node %0d on channel %s at %0t after its engine went late",
+                        victim, ch ? "B" : "A", f.start_ns));
+    end
+  end
+  check_wire(all_at + real'(cycle_ns(0)), $realtime - real'(cycle_ns(0)), frames);
+  report_model(lengths);
+  $display(
+      "guardian_sr1: %0d late transmit attempts of node %0d, %0d drives inside its window, %0d outside, %0d frames of the others checked on the wire",
+      attempts, victim, own_frames, outside, frames);
+  if (model.frames_checked == 0) error("no delivered frame was checked");
+endtask
+
+// Drive a frame from a node's pads, behind its guardian, as a faulty engine does
+task automatic forge_from_pads(int n, header_t h, int payload_words);
+  byte unsigned payload[$];
+  byte unsigned bytes[$];
+  bit bits[$];
+  realtime start;
+  for (int i = 0; i < 2 * payload_words; i++) payload.push_back(8'(random_below(256)));
+  frame_byte_list(h, 64'h0, payload, bytes);
+  frame_wire_bits(bytes, node_cfg[n].tss_len, bits);
+  start = $realtime;
+  babble_txd[n] = 2'b11;
+  babble[n] = 1'b1;
+  foreach (bits[i]) begin
+    babble_txd[n] = {2{bits[i]}};
+    #(start + real'(i + 1) * bit_ns(rate) - $realtime);
+  end
+  babble_txd[n] = 2'b11;
+  babble[n] = 1'b0;
+endtask
+
+// TR-2: the engine of a node that the cluster plans as a plain node is configured as a coldstart
+// node with a short listen timeout, while its guardian holds the cluster's configuration. It is
+// started alone, before the others, and sends a frame in its spare slot after every key slot
+// frame from its pads. The good nodes are started once it has had its provisional run.
+task automatic test_guardian_tr2();
+  int frames;
+  int lengths;
+  int victim;
+  int spare_slot;
+  int alone_cycles;
+  int forged;
+  int forged_driven;
+  int alone_frames;
+  int early;
+  bit others_started;
+  logic [31:0] status;
+  realtime all_at;
+  realtime run_at;
+  realtime others_at;
+  realtime formed_at;
+  victim = 3;
+  if (!$value$plusargs("alone_cycles=%d", alone_cycles)) alone_cycles = 5;
+  set_roles("ccsp");
+  spread_oscillators(500, 40);
+  guardian_precision_ticks = 80;
+  setup_cluster(4, 250, 8, 1'b1);
+  spare_slot = nodes + 1;
+  if (spare_slot > node_cfg[0].static_slots) fail_now("no spare static slot for the faulty node");
+  model.add_buffer(victim, make_buffer(4, 1'b1, spare_slot, 0, 0, 1'b1, 1'b1, 4));
+  faulty[victim] = 1'b1;
+  checked_apart[victim] = 1'b1;
+  model.normal[victim] = 1'b0;
+  unchecked_slot[node_cfg[victim].key_slot] = 1'b1;
+  watchdog_cycles = longint'(120) * longint'(node_cfg[0].cycle_len) * 80;
+  for (int n = 0; n < nodes; n++) record_drives(n);
+
+  // Configure every node, the victim's guardian with the cluster's listen timeout first
+  power_up();
+  for (int n = 0; n < nodes; n++) begin
+    service_write[n] = n != victim;
+    service_read[n]  = n != victim;
+  end
+  arm_guardian(victim);
+  node_cfg[victim].coldstart = 1'b1;
+  node_cfg[victim].sync_node = 1'b1;
+  node_cfg[victim].listen_timeout = node_cfg[victim].cycle_len * 3 / 10;
+  $display("%t node %0d: engine configured as coldstart node, listen timeout %0d MT, its guardian %0d MT",
+           $realtime, victim, node_cfg[victim].listen_timeout, node_cfg[0].listen_timeout);
+  fork
+    begin
+      for (int n = 0; n < nodes; n++) begin
+        fork
+          automatic int node = n;
+          begin
+            configure_node(node);
+            ready_node(node);
+          end
+        join_none
+      end
+      wait fork;
+    end
+  join
+
+  // Forge a frame in the spare slot after every key slot frame of the victim while it is alone
+  others_started = 1'b0;
+  forged = 0;
+  fork
+    begin
+      int seen;
+      seen = 0;
+      while (!others_started) begin
+        realtime fall;
+        realtime rise;
+        header_t h;
+        if (txen_fall[victim][0].size() <= seen) begin
+          #(500.0);
+          continue;
+        end
+        fall = txen_fall[victim][0][seen];
+        seen++;
+        while (txen_n_all[victim][0] == 1'b0) #(100.0);
+        rise = $realtime;
+        if (rise - fall < 10_000.0 || others_started) continue;
+        h.sync = 1'b0;
+        h.startup = 1'b0;
+        h.null_frame = 1'b0;
+        h.membership = 1'b0;
+        h.slot_id = spare_slot;
+        h.cycle = forged % 64;
+        h.length = 4;
+        h.node_id = node_cfg[victim].node_id;
+        #(fall + real'((spare_slot - node_cfg[victim].key_slot) * node_cfg[victim].slot_len) *
+          1000.0 - $realtime);
+        forged_from.push_back($realtime);
+        forge_from_pads(victim, h, 4);
+        forged_to.push_back($realtime);
+        forged++;
+      end
+    end
+  join_none
+
+  // Run the victim alone, then the good nodes together
+  run_node(victim);
+  run_at = $realtime;
+  #(real'(alone_cycles) * real'(cycle_ns(0)));
+  others_started = 1'b1;
+  show_guardian(victim, "end of the lone run", status);
+  if (int'(status[2:0]) != GuardianBlocked)
+    error($sformatf("node %0d guardian in state %0d after its lone provisional run, expected BLOCKED",
+                    victim, status[2:0]));
+  alone_frames = 0;
+  foreach (wire_frames[0][i]) if (!wire_frames[0][i].is_symbol) alone_frames++;
+  $display("%t guardian_tr2: %0d frames on the wire and %0d forged spare slot frames in the lone run",
+           $realtime, alone_frames, forged);
+  others_at = $realtime;
+  for (int n = 0; n < nodes; n++) if (n != victim) run_node(n);
+  for (int n = 0; n < nodes; n++) begin
+    if (n == victim) continue;
+    fork
+      automatic int node = n;
+      node_service(node);
+    join_none
+  end
+  wait_live_normal(40.0 * real'(cycle_ns(0)), all_at);
+  $display("guardian_tr2: the good nodes in normal operation %0.3f ms after they were started",
+           (all_at - others_at) / 1.0e6);
+  check_drivers = 1'b1;
+  #(8.0 * real'(cycle_ns(0)));
+  show_guardian(victim, "end of the test", status);
+  check_guardians("end of the test", 2'b00, victim);
+  stop_services();
+
+  // The cluster is formed once good nodes sent startup frames in two consecutive cycles
+  formed_at = -1;
+  begin
+    int last_cycle;
+    realtime last_at;
+    last_cycle = -1;
+    last_at = 0;
+    foreach (wire_frames[0][i]) begin
+      wire_frame_t f;
+      int sender;
+      f = wire_frames[0][i];
+      if (f.is_symbol || !f.header_crc_ok || !f.header[38]) continue;
+      sender = int'(f.header[11:6]) - 1;
+      if (sender < 0 || sender >= nodes || faulty[sender]) continue;
+      if (last_cycle >= 0 && int'(f.header[24:19]) == (last_cycle + 1) % 64 &&
+          f.start_ns - last_at < 1.5 * real'(cycle_ns(0))) begin
+        formed_at = f.start_ns;
+        break;
+      end
+      if (int'(f.header[24:19]) != last_cycle) begin
+        last_cycle = int'(f.header[24:19]);
+        last_at = f.start_ns;
+      end
+    end
+  end
+  if (formed_at < 0) fail_now("no two consecutive cycles with startup frames of good nodes");
+  $display("guardian_tr2: cluster formed at %0t, %0.3f ms after the good nodes were started",
+           formed_at, (formed_at - others_at) / 1.0e6);
+
+  // No forged frame and no frame of the victim outside its key slot reached the wire before that
+  forged_driven = 0;
+  for (int ch = 0; ch < 2; ch++) begin
+    foreach (drive_from[victim][ch][i]) begin
+      foreach (forged_from[k]) begin
+        if (drive_from[victim][ch][i] < forged_to[k] && drive_to[victim][ch][i] > forged_from[k]) begin
+          forged_driven++;
+          error($sformatf("forged spare slot frame of node %0d drove channel %s at %0t", victim,
+                          ch ? "B" : "A", drive_from[victim][ch][i]));
+        end
+      end
+    end
+  end
+  early = 0;
+  for (int ch = 0; ch < 2; ch++) begin
+    foreach (wire_frames[ch][i]) begin
+      wire_frame_t f;
+      f = wire_frames[ch][i];
+      if (f.start_ns >= formed_at) break;
+      if (f.is_symbol || !f.header_crc_ok) continue;
+      if (int'(f.header[11:6]) != node_cfg[victim].node_id) continue;
+      if (int'(f.header[35:25]) == node_cfg[victim].key_slot) continue;
+      early++;
+      error($sformatf("node %0d frame in slot %0d on channel %s at %0t, before the cluster formed",
+                      victim, f.header[35:25], ch ? "B" : "A", f.start_ns));
+    end
+  end
+  check_wire(all_at + real'(cycle_ns(0)), $realtime - real'(cycle_ns(0)), frames);
+  report_model(lengths);
+  $display(
+      "guardian_tr2: %0d forged spare slot frames, %0d of them driven, %0d frames of node %0d outside its key slot before the cluster formed, %0d frames checked on the wire",
+      forged, forged_driven, early, victim, frames);
+  if (forged < 2) error($sformatf("only %0d forged frames, the lone run was not exercised", forged));
+  if (alone_frames == 0) error("the victim sent nothing in its lone run");
+  if (alone_frames > 4)
+    error($sformatf("%0d frames of the victim on channel A in its lone run, at most 4 cycles open",
+                    alone_frames));
+  if (model.frames_checked == 0) error("no delivered frame was checked");
+endtask

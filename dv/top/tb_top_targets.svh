@@ -83,6 +83,39 @@ function automatic bit cluster_deviation(int n, int j, int abs_cycle, int rate_i
   return any;
 endfunction
 
+// Schedule options of the target tests: action point, static payload and offset limit. With
+// +arm_guardians the margin also covers the 1 us precision, and arming refuses a margin that
+// does not fit below D.
+task automatic target_schedule(int default_payload, int default_action_point, output int payload,
+                               output int action_point);
+  if (!$value$plusargs("payload=%d", payload)) payload = default_payload;
+  if (!$value$plusargs("action_point=%d", action_point)) action_point = default_action_point;
+  if (arm_guardians) guardian_precision_ticks = 80;
+endtask
+
+// Lower every node's offset correction limit where the test line asks for it
+task automatic target_offset_limit();
+  int limit;
+  if (!$value$plusargs("offset_limit=%d", limit)) return;
+  for (int n = 0; n < nodes; n++) begin
+    if (limit > node_cfg[n].offset_limit)
+      fail_now($sformatf("+offset_limit=%0d is above the %0d uT that the NIT allows", limit,
+                         node_cfg[n].offset_limit));
+    node_cfg[n].offset_limit = limit;
+    model.cfg[n].offset_limit = limit;
+  end
+  $display("cluster: offset correction limit %0d uT", limit);
+endtask
+
+// Print the guardian margin against D x T
+function automatic void report_guardian_fit();
+  if (!arm_guardians) return;
+  $display(
+      "guardians armed: D %0d MT = %0d ticks, margin covers 5 ticks of CDC, %0d uT of offset limit, the drift of a cycle at the rate bound and %0d ticks of precision",
+      node_cfg[0].action_point, node_cfg[0].action_point * 80, node_cfg[0].offset_limit,
+      guardian_precision_ticks);
+endfunction
+
 // Midpoint of a set of readings by the k rule, halved toward zero
 function automatic real midpoint(real values[$]);
   int k;
@@ -311,6 +344,8 @@ task automatic test_precision();
   int last_abs;
   int frames;
   int lengths;
+  int payload;
+  int action_point;
   real worst_ns;
   realtime all_at;
   sync_check_t r;
@@ -321,7 +356,10 @@ task automatic test_precision();
   two_faced = nodes == 8 ? 5 : 2;
   spread_oscillators(ppm, 40);
   set_two_faced(two_faced, skew_ns * 1000, skew_ns * 1000 + 100_000);
-  setup_cluster(1, 250, 4, 1'b1);
+  target_schedule(1, 4, payload, action_point);
+  setup_cluster(payload, 250, action_point, 1'b1);
+  target_offset_limit();
+  report_guardian_fit();
   watchdog_cycles = longint'(cycles + 60) * longint'(node_cfg[0].cycle_len) * 80;
   start_nodes(1'b1, 1'b1);
   wait_live_normal(40.0 * real'(cycle_ns(0)), all_at);
@@ -340,8 +378,9 @@ task automatic test_precision();
   measure_precision(first_abs, last_abs, worst_ns, cluster_cycles_measured);
   check_cluster_sync(first_abs, last_abs, r);
   $display(
-      "precision: %0d cycles of %0d us measured, worst spread of the live cycle starts %0.1f ns (target 1000 ns)",
-      cluster_cycles_measured, node_cfg[0].cycle_len, worst_ns);
+      "precision: %0d cycles of %0d us measured, worst spread of the live cycle starts %0.1f ns (target 1000 ns), guardians %s",
+      cluster_cycles_measured, node_cfg[0].cycle_len, worst_ns,
+      arm_guardians ? string'("armed") : string'("unarmed"));
   $display(
       "precision: %0d node cycles checked, offset within %0.2f uT of the model midpoint, %0d clamped, %0d rate steps checked, furthest outside the non-faulty readings %0.2f uT (offset) %0.2f uT (rate)",
       r.compared, r.offset_model_max, r.clamps, r.rate_compared, r.outside_max,
@@ -423,7 +462,8 @@ task automatic check_few_readings(int cycles, int want_readings);
     host[n].poc_state(state, running);
     $display("node %0d: %s, POC state %0d, ERROR_COUNT %0d, ERROR_FLAGS %04h", n, role_name(n),
              state, count[3:0], flags[15:0]);
-    if (count[3:0] != 0 || flags[13] || flags[3] || state != PocNormalActive)
+    if (count[3:0] != 0 || flags[13] || flags[3] || flags[4] || flags[5] ||
+        state != PocNormalActive)
       error($sformatf(
             "node %0d: a correction with %0d readings counted as failed (ERROR_COUNT %0d, ERROR_FLAGS %04h, state %0d)",
             n,
@@ -432,6 +472,9 @@ task automatic check_few_readings(int cycles, int want_readings);
             flags[15:0],
             state
             ));
+    if (!flags[2])
+      error($sformatf("node %0d: ERROR_FLAGS %04h without few_readings after %0d cycles of %0d readings",
+                      n, flags[15:0], cycles, want_readings));
   end
   $display("few readings: %0d node cycles with %0d sync readings checked, %0d wrong", checked,
            want_readings, bad);
@@ -467,6 +510,8 @@ task automatic test_restart();
   int frames;
   int lengths;
   int continue_cycles;
+  int payload;
+  int action_point;
   realtime all_at;
   real took_ms;
   if (!$value$plusargs("crash_phase=%d", phase)) phase = 1;
@@ -474,7 +519,10 @@ task automatic test_restart();
   if (!$value$plusargs("continue=%d", continue_cycles)) continue_cycles = 20;
   set_roles("ccccpppp");
   spread_oscillators(1500, 40);
-  setup_cluster(4, 1000, 4, 1'b0);
+  target_schedule(4, 4, payload, action_point);
+  setup_cluster(payload, 1000, action_point, 1'b0);
+  target_offset_limit();
+  report_guardian_fit();
   quick_bring_up = 1'b1;
   victim = 0;
 
@@ -491,8 +539,9 @@ task automatic test_restart();
   wait_live_normal(14.0e6, all_at);
   took_ms = (all_at - reset_release) / 1.0e6;
   print_startup(0, all_at);
-  $display("restart: crash phase %0d (%s), every live node in NORMAL_ACTIVE %0.3f ms after the reset release (target 10 ms)",
-           phase, how ? string'("clocks stopped") : string'("reset held"), took_ms);
+  $display("restart: crash phase %0d (%s), every live node in NORMAL_ACTIVE %0.3f ms after the reset release (target 10 ms), guardians %s",
+           phase, how ? string'("clocks stopped") : string'("reset held"), took_ms,
+           arm_guardians ? string'("armed") : string'("unarmed"));
   if (took_ms > 10.0) error($sformatf("restart took %0.3f ms, more than 10 ms", took_ms));
   check_drivers = 1'b1;
 
@@ -601,8 +650,14 @@ endtask
 // Six sync nodes configured, three of them crash: the corrections are flagged, never failed
 task automatic test_three_sync();
   realtime all_at;
+  realtime few_from;
   int frames;
   int lengths;
+  int first_abs;
+  int last_abs;
+  int measured;
+  real worst_ns;
+  sync_check_t r;
   set_roles("cccssspp");
   spread_oscillators(1500, 40);
   setup_cluster(1, 250, 4, 1'b1);
@@ -615,8 +670,24 @@ task automatic test_three_sync();
   crash_node(4, CrashClock);
   crash_node(5, CrashReset);
   #(2.0 * real'(cycle_ns(0)));
+  few_from = $realtime;
   check_few_readings(20, 3);
   stop_services();
   check_wire(all_at + real'(cycle_ns(0)), $realtime - real'(cycle_ns(0)), frames);
   report_model(lengths);
+
+  // Check that the flagged corrections are still applied: midpoints of the three readings
+  collect_transmissions(run_start, $realtime);
+  first_abs = first_cycle_after(few_from + real'(cycle_ns(0)));
+  last_abs = first_abs + 16;
+  if (first_abs < 0 || !cycle_number.exists(last_abs + 1))
+    fail_now("fewer than 17 cycles on the wire with three live sync nodes");
+  measure_precision(first_abs, last_abs, worst_ns, measured);
+  check_cluster_sync(first_abs, last_abs, r);
+  $display(
+      "three_sync: %0d cycles with three live sync nodes, worst spread of the live cycle starts %0.1f ns, %0d node cycles checked, offset within %0.2f uT of the model midpoint, %0d clamped",
+      measured, worst_ns, r.compared, r.offset_model_max, r.clamps);
+  if (measured < 17) error($sformatf("only %0d cycles measured", measured));
+  if (r.compared < 17 * 3) error($sformatf("only %0d node cycles compared", r.compared));
+  if (r.clamps != 0) error($sformatf("%0d offset corrections clamped", r.clamps));
 endtask

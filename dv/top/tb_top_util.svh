@@ -26,6 +26,14 @@ bit run_issued[MaxNodes];
 bit quick_bring_up;
 bit arm_guardians;
 
+// Cluster precision that the guardian margin covers, in ticks
+int guardian_precision_ticks;
+
+// Slots whose receive results are read but not checked, and senders whose frames a test checks
+// on the wire itself
+bit unchecked_slot[int];
+bit checked_apart[MaxNodes];
+
 // Static slots that a node's guardian opens as shadow
 bit guardian_shadow[MaxNodes][int];
 int stuck_reads;
@@ -65,6 +73,7 @@ task automatic set_defaults();
     run_issued[n] = 1'b0;
     normal_since[n] = -1;
     frames_read[n] = 0;
+    checked_apart[n] = 1'b0;
     service_write[n] = 1'b0;
     service_read[n] = 1'b0;
     for (int ch = 0; ch < 2; ch++) begin
@@ -94,6 +103,7 @@ task automatic set_defaults();
   service_loops = 0;
   quick_bring_up = 1'b0;
   stuck_reads = 0;
+  guardian_precision_ticks = 0;
   // The engine never uses bg_clk_i while the guardian is not built, and every oscillator edge
   // costs a full simulation step, so long runs may hold the guardian clocks
   if ($test$plusargs("bg_clk_idle")) bg_clk_hold = '1;
@@ -322,7 +332,7 @@ task automatic arm_guardian(int n);
         line_ticks = int'(line_delay_ns(m, n, ch) / 12.5) + 1;
     end
   end
-  margin = 5 + c.offset_limit * ticks_per_ut + drift + 2;
+  margin = 5 + c.offset_limit * ticks_per_ut + drift + guardian_precision_ticks + 2;
   tolerance = 5 + c.offset_limit * ticks_per_ut + drift + 80 + line_ticks;
   if (margin >= c.action_point * 80)
     fail_now($sformatf("node %0d: guardian margin %0d ticks does not fit D x T = %0d ticks", n,
@@ -577,7 +587,7 @@ task automatic read_rx(int n, buffer_t b, int cycle, bit check);
     return;
   end
   frames_read[n]++;
-  if (!check) return;
+  if (!check || unchecked_slot.exists(b.slot_id)) return;
   for (int ch = 0; ch < 2; ch++) begin
     realtime slot_from;
     realtime slot_to;
@@ -777,6 +787,7 @@ function automatic void check_wire(realtime from_ns, realtime to_ns, output int 
       slot   = int'(f.header[35:25]);
       cycle  = int'(f.header[24:19]);
       sender = int'(f.header[11:6]) - 1;
+      if (sender >= 0 && sender < nodes && checked_apart[sender]) continue;
       if (sender < 0 || sender >= nodes) begin
         error($sformatf(
               "channel %s: frame of unknown node %0d in slot %0d",
