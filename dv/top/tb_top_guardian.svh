@@ -225,7 +225,6 @@ task automatic test_guardian_babble();
   if (frames == 0) error("no frame was checked");
 endtask
 
-localparam int GuardianUnsync = 1;
 localparam int GuardianProvisional = 2;
 localparam int GuardianBlocked = 4;
 
@@ -244,15 +243,16 @@ task automatic record_drives(int n);
       logic [1:0] was;
       was = 2'b00;
       forever begin
-        @(driving[n]);
+        @(driving_flat);
         for (int ch = 0; ch < 2; ch++) begin
-          if (driving[n][ch] && !was[ch]) begin
+          if (driving_flat[2*n+ch] && !was[ch]) begin
             drive_from[n][ch].push_back($realtime);
             drive_to[n][ch].push_back(1.0e18);
           end
-          if (!driving[n][ch] && was[ch]) drive_to[n][ch][drive_to[n][ch].size()-1] = $realtime;
+          if (!driving_flat[2*n+ch] && was[ch])
+            drive_to[n][ch][drive_to[n][ch].size()-1] = $realtime;
+          was[ch] = driving_flat[2*n+ch];
         end
-        was = driving[n];
       end
     end
   join_none
@@ -309,7 +309,6 @@ task automatic test_guardian_sr1();
   logic [31:0] status;
   logic [31:0] poc;
   realtime all_at;
-  realtime stop_at;
   realtime resume_at;
   victim = 3;
   if (!$value$plusargs("shift_mt=%d", shift_mt)) shift_mt = 250;
@@ -334,11 +333,11 @@ task automatic test_guardian_sr1();
   crashed[victim] = 1'b1;
   checked_apart[victim] = 1'b1;
   model.normal[victim] = 1'b0;
+  // Accept the victim's last frame before the hold, which a late read places after the hold
   for (int ch = 0; ch < 2; ch++) begin
-    dont_care_from[ch].push_back($realtime - 30_000.0);
-    dont_care_to[ch].push_back($realtime + 1000.0);
+    dont_care_from[ch].push_back($realtime - 40_000.0);
+    dont_care_to[ch].push_back($realtime + 0.6 * real'(cycle_ns(0)));
   end
-  stop_at = $realtime;
   tx_before = txen_fall[victim][0].size();
   $display("%t guardian_sr1: node %0d clk_i held for %0d MT, bg_clk_i running", $realtime, victim,
            shift_mt);
@@ -447,7 +446,9 @@ endtask
 // TR-2: the engine of a node that the cluster plans as a plain node is configured as a coldstart
 // node with a short listen timeout, while its guardian holds the cluster's configuration. It is
 // started alone, before the others, and sends a frame in its spare slot after every key slot
-// frame from its pads. The good nodes are started once it has had its provisional run.
+// frame from its pads. The good nodes are started once it has had its provisional run. The
+// spare slot is open in its guardian's table through a transmit buffer of the engine, which
+// +no_spare_buffer leaves out.
 task automatic test_guardian_tr2();
   int frames;
   int lengths;
@@ -458,6 +459,7 @@ task automatic test_guardian_tr2();
   int forged_driven;
   int alone_frames;
   int early;
+  bit spare_buffer;
   bit others_started;
   logic [31:0] status;
   realtime all_at;
@@ -466,13 +468,14 @@ task automatic test_guardian_tr2();
   realtime formed_at;
   victim = 3;
   if (!$value$plusargs("alone_cycles=%d", alone_cycles)) alone_cycles = 5;
+  spare_buffer = !$test$plusargs("no_spare_buffer");
   set_roles("ccsp");
   spread_oscillators(500, 40);
   guardian_precision_ticks = 80;
   setup_cluster(4, 250, 8, 1'b1);
   spare_slot = nodes + 1;
   if (spare_slot > node_cfg[0].static_slots) fail_now("no spare static slot for the faulty node");
-  model.add_buffer(victim, make_buffer(4, 1'b1, spare_slot, 0, 0, 1'b1, 1'b1, 4));
+  if (spare_buffer) model.add_buffer(victim, make_buffer(4, 1'b1, spare_slot, 0, 0, 1'b1, 1'b1, 4));
   faulty[victim] = 1'b1;
   checked_apart[victim] = 1'b1;
   model.normal[victim] = 1'b0;
