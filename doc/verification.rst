@@ -672,6 +672,10 @@ to send late only in those cycles. guardian_tr2 drives the forged frames at
 the pads, where the transceiver still gates them with bgen_n_o, because an
 engine that keeps to its configuration sends only startup frames before a
 cluster is formed. The guardian does not see these frames on txen_n_o.
+guardian_tr2 is a known failure. Its lone run passes its checks, but about
+0.95 ms after the good nodes are started the assertion transmit_a_released
+fails in the message handler of the faulty node, whose engine holds a
+transmit buffer in a non-key static slot, so the later checks do not run.
 
 Membership and wakeup in the cluster
 ------------------------------------
