@@ -582,6 +582,10 @@ stuck_mid                Channel B held low for 8 cycles of normal operation and
                          node leaves normal operation, status and delivery against the model
 ======================== ======================================================================
 
+precision_armed has not yet been run to its end. A run of the same line
+with ``+cycles=20`` passed with a worst spread of 648.3 ns, which is not the
+target figure.
+
 The armed variants run the same seeds as the unarmed ones, with the guardian
 of every node programmed and armed before RUN and the transceivers gated by
 bgen_n_o. The guardian window of a slot opens D x T - m after the slot
@@ -615,6 +619,7 @@ Restart, leader lost after a startup frame within 10 ms   6.213 ms           res
 Restart, leader lost in cycle 2            within 10 ms   5.086 ms           restart_cycle2
 Armed, leader lost before its CAS          within 10 ms   7.201 ms           restart_before_cas_armed
 Armed, leader lost after its CAS           within 10 ms   8.246 ms           restart_after_cas_armed
+Armed, leader lost in cycle 2              within 10 ms   7.143 ms           restart_cycle2_armed
 Noise at 1e-3, payloads of 0 to 254 bytes  99.9% of 5,000 4,904 of 5,015     noise_254_a to
                                                           (97.79%), none     noise_254_d
                                                           wrong
