@@ -619,6 +619,7 @@ Restart, leader lost after a startup frame within 10 ms   6.213 ms           res
 Restart, leader lost in cycle 2            within 10 ms   5.086 ms           restart_cycle2
 Armed, leader lost before its CAS          within 10 ms   7.201 ms           restart_before_cas_armed
 Armed, leader lost after its CAS           within 10 ms   8.246 ms           restart_after_cas_armed
+Armed, leader lost after a startup frame   within 10 ms   8.276 ms           restart_cycle0_armed
 Armed, leader lost in cycle 2              within 10 ms   7.143 ms           restart_cycle2_armed
 Noise at 1e-3, payloads of 0 to 254 bytes  99.9% of 5,000 4,904 of 5,015     noise_254_a to
                                                           (97.79%), none     noise_254_d
