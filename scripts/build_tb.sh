@@ -1,16 +1,54 @@
 #!/usr/bin/env bash
 # Build one testbench with Verilator
 #   build_tb.sh <test-dir> <top-module> <build-dir>
+# STG_BUILD_JOBS sets the parallel compile jobs (default: all cores).
 set -u
 root=$(cd "$(dirname "$0")/.." && pwd)
 export STG_ROOT=$root
-mkdir -p "$3"
-echo "== build $2 in $3"
-if ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-    --x-assign unique --x-initial unique -O2 --build-jobs "${STG_BUILD_JOBS:-$(nproc)}" \
-    -Mdir "$3/obj" --top-module "$2" -o "$2" \
-    -f "$root/rtl/stg_ttcc.f" -f "$1/files.f" >"$3/build.log" 2>&1; then
-  tail -40 "$3/build.log"
-  echo "FAIL build $2 in $3"
+dir=$1
+top=$2
+build=$3
+jobs=${STG_BUILD_JOBS:-$(nproc)}
+obj=$build/obj
+log=$build/build.log
+mkdir -p "$build"
+echo "== build $top in $build"
+start=$(date +%s)
+
+fail() {
+  tail -40 "$log"
+  echo "FAIL build $top in $build"
   exit 1
+}
+
+# Translate to C++
+if ! verilator --cc --exe --main --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+    --x-assign fast --x-initial unique -O2 \
+    -Mdir "$obj" --top-module "$top" -o "$top" \
+    -f "$root/rtl/stg_ttcc.f" -f "$dir/files.f" >"$log" 2>&1; then
+  fail
 fi
+
+# Compile with -O2, except very large files
+# A testbench whose tests are inlined into one coroutine yields a file of several megabytes that
+# takes longer to optimize than the rest of the model together, and it runs little of the
+# simulation time. Compile such files without optimization and without the precompiled header,
+# whose flags must match.
+{
+  echo "include V$top.mk"
+  echo "OPT_FAST := -O2"
+  echo "OPT_GLOBAL := -O2"
+  find "$obj" -maxdepth 1 -name "V${top}*.cpp" ! -name '*__Slow*.cpp' -size +4M -printf '%f\n' |
+    while read -r file; do
+      echo "${file%.cpp}.o: private OPT_FAST := -O0"
+      echo "${file%.cpp}.o: private VK_PCH_I_FAST := -include V${top}__pch.h"
+    done
+} >"$obj/stg_build.mk"
+if ! make -C "$obj" -f stg_build.mk -j "$jobs" >>"$log" 2>&1; then
+  fail
+fi
+
+# Report the wall and processor time of the build
+times >"$build/build.times"
+cpu=$(awk 'NR == 2 { split($1, u, /[ms]/); split($2, s, /[ms]/); printf "%d", u[1] * 60 + u[2] + s[1] * 60 + s[2] + 0.5 }' "$build/build.times")
+echo "built $top in $build ($(($(date +%s) - start)) s, $cpu s CPU)"

@@ -1,11 +1,23 @@
 #!/usr/bin/env bash
-# Run one test: <binary> TAB <log> TAB <test|known> TAB <name and plusargs>
+# Run one test: [<expected seconds> TAB] <binary> TAB <log> TAB <test|known> TAB <name and plusargs>
 # A known failure prints KNOWN-FAIL while it fails, and FAIL once it passes, so its mark is removed
 set -u
-IFS=$'\t' read -r binary log mark line <<<"$1"
+if [[ $1 =~ ^[0-9]+$'\t' ]]; then
+  IFS=$'\t' read -r expected binary log mark line <<<"$1"
+else
+  expected=
+  IFS=$'\t' read -r binary log mark line <<<"$1"
+fi
 name=${line%% *}
 args=${line#"$name"}
+
+# Allow three times the expected run time plus ten minutes, for a loaded or slower machine. The
+# testbench's cycle watchdog is the real limit, this one only stops a run that hangs.
 timeout_s=${STG_TEST_TIMEOUT:-3600}
+if [ -z "${STG_TEST_TIMEOUT:-}" ] && [ -n "$expected" ]; then
+  timeout_s=$((3 * expected + 600))
+fi
+
 # A list line may cap its own wall time with +wall_limit=<seconds>
 if [[ $args =~ \+wall_limit=([0-9]+) ]]; then
   timeout_s=${BASH_REMATCH[1]}
@@ -15,19 +27,24 @@ start=$(date +%s)
 timeout "$timeout_s" "$binary" +verilator+rand+reset+2 $args >"$log" 2>&1
 rc=$?
 secs=$(( $(date +%s) - start ))
+
+# Take the processor time of the run from the shell's child times
+times >"$log.times"
+cpu=$(awk 'NR == 2 { split($1, u, /[ms]/); split($2, s, /[ms]/); printf "%d", u[1] * 60 + u[2] + s[1] * 60 + s[2] + 0.5 }' "$log.times")
+rm -f "$log.times"
 if [ $rc -eq 0 ] && tail -n 5 "$log" | grep -q "TEST PASSED" &&
     ! grep -q "%Error\|Assertion failed\|assertion .* failed" "$log"; then
   if [ "$mark" = known ]; then
-    echo "FAIL $name (${secs}s): marked known: in its test list but passes now, remove the mark"
+    echo "FAIL $name (${secs}s, ${cpu}s CPU): marked known: in its test list but passes now, remove the mark"
   else
-    echo "PASS $name (${secs}s)"
+    echo "PASS $name (${secs}s, ${cpu}s CPU)"
   fi
 else
   [ $rc -eq 124 ] && echo "time-out after ${timeout_s}s" >>"$log"
   if [ "$mark" = known ]; then
-    echo "KNOWN-FAIL $name (${secs}s, exit $rc), log $log"
+    echo "KNOWN-FAIL $name (${secs}s, ${cpu}s CPU, exit $rc), log $log"
   else
-    echo "FAIL $name (${secs}s, exit $rc), log $log"
+    echo "FAIL $name (${secs}s, ${cpu}s CPU, exit $rc), log $log"
     tail -n 15 "$log" | sed 's/^/    /'
   fi
 fi

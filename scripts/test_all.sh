@@ -1,38 +1,64 @@
 #!/usr/bin/env bash
 # Build every testbench, run every test list in parallel, then print one summary line
-#   test_all.sh <unit>...   (BUILD sets the build folder)
+#   test_all.sh <unit>...   (BUILD sets the build folder, STG_JOBS the parallel runs)
 set -u
 root=$(cd "$(dirname "$0")/.." && pwd)
 export STG_ROOT=$root
 out=${BUILD:-$root/build}
 mkdir -p "$out"
-jobs=$(nproc)
+jobs=${STG_JOBS:-$(nproc)}
+started=$(date +%s)
+
+# List the cluster and top-level testbenches first, as they take longest to build and run
 builds=()
+[ -f "$root/dv/cluster/tests.txt" ] && builds+=("$root/dv/cluster tb_top $out/cluster")
+[ -f "$root/dv/top/tests.txt" ] && builds+=("$root/dv/top tb_top $out/top")
 for unit in "$@"; do
   builds+=("$root/dv/unit/$unit tb_$unit $out/$unit")
 done
-[ -f "$root/dv/top/tests.txt" ] && builds+=("$root/dv/top tb_top $out/top")
-[ -f "$root/dv/cluster/tests.txt" ] && builds+=("$root/dv/cluster tb_top $out/cluster")
 
-# Build the testbenches, a few at a time
-printf '%s\n' "${builds[@]}" | STG_BUILD_JOBS=2 xargs -P "$(( (jobs + 1) / 2 ))" -L 1 bash "$root/scripts/build_tb.sh" \
-  >"$out/test-build.log" 2>&1
-cat "$out/test-build.log"
+# Build one testbench and print its run lines, longest expected first
+build_and_list() {
+  local dir top build
+  read -r dir top build <<<"$1"
+  mkdir -p "$build"
+  if STG_BUILD_JOBS=$build_jobs bash "$root/scripts/build_tb.sh" "$dir" "$top" "$build" \
+      >"$build/build.out" 2>&1; then
+    bash "$root/scripts/test_list.sh" "$dir" "$top" "$build" | sort -t $'\t' -k1,1nr >"$build/runs.tsv"
+    while IFS= read -r line; do
+      printf '%s\n' "$line"
+    done <"$build/runs.tsv"
+  fi
+  cat "$build/build.out" >&2
+}
+export -f build_and_list
+export root
+export build_jobs=$(( (jobs + 1) / 2 ))
 
-# Collect every test line, and run the longest expected first
-: >"$out/test-runs.tsv"
+# Build three testbenches at a time and start the runs of each one as soon as it is built. The
+# cluster build leads, because its longest test ends the run. Builds and the first runs share
+# the cores for a while, which keeps every core busy.
+echo "== building ${#builds[@]} testbenches and running their tests, $jobs at a time"
+printf '%s\n' "${builds[@]}" | xargs -P 3 -d '\n' -n 1 bash -c 'build_and_list "$1"' _ |
+  xargs -P "$jobs" -d '\n' -n 1 bash "$root/scripts/run_one.sh" | tee "$out/test-results.txt"
+
+# Report the builds and count a failed one as a failed test
+: >"$out/test-build.log"
 fail_builds=0
 for entry in "${builds[@]}"; do
   read -r dir top build <<<"$entry"
-  if [ ! -x "$build/obj/$top" ] || grep -q "FAIL build $top .*$build\$" "$out/test-build.log"; then
+  cat "$build/build.out" >>"$out/test-build.log" 2>/dev/null
+  if [ ! -x "$build/obj/$top" ] || grep -q "^FAIL build" "$build/build.out" 2>/dev/null; then
     echo "FAIL build $dir"
+    tail -n 40 "$build/build.out" 2>/dev/null | sed 's/^/    /'
     fail_builds=$((fail_builds + 1))
-    continue
   fi
-  bash "$root/scripts/test_list.sh" "$dir" "$top" "$build" >>"$out/test-runs.tsv"
 done
-sort -t $'\t' -k1,1nr "$out/test-runs.tsv" | cut -f 2- |
-  xargs -P "$jobs" -d '\n' -n 1 bash "$root/scripts/run_one.sh" | tee "$out/test-results.txt"
+
+# Sum the wall and processor times of the runs
+read -r wall cpu < <(sed -n 's/^[A-Z-]* [^ ]* (\([0-9]*\)s, \([0-9]*\)s CPU.*/\1 \2/p' "$out/test-results.txt" |
+  awk '{ w += $1; c += $2 } END { print w + 0, c + 0 }')
+echo "test runs: $wall s wall and $cpu s CPU summed over the tests, $(( $(date +%s) - started )) s in all with $jobs jobs"
 pass=$(grep -c '^PASS' "$out/test-results.txt")
 fail=$(( $(grep -c '^FAIL' "$out/test-results.txt") + fail_builds ))
 known=$(grep -c '^KNOWN-FAIL' "$out/test-results.txt")
