@@ -18,24 +18,32 @@ checking and coverage are listed under `Planned`_.
 Running the tests
 =================
 
-Every testbench is built once with Verilator 5.052 (``--binary --timing
---assert``) with random initial values (``--x-assign unique --x-initial
-unique``), and each test runs with ``+verilator+rand+reset+2`` and the
-plusargs of its line in the test list, so the design never relies on initial
-values. A test prints its progress as it runs and ends with ``TEST PASSED``. It
-fails on ``$fatal``, on an assertion error, on a non-zero exit, on a missing
-pass line and on a time-out (3,600 s by default). Every testbench has a cycle
-watchdog, and most tests end by checking that the cases they aim at were
-exercised at least once, so such a test fails when it checks nothing. Seeds
-are fixed in the test lists.
+Every testbench is built once with Verilator 5.052 (``--timing --assert``)
+with random initial values (``--x-initial unique``), and each test runs with
+``+verilator+rand+reset+2`` and the plusargs of its line in the test list, so
+the design never relies on initial values. The RTL contains no X assignment,
+so ``--x-assign fast`` is used. The model is compiled with ``-O2``, except a
+source file over 4 MB, which is compiled with ``-O0``. Such a file holds the
+inlined tests of a testbench and takes longer to optimize than the rest of the
+model, while it takes a few percent of the simulation time. A test prints its
+progress as it runs and ends with ``TEST PASSED``. It fails on ``$fatal``, on
+an assertion error, on a non-zero exit, on a missing pass line and on a
+wall-clock time-out of four times its expected run time plus 1,200 s (3,600 s
+for ``make test-unit``, ``make test-top`` and ``make test-cluster``). Every
+testbench has a cycle watchdog, and most tests end by checking that the cases
+they aim at were exercised at least once, so such a test fails when it checks
+nothing. Seeds are fixed in the test lists.
 
 The concurrent assertions in the RTL are on in every run.
 
-A line of a test list gives the test name, optionally its expected run time
-in seconds on an idle core (for example ``900s``, 30 when absent), and the
-plusargs. ``make test`` runs the lines of all lists longest first, so the long
-target tests start at once and the short ones fill the other cores. A name
-prefixed ``known:`` marks a known failure. It still runs and prints
+A line of a test list gives the test name, optionally its expected run time in
+seconds on an idle core (for example ``900s``, 30 when absent), and the
+plusargs. ``make test`` builds the cluster and top-level testbenches first,
+three builds at a time, and starts the lines of each list, longest first, as
+soon as its testbench is built, so the long target tests start early and the
+short ones fill the other cores. Every result line gives the wall time and the
+processor time of the run, and the run ends with both summed over the tests. A
+name prefixed ``known:`` marks a known failure. It still runs and prints
 ``KNOWN-FAIL`` without failing the run, and it prints ``FAIL`` once it passes,
 so that the mark is removed. The number of known failures is printed on its
 own line before the summary line ``test: N passed, M failed``.

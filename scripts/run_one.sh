@@ -11,11 +11,11 @@ fi
 name=${line%% *}
 args=${line#"$name"}
 
-# Allow three times the expected run time plus ten minutes, for a loaded or slower machine. The
+# Allow four times the expected run time plus 20 minutes, for a loaded or slower machine. The
 # testbench's cycle watchdog is the real limit, this one only stops a run that hangs.
 timeout_s=${STG_TEST_TIMEOUT:-3600}
 if [ -z "${STG_TEST_TIMEOUT:-}" ] && [ -n "$expected" ]; then
-  timeout_s=$((3 * expected + 600))
+  timeout_s=$((4 * expected + 1200))
 fi
 
 # A list line may cap its own wall time with +wall_limit=<seconds>
