@@ -28,11 +28,11 @@ inlined tests of a testbench and takes longer to optimize than the rest of the
 model, while it takes a few percent of the simulation time. A test prints its
 progress as it runs and ends with ``TEST PASSED``. It fails on ``$fatal``, on
 an assertion error, on a non-zero exit, on a missing pass line and on a
-wall-clock time-out of four times its expected run time plus 1,200 s (3,600 s
-for ``make test-unit``, ``make test-top`` and ``make test-cluster``). Every
-testbench has a cycle watchdog, and most tests end by checking that the cases
-they aim at were exercised at least once, so such a test fails when it checks
-nothing. Seeds are fixed in the test lists.
+wall-clock time-out of four times its expected run time plus 1,200 s, and at
+least 3,600 s (3,600 s for ``make test-unit``, ``make test-top`` and ``make
+test-cluster``). Every testbench has a cycle watchdog, and most tests end by
+checking that the cases they aim at were exercised at least once, so such a
+test fails when it checks nothing. Seeds are fixed in the test lists.
 
 The concurrent assertions in the RTL are on in every run.
 

@@ -11,10 +11,11 @@ fi
 name=${line%% *}
 args=${line#"$name"}
 
-# Allow four times the expected run time plus 20 minutes, for a loaded or slower machine. The
-# testbench's cycle watchdog is the real limit, this one only stops a run that hangs.
+# Allow four times the expected run time plus 20 minutes, and at least an hour, for a loaded or
+# slower machine. The testbench's cycle watchdog is the real limit, this one only stops a run
+# that hangs.
 timeout_s=${STG_TEST_TIMEOUT:-3600}
-if [ -z "${STG_TEST_TIMEOUT:-}" ] && [ -n "$expected" ]; then
+if [ -z "${STG_TEST_TIMEOUT:-}" ] && [ -n "$expected" ] && [ $((4 * expected + 1200)) -gt 3600 ]; then
   timeout_s=$((4 * expected + 1200))
 fi
 
