@@ -540,8 +540,10 @@ task automatic test_mts();
     mts_round(2, 2'b11, 1'b1);
   end else begin
     // A pending request is dropped when the node leaves normal operation
+    halt_commanded[1] = 1'b1;
     host[1].poc_command(CmdHalt);
     host[1].wait_poc_state(PocHalt, 2 * cycle_ns(0) / 1000, ok);
+    if (!ok) error("node 1: not in HALT after the HALT command");
     host[1].read_ok(MtsCtrlReg, value);
     if (value[0]) error($sformatf("node 1: MTS_CTRL %08h after HALT, request kept", value));
     host[1].write_ok(MtsCtrlReg, 32'h2);

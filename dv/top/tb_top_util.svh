@@ -22,6 +22,9 @@ realtime reset_release;
 bit faulty[MaxNodes];
 bit crashed[MaxNodes];
 realtime crash_at[MaxNodes];
+
+// Nodes that their host sends to HALT on purpose
+bit halt_commanded[MaxNodes];
 bit run_issued[MaxNodes];
 bit quick_bring_up;
 bit arm_guardians;
@@ -62,6 +65,7 @@ task automatic set_defaults();
     tx_block[n] = !node_on[n];
     faulty[n] = 1'b0;
     crashed[n] = 1'b0;
+    halt_commanded[n] = 1'b0;
     run_issued[n] = 1'b0;
     normal_since[n] = -1;
     frames_read[n] = 0;
@@ -693,7 +697,9 @@ task automatic node_service(int n);
     end
     if (state != PocNormalActive && state != PocNormalPassive && state != PocStartup &&
         normal_since[n] >= 0) begin
-      error($sformatf("node %0d: left normal operation, POC state %0d", n, state));
+      if (state == PocHalt && halt_commanded[n])
+        $display("%t node %0d: halted by its host", $realtime, n);
+      else error($sformatf("node %0d: left normal operation, POC state %0d", n, state));
       normal_since[n] = -1;
     end
     if (!running) begin
