@@ -26,10 +26,13 @@ function automatic int shadow_min_delay(node_cfg_t c, int margin_ut);
   return (ut + 7) / 8;
 endfunction
 
-// Three nodes: two coldstart nodes, and a plain node that owns slot 3 with node 1 as its shadow
-task automatic setup_shadow(int action_point, int margin_ut);
-  dyn_nodes = 3;
-  if (nodes != 3) fail_now("this test needs +nodes=3");
+// Two coldstart nodes and plain nodes. Node 2 owns slot 3 with node 1 as its shadow, and a
+// fourth node sends in slot 4. Clique avoidance needs three correct senders to keep normal
+// operation while the master is silent, so a takeover test runs four nodes.
+task automatic setup_shadow(int action_point, int margin_ut, int min_nodes);
+  dyn_nodes = nodes;
+  if (nodes < min_nodes || nodes > 4)
+    fail_now($sformatf("this test needs +nodes=%0d to 4", min_nodes));
   for (int n = 0; n < nodes; n++) begin
     node_cfg_t c;
     c = make_cfg(n, 127, 4, 0);
@@ -40,7 +43,7 @@ task automatic setup_shadow(int action_point, int margin_ut);
     c.rate_limit = c.cycle_len * ut_per_mt(rate) * 4 / 1000 + 8;
     c.listen_timeout = c.cycle_len * 11 / 10;
     c.noise_timeout = c.cycle_len * 2;
-    if (n == 2) begin
+    if (n >= 2) begin
       c.coldstart = 1'b0;
       c.sync_node = 1'b0;
     end
@@ -49,8 +52,8 @@ task automatic setup_shadow(int action_point, int margin_ut);
   end
   for (int n = 0; n < dyn_nodes; n++) begin
     buffer_t b;
-    if (n == 2) begin
-      b = make_buffer(0, 1'b1, ShadowSlot, 0, 0, 1'b1, 1'b1, 127);
+    if (n >= 2) begin
+      b = make_buffer(0, 1'b1, node_cfg[n].key_slot, 0, 0, 1'b1, 1'b1, 127);
       b.continuous = 1'b1;
       model.add_buffer(n, b);
     end
@@ -58,8 +61,8 @@ task automatic setup_shadow(int action_point, int margin_ut);
     model.add_buffer(n, b);
   end
   $display(
-      "shadow: D %0d MT, takeover delay %0d bits, margin %0d uT, slot %0d MT (the shortest rule 11 allows), cycle %0d MT",
-      node_cfg[0].action_point, node_cfg[0].shadow_delay, margin_ut, node_cfg[0].slot_len,
+      "shadow: %0d nodes, D %0d MT, takeover delay %0d bits, margin %0d uT, slot %0d MT (the shortest rule 11 allows), cycle %0d MT",
+      nodes, node_cfg[0].action_point, node_cfg[0].shadow_delay, margin_ut, node_cfg[0].slot_len,
       node_cfg[0].cycle_len);
 endtask
 
@@ -208,25 +211,61 @@ task automatic shadow_check_wire(int cycle, realtime near_ns, int sender);
   end
 endtask
 
+// Report the protocol state of every node once per checked cycle, and clear the error flags
+task automatic shadow_report(int cycle);
+  string line;
+  line = $sformatf("%t cycle %0d:", $realtime, cycle);
+  for (int n = 0; n < dyn_nodes; n++) begin
+    logic [31:0] poc;
+    logic [31:0] flags;
+    logic [31:0] count;
+    logic [31:0] members;
+    host[n].read_ok(RegPocStatus, poc);
+    host[n].read_ok(RegErrorFlags, flags);
+    host[n].read_ok(RegErrorCount, count);
+    host[n].read_ok(RegMembershipLo, members);
+    host[n].write_ok(RegErrorFlags, flags);
+    if (flags[6]) error($sformatf("node %0d: transmit-lock-late flag ERROR_FLAGS[6] set", n));
+    line = {
+      line,
+      $sformatf(
+          " node %0d POC %0d flags %04h failed %0d M %02h;", n, poc[3:0], flags[15:0], count[7:0],
+          members[7:0]
+      )
+    };
+  end
+  $display("%s", line);
+  $fflush;
+endtask
+
 // Run cycles with one expected sender of slot 3, checking every cycle after the first
 task automatic shadow_phase(string name, int cycles, int sender, bit crashed);
   int last_cycle;
   int done;
+  realtime last_new;
   realtime starts[$];
   int counts[$];
   $display("%t phase %s: %0d cycles, node %0d sends slot %0d", $realtime, name, cycles, sender,
            ShadowSlot);
   $fflush;
   last_cycle = -1;
+  last_new = $realtime;
   done = 0;
   while (done <= cycles) begin
     int cycle;
     int macrotick;
     int segment;
     #(real'(poll_ns));
+
+    // Stop at once when node 0 no longer counts cycles
+    if ($realtime - last_new > 3.0 * real'(cycle_ns(0))) begin
+      shadow_report(last_cycle);
+      fail_now($sformatf("phase %s: node 0 has shown no new cycle for 3 cycles", name));
+    end
     host[0].cycle_position(cycle, macrotick, segment);
     if (cycle == last_cycle || macrotick < ShadowSlot * node_cfg[0].slot_len + 4) continue;
     last_cycle = cycle;
+    last_new = $realtime;
     if (done > 0) begin
       fork
         begin
@@ -243,6 +282,7 @@ task automatic shadow_phase(string name, int cycles, int sender, bit crashed);
       starts.push_back($realtime);
       counts.push_back(cycle);
       shadow_checked_cycles++;
+      shadow_report(cycle);
     end else begin
       fork
         begin
@@ -269,8 +309,8 @@ task automatic test_shadow_takeover();
   logic [31:0] no_words[$];
   bit ok;
   if (!$value$plusargs("cycles=%d", cycles)) cycles = 4;
-  setup_shadow(4, 40);
-  watchdog_cycles = longint'(4 * cycles + 60) * longint'(node_cfg[0].cycle_len) * 80;
+  setup_shadow(4, 40, 4);
+  watchdog_cycles = longint'(4 * cycles + 50) * longint'(node_cfg[0].cycle_len) * 80;
   shadow_start();
   check_drivers = 1'b1;
   void'(model.find_buffer(2, 0, master));
@@ -302,7 +342,7 @@ task automatic test_shadow_lag();
   if (!$value$plusargs("cycles=%d", cycles)) cycles = 8;
   if (!$value$plusargs("lag_ps=%d", lag_ps)) lag_ps = 900_000;
   for (int ch = 0; ch < 2; ch++) star_delay_ps[ch] = 500_000;
-  setup_shadow(3, 0);
+  setup_shadow(3, 0, 3);
   for (int ch = 0; ch < 2; ch++) begin
     tx_fall_ps[2][ch] += lag_ps;
     tx_rise_ps[2][ch] += lag_ps;
