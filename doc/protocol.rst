@@ -911,6 +911,13 @@ Rules 11 and 12 of `Configuration check`_ size the slot and the delay. A
 receiver treats a shadow frame like any other: it is valid when it starts
 after the slot start and ends before the slot end.
 
+Note that clique avoidance keeps the other nodes in normal operation while a
+master is silent only when at least three correct nodes remain (see
+`Resolution`_). In a cluster of three, M(c) holds only the silent master at
+the end of the first cycle in which it is silent, and at the end of the
+second cycle the two remaining nodes find themselves in a minority and go
+passive.
+
 Symbol window
 =============
 

@@ -695,14 +695,16 @@ dyn_latest_pass       A frame that meets the latest-transmit check exactly is se
 dyn_latest_fail       The frame one microtick past the limit is deferred, stays pending and is
                       reported in DYN_STATUS
 dyn_cfg_check         Rules 9 to 12 of the configuration check at their limits and one step past
-shadow_takeover       A master silent by a disabled buffer and by a crash: the shadow's
-                      full-length frame, started at its takeover delay in the shortest slot
-                      rule 11 allows, reaches every node, and the master takes the slot back
+shadow_takeover       Four nodes, with a master silent by a disabled buffer and by a crash:
+                      the shadow's full-length frame, started at its takeover delay in the
+                      shortest slot rule 11 allows, reaches every node, and the master takes
+                      the slot back
 shadow_lag            A master lagging by 0.9 us behind a 0.5 us line, against a shadow with the
                       shortest delay rule 12 allows: the master keeps the slot, no collision
 mts                   Media test symbols requested in MTS_CTRL at the symbol window's action
                       point, flagged at every node, and refused outside normal operation
-mts_short             A symbol window one macrotick too short: requests stay pending until HALT
+mts_short             A symbol window one macrotick too short, which the configuration check
+                      accepts: no symbol is sent, requests stay pending, and the HALT command
                       drops them
 ===================== =========================================================================
 
@@ -713,6 +715,18 @@ tests a dynamic reference model, written from *Stanger-TTCC protocol*, section
 Dynamic segment, walks the minislots of both channels and predicts every
 dynamic frame, its minislot and stretched end, every deferral and the result
 that each receiver commits.
+
+shadow_takeover runs four nodes. While the master is silent, clique avoidance
+(see *Stanger-TTCC protocol*, section Membership and clique avoidance) keeps
+the others in normal operation only when three correct nodes remain to vouch
+for each other. With three nodes the remaining two find themselves in a
+minority two cycles after the master falls silent, go passive, and end in
+HALT. Every dynamic test also reads ERROR_FLAGS of every node at its end and
+fails when the transmit-lock-late flag (bit 6) is set, and the shadow tests
+read and clear it once per checked cycle. A shadow test fails at once when
+node 0 shows no new cycle for three cycle lengths, so a cluster that stops
+ends the run with the state of every node instead of waiting for the cycle
+watchdog.
 
 Mutants
 =======

@@ -986,6 +986,13 @@ task automatic dyn_run(int cycles, dyn_mode_e mode);
   wait (!dyn_running);
   stop_services();
   dyn_check_wire();
+
+  // Check that no match answer came after its action point
+  for (int n = 0; n < dyn_nodes; n++) begin
+    logic [31:0] flags;
+    host[n].read_ok(RegErrorFlags, flags);
+    if (flags[6]) error($sformatf("node %0d: transmit-lock-late flag ERROR_FLAGS[6] set", n));
+  end
   $display(
       "dynamic: %0d frames predicted, %0d on the wire checked (%0d with timing), %0d deliveries, %0d empty slots, %0d status words, %0d cut frames checked, %0d deferred",
       dyn.frames_predicted, dyn_wire_checked, dyn_timing_checked, dyn_delivered,
