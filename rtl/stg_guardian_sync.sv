@@ -167,12 +167,32 @@ module stg_guardian_sync
   logic [TickW-1:0] track_elapsed;
   logic track_match;
   logic track_stale;
+  logic bus_measure;
+  logic bus_measure_q;
+  logic [TickW-1:0] bus_length_q;
 
   assign track_elapsed = edge_sel.tick - track_tick_q;
   assign track_match   = track_valid_q && header.slot_id == track_slot_q;
   assign track_stale   = track_elapsed > derived_i.cycle_ticks + derived_i.cycle_bound;
-  assign bus_measure_o = candidate && track_match && !track_stale;
-  assign bus_length_o  = track_elapsed;
+  assign bus_measure   = candidate && track_match && !track_stale;
+
+  // Register the measurement, because the slot compare and the time base's rate update do not
+  // fit in one bg_clk_i cycle together. The length is taken from the stored edge ticks, so the
+  // extra tick of latency does not change it.
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      bus_measure_q <= 1'b0;
+      bus_length_q  <= '0;
+    end else begin
+      bus_measure_q <= bus_measure;
+      if (bus_measure) begin
+        bus_length_q <= track_elapsed;
+      end
+    end
+  end
+
+  assign bus_measure_o = bus_measure_q;
+  assign bus_length_o  = bus_length_q;
 
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
