@@ -634,10 +634,11 @@ Collision resolution
 
 Consistency check
     In each of cycles 2 and 3 the leader, still sending startup frames, must
-    receive at least one valid startup frame from another node. It then enters
-    NORMAL_ACTIVE at the start of the NIT of cycle 3 and sends its other
-    frames from cycle 4. Otherwise it stops its schedule in the NIT of the
-    failing cycle and returns to LISTEN.
+    receive at least one valid startup frame from another node, and its
+    schedule must fit (see `Schedule fit`_). It then enters NORMAL_ACTIVE at
+    the start of the NIT of cycle 3 and sends its other frames from cycle 4.
+    Otherwise it stops its schedule in the NIT of the failing cycle and
+    returns to LISTEN.
 
 Integration
     In LISTEN, INTEGRATION_LISTEN and COLLISION_RES the node keeps the first
@@ -656,15 +657,29 @@ Joining
     A coldstart node with coldstart allowed enters JOIN from INTEGRATION_CHECK.
     It sends startup frames in its key slot in the next two cycles, and in
     each of them must receive at least one valid startup frame from another
-    node. It then enters NORMAL_ACTIVE at the start of the NIT of the second
-    cycle. Otherwise it stops its schedule and returns to LISTEN.
+    node, and its schedule must fit. It then enters NORMAL_ACTIVE at the
+    start of the NIT of the second cycle. Otherwise it stops its schedule and
+    returns to LISTEN.
 
 Non-coldstart integration
     Any other node enters INTEGRATION_CONSISTENCY from INTEGRATION_CHECK. In
-    each of the next two cycles it must receive valid startup frames from at
-    least two different nodes. It then enters NORMAL_ACTIVE at the start of
-    the NIT of the second cycle. Otherwise it stops its schedule and returns
-    to INTEGRATION_LISTEN.
+    each of the next three cycles it must receive valid startup frames from at
+    least two different nodes, and its schedule must fit. It then enters
+    NORMAL_ACTIVE at the start of the NIT of the third cycle. Otherwise it
+    stops its schedule and returns to INTEGRATION_LISTEN.
+
+Schedule fit
+    In CONSISTENCY_CHECK, JOIN and INTEGRATION_CONSISTENCY the node counts,
+    in every cycle, two kinds of static slot. A fitting slot is one in which
+    it received a valid startup frame from another node. A misfit slot is one
+    in which, during the static segment, it received a frame from another
+    node (a sender node ID other than its own) with correct CRCs and no
+    coding or length error that is not valid for the slot, because its slot
+    ID or cycle count differs from the local ones or it broke a slot
+    boundary. A slot can count as both. The schedule fits in a cycle when the
+    misfit slots are no more than the fitting slots, counted up to the start
+    of the NIT. A node that has integrated on a schedule that the rest of the
+    cluster does not run thus finds more frames against it than for it.
 
 A node in STARTUP sends only in its key slot, and only as a coldstart node. A
 node that led or joined keeps sending startup frames in NORMAL_ACTIVE. Sync
@@ -672,15 +687,27 @@ frames are sent by a sync node in NORMAL_ACTIVE and whenever it sends startup
 frames. A startup frame always carries the sync flag, so configure every
 coldstart node as a sync node too.
 
-These startup rules do not yet tolerate a faulty coldstart node. The model
-check (see *Stanger-TTCC verification*, section Model checking) found two
-cases. A faulty node can abort the leader and then give it an even and odd
-pair of startup frames with shifted cycle counts, so that the leader
-integrates on them, passes JOIN on the faulty node's frames alone and runs a
-second schedule one cycle count behind the others. A faulty node can also
-give a non-coldstart node its second sender in each check cycle, so that
-this node enters NORMAL_ACTIVE alone while the coldstart nodes fail and start
-a second cluster around it.
+The schedule fit and the third check cycle of other nodes are there for a
+faulty coldstart node. The model check (see *Stanger-TTCC verification*,
+section Model checking) found two cases in which one such node split the
+cluster without them. In the first, the faulty node aborts the leader and
+then gives it an even and odd pair of startup frames with shifted cycle
+counts. The leader integrates on them and passes JOIN on the faulty node's
+frames alone, one cycle count behind the nodes that had integrated on it.
+With the schedule fit, the startup frames of those nodes arrive in the
+leader's slots with the wrong cycle count and outnumber the faulty node's
+frames, so the leader fails JOIN and integrates again. In the second case,
+the faulty node gives a non-coldstart node its second sender in both check
+cycles while the coldstart nodes fail theirs, so that this node enters
+NORMAL_ACTIVE alone and the coldstart nodes later start a second cluster
+around it. The third check cycle comes after every coldstart node that
+integrated with it has passed or failed its own check. A faulty node can
+be only one of its two senders, so the node then needs a coldstart node
+that runs the same schedule in normal operation.
+
+A cycle with an equal number of fitting and misfit slots passes, because a
+faulty node can place one misfit frame in any cycle of a correct leader or
+joiner, which would otherwise fail a good startup.
 
 Error handling
 --------------

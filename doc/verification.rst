@@ -349,7 +349,8 @@ abort_startup_frame  Collision resolution aborted by a startup frame, which then
 abort_cas            Collision resolution aborted by a CAS
 abort_bad_frame      Collision resolution aborted by a frame with an error
 no_abort             No abort on a frame without the startup flag
-integration          A plain node integrates on a pair and checks two senders per cycle
+integration          A plain node integrates on a pair and checks two senders per cycle for
+                     three cycles
 integration_fail     The plain node fails its check when the second sender stops
 integration_negative Pairs that must not integrate
 cluster              Two nodes from reset to NORMAL_ACTIVE
@@ -358,6 +359,9 @@ cluster_three        Two coldstart nodes and a plain node
 cluster_5m           The three-node case at 5 Mbit/s
 cluster_2m5          The colliding case at 2.5 Mbit/s
 join_fail            The leader disappears while the joiner checks
+join_misfit          Two frames with a wrong cycle count in the joiner's first JOIN cycle,
+                     against one fitting startup frame, fail the cycle
+join_misfit_tie      One such frame against one fitting startup frame passes it
 corr_fail            Failed corrections to passive and halt, limits of 0, saturation
 halt_freeze          HALT waits for the cycle end, FREEZE does not
 cluster_late_joiner  A joiner that hears only part of the first startup
@@ -639,7 +643,11 @@ Test                  Checks
 ===================== =========================================================================
 membership_agree      20 cycles of ordinary traffic. The flag and vector of every frame on
                       channel A and M at every node against the model, every pair of active
-                      nodes holding the same M for the same cycle, no node passive
+                      nodes holding the same M for the same cycle, no node passive. In
+                      spare slot 6 the testbench sends a frame with a broken header CRC on
+                      A and one with slot ID 7 on B, and in a later cycle a frame on A that
+                      runs into slot 7. Every node must then read CHAN_ERR_A syntax 1 and
+                      boundary 2 and CHAN_ERR_B content 1, and 0 after a clearing write
 membership_crash      The plain node held in reset for 8 cycles, then configured and run again.
                       The vectors and M drop it from the cycle after its crash and hold it
                       again after its return

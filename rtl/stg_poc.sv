@@ -33,6 +33,10 @@ module stg_poc
   localparam int unsigned ListenW = 16;
   localparam int unsigned CasWaitBits = 48;
   localparam logic [TimerW-1:0] CasWaitUt = TimerW'(CasWaitBits * SamplesPerBit);
+  localparam int unsigned PhaseW = 2;
+  localparam int unsigned SlotCountW = 4;
+  localparam logic [PhaseW-1:0] LastJoinCheck = PhaseW'(1);
+  localparam logic [PhaseW-1:0] LastPlainCheck = PhaseW'(2);
 
   // Even-cycle startup frame waiting for its odd partner
   typedef struct packed {
@@ -48,92 +52,108 @@ module stg_poc
     logic [NodeW-1:0] node_id;
   } sender_t;
 
-  stg_poc_state_e               state_q;
-  stg_poc_state_e               state_d;
-  stg_startup_e                 sub_q;
-  stg_startup_e                 sub_d;
-  logic                         allowed_q;
-  logic                         allowed_d;
-  logic                         halt_pending_q;
-  logic                         halt_pending_d;
-  logic                         tb_run_q;
-  logic                         tb_run_d;
-  logic                         startup_tx_q;
-  logic                         startup_tx_d;
-  logic                         cas_req_q;
-  logic                         cas_req_d;
-  logic           [ TimerW-1:0] timer_q;
-  logic           [ TimerW-1:0] timer_d;
-  logic           [ListenW-1:0] listen_q;
-  logic           [ListenW-1:0] listen_d;
-  logic           [ListenW-1:0] noise_q;
-  logic           [ListenW-1:0] noise_d;
-  candidate_t                   candidate_q;
-  candidate_t                   candidate_d;
-  logic           [ MtCycleW:0] candidate_age_q;
-  logic                         candidate_stale;
-  sender_t                      first_q;
-  sender_t                      first_d;
-  logic                         seen_q;
-  logic                         seen_d;
-  logic                         second_q;
-  logic                         second_d;
-  logic                         phase_q;
-  logic                         phase_d;
-  logic           [        3:0] fail_q;
-  logic           [        3:0] fail_d;
-  stg_tb_init_t                 tb_init_q;
-  stg_tb_init_t                 tb_init_d;
-  logic                         refused_q;
-  logic                         refused_d;
-  logic                         cfg_err_q;
-  logic                         cfg_err_d;
-  logic                         heard_q;
-  logic                         heard_d;
-  logic                         corr_seen_q;
-  logic                         corr_seen_d;
-  logic                         pair_q;
-  logic                         pair_d;
-  logic           [        3:0] silent_q;
-  logic           [        3:0] silent_d;
-  logic           [        3:0] good_q;
-  logic           [        3:0] good_d;
-  logic                         resume_q;
-  logic                         resume_d;
+  stg_poc_state_e                  state_q;
+  stg_poc_state_e                  state_d;
+  stg_startup_e                    sub_q;
+  stg_startup_e                    sub_d;
+  logic                            allowed_q;
+  logic                            allowed_d;
+  logic                            halt_pending_q;
+  logic                            halt_pending_d;
+  logic                            tb_run_q;
+  logic                            tb_run_d;
+  logic                            startup_tx_q;
+  logic                            startup_tx_d;
+  logic                            cas_req_q;
+  logic                            cas_req_d;
+  logic           [    TimerW-1:0] timer_q;
+  logic           [    TimerW-1:0] timer_d;
+  logic           [   ListenW-1:0] listen_q;
+  logic           [   ListenW-1:0] listen_d;
+  logic           [   ListenW-1:0] noise_q;
+  logic           [   ListenW-1:0] noise_d;
+  candidate_t                      candidate_q;
+  candidate_t                      candidate_d;
+  logic           [    MtCycleW:0] candidate_age_q;
+  logic                            candidate_stale;
+  sender_t                         first_q;
+  sender_t                         first_d;
+  logic                            seen_q;
+  logic                            seen_d;
+  logic                            second_q;
+  logic                            second_d;
+  logic           [    PhaseW-1:0] phase_q;
+  logic           [    PhaseW-1:0] phase_d;
+  logic                            slot_startup_q;
+  logic                            slot_startup_d;
+  logic                            slot_misfit_q;
+  logic                            slot_misfit_d;
+  logic           [SlotCountW-1:0] startup_slots_q;
+  logic           [SlotCountW-1:0] startup_slots_d;
+  logic           [SlotCountW-1:0] misfit_slots_q;
+  logic           [SlotCountW-1:0] misfit_slots_d;
+  logic           [           3:0] fail_q;
+  logic           [           3:0] fail_d;
+  stg_tb_init_t                    tb_init_q;
+  stg_tb_init_t                    tb_init_d;
+  logic                            refused_q;
+  logic                            refused_d;
+  logic                            cfg_err_q;
+  logic                            cfg_err_d;
+  logic                            heard_q;
+  logic                            heard_d;
+  logic                            corr_seen_q;
+  logic                            corr_seen_d;
+  logic                            pair_q;
+  logic                            pair_d;
+  logic           [           3:0] silent_q;
+  logic           [           3:0] silent_d;
+  logic           [           3:0] good_q;
+  logic           [           3:0] good_d;
+  logic                            resume_q;
+  logic                            resume_d;
 
-  logic                         check_start;
-  logic                         check_busy;
-  logic                         check_done;
-  logic                         check_pass;
+  logic                            check_start;
+  logic                            check_busy;
+  logic                            check_done;
+  logic                            check_pass;
 
-  logic                         formed;
-  logic                         any_active;
-  logic                         bad_frame;
-  logic                         cas_seen;
-  logic                         startup_other;
-  logic                         startup_scheduled;
-  logic                         pair_even;
-  logic                         pair_odd;
-  logic                         listen_expired;
-  logic                         seen_now;
-  logic                         second_now;
-  logic                         may_coldstart;
-  logic                         accept_cmd;
-  logic           [        3:0] fail_next;
-  logic                         heard_now;
-  logic                         cycle_closed;
-  logic           [        3:0] silent_next;
-  logic           [        3:0] good_next;
-  logic                         recover;
-  logic                         pair_good;
+  logic                            formed;
+  logic                            any_active;
+  logic                            bad_frame;
+  logic                            cas_seen;
+  logic                            startup_other;
+  logic                            startup_scheduled;
+  logic                            misfit_frame;
+  logic                            slot_startup_now;
+  logic                            slot_misfit_now;
+  logic           [SlotCountW-1:0] startup_slots_now;
+  logic           [SlotCountW-1:0] misfit_slots_now;
+  logic                            schedule_fits;
+  logic                            check_passed;
+  logic           [    PhaseW-1:0] last_check;
+  logic                            pair_even;
+  logic                            pair_odd;
+  logic                            listen_expired;
+  logic                            seen_now;
+  logic                            second_now;
+  logic                            may_coldstart;
+  logic                            accept_cmd;
+  logic           [           3:0] fail_next;
+  logic                            heard_now;
+  logic                            cycle_closed;
+  logic           [           3:0] silent_next;
+  logic           [           3:0] good_next;
+  logic                            recover;
+  logic                            pair_good;
 
-  logic                         wakeup_start;
-  logic                         wakeup_channel_on;
-  logic                         wakeup_wus_req;
-  logic                         wakeup_done;
-  stg_wakeup_e                  wakeup_result;
-  logic                         wakeup_busy;
-  logic           [        1:0] wus_rx;
+  logic                            wakeup_start;
+  logic                            wakeup_channel_on;
+  logic                            wakeup_wus_req;
+  logic                            wakeup_done;
+  stg_wakeup_e                     wakeup_result;
+  logic                            wakeup_busy;
+  logic           [           1:0] wus_rx;
 
   // Check the configuration on leaving CONFIG
   stg_poc_cfg_check u_cfg_check (
@@ -183,6 +203,8 @@ module stg_poc
   assign may_coldstart = cfg_i.coldstart && allowed_q;
   assign startup_other = frame_evt_i.valid && frame_evt_i.header.startup && !frame_evt_i.own;
   assign startup_scheduled = startup_other && frame_evt_i.scheduled;
+  assign misfit_frame = frame_evt_i.valid && !frame_evt_i.scheduled && !frame_evt_i.own &&
+      tb_i.segment == SEG_STATIC;
   assign pair_even         = startup_other && !frame_evt_i.header.cycle[0] &&
       frame_evt_i.header.slot_id[SlotW-1] == 1'b0 && frame_evt_i.header.slot_id != '0;
   assign pair_odd          = startup_other && frame_evt_i.header.cycle[0] && candidate_q.valid &&
@@ -198,6 +220,21 @@ module stg_poc
   assign second_now = second_q ||
       (startup_scheduled && first_q.valid && frame_evt_i.header.node_id != first_q.node_id);
   assign fail_next = (fail_q == '1) ? fail_q : fail_q + 4'd1;
+
+  // Count static slots with a fitting startup frame and with a frame that misses the schedule
+  // A slot end and the NIT start share a clock when the NIT follows the static segment.
+  assign slot_startup_now = slot_startup_q || startup_scheduled;
+  assign slot_misfit_now = slot_misfit_q || misfit_frame;
+  assign startup_slots_now = startup_slots_q +
+      SlotCountW'(tb_i.slot_end && slot_startup_now && startup_slots_q != '1);
+  assign misfit_slots_now = misfit_slots_q +
+      SlotCountW'(tb_i.slot_end && slot_misfit_now && misfit_slots_q != '1);
+  assign schedule_fits = misfit_slots_now <= startup_slots_now;
+
+  // Pass a check cycle on its startup frames, and only while the schedule fits the traffic
+  assign check_passed = schedule_fits &&
+      (sub_q == SU_INTEGRATION_CONSISTENCY ? second_now : seen_now);
+  assign last_check = sub_q == SU_INTEGRATION_CONSISTENCY ? LastPlainCheck : LastJoinCheck;
 
   // Close each cycle with the clique test of membership, one strobe per cycle end
   assign cycle_closed = majority_i || minority_i;
@@ -226,36 +263,40 @@ module stg_poc
 
   // Next state
   always_comb begin
-    state_d        = state_q;
-    sub_d          = sub_q;
-    allowed_d      = allowed_q;
-    halt_pending_d = halt_pending_q;
-    tb_run_d       = tb_run_q;
-    startup_tx_d   = startup_tx_q;
-    candidate_d    = candidate_q;
-    first_d        = first_q;
-    seen_d         = seen_q;
-    second_d       = second_q;
-    phase_d        = phase_q;
-    fail_d         = fail_q;
-    tb_init_d      = '0;
-    cas_req_d      = 1'b0;
-    refused_d      = 1'b0;
-    cfg_err_d      = 1'b0;
-    check_start    = 1'b0;
-    accept_cmd     = 1'b0;
-    wakeup_start   = 1'b0;
-    silent_d       = silent_q;
-    good_d         = good_q;
-    pair_d         = pair_q;
-    resume_d       = resume_q;
+    state_d         = state_q;
+    sub_d           = sub_q;
+    allowed_d       = allowed_q;
+    halt_pending_d  = halt_pending_q;
+    tb_run_d        = tb_run_q;
+    startup_tx_d    = startup_tx_q;
+    candidate_d     = candidate_q;
+    first_d         = first_q;
+    seen_d          = seen_q;
+    second_d        = second_q;
+    phase_d         = phase_q;
+    slot_startup_d  = slot_startup_now;
+    slot_misfit_d   = slot_misfit_now;
+    startup_slots_d = startup_slots_now;
+    misfit_slots_d  = misfit_slots_now;
+    fail_d          = fail_q;
+    tb_init_d       = '0;
+    cas_req_d       = 1'b0;
+    refused_d       = 1'b0;
+    cfg_err_d       = 1'b0;
+    check_start     = 1'b0;
+    accept_cmd      = 1'b0;
+    wakeup_start    = 1'b0;
+    silent_d        = silent_q;
+    good_d          = good_q;
+    pair_d          = pair_q;
+    resume_d        = resume_q;
 
     // Note frames from other nodes and good corrections in the cycle being closed
-    heard_d        = cycle_closed ? heard_now : heard_q || heard_now;
-    corr_seen_d    = cycle_closed ? corr_ok_i : corr_seen_q || corr_ok_i;
+    heard_d         = cycle_closed ? heard_now : heard_q || heard_now;
+    corr_seen_d     = cycle_closed ? corr_ok_i : corr_seen_q || corr_ok_i;
 
     // Count microticks for the CAS phase
-    timer_d        = timer_q;
+    timer_d         = timer_q;
     if (tb_i.utick && timer_q != '1) begin
       timer_d = timer_q + TimerW'(1);
     end
@@ -284,10 +325,16 @@ module stg_poc
         second_d = 1'b1;
       end
     end
+    if (tb_i.slot_end) begin
+      slot_startup_d = 1'b0;
+      slot_misfit_d  = 1'b0;
+    end
     if (tb_i.nit_start) begin
-      seen_d   = 1'b0;
-      second_d = 1'b0;
-      first_d  = '0;
+      seen_d          = 1'b0;
+      second_d        = 1'b0;
+      first_d         = '0;
+      startup_slots_d = '0;
+      misfit_slots_d  = '0;
     end
 
     // Drop a candidate whose pair has not come one cycle later
@@ -332,7 +379,7 @@ module stg_poc
               tb_init_d.ap_stamp = frame_evt_i.ap_stamp;
               tb_run_d           = 1'b1;
               candidate_d        = '0;
-              phase_d            = 1'b0;
+              phase_d            = '0;
               sub_d              = SU_INTEGRATION_CHECK;
             end else if (sub_q == SU_LISTEN && listen_expired) begin
               cas_req_d = 1'b1;
@@ -348,7 +395,7 @@ module stg_poc
             if (timer_q >= CasWaitUt) begin
               tb_run_d     = 1'b1;
               startup_tx_d = 1'b1;
-              phase_d      = 1'b0;
+              phase_d      = '0;
               sub_d        = SU_COLLISION_RES;
             end
           end
@@ -359,9 +406,10 @@ module stg_poc
               startup_tx_d = 1'b0;
               sub_d        = SU_LISTEN;
             end else if (tb_i.nit_start) begin
-              phase_d = !phase_q;
-              if (phase_q) begin
-                sub_d = SU_CONSISTENCY_CHECK;
+              phase_d = phase_q + 1'b1;
+              if (phase_q == LastJoinCheck) begin
+                phase_d = '0;
+                sub_d   = SU_CONSISTENCY_CHECK;
               end
             end
           end
@@ -369,7 +417,7 @@ module stg_poc
           // Decide at the NIT so the transmit flags hold from the next cycle's first look-ahead
           SU_INTEGRATION_CHECK: begin
             if (tb_i.nit_start) begin
-              phase_d = 1'b0;
+              phase_d = '0;
               if (may_coldstart) begin
                 startup_tx_d = 1'b1;
                 sub_d        = SU_JOIN;
@@ -381,9 +429,10 @@ module stg_poc
 
           SU_CONSISTENCY_CHECK, SU_JOIN, SU_INTEGRATION_CONSISTENCY: begin
             if (tb_i.nit_start) begin
-              if (sub_q == SU_INTEGRATION_CONSISTENCY ? second_now : seen_now) begin
-                phase_d = !phase_q;
-                if (phase_q) begin
+              if (check_passed) begin
+                phase_d = phase_q + 1'b1;
+                if (phase_q == last_check) begin
+                  phase_d = '0;
                   state_d = POC_NORMAL_ACTIVE;
                   sub_d   = SU_IDLE;
                 end
@@ -426,7 +475,7 @@ module stg_poc
             tb_run_d     = 1'b0;
             startup_tx_d = 1'b0;
             fail_d       = '0;
-            phase_d      = 1'b0;
+            phase_d      = '0;
             state_d      = POC_STARTUP;
             sub_d        = may_coldstart ? SU_LISTEN : SU_INTEGRATION_LISTEN;
           end else if (!tb_i.cycle[0]) begin
@@ -554,57 +603,65 @@ module stg_poc
   // Register state
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
-      state_q        <= POC_CONFIG;
-      sub_q          <= SU_IDLE;
-      allowed_q      <= 1'b0;
-      halt_pending_q <= 1'b0;
-      tb_run_q       <= 1'b0;
-      startup_tx_q   <= 1'b0;
-      cas_req_q      <= 1'b0;
-      timer_q        <= '0;
-      listen_q       <= '0;
-      noise_q        <= '0;
-      candidate_q    <= '0;
-      first_q        <= '0;
-      seen_q         <= 1'b0;
-      second_q       <= 1'b0;
-      phase_q        <= 1'b0;
-      fail_q         <= '0;
-      tb_init_q      <= '0;
-      refused_q      <= 1'b0;
-      cfg_err_q      <= 1'b0;
-      heard_q        <= 1'b0;
-      corr_seen_q    <= 1'b0;
-      pair_q         <= 1'b0;
-      silent_q       <= '0;
-      good_q         <= '0;
-      resume_q       <= 1'b0;
+      state_q         <= POC_CONFIG;
+      sub_q           <= SU_IDLE;
+      allowed_q       <= 1'b0;
+      halt_pending_q  <= 1'b0;
+      tb_run_q        <= 1'b0;
+      startup_tx_q    <= 1'b0;
+      cas_req_q       <= 1'b0;
+      timer_q         <= '0;
+      listen_q        <= '0;
+      noise_q         <= '0;
+      candidate_q     <= '0;
+      first_q         <= '0;
+      seen_q          <= 1'b0;
+      second_q        <= 1'b0;
+      phase_q         <= '0;
+      slot_startup_q  <= 1'b0;
+      slot_misfit_q   <= 1'b0;
+      startup_slots_q <= '0;
+      misfit_slots_q  <= '0;
+      fail_q          <= '0;
+      tb_init_q       <= '0;
+      refused_q       <= 1'b0;
+      cfg_err_q       <= 1'b0;
+      heard_q         <= 1'b0;
+      corr_seen_q     <= 1'b0;
+      pair_q          <= 1'b0;
+      silent_q        <= '0;
+      good_q          <= '0;
+      resume_q        <= 1'b0;
     end else begin
-      state_q        <= state_d;
-      sub_q          <= sub_d;
-      allowed_q      <= allowed_d;
-      halt_pending_q <= halt_pending_d;
-      tb_run_q       <= tb_run_d;
-      startup_tx_q   <= startup_tx_d;
-      cas_req_q      <= cas_req_d;
-      timer_q        <= timer_d;
-      listen_q       <= listen_d;
-      noise_q        <= noise_d;
-      candidate_q    <= candidate_d;
-      first_q        <= first_d;
-      seen_q         <= seen_d;
-      second_q       <= second_d;
-      phase_q        <= phase_d;
-      fail_q         <= fail_d;
-      tb_init_q      <= tb_init_d;
-      refused_q      <= refused_d;
-      cfg_err_q      <= cfg_err_d;
-      heard_q        <= heard_d;
-      corr_seen_q    <= corr_seen_d;
-      pair_q         <= pair_d;
-      silent_q       <= silent_d;
-      good_q         <= good_d;
-      resume_q       <= resume_d;
+      state_q         <= state_d;
+      sub_q           <= sub_d;
+      allowed_q       <= allowed_d;
+      halt_pending_q  <= halt_pending_d;
+      tb_run_q        <= tb_run_d;
+      startup_tx_q    <= startup_tx_d;
+      cas_req_q       <= cas_req_d;
+      timer_q         <= timer_d;
+      listen_q        <= listen_d;
+      noise_q         <= noise_d;
+      candidate_q     <= candidate_d;
+      first_q         <= first_d;
+      seen_q          <= seen_d;
+      second_q        <= second_d;
+      phase_q         <= phase_d;
+      slot_startup_q  <= slot_startup_d;
+      slot_misfit_q   <= slot_misfit_d;
+      startup_slots_q <= startup_slots_d;
+      misfit_slots_q  <= misfit_slots_d;
+      fail_q          <= fail_d;
+      tb_init_q       <= tb_init_d;
+      refused_q       <= refused_d;
+      cfg_err_q       <= cfg_err_d;
+      heard_q         <= heard_d;
+      corr_seen_q     <= corr_seen_d;
+      pair_q          <= pair_d;
+      silent_q        <= silent_d;
+      good_q          <= good_d;
+      resume_q        <= resume_d;
     end
   end
 
@@ -657,6 +714,9 @@ module stg_poc
   `STG_ASSERT(InitWithRun, tb_init_o.valid |-> tb_run_q)
   `STG_ASSERT(StartupTxWithRun, poc_o.tx_startup |-> tb_run_q)
   `STG_ASSERT(CloseOnce, !(majority_i && minority_i))
+  `STG_ASSERT(PhaseInRange, phase_q <= LastPlainCheck)
+  `STG_ASSERT(ActiveAfterFit,
+              state_q == POC_STARTUP && state_d == POC_NORMAL_ACTIVE |-> schedule_fits)
   `STG_ASSERT(ReturnAtClose,
               state_q == POC_NORMAL_PASSIVE && state_d == POC_NORMAL_ACTIVE |-> cycle_closed)
 `endif

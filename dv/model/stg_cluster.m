@@ -13,16 +13,26 @@ const
   START_WINDOW: 3;
   FAULTY_FIRST: 0;
   FAULTY_LAST: NODES - 1;
+  -- Frames and CAS that the faulty node sends at most, which bounds the check
+  FAULT_BUDGET: 5;
   -- Keep the first even startup frame until its pair arrives, as first written
   KEEP_FIRST_FOREVER: false;
   -- Count the own vector, read back valid, in the resolution
   OWN_VECTOR_VOTES: true;
   -- Yes votes that a node needs to be in M
   QUORUM: 2;
-  -- Proposed: a node that checks or joins fails the cycle when frames from
-  -- other nodes that do not fit its schedule are at least as many as the
-  -- valid startup frames from other nodes
-  STARTUP_FIT: false;
+  -- A node that checks or joins fails the cycle when frames from other nodes
+  -- that do not fit its schedule outnumber the valid startup frames from
+  -- other nodes
+  STARTUP_FIT: true;
+  -- Fail the cycle already when the two counts are equal
+  FIT_EQUAL_FAILS: false;
+  -- Cycles of INTEGRATION_CONSISTENCY, 3 as specified
+  PLAIN_CHECKS: 3;
+  -- Proposed: a kept startup frame is dropped by a startup frame from
+  -- another node that does not fit the schedule it gives, and the pair must
+  -- fit it too
+  CANDIDATE_FIT: false;
   -- Valid startup frames from other nodes that CONSISTENCY_CHECK and JOIN need
   -- in each cycle, 1 as specified
   JOIN_OTHERS: 1;
@@ -72,7 +82,7 @@ type
     kept_sender: node_t;
     kept_cycle: cycle_t;
     kept_age: 0..STATIC + 1;
-    phase: 0..1;
+    phase: 0..PLAIN_CHECKS - 1;
     seen: set_t;
     misfit: 0..NODES;
     sent_vector: boolean;
@@ -103,6 +113,7 @@ var
   stage: 0..2;
   clock: 0..START_WINDOW;
   fault_msg: msg_t;
+  fault_budget: 0..FAULT_BUDGET;
 
 -- Configuration helpers
 
@@ -234,6 +245,12 @@ end;
 
 -- Frame checks
 
+function misfit_fails(n: node_s): boolean;
+begin
+  return STARTUP_FIT &
+         (n.misfit > count(n.seen) | (FIT_EQUAL_FAILS & n.misfit = count(n.seen)));
+end;
+
 function fits(n: node_s; m: msg_t): boolean;
 begin
   return m.kind = M_FRAME & n.running & n.pos < STATIC & m.slot = n.pos &
@@ -245,11 +262,23 @@ begin
   return m.kind = M_FRAME & m.startup & m.sender != self;
 end;
 
+-- Slot and cycle count of the schedule that a kept startup frame gives
+function fits_candidate(n: node_s; m: msg_t): boolean;
+var p: 0..2 * (STATIC + 1);
+begin
+  p := n.kept_sender + n.kept_age;
+  return p % (STATIC + 1) != STATIC & m.slot = p % (STATIC + 1) &
+         m.cycle = (n.kept_cycle + p / (STATIC + 1)) % CYCLES;
+end;
+
 -- Integration on a pair of startup frames from one sender
 procedure pair(var n: node_s; self: node_t; m: msg_t);
 begin
   if !startup_from_other(self, m) then
     return;
+  end;
+  if CANDIDATE_FIT & n.kept & !fits_candidate(n, m) then
+    clear_kept(n);
   end;
   if n.kept & m.sender = n.kept_sender & m.cycle = (n.kept_cycle + 1) % CYCLES then
     start_schedule(n, INTEGRATION_CHECK, m.slot, m.cycle);
@@ -370,7 +399,7 @@ begin
       n.poc := CONSISTENCY_CHECK;
     end;
   case CONSISTENCY_CHECK:
-    if count(n.seen) < JOIN_OTHERS | (STARTUP_FIT & n.misfit >= count(n.seen)) then
+    if count(n.seen) < JOIN_OTHERS | misfit_fails(n) then
       stop_schedule(n, LISTEN);
     elsif n.cycle = 3 then
       enter_normal(n, true);
@@ -383,7 +412,7 @@ begin
       n.poc := INTEGRATION_CONSISTENCY;
     end;
   case JOIN:
-    if count(n.seen) < JOIN_OTHERS | (STARTUP_FIT & n.misfit >= count(n.seen)) then
+    if count(n.seen) < JOIN_OTHERS | misfit_fails(n) then
       stop_schedule(n, LISTEN);
     elsif n.phase = 1 then
       enter_normal(n, true);
@@ -391,12 +420,12 @@ begin
       n.phase := 1;
     end;
   case INTEGRATION_CONSISTENCY:
-    if count(n.seen) < 2 | (STARTUP_FIT & n.misfit >= count(n.seen)) then
+    if count(n.seen) < 2 | misfit_fails(n) then
       stop_schedule(n, INTEGRATION_LISTEN);
-    elsif n.phase = 1 then
+    elsif n.phase = PLAIN_CHECKS - 1 then
       enter_normal(n, false);
     else
-      n.phase := 1;
+      n.phase := n.phase + 1;
     end;
   else
   end;
@@ -704,6 +733,7 @@ begin
   stage := 0;
   clock := 0;
   undefine fault_msg;
+  fault_budget := FAULT_BUDGET;
   guard_used := false;
   guard_blocked := false;
   guard_running := false;
@@ -788,7 +818,7 @@ end;
 -- small rule set instead of one rule per combination.
 ruleset c: cycle_t; s: boolean do
   rule "faulty node picks a frame header"
-    may_step() & faulty_slot_open()
+    may_step() & fault_budget > 0 & faulty_slot_open()
   ==>
   begin
     undefine fault_msg;
@@ -824,7 +854,7 @@ ruleset v: 0..8 do
 end;
 
 rule "faulty node picks a CAS"
-  may_step() & faulty_cas_open()
+  may_step() & fault_budget > 0 & faulty_cas_open()
 ==>
 begin
   undefine fault_msg;
@@ -841,6 +871,7 @@ ruleset o: 1..26 do
   begin
     fault := fault_msg;
     undefine fault_msg;
+    fault_budget := fault_budget - 1;
     stage := 0;
     step(fault, o);
   end;

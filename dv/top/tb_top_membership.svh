@@ -211,6 +211,7 @@ task automatic membership_cluster(int passive_limit, int halt_limit, int active_
       begin
         configure_node(node);
         set_poc_limits(node, passive_limit, halt_limit, active_return, recovery);
+        ready_node(node);
       end
     join_none
   end
@@ -232,6 +233,101 @@ task automatic end_membership_test();
   stop_services();
 endtask
 
+// Wait for node 0 to send in slot 1, and return its action point and the cycle count
+task automatic next_slot1(output realtime ap_ns, output int cycle);
+  int seen;
+  int macrotick;
+  int segment;
+  seen = txen_fall[0][0].size();
+  while (txen_fall[0][0].size() == seen) #(real'(poll_ns));
+  ap_ns = txen_fall[0][0][txen_fall[0][0].size()-1];
+  host[0].cycle_position(cycle, macrotick, segment);
+endtask
+
+// Read both error counters of every node, cleared before, against the counts expected
+task automatic expect_error_counters(logic [23:0] want_a, logic [23:0] want_b);
+  for (int n = 0; n < nodes; n++) begin
+    logic [31:0] got_a;
+    logic [31:0] got_b;
+    host[n].read_ok(ChanErrAReg, got_a);
+    host[n].read_ok(ChanErrBReg, got_b);
+    $display("%t node %0d: CHAN_ERR_A %08h CHAN_ERR_B %08h", $realtime, n, got_a, got_b);
+    if (got_a !== {8'h0, want_a} || got_b !== {8'h0, want_b})
+      error($sformatf("node %0d: CHAN_ERR_A %08h CHAN_ERR_B %08h, expected %08h and %08h", n,
+                      got_a, got_b, want_a, want_b));
+  end
+endtask
+
+// Inject frames into spare static slots and check the syntax, content and boundary counters
+// of every node. Each good-format frame carries a node ID that no node has.
+task automatic check_error_counters();
+  localparam int Spare = 6;
+  localparam int StrangerId = 60;
+  header_t h;
+  byte unsigned payload[$];
+  realtime ap;
+  realtime slot_start;
+  int cycle;
+  int header_bit;
+  int length;
+  if (node_cfg[0].static_slots < Spare + 1) fail_now("no spare slots for the error counter check");
+  length = node_cfg[0].slot_len;
+  payload = {};
+  for (int i = 0; i < 8; i++) payload.push_back(8'(8'hA0 + i));
+
+  // Clear the counters after a cycle of ordinary traffic
+  next_slot1(ap, cycle);
+  for (int n = 0; n < nodes; n++) begin
+    host[n].write_ok(ChanErrAReg, 32'hFFFF_FFFF);
+    host[n].write_ok(ChanErrBReg, 32'hFFFF_FFFF);
+  end
+  $display("%t error counters cleared", $realtime);
+
+  // Break a header CRC on A and send a wrong slot ID on B in the same spare slot
+  next_slot1(ap, cycle);
+  h.sync = 1'b0;
+  h.startup = 1'b0;
+  h.null_frame = 1'b0;
+  h.membership = 1'b0;
+  h.slot_id = Spare;
+  h.cycle = 6'(cycle);
+  h.length = 4;
+  h.node_id = StrangerId;
+  header_bit = node_cfg[0].tss_len + 2 + 10 + 2 + 3;
+  #(ap + real'((Spare - 1) * length) * 1000.0 - $realtime);
+  $display("%t header CRC error on A, slot ID %0d on B in slot %0d", $realtime, Spare + 1,
+           Spare);
+  fork
+    inject_frame(0, h, payload, node_cfg[0].tss_len, bit_ns(rate), header_bit, -1);
+    begin
+      header_t wrong;
+      wrong = h;
+      wrong.slot_id = Spare + 1;
+      inject_frame(1, wrong, payload, node_cfg[0].tss_len, bit_ns(rate), -1, -1);
+    end
+  join
+
+  // Send a frame on A that runs past the end of the spare slot into the next one
+  next_slot1(ap, cycle);
+  h.cycle = 6'(cycle);
+  slot_start = ap - real'(node_cfg[0].action_point) * 1000.0 +
+      real'((Spare - 1) * length) * 1000.0;
+  #(slot_start + real'(length - 10) * 1000.0 - $realtime);
+  $display("%t frame on A across the end of slot %0d", $realtime, Spare);
+  inject_frame(0, h, payload, node_cfg[0].tss_len, bit_ns(rate), -1, -1);
+
+  // One syntax and two boundary errors on A, one content error on B
+  next_slot1(ap, cycle);
+  expect_error_counters({8'd2, 8'd0, 8'd1}, {8'd0, 8'd1, 8'd0});
+
+  // A write clears only the counters of its byte lanes, whatever the data
+  for (int n = 0; n < nodes; n++) begin
+    host[n].write_ok(ChanErrAReg, 32'h0);
+    host[n].write_ok(ChanErrBReg, 32'h0);
+  end
+  expect_error_counters('0, '0);
+endtask
+
 // Ordinary traffic: every active node ends every cycle with the same M, the one predicted, and
 // every frame carries the predicted flag and vector
 task automatic test_membership_agree();
@@ -240,7 +336,8 @@ task automatic test_membership_agree();
   int vectors;
   membership_cluster(3, 6, 2, 0, all_at);
   check_drivers = 1'b1;
-  #(20.0 * real'(cycle_ns(0)));
+  check_error_counters();
+  #(16.0 * real'(cycle_ns(0)));
   end_membership_test();
   vectors = check_wire_vectors(all_at, $realtime);
   compared = check_member_agreement(all_at, $realtime, all_at + 3.0 * real'(cycle_ns(0)));
@@ -283,6 +380,7 @@ task automatic test_membership_crash();
   #(500.0);
   configure_node(victim);
   set_poc_limits(victim, 3, 6, 2, 0);
+  ready_node(victim);
   normal_since[victim] = -1;
   run_node(victim);
   member_watch_hold[victim] = 1'b0;
@@ -456,6 +554,7 @@ task automatic test_forged_startup();
       begin
         configure_node(node);
         set_poc_limits(node, 0, 0, 1, 0);
+        ready_node(node);
       end
     join_none
   end
@@ -640,7 +739,10 @@ task automatic test_wakeup_traffic();
   for (int n = 0; n < 3; n++) begin
     fork
       automatic int node = n;
-      run_node(node);
+      begin
+        ready_node(node);
+        run_node(node);
+      end
     join_none
   end
   wait fork;
@@ -732,6 +834,7 @@ task automatic test_lone_plain();
       begin
         configure_node(node);
         set_poc_limits(node, 0, 0, 1, 0);
+        ready_node(node);
       end
     join_none
   end

@@ -1024,7 +1024,7 @@ module tb_poc;
     end
   endtask
 
-  // A plain node integrates on a phantom pair, then checks two senders per cycle
+  // A plain node integrates on a phantom pair, then checks two senders per cycle for three cycles
   task automatic test_integration(input bit second_sender_stops);
     int unsigned cyc;
     int unsigned sender;
@@ -1051,8 +1051,8 @@ module tb_poc;
       wait_sub(0, SU_INTEGRATION_LISTEN, 2 * cycle_clocks(0));
       check(!poc[0].tb_run && tb[0].cycle == (cyc + 1) % 64, "one sender fails the check");
     end else begin
-      wait_state(0, POC_NORMAL_ACTIVE, 3 * cycle_clocks(0));
-      check(tb[0].cycle == (cyc + 2) % 64 && tb[0].segment == SEG_NIT, $sformatf(
+      wait_state(0, POC_NORMAL_ACTIVE, 4 * cycle_clocks(0));
+      check(tb[0].cycle == (cyc + 3) % 64 && tb[0].segment == SEG_NIT, $sformatf(
             "active in cycle %0d, integrated in %0d", tb[0].cycle, cyc));
       check(poc[0].tx_allowed && !poc[0].tx_startup && !poc[0].tx_sync, "plain node flags");
     end
@@ -1131,8 +1131,10 @@ module tb_poc;
       check(active_at[0] >= 0 && active_at[1] >= 0, "late joiner cluster active");
       return;
     end
+    // The plain node checks one cycle more than the coldstart nodes
     for (int n = 0; n < (with_plain ? 3 : 2); n++) begin
-      check(active_cycle[n] == 3, $sformatf("node %0d active in cycle %0d", n, active_cycle[n]));
+      check(active_cycle[n] == (n == 2 ? 4 : 3), $sformatf(
+            "node %0d active in cycle %0d", n, active_cycle[n]));
     end
     check(trace[0] == " LISTEN CAS COLLISION_RES CONSISTENCY ACTIVE", "leader path");
     check(
@@ -1172,6 +1174,49 @@ module tb_poc;
     wait_sub(1, SU_LISTEN, 2 * cycle_clocks(0));
     check(!poc[1].tb_run && !poc[1].tx_startup && tb[1].cycle == 2, "join check fails in cycle 2");
     check(poc[0].state == POC_HALT, "leader frozen");
+  endtask
+
+  // Frames that miss the joiner's schedule in its first JOIN cycle, in the free slots 2 and 4,
+  // against the leader's startup frame in slot 1
+  task automatic test_join_misfit(input int unsigned misfits);
+    int unsigned cyc;
+    int unsigned placed;
+    longint start;
+    stg_header_t header;
+    reset_all();
+    bring_ready(0, cluster_cfg(1, 1'b1, 1));
+    bring_ready(1, cluster_cfg(2, 1'b1, 3));
+    command_ok(0, CMD_ALLOW_COLDSTART);
+    command_ok(1, CMD_ALLOW_COLDSTART);
+    command_ok(0, CMD_RUN);
+    command_ok(1, CMD_RUN);
+    wait_sub(1, SU_JOIN, 6 * cycle_clocks(0));
+    cyc = (tb[1].cycle + 1) % 64;
+
+    // Send startup frames with a wrong cycle count at the action points of the free slots
+    placed = 0;
+    start = now;
+    while (placed < misfits && now - start < 3 * cycle_clocks(0)) begin
+      tick();
+      if (tb[1].action_point && tb[1].cycle == cyc && (tb[1].slot == 2 || tb[1].slot == 4)) begin
+        $display("[%0t] misfit frame in slot %0d of cycle %0d", $time, tb[1].slot, cyc);
+        header = startup_header(50 + placed, tb[1].slot, (cyc + 7) % 64);
+        inject.push_back(make_frame(-1, header, g_stamp, now + 1));
+        placed++;
+      end
+    end
+    check(placed == misfits, $sformatf("%0d of %0d misfit frames sent", placed, misfits));
+
+    // More misfit slots than fitting ones fail the cycle, as many pass it
+    if (misfits > 1) begin
+      wait_sub(1, SU_LISTEN, 2 * cycle_clocks(0));
+      check(!poc[1].tb_run && !poc[1].tx_startup && tb[1].cycle == cyc,
+            "two misfit slots against one fitting slot fail JOIN");
+    end else begin
+      wait_state(1, POC_NORMAL_ACTIVE, 3 * cycle_clocks(0));
+      check(tb[1].cycle == (cyc + 1) % 64 && tb[1].segment == SEG_NIT,
+            "one misfit slot against one fitting slot passes JOIN");
+    end
   endtask
 
   // Correction failures count to passive and halt
@@ -1289,6 +1334,8 @@ module tb_poc;
       "cluster_three": test_cluster(1'b0, 1'b1, 1'b0);
       "cluster_late_joiner": test_cluster(1'b0, 1'b0, 1'b1);
       "join_fail": test_join_fail();
+      "join_misfit": test_join_misfit(2);
+      "join_misfit_tie": test_join_misfit(1);
       "corr_fail": test_corr_fail();
       "halt_freeze": test_halt_freeze();
       default: fail($sformatf("unknown test %s", test_name));
