@@ -76,6 +76,8 @@ module stg_poc
   candidate_t                      candidate_d;
   logic           [    MtCycleW:0] candidate_age_q;
   logic                            candidate_stale;
+  logic                            candidate_fits;
+  logic                            candidate_drop;
   sender_t                         first_q;
   sender_t                         first_d;
   logic                            seen_q;
@@ -246,6 +248,14 @@ module stg_poc
   assign recover = !heard_q && cfg_i.recovery_cycles != '0 && silent_next >= cfg_i.recovery_cycles;
   assign pair_good = pair_q && corr_seen_q && majority_i;
 
+  // Drop a candidate when a startup frame of another node lies neither between it and its pair
+  // nor is the pair, so that a cluster running another schedule cannot be bypassed
+  assign candidate_fits = (frame_evt_i.header.cycle == candidate_q.cycle &&
+      frame_evt_i.header.slot_id >= SlotW'(candidate_q.slot)) ||
+      (frame_evt_i.header.cycle == candidate_q.cycle + CycleW'(1) &&
+      frame_evt_i.header.slot_id <= SlotW'(candidate_q.slot));
+  assign candidate_drop = startup_other && candidate_q.valid && !candidate_fits;
+
   // Age the integration candidate in nominal macroticks, so that the frame of a leader lost
   // before its odd cycle cannot block the pair of the next leader, which also starts at cycle 0
   assign candidate_stale = candidate_q.valid &&
@@ -337,14 +347,15 @@ module stg_poc
       misfit_slots_d  = '0;
     end
 
-    // Drop a candidate whose pair has not come one cycle later
-    if (candidate_stale) begin
+    // Drop a candidate whose pair has not come one cycle later, or that traffic contradicts
+    if (candidate_stale || candidate_drop) begin
       candidate_d = '0;
     end
 
     // Keep the first even-cycle startup frame of its cycle as the integration candidate
     if (state_q == POC_STARTUP && pair_even &&
-        (!candidate_q.valid || candidate_stale || candidate_q.cycle != frame_evt_i.header.cycle) &&
+        (!candidate_q.valid || candidate_stale || candidate_drop ||
+         candidate_q.cycle != frame_evt_i.header.cycle) &&
         (sub_q == SU_LISTEN || sub_q == SU_INTEGRATION_LISTEN || sub_q == SU_COLLISION_RES)) begin
       candidate_d.valid   = 1'b1;
       candidate_d.node_id = frame_evt_i.header.node_id;

@@ -15,6 +15,10 @@ const
   FAULTY_LAST: NODES - 1;
   -- Frames and CAS that the faulty node sends at most, which bounds the check
   FAULT_BUDGET: 5;
+  -- Outcomes of a faulty frame at each good receiver: nothing, as sent, and
+  -- with an error flag when 3
+  OUTCOMES: 2;
+  OUTCOME_CODES: OUTCOMES * OUTCOMES * OUTCOMES - 1;
   -- Keep the first even startup frame until its pair arrives, as first written
   KEEP_FIRST_FOREVER: false;
   -- Count the own vector, read back valid, in the resolution
@@ -29,10 +33,9 @@ const
   FIT_EQUAL_FAILS: false;
   -- Cycles of INTEGRATION_CONSISTENCY, 3 as specified
   PLAIN_CHECKS: 3;
-  -- Proposed: a kept startup frame is dropped by a startup frame from
-  -- another node that does not fit the schedule it gives, and the pair must
-  -- fit it too
-  CANDIDATE_FIT: false;
+  -- A kept startup frame is dropped by a startup frame from another node
+  -- whose slot and cycle count do not lie between it and its pair
+  CANDIDATE_FIT: true;
   -- Valid startup frames from other nodes that CONSISTENCY_CHECK and JOIN need
   -- in each cycle, 1 as specified
   JOIN_OTHERS: 1;
@@ -262,13 +265,11 @@ begin
   return m.kind = M_FRAME & m.startup & m.sender != self;
 end;
 
--- Slot and cycle count of the schedule that a kept startup frame gives
+-- Slot and cycle count between a kept startup frame and its pair, or the pair
 function fits_candidate(n: node_s; m: msg_t): boolean;
-var p: 0..2 * (STATIC + 1);
 begin
-  p := n.kept_sender + n.kept_age;
-  return p % (STATIC + 1) != STATIC & m.slot = p % (STATIC + 1) &
-         m.cycle = (n.kept_cycle + p / (STATIC + 1)) % CYCLES;
+  return (m.cycle = n.kept_cycle & m.slot >= n.kept_sender) |
+         (m.cycle = (n.kept_cycle + 1) % CYCLES & m.slot <= n.kept_sender);
 end;
 
 -- Integration on a pair of startup frames from one sender
@@ -601,12 +602,12 @@ end;
 -- One step of the whole cluster. The outcome gives, per good receiver in
 -- node order, 0 for nothing, 1 for the faulty frame as sent and 2 for a
 -- frame with an error flag.
-procedure step(fault: msg_t; outcome: 0..26);
+procedure step(fault: msg_t; outcome: 0..OUTCOME_CODES);
 var tx: array [node_t] of msg_t;
     m: msg_t;
     items: 0..NODES + 1;
     digit: 0..2;
-    code: 0..26;
+    code: 0..OUTCOME_CODES;
     from_good: boolean;
     active: boolean;
 begin
@@ -621,8 +622,8 @@ begin
   code := outcome;
   for r: node_t do
     if good(r) then
-      digit := code % 3;
-      code := code / 3;
+      digit := code % OUTCOMES;
+      code := code / OUTCOMES;
       undefine m;
       m.kind := M_NONE;
       items := 0;
@@ -863,7 +864,7 @@ begin
   stage := 2;
 end;
 
-ruleset o: 1..26 do
+ruleset o: 1..OUTCOME_CODES do
   rule "step, faulty node sends"
     stage = 2
   ==>
