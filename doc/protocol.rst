@@ -650,8 +650,12 @@ Integration
     the NIT of that cycle. A kept frame is dropped when its pair has not come
     within cycle_len + static_slot_len nominal macroticks, so that the frame
     of a leader lost in cycle 0 does not block the pair of the next leader,
-    whose cycles also start at 0. An even startup frame that arrives after the
-    drop is kept in its place.
+    whose cycles also start at 0. A kept frame of slot s and cycle count c is
+    also dropped by a good startup frame from another node (on either channel,
+    fitting the local schedule or not) that is not its pair and lies neither
+    in cycle c at slot s or later nor in cycle c + 1 at slot s or earlier. An
+    even startup frame that arrives after the drop, or is the one that caused
+    it, is kept in its place.
 
 Joining
     A coldstart node with coldstart allowed enters JOIN from INTEGRATION_CHECK.
@@ -687,10 +691,10 @@ frames are sent by a sync node in NORMAL_ACTIVE and whenever it sends startup
 frames. A startup frame always carries the sync flag, so configure every
 coldstart node as a sync node too.
 
-The schedule fit and the third check cycle of other nodes are there for a
-faulty coldstart node. The model check (see *Stanger-TTCC verification*,
-section Model checking) found two cases in which one such node split the
-cluster without them. In the first, the faulty node aborts the leader and
+The candidate drop, the schedule fit and the third check cycle of other
+nodes are there for a faulty coldstart node. The model check (see
+*Stanger-TTCC verification*, section Model checking) found the cases in
+which one such node split the cluster without them. In the first, the faulty node aborts the leader and
 then gives it an even and odd pair of startup frames with shifted cycle
 counts. The leader integrates on them and passes JOIN on the faulty node's
 frames alone, one cycle count behind the nodes that had integrated on it.
@@ -707,7 +711,13 @@ that runs the same schedule in normal operation.
 
 A cycle with an equal number of fitting and misfit slots passes, because a
 faulty node can place one misfit frame in any cycle of a correct leader or
-joiner, which would otherwise fail a good startup.
+joiner, which would otherwise fail a good startup. The schedule fit alone
+still lets a leader that the faulty node aborted integrate on the faulty
+node's pair and send one startup frame in JOIN, one cycle count behind the
+nodes already in NORMAL_ACTIVE, before the fit fails it. The candidate drop
+removes that case, because the startup frames of the running cluster arrive
+between the faulty node's two frames and contradict them. It compares slot
+IDs and cycle counts only, not the times of the frames.
 
 Error handling
 --------------

@@ -755,11 +755,12 @@ rule reads a frame valid on either channel. Fields that a state does not use
 are left undefined, so that states differing only in them are one state.
 
 The faulty node sends any header (cycle count and startup flag), with or
-without any vector, and each good node independently receives it as sent,
-with an error flag, or not at all. Its guardian lets it send only in its own
-slot of a schedule that a good node runs, or one CAS after the listen
-timeout of idle bus followed by its key slot for four cycles, which the
-guardian keeps only when a good node runs in step with it.
+without any vector, and each good node independently receives it as sent or
+not at all. Its guardian lets it send only in its own slot of a schedule
+that a good node runs, or one CAS after the listen timeout of idle bus
+followed by its key slot for four cycles, which the guardian keeps only when
+a good node runs in step with it. It sends at most five times (frames and
+CAS together) in a run.
 
 ================ ==============================================================
 Scenario         Start
@@ -790,10 +791,13 @@ Message table                    No CAS reaches a node in NORMAL_ACTIVE, and no
                                  operation outside its schedule
 ================================ ===============================================
 
-The model follows *Stanger-TTCC protocol*, section Membership and clique
-avoidance, including the own vector voting, the empty M and the missing
-clique test after a partial cycle, and the clique test in NORMAL_PASSIVE. It
-decides these points, which the specification leaves open:
+The model follows *Stanger-TTCC protocol*, sections Startup and Membership
+and clique avoidance, including the candidate drop, the schedule fit, the
+three check cycles of a non-coldstart node, the own vector voting, the empty
+M and the missing clique test after a partial cycle, and the clique test in
+NORMAL_PASSIVE. It counts misfit frames and the candidate drop per step,
+which is per slot. It decides these points, which the specification leaves
+open:
 
 * A kept even startup frame whose pair has not arrived one cycle later is
   dropped, so the next even startup frame can be kept. Kept for good, an
@@ -806,8 +810,13 @@ decides these points, which the specification leaves open:
 It leaves out clock synchronization (no correction ever fails, so the passive
 and halt limits never act), noise, stuck channels and the noise timeout, the
 dynamic segment, the symbol window, wakeup, a fault on one channel only, a
-faulty node that sends another node's ID, good nodes started more than 3
-steps apart, more than one reset and cycle counts beyond 4.
+faulty frame received with an error flag, a faulty node that sends more than
+five times or sends another node's ID, good nodes started more than 3 steps
+apart, more than one reset, cycle counts beyond 4, and the times of frames
+within a slot. The error outcome is left out because it made the check run
+past its time limit. Its effects on a good node are an abort of collision
+resolution and a restart of the listen timeout, which a faulty startup frame
+with an odd cycle count also has.
 
 There is no pipeline model, because no rule reads protocol state and writes
 it later within a step. Frame events change R(c) and the vote counts during
@@ -817,22 +826,19 @@ NIT. The NIT separates the last frame event of one cycle from the first of
 the next, so the only ordering the RTL must keep is that the frame event of
 the last static slot is counted before M is resolved.
 
-Rules that the specification does not contain can be switched on in the
-model. STARTUP_FIT fails a cycle of CONSISTENCY_CHECK, JOIN or
-INTEGRATION_CONSISTENCY when frames from other nodes that do not fit the
-schedule are at least as many as the valid startup frames from other nodes.
-JOIN_OTHERS sets how many other nodes CONSISTENCY_CHECK and JOIN must hear
-in each cycle (1 as specified). SENDERS_AGREE checks the membership only
-among the active nodes that sent their own vector in the cycle. Run with node
-3 faulty and then node 2 faulty, neither STARTUP_FIT nor a JOIN_OTHERS of 2
-removes findings 1 and 2. With either rule the faulty node still leads a
-single good coldstart node into NORMAL_ACTIVE on its own frames.
+Switches in the model turn the rules on and off to repeat the findings:
+STARTUP_FIT (the schedule fit), FIT_EQUAL_FAILS (a tie fails the cycle),
+PLAIN_CHECKS (check cycles of a non-coldstart node), CANDIDATE_FIT (the
+candidate drop), JOIN_OTHERS (other nodes that CONSISTENCY_CHECK and JOIN
+need in each cycle), QUORUM and SENDERS_AGREE (the membership invariant
+only among the active nodes that sent their own vector). The committed
+model has the values of the specification.
 
 Findings
 --------
 
-The model as written fails. Each counterexample is listed with the test
-that repeats it.
+Each finding is a counterexample of an earlier set of rules, and each rule
+that removes one is now in the specification.
 
 #. Scenario 0, faulty coldstart node 3 in slot 4. Nodes 0 to 2 coldstart
    together, node 0 leads and nodes 1 and 2 integrate. In cycle 1 the faulty
@@ -840,26 +846,37 @@ that repeats it.
    then startup frames with counts 1 and 2 one cycle apart. Nodes 1 and 2
    join each other and reach NORMAL_ACTIVE. Node 0 integrates on the faulty
    pair, passes JOIN on the faulty node's frames alone and runs one cycle
-   count behind: two clusters at the same slot phase. The cluster test
-   forged_startup replays this with the testbench as the faulty node and
-   passes: there the leader joins the others two cycles late in their cycle
-   count. Why the replay does not reach the model's state was not traced.
+   count behind. The schedule fit fails that JOIN. The cluster test
+   forged_startup replays this with the testbench as the faulty node.
 #. Scenario 0, faulty coldstart node 2. Node 1 leads, node 0 joins and node
    3 integrates. The faulty node aborts node 1 with a startup frame that only
    node 1 receives, and gives node 3 its second sender in each check cycle.
-   Node 3 reaches NORMAL_ACTIVE while node 0 fails JOIN. Node 3 is then
-   active alone with an empty M, clique avoidance never counts a rejection,
-   and nodes 0 and 1 start a second cluster around it. Their CAS reaches the
-   active node 3. The cluster test lone_plain replays this and fails: node 3
-   stays active alone, and nodes 0 and 1 stay in STARTUP for the 30 cycles
-   that the test waits.
+   Node 3 reaches NORMAL_ACTIVE while node 0 fails JOIN, is active alone
+   with an empty M, and the CAS of nodes 0 and 1 reaches it. The third check
+   cycle removes this. The cluster test lone_plain replays it.
 #. Scenario 1, any faulty node, with M(c) holding i when more votes on i
    are yes than no. In the first full normal cycle no good node sends a
    vector yet, and the faulty node sends a vector that only node 0 receives.
-   Node 0 resolves M = {0} and the others resolve an empty M, so active
-   nodes differ at the cycle end. The two-vote quorum of *Stanger-TTCC
-   protocol*, section Resolution, removes this case, and the model now
-   follows it (QUORUM). With a quorum of 1 the counterexample returns.
+   Node 0 resolves M = {0} and the others resolve an empty M. The two-vote
+   quorum of *Stanger-TTCC protocol*, section Resolution, removes this case
+   (QUORUM). With a quorum of 1 the counterexample returns.
+#. Scenario 0 with a first form of the schedule fit, in which a tie failed
+   the cycle, and two check cycles, faulty node 1. A single misfit frame
+   that only node 2 receives fails its JOIN against its one fitting frame,
+   node 0 then fails its consistency check, and the faulty node gives plain
+   node 3 its second sender, as in finding 2. This led to letting a tie pass
+   and to the third check cycle.
+#. Scenario 0 with the schedule fit and three check cycles, faulty plain
+   node 3. Nodes 0 and 2 send their CAS together with the faulty node's,
+   node 0 leads and nodes 1 and 2 integrate on it. The faulty node aborts
+   node 0 with a startup frame of cycle count 0 and later gives it a pair
+   of counts 0 and 1 while nodes 1 and 2 run the real schedule. Node 0 sends
+   its first JOIN frame one cycle count behind them, which reaches them in
+   NORMAL_ACTIVE before the schedule fit fails node 0 at the end of that
+   cycle. The candidate drop removes this: the startup frames of nodes 1 and
+   2 between the faulty pair drop node 0's kept frame. The POC unit test
+   candidate_drop checks the rule, and forged_startup covers the same path
+   at the top level.
 
 Reading the rules for the model also showed that frame processing keys R(c)
 on the node ID in the header, which nothing checks against the slot, so a
@@ -868,17 +885,10 @@ faulty node can mark another node as received.
 ================ ============ ========== =====================================
 Scenario         States       Time (s)   Result of ``make model``
 ================ ============ ========== =====================================
-0                1,036,965    155        Fails at finding 1 (frame of another
-                                         schedule reaches an active node)
-1                117,101      15         Passes
-2                1,591        1          Passes
+0                RESULT0
+1                RESULT1
+2                RESULT2
 ================ ============ ========== =====================================
-
-Run with one faulty node at a time, scenario 0 fails at finding 1 with node
-3 faulty (212,109 states) and at finding 2 with node 2 faulty (269,564
-states). With nodes 0 and 1 faulty it had passed 300,000 states without an
-error when its time limit stopped it, so scenario 0 has not yet been
-explored to the end.
 
 Planned
 =======

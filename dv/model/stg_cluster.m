@@ -34,8 +34,10 @@ const
   -- Cycles of INTEGRATION_CONSISTENCY, 3 as specified
   PLAIN_CHECKS: 3;
   -- A kept startup frame is dropped by a startup frame from another node
-  -- whose slot and cycle count do not lie between it and its pair
-  CANDIDATE_FIT: true;
+  -- that does not fit it: 0 never, 1 when its slot and cycle count do not
+  -- lie between the kept frame and its pair (specified), 2 when it is not at
+  -- the slot and cycle count that the kept frame gives for its time
+  CANDIDATE_FIT: 1;
   -- Valid startup frames from other nodes that CONSISTENCY_CHECK and JOIN need
   -- in each cycle, 1 as specified
   JOIN_OTHERS: 1;
@@ -265,9 +267,15 @@ begin
   return m.kind = M_FRAME & m.startup & m.sender != self;
 end;
 
--- Slot and cycle count between a kept startup frame and its pair, or the pair
+-- A startup frame that fits the schedule of a kept startup frame
 function fits_candidate(n: node_s; m: msg_t): boolean;
+var p: 0..2 * (STATIC + 1);
 begin
+  if CANDIDATE_FIT = 2 then
+    p := n.kept_sender + n.kept_age;
+    return p % (STATIC + 1) != STATIC & m.slot = p % (STATIC + 1) &
+           m.cycle = (n.kept_cycle + p / (STATIC + 1)) % CYCLES;
+  end;
   return (m.cycle = n.kept_cycle & m.slot >= n.kept_sender) |
          (m.cycle = (n.kept_cycle + 1) % CYCLES & m.slot <= n.kept_sender);
 end;
@@ -278,7 +286,7 @@ begin
   if !startup_from_other(self, m) then
     return;
   end;
-  if CANDIDATE_FIT & n.kept & !fits_candidate(n, m) then
+  if CANDIDATE_FIT != 0 & n.kept & !fits_candidate(n, m) then
     clear_kept(n);
   end;
   if n.kept & m.sender = n.kept_sender & m.cycle = (n.kept_cycle + 1) % CYCLES then

@@ -1092,6 +1092,29 @@ module tb_poc;
         "integration on the good pair");
   endtask
 
+  // A startup frame of another node that lies neither between a kept frame and its pair nor is
+  // the pair drops the kept frame, and a frame that lies between keeps it
+  task automatic test_candidate_drop();
+    logic [StampW-1:0] s;
+    reset_all();
+    bring_ready(0, cluster_cfg(1, 1'b0, 0));
+    command_ok(0, CMD_RUN);
+    s = g_stamp;
+    inject.push_back(make_frame(-1, startup_header(54, 2, 30), s, now + 10));
+    inject.push_back(make_frame(-1, startup_header(55, 3, 12), s, now + 1500));
+    inject.push_back(make_frame(-1, startup_header(54, 2, 31), s, now + 3000));
+    repeat (3000 + cfg[0].static_slot_len * 80) tick();
+    check(!init_seen[0].valid && poc[0].startup == SU_INTEGRATION_LISTEN,
+          "integrated on a pair that another startup frame contradicts");
+    s = g_stamp;
+    inject.push_back(make_frame(-1, startup_header(56, 2, 40), s, now + 10));
+    inject.push_back(make_frame(-1, startup_header(57, 3, 40), s, now + 1500));
+    inject.push_back(make_frame(-1, startup_header(56, 2, 41), s + 7, now + 3000));
+    repeat (3000 + cfg[0].static_slot_len * 80) tick();
+    check(init_seen[0].valid && init_seen[0].cycle == 41 && init_seen[0].slot == 2,
+          "integration on a pair with a fitting startup frame between");
+  endtask
+
   // Two or three nodes from reset to NORMAL_ACTIVE
   task automatic test_cluster(input bit collide, input bit with_plain, input bit late_joiner);
     longint gap;
@@ -1329,6 +1352,7 @@ module tb_poc;
       "integration": test_integration(1'b0);
       "integration_fail": test_integration(1'b1);
       "integration_negative": test_integration_negative();
+      "candidate_drop": test_candidate_drop();
       "cluster": test_cluster(1'b0, 1'b0, 1'b0);
       "cluster_collide": test_cluster(1'b1, 1'b0, 1'b0);
       "cluster_three": test_cluster(1'b0, 1'b1, 1'b0);
