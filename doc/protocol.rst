@@ -719,6 +719,14 @@ removes that case, because the startup frames of the running cluster arrive
 between the faulty node's two frames and contradict them. It compares slot
 IDs and cycle counts only, not the times of the frames.
 
+These rules still do not tolerate every faulty coldstart node. A faulty node
+whose schedule runs out of phase with the leader's by whole slots, with the
+same cycle counts, passes the candidate drop, and a faulty node can give a
+non-coldstart node its second sender in each of its three check cycles with
+a different good coldstart node each time, while each of these fails its
+own check. Both cases, and a case of clique avoidance in the first cycles
+after startup, are findings 6 to 8 of the model check.
+
 Error handling
 --------------
 

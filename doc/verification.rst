@@ -837,8 +837,9 @@ model has the values of the specification.
 Findings
 --------
 
-Each finding is a counterexample of an earlier set of rules, and each rule
-that removes one is now in the specification.
+Findings 1 to 5 are counterexamples of earlier sets of rules, and each rule
+that removes one is now in the specification. Findings 6 to 8 are not
+removed, so ``make model`` fails.
 
 #. Scenario 0, faulty coldstart node 3 in slot 4. Nodes 0 to 2 coldstart
    together, node 0 leads and nodes 1 and 2 integrate. In cycle 1 the faulty
@@ -878,16 +879,48 @@ that removes one is now in the specification.
    candidate_drop checks the rule, and forged_startup covers the same path
    at the top level.
 
+#. Scenario 0 with the rules as specified, faulty coldstart node 0. The
+   faulty node sends its CAS and runs its key slot one step out of phase
+   with the leader, node 2. Node 1 keeps the faulty node's startup frame of
+   cycle count 2, and node 2's startup frame, which arrives with the same
+   cycle count in a later slot, lies between it and its pair by slot and
+   cycle count alone. Node 1 integrates on the faulty pair one slot out of
+   phase and its first JOIN frame reaches node 2 in NORMAL_ACTIVE outside
+   node 2's schedule. A candidate drop that compares the time of the frame
+   with the schedule that the kept frame gives (CANDIDATE_FIT = 2) removes
+   this case, but is not specified and not in the RTL.
+#. Scenario 0 with that timed candidate drop, faulty coldstart node 2. Node
+   1 joins and fails, then node 0 joins and fails, and the faulty node gives
+   plain node 3 its second sender in each of its three check cycles, with a
+   different good coldstart node each time. Node 3 enters NORMAL_ACTIVE
+   alone and node 1's CAS reaches it. Requiring the first two senders of the
+   first check cycle again in each later one (STEADY_SENDERS, not specified)
+   removes this case.
+#. Scenario 0 with both proposed rules, faulty plain node 3. Nodes 1 and 2
+   reach NORMAL_ACTIVE, a frame of the faulty node that only they receive
+   puts it into their M, and they later go passive while node 0 joins. Node
+   0 fails JOIN, restarts, and its frames reach the passive nodes outside
+   its schedule. This is a case of clique avoidance in the first cycles
+   after startup and was not followed further.
+
 Reading the rules for the model also showed that frame processing keys R(c)
 on the node ID in the header, which nothing checks against the slot, so a
 faulty node can mark another node as received.
 
+The runs below were made on a shared machine under heavy load, each
+verifier with two threads, so the times are upper bounds.
+
 ================ ============ ========== =====================================
-Scenario         States       Time (s)   Result of ``make model``
+Scenario         States       Time (s)   Result
 ================ ============ ========== =====================================
-0                RESULT0
-1                RESULT1
-2                RESULT2
+0                2,132,728    757        Fails at finding 6, past the time
+                                         limit of ``make model``
+0, CANDIDATE_FIT 1,814,871    580        Fails at finding 7
+= 2
+0, also          2,070,486    850        Fails at finding 8
+STEADY_SENDERS
+1                405,456      177        Passes
+2                1,601        1          Passes
 ================ ============ ========== =====================================
 
 Planned

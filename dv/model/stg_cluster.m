@@ -38,6 +38,9 @@ const
   -- lie between the kept frame and its pair (specified), 2 when it is not at
   -- the slot and cycle count that the kept frame gives for its time
   CANDIDATE_FIT: 1;
+  -- Proposed: the first two startup senders of the first INTEGRATION_CONSISTENCY
+  -- cycle must send again in each later one
+  STEADY_SENDERS: false;
   -- Valid startup frames from other nodes that CONSISTENCY_CHECK and JOIN need
   -- in each cycle, 1 as specified
   JOIN_OTHERS: 1;
@@ -88,6 +91,7 @@ type
     kept_cycle: cycle_t;
     kept_age: 0..STATIC + 1;
     phase: 0..PLAIN_CHECKS - 1;
+    steady: set_t;
     seen: set_t;
     misfit: 0..NODES;
     sent_vector: boolean;
@@ -179,6 +183,7 @@ begin
     undefine n.timer;
   end;
   undefine n.phase;
+  undefine n.steady;
   n.leader := false;
   clear_cycle(n);
   for i: node_t do
@@ -219,6 +224,7 @@ begin
   n.leader := lead;
   n.normal_cycles := 0;
   undefine n.phase;
+  undefine n.steady;
 end;
 
 -- Transmissions of a good node in this step
@@ -399,6 +405,21 @@ begin
   nodes[self] := n;
 end;
 
+-- The two lowest nodes of a set, which are the first two senders of a cycle
+function first_two(s: set_t): set_t;
+var r: set_t;
+    taken: 0..2;
+begin
+  taken := 0;
+  for i: node_t do
+    r[i] := s[i] & taken < 2;
+    if r[i] then
+      taken := taken + 1;
+    end;
+  end;
+  return r;
+end;
+
 -- Decisions at the start of the NIT
 procedure static_end(var n: node_s; self: node_t);
 begin
@@ -429,7 +450,11 @@ begin
       n.phase := 1;
     end;
   case INTEGRATION_CONSISTENCY:
-    if count(n.seen) < 2 | misfit_fails(n) then
+    if STEADY_SENDERS & n.phase = 0 then
+      n.steady := first_two(n.seen);
+    end;
+    if count(n.seen) < 2 | misfit_fails(n) |
+       (STEADY_SENDERS & exists i: node_t do n.steady[i] & !n.seen[i] end) then
       stop_schedule(n, INTEGRATION_LISTEN);
     elsif n.phase = PLAIN_CHECKS - 1 then
       enter_normal(n, false);

@@ -360,8 +360,10 @@ task automatic test_membership_crash();
   int compared;
   int vectors;
   int victim;
+  int victim_id;
   victim = 3;
   membership_cluster(3, 6, 2, 0, all_at);
+  victim_id = node_cfg[victim].node_id;
   check_drivers = 1'b1;
   #(6.0 * real'(cycle_ns(0)));
   member_watch_hold[victim] = 1'b1;
@@ -410,9 +412,9 @@ task automatic test_membership_crash();
     member_read_t r;
     r = member_reads[0][i];
     if (!r.has_members) continue;
-    if (r.at_ns > crash_ns + 2.2 * real'(cycle_ns(0)) && r.at_ns < back_ns && r.members[victim])
+    if (r.at_ns > crash_ns + 2.2 * real'(cycle_ns(0)) && r.at_ns < back_ns && r.members[victim_id])
       error($sformatf("cycle %0d: the crashed node is still in M", r.cycle));
-    if (r.at_ns > back_ns + 4.0 * real'(cycle_ns(0)) && !r.members[victim])
+    if (r.at_ns > back_ns + 4.0 * real'(cycle_ns(0)) && !r.members[victim_id])
       error($sformatf("cycle %0d: the restarted node is not in M", r.cycle));
   end
   require_member_registers();
