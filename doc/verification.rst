@@ -848,7 +848,9 @@ removed, so ``make model`` fails.
    join each other and reach NORMAL_ACTIVE. Node 0 integrates on the faulty
    pair, passes JOIN on the faulty node's frames alone and runs one cycle
    count behind. The schedule fit fails that JOIN. The cluster test
-   forged_startup replays this with the testbench as the faulty node.
+   forged_startup replays this with the testbench as the faulty node and
+   checks that the active nodes run one cycle count. The POC unit tests
+   join_misfit and join_misfit_tie check the schedule fit.
 #. Scenario 0, faulty coldstart node 2. Node 1 leads, node 0 joins and node
    3 integrates. The faulty node aborts node 1 with a startup frame that only
    node 1 receives, and gives node 3 its second sender in each check cycle.
@@ -876,8 +878,7 @@ removed, so ``make model`` fails.
    NORMAL_ACTIVE before the schedule fit fails node 0 at the end of that
    cycle. The candidate drop removes this: the startup frames of nodes 1 and
    2 between the faulty pair drop node 0's kept frame. The POC unit test
-   candidate_drop checks the rule, and forged_startup covers the same path
-   at the top level.
+   candidate_drop checks the rule.
 
 #. Scenario 0 with the rules as specified, faulty coldstart node 0. The
    faulty node sends its CAS and runs its key slot one step out of phase
