@@ -920,9 +920,14 @@ Scenario         States       Time (s)   Result
 = 2
 0, also          2,070,486    850        Fails at finding 8
 STEADY_SENDERS
-1                405,456      177        Passes
-2                1,601        1          Passes
+1                405,456      115        Passes
+2                1,601        0          Passes
 ================ ============ ========== =====================================
+
+The first row and the last two come from the model as committed. The runs
+of the proposed rules set CANDIDATE_FIT and STEADY_SENDERS in a copy. In
+``make model`` itself scenario 0 stops at the 300 s limit, after about
+1,600,000 states and before it reaches finding 6.
 
 Planned
 =======
