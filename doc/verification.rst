@@ -924,7 +924,7 @@ STEADY_SENDERS
 2                1,601        0          Passes
 ================ ============ ========== =====================================
 
-The first row and the last two come from the model as committed. The runs
+The first row and the last two come from the rules as committed. The runs
 of the proposed rules set CANDIDATE_FIT and STEADY_SENDERS in a copy. In
 ``make model`` itself scenario 0 stops at the 300 s limit, after about
 1,600,000 states and before it reaches finding 6.
