@@ -916,16 +916,15 @@ Scenario         States       Time (s)   Result
 ================ ============ ========== =====================================
 0                2,132,728    757        Fails at finding 6, past the time
                                          limit of ``make model``
-0, CANDIDATE_FIT 1,814,871    580        Fails at finding 7
-= 2
-0, also          2,070,486    850        Fails at finding 8
-STEADY_SENDERS
+0, timed drop    1,814,871    580        Fails at finding 7
+0, both rules    2,070,486    850        Fails at finding 8
 1                405,456      115        Passes
 2                1,601        0          Passes
 ================ ============ ========== =====================================
 
-The first row and the last two come from the rules as committed. The runs
-of the proposed rules set CANDIDATE_FIT and STEADY_SENDERS in a copy. In
+The first row and the last two come from the rules as committed. The
+timed drop sets CANDIDATE_FIT to 2, and both rules also set STEADY_SENDERS,
+each in a copy of the model. In
 ``make model`` itself scenario 0 stops at the 300 s limit, after about
 1,600,000 states and before it reaches finding 6.
 
