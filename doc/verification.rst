@@ -356,7 +356,8 @@ abort_startup_frame  Collision resolution aborted by a startup frame, which then
 abort_cas            Collision resolution aborted by a CAS
 abort_bad_frame      Collision resolution aborted by a frame with an error
 no_abort             No abort on a frame without the startup flag
-integration          A plain node integrates on a pair and checks two senders per cycle
+integration          A plain node integrates on a pair and checks two senders per cycle for
+                     three cycles
 integration_fail     The plain node fails its check when the second sender stops
 integration_negative Pairs that must not integrate
 cluster              Two nodes from reset to NORMAL_ACTIVE
@@ -365,6 +366,9 @@ cluster_three        Two coldstart nodes and a plain node
 cluster_5m           The three-node case at 5 Mbit/s
 cluster_2m5          The colliding case at 2.5 Mbit/s
 join_fail            The leader disappears while the joiner checks
+join_misfit          Two frames with a wrong cycle count in the joiner's first JOIN cycle,
+                     against one fitting startup frame, fail the cycle
+join_misfit_tie      One such frame against one fitting startup frame passes it
 corr_fail            Failed corrections to passive and halt, limits of 0, saturation
 halt_freeze          HALT waits for the cycle end, FREEZE does not
 cluster_late_joiner  A joiner that hears only part of the first startup
@@ -735,7 +739,11 @@ Test                  Checks
 ===================== =========================================================================
 membership_agree      20 cycles of ordinary traffic. The flag and vector of every frame on
                       channel A and M at every node against the model, every pair of active
-                      nodes holding the same M for the same cycle, no node passive
+                      nodes holding the same M for the same cycle, no node passive. In
+                      spare slot 6 the testbench sends a frame with a broken header CRC on
+                      A and one with slot ID 7 on B, and in a later cycle a frame on A that
+                      runs into slot 7. Every node must then read CHAN_ERR_A syntax 1 and
+                      boundary 2 and CHAN_ERR_B content 1, and 0 after a clearing write
 membership_crash      The plain node held in reset for 8 cycles, then configured and run again.
                       The vectors and M drop it from the cycle after its crash and hold it
                       again after its return
@@ -859,11 +867,12 @@ rule reads a frame valid on either channel. Fields that a state does not use
 are left undefined, so that states differing only in them are one state.
 
 The faulty node sends any header (cycle count and startup flag), with or
-without any vector, and each good node independently receives it as sent,
-with an error flag, or not at all. Its guardian lets it send only in its own
-slot of a schedule that a good node runs, or one CAS after the listen
-timeout of idle bus followed by its key slot for four cycles, which the
-guardian keeps only when a good node runs in step with it.
+without any vector, and each good node independently receives it as sent or
+not at all. Its guardian lets it send only in its own slot of a schedule
+that a good node runs, or one CAS after the listen timeout of idle bus
+followed by its key slot for four cycles, which the guardian keeps only when
+a good node runs in step with it. It sends at most five times (frames and
+CAS together) in a run.
 
 ================ ==============================================================
 Scenario         Start
@@ -894,10 +903,13 @@ Message table                    No CAS reaches a node in NORMAL_ACTIVE, and no
                                  operation outside its schedule
 ================================ ===============================================
 
-The model follows *Stanger-TTCC protocol*, section Membership and clique
-avoidance, including the own vector voting, the empty M and the missing
-clique test after a partial cycle, and the clique test in NORMAL_PASSIVE. It
-decides these points, which the specification leaves open:
+The model follows *Stanger-TTCC protocol*, sections Startup and Membership
+and clique avoidance, including the candidate drop, the schedule fit, the
+three check cycles of a non-coldstart node, the own vector voting, the empty
+M and the missing clique test after a partial cycle, and the clique test in
+NORMAL_PASSIVE. It counts misfit frames and the candidate drop per step,
+which is per slot. It decides these points, which the specification leaves
+open:
 
 * A kept even startup frame whose pair has not arrived one cycle later is
   dropped, so the next even startup frame can be kept. Kept for good, an
@@ -910,8 +922,13 @@ decides these points, which the specification leaves open:
 It leaves out clock synchronization (no correction ever fails, so the passive
 and halt limits never act), noise, stuck channels and the noise timeout, the
 dynamic segment, the symbol window, wakeup, a fault on one channel only, a
-faulty node that sends another node's ID, good nodes started more than 3
-steps apart, more than one reset and cycle counts beyond 4.
+faulty frame received with an error flag, a faulty node that sends more than
+five times or sends another node's ID, good nodes started more than 3 steps
+apart, more than one reset, cycle counts beyond 4, and the times of frames
+within a slot. The error outcome is left out because it made the check run
+past its time limit. Its effects on a good node are an abort of collision
+resolution and a restart of the listen timeout, which a faulty startup frame
+with an odd cycle count also has.
 
 There is no pipeline model, because no rule reads protocol state and writes
 it later within a step. Frame events change R(c) and the vote counts during
@@ -921,22 +938,20 @@ NIT. The NIT separates the last frame event of one cycle from the first of
 the next, so the only ordering the RTL must keep is that the frame event of
 the last static slot is counted before M is resolved.
 
-Rules that the specification does not contain can be switched on in the
-model. STARTUP_FIT fails a cycle of CONSISTENCY_CHECK, JOIN or
-INTEGRATION_CONSISTENCY when frames from other nodes that do not fit the
-schedule are at least as many as the valid startup frames from other nodes.
-JOIN_OTHERS sets how many other nodes CONSISTENCY_CHECK and JOIN must hear
-in each cycle (1 as specified). SENDERS_AGREE checks the membership only
-among the active nodes that sent their own vector in the cycle. Run with node
-3 faulty and then node 2 faulty, neither STARTUP_FIT nor a JOIN_OTHERS of 2
-removes findings 1 and 2. With either rule the faulty node still leads a
-single good coldstart node into NORMAL_ACTIVE on its own frames.
+Switches in the model turn the rules on and off to repeat the findings:
+STARTUP_FIT (the schedule fit), FIT_EQUAL_FAILS (a tie fails the cycle),
+PLAIN_CHECKS (check cycles of a non-coldstart node), CANDIDATE_FIT (the
+candidate drop), JOIN_OTHERS (other nodes that CONSISTENCY_CHECK and JOIN
+need in each cycle), QUORUM and SENDERS_AGREE (the membership invariant
+only among the active nodes that sent their own vector). The committed
+model has the values of the specification.
 
 Findings
 --------
 
-The model as written fails. Each counterexample is listed with the test
-that repeats it.
+Findings 1 to 5 are counterexamples of earlier sets of rules, and each rule
+that removes one is now in the specification. Findings 6 to 8 are not
+removed, so ``make model`` fails.
 
 #. Scenario 0, faulty coldstart node 3 in slot 4. Nodes 0 to 2 coldstart
    together, node 0 leads and nodes 1 and 2 integrate. In cycle 1 the faulty
@@ -944,45 +959,86 @@ that repeats it.
    then startup frames with counts 1 and 2 one cycle apart. Nodes 1 and 2
    join each other and reach NORMAL_ACTIVE. Node 0 integrates on the faulty
    pair, passes JOIN on the faulty node's frames alone and runs one cycle
-   count behind: two clusters at the same slot phase. The cluster test
+   count behind. The schedule fit fails that JOIN. The cluster test
    forged_startup replays this with the testbench as the faulty node and
-   passes: there the leader joins the others two cycles late in their cycle
-   count. Why the replay does not reach the model's state was not traced.
+   checks that the active nodes run one cycle count. The POC unit tests
+   join_misfit and join_misfit_tie check the schedule fit.
 #. Scenario 0, faulty coldstart node 2. Node 1 leads, node 0 joins and node
    3 integrates. The faulty node aborts node 1 with a startup frame that only
    node 1 receives, and gives node 3 its second sender in each check cycle.
-   Node 3 reaches NORMAL_ACTIVE while node 0 fails JOIN. Node 3 is then
-   active alone with an empty M, clique avoidance never counts a rejection,
-   and nodes 0 and 1 start a second cluster around it. Their CAS reaches the
-   active node 3. The cluster test lone_plain replays this and fails: node 3
-   stays active alone, and nodes 0 and 1 stay in STARTUP for the 30 cycles
-   that the test waits.
+   Node 3 reaches NORMAL_ACTIVE while node 0 fails JOIN, is active alone
+   with an empty M, and the CAS of nodes 0 and 1 reaches it. The third check
+   cycle removes this. The cluster test lone_plain replays it.
 #. Scenario 1, any faulty node, with M(c) holding i when more votes on i
    are yes than no. In the first full normal cycle no good node sends a
    vector yet, and the faulty node sends a vector that only node 0 receives.
-   Node 0 resolves M = {0} and the others resolve an empty M, so active
-   nodes differ at the cycle end. The two-vote quorum of *Stanger-TTCC
-   protocol*, section Resolution, removes this case, and the model now
-   follows it (QUORUM). With a quorum of 1 the counterexample returns.
+   Node 0 resolves M = {0} and the others resolve an empty M. The two-vote
+   quorum of *Stanger-TTCC protocol*, section Resolution, removes this case
+   (QUORUM). With a quorum of 1 the counterexample returns.
+#. Scenario 0 with a first form of the schedule fit, in which a tie failed
+   the cycle, and two check cycles, faulty node 1. A single misfit frame
+   that only node 2 receives fails its JOIN against its one fitting frame,
+   node 0 then fails its consistency check, and the faulty node gives plain
+   node 3 its second sender, as in finding 2. This led to letting a tie pass
+   and to the third check cycle.
+#. Scenario 0 with the schedule fit and three check cycles, faulty plain
+   node 3. Nodes 0 and 2 send their CAS together with the faulty node's,
+   node 0 leads and nodes 1 and 2 integrate on it. The faulty node aborts
+   node 0 with a startup frame of cycle count 0 and later gives it a pair
+   of counts 0 and 1 while nodes 1 and 2 run the real schedule. Node 0 sends
+   its first JOIN frame one cycle count behind them, which reaches them in
+   NORMAL_ACTIVE before the schedule fit fails node 0 at the end of that
+   cycle. The candidate drop removes this: the startup frames of nodes 1 and
+   2 between the faulty pair drop node 0's kept frame. The POC unit test
+   candidate_drop checks the rule.
+
+#. Scenario 0 with the rules as specified, faulty coldstart node 0. The
+   faulty node sends its CAS and runs its key slot one step out of phase
+   with the leader, node 2. Node 1 keeps the faulty node's startup frame of
+   cycle count 2, and node 2's startup frame, which arrives with the same
+   cycle count in a later slot, lies between it and its pair by slot and
+   cycle count alone. Node 1 integrates on the faulty pair one slot out of
+   phase and its first JOIN frame reaches node 2 in NORMAL_ACTIVE outside
+   node 2's schedule. A candidate drop that compares the time of the frame
+   with the schedule that the kept frame gives (CANDIDATE_FIT = 2) removes
+   this case, but is not specified and not in the RTL.
+#. Scenario 0 with that timed candidate drop, faulty coldstart node 2. Node
+   1 joins and fails, then node 0 joins and fails, and the faulty node gives
+   plain node 3 its second sender in each of its three check cycles, with a
+   different good coldstart node each time. Node 3 enters NORMAL_ACTIVE
+   alone and node 1's CAS reaches it. Requiring the first two senders of the
+   first check cycle again in each later one (STEADY_SENDERS, not specified)
+   removes this case.
+#. Scenario 0 with both proposed rules, faulty plain node 3. Nodes 1 and 2
+   reach NORMAL_ACTIVE, a frame of the faulty node that only they receive
+   puts it into their M, and they later go passive while node 0 joins. Node
+   0 fails JOIN, restarts, and its frames reach the passive nodes outside
+   its schedule. This is a case of clique avoidance in the first cycles
+   after startup and was not followed further.
 
 Reading the rules for the model also showed that frame processing keys R(c)
 on the node ID in the header, which nothing checks against the slot, so a
 faulty node can mark another node as received.
 
+The runs below were made on a shared machine under heavy load, each
+verifier with two threads, so the times are upper bounds.
+
 ================ ============ ========== =====================================
-Scenario         States       Time (s)   Result of ``make model``
+Scenario         States       Time (s)   Result
 ================ ============ ========== =====================================
-0                1,036,965    155        Fails at finding 1 (frame of another
-                                         schedule reaches an active node)
-1                117,101      15         Passes
-2                1,591        1          Passes
+0                2,132,728    757        Fails at finding 6, past the time
+                                         limit of ``make model``
+0, timed drop    1,814,871    580        Fails at finding 7
+0, both rules    2,070,486    850        Fails at finding 8
+1                405,456      115        Passes
+2                1,601        0          Passes
 ================ ============ ========== =====================================
 
-Run with one faulty node at a time, scenario 0 fails at finding 1 with node
-3 faulty (212,109 states) and at finding 2 with node 2 faulty (269,564
-states). With nodes 0 and 1 faulty it had passed 300,000 states without an
-error when its time limit stopped it, so scenario 0 has not yet been
-explored to the end.
+The first row and the last two come from the rules as committed. The
+timed drop sets CANDIDATE_FIT to 2, and both rules also set STEADY_SENDERS,
+each in a copy of the model. In
+``make model`` itself scenario 0 stops at the 300 s limit, after about
+1,600,000 states and before it reaches finding 6.
 
 Planned
 =======

@@ -13,16 +13,34 @@ const
   START_WINDOW: 3;
   FAULTY_FIRST: 0;
   FAULTY_LAST: NODES - 1;
+  -- Frames and CAS that the faulty node sends at most, which bounds the check
+  FAULT_BUDGET: 5;
+  -- Outcomes of a faulty frame at each good receiver: nothing, as sent, and
+  -- with an error flag when 3
+  OUTCOMES: 2;
+  OUTCOME_CODES: OUTCOMES * OUTCOMES * OUTCOMES - 1;
   -- Keep the first even startup frame until its pair arrives, as first written
   KEEP_FIRST_FOREVER: false;
   -- Count the own vector, read back valid, in the resolution
   OWN_VECTOR_VOTES: true;
   -- Yes votes that a node needs to be in M
   QUORUM: 2;
-  -- Proposed: a node that checks or joins fails the cycle when frames from
-  -- other nodes that do not fit its schedule are at least as many as the
-  -- valid startup frames from other nodes
-  STARTUP_FIT: false;
+  -- A node that checks or joins fails the cycle when frames from other nodes
+  -- that do not fit its schedule outnumber the valid startup frames from
+  -- other nodes
+  STARTUP_FIT: true;
+  -- Fail the cycle already when the two counts are equal
+  FIT_EQUAL_FAILS: false;
+  -- Cycles of INTEGRATION_CONSISTENCY, 3 as specified
+  PLAIN_CHECKS: 3;
+  -- A kept startup frame is dropped by a startup frame from another node
+  -- that does not fit it: 0 never, 1 when its slot and cycle count do not
+  -- lie between the kept frame and its pair (specified), 2 when it is not at
+  -- the slot and cycle count that the kept frame gives for its time
+  CANDIDATE_FIT: 1;
+  -- Proposed: the first two startup senders of the first INTEGRATION_CONSISTENCY
+  -- cycle must send again in each later one
+  STEADY_SENDERS: false;
   -- Valid startup frames from other nodes that CONSISTENCY_CHECK and JOIN need
   -- in each cycle, 1 as specified
   JOIN_OTHERS: 1;
@@ -72,7 +90,8 @@ type
     kept_sender: node_t;
     kept_cycle: cycle_t;
     kept_age: 0..STATIC + 1;
-    phase: 0..1;
+    phase: 0..PLAIN_CHECKS - 1;
+    steady: set_t;
     seen: set_t;
     misfit: 0..NODES;
     sent_vector: boolean;
@@ -103,6 +122,7 @@ var
   stage: 0..2;
   clock: 0..START_WINDOW;
   fault_msg: msg_t;
+  fault_budget: 0..FAULT_BUDGET;
 
 -- Configuration helpers
 
@@ -163,6 +183,7 @@ begin
     undefine n.timer;
   end;
   undefine n.phase;
+  undefine n.steady;
   n.leader := false;
   clear_cycle(n);
   for i: node_t do
@@ -203,6 +224,7 @@ begin
   n.leader := lead;
   n.normal_cycles := 0;
   undefine n.phase;
+  undefine n.steady;
 end;
 
 -- Transmissions of a good node in this step
@@ -234,6 +256,12 @@ end;
 
 -- Frame checks
 
+function misfit_fails(n: node_s): boolean;
+begin
+  return STARTUP_FIT &
+         (n.misfit > count(n.seen) | (FIT_EQUAL_FAILS & n.misfit = count(n.seen)));
+end;
+
 function fits(n: node_s; m: msg_t): boolean;
 begin
   return m.kind = M_FRAME & n.running & n.pos < STATIC & m.slot = n.pos &
@@ -245,11 +273,27 @@ begin
   return m.kind = M_FRAME & m.startup & m.sender != self;
 end;
 
+-- A startup frame that fits the schedule of a kept startup frame
+function fits_candidate(n: node_s; m: msg_t): boolean;
+var p: 0..2 * (STATIC + 1);
+begin
+  if CANDIDATE_FIT = 2 then
+    p := n.kept_sender + n.kept_age;
+    return p % (STATIC + 1) != STATIC & m.slot = p % (STATIC + 1) &
+           m.cycle = (n.kept_cycle + p / (STATIC + 1)) % CYCLES;
+  end;
+  return (m.cycle = n.kept_cycle & m.slot >= n.kept_sender) |
+         (m.cycle = (n.kept_cycle + 1) % CYCLES & m.slot <= n.kept_sender);
+end;
+
 -- Integration on a pair of startup frames from one sender
 procedure pair(var n: node_s; self: node_t; m: msg_t);
 begin
   if !startup_from_other(self, m) then
     return;
+  end;
+  if CANDIDATE_FIT != 0 & n.kept & !fits_candidate(n, m) then
+    clear_kept(n);
   end;
   if n.kept & m.sender = n.kept_sender & m.cycle = (n.kept_cycle + 1) % CYCLES then
     start_schedule(n, INTEGRATION_CHECK, m.slot, m.cycle);
@@ -361,6 +405,21 @@ begin
   nodes[self] := n;
 end;
 
+-- The two lowest nodes of a set, which are the first two senders of a cycle
+function first_two(s: set_t): set_t;
+var r: set_t;
+    taken: 0..2;
+begin
+  taken := 0;
+  for i: node_t do
+    r[i] := s[i] & taken < 2;
+    if r[i] then
+      taken := taken + 1;
+    end;
+  end;
+  return r;
+end;
+
 -- Decisions at the start of the NIT
 procedure static_end(var n: node_s; self: node_t);
 begin
@@ -370,7 +429,7 @@ begin
       n.poc := CONSISTENCY_CHECK;
     end;
   case CONSISTENCY_CHECK:
-    if count(n.seen) < JOIN_OTHERS | (STARTUP_FIT & n.misfit >= count(n.seen)) then
+    if count(n.seen) < JOIN_OTHERS | misfit_fails(n) then
       stop_schedule(n, LISTEN);
     elsif n.cycle = 3 then
       enter_normal(n, true);
@@ -383,7 +442,7 @@ begin
       n.poc := INTEGRATION_CONSISTENCY;
     end;
   case JOIN:
-    if count(n.seen) < JOIN_OTHERS | (STARTUP_FIT & n.misfit >= count(n.seen)) then
+    if count(n.seen) < JOIN_OTHERS | misfit_fails(n) then
       stop_schedule(n, LISTEN);
     elsif n.phase = 1 then
       enter_normal(n, true);
@@ -391,12 +450,16 @@ begin
       n.phase := 1;
     end;
   case INTEGRATION_CONSISTENCY:
-    if count(n.seen) < 2 | (STARTUP_FIT & n.misfit >= count(n.seen)) then
+    if STEADY_SENDERS & n.phase = 0 then
+      n.steady := first_two(n.seen);
+    end;
+    if count(n.seen) < 2 | misfit_fails(n) |
+       (STEADY_SENDERS & exists i: node_t do n.steady[i] & !n.seen[i] end) then
       stop_schedule(n, INTEGRATION_LISTEN);
-    elsif n.phase = 1 then
+    elsif n.phase = PLAIN_CHECKS - 1 then
       enter_normal(n, false);
     else
-      n.phase := 1;
+      n.phase := n.phase + 1;
     end;
   else
   end;
@@ -572,12 +635,12 @@ end;
 -- One step of the whole cluster. The outcome gives, per good receiver in
 -- node order, 0 for nothing, 1 for the faulty frame as sent and 2 for a
 -- frame with an error flag.
-procedure step(fault: msg_t; outcome: 0..26);
+procedure step(fault: msg_t; outcome: 0..OUTCOME_CODES);
 var tx: array [node_t] of msg_t;
     m: msg_t;
     items: 0..NODES + 1;
     digit: 0..2;
-    code: 0..26;
+    code: 0..OUTCOME_CODES;
     from_good: boolean;
     active: boolean;
 begin
@@ -592,8 +655,8 @@ begin
   code := outcome;
   for r: node_t do
     if good(r) then
-      digit := code % 3;
-      code := code / 3;
+      digit := code % OUTCOMES;
+      code := code / OUTCOMES;
       undefine m;
       m.kind := M_NONE;
       items := 0;
@@ -704,6 +767,7 @@ begin
   stage := 0;
   clock := 0;
   undefine fault_msg;
+  fault_budget := FAULT_BUDGET;
   guard_used := false;
   guard_blocked := false;
   guard_running := false;
@@ -788,7 +852,7 @@ end;
 -- small rule set instead of one rule per combination.
 ruleset c: cycle_t; s: boolean do
   rule "faulty node picks a frame header"
-    may_step() & faulty_slot_open()
+    may_step() & fault_budget > 0 & faulty_slot_open()
   ==>
   begin
     undefine fault_msg;
@@ -824,7 +888,7 @@ ruleset v: 0..8 do
 end;
 
 rule "faulty node picks a CAS"
-  may_step() & faulty_cas_open()
+  may_step() & fault_budget > 0 & faulty_cas_open()
 ==>
 begin
   undefine fault_msg;
@@ -833,7 +897,7 @@ begin
   stage := 2;
 end;
 
-ruleset o: 1..26 do
+ruleset o: 1..OUTCOME_CODES do
   rule "step, faulty node sends"
     stage = 2
   ==>
@@ -841,6 +905,7 @@ ruleset o: 1..26 do
   begin
     fault := fault_msg;
     undefine fault_msg;
+    fault_budget := fault_budget - 1;
     stage := 0;
     step(fault, o);
   end;
