@@ -8,17 +8,31 @@ module stg_dv_delay (
     input  int   fall_ps_i,
     output logic out_o
 );
-  initial out_o = 1'b1;
+  int unsigned issued;
+  int unsigned applied;
+
+  initial begin
+    out_o   = 1'b1;
+    issued  = 0;
+    applied = 0;
+  end
 
   // Apply every edge after its own delay in a process of its own. Static sensitivity and plain
   // delays keep Verilator's per-step scheduling cost low, which bounds the cluster's speed.
+  // An edge overtaken by a later one is dropped, because a pulse shorter than the difference of
+  // the two delays would otherwise leave the output at its old level for good.
   always @(in_i) begin
     automatic logic value = in_i;
     automatic real delay_ns = real'(in_i ? rise_ps_i : fall_ps_i) / 1000.0;
+    automatic int unsigned order = issued + 1;
+    issued = order;
     fork
       begin
         #(delay_ns);
-        out_o = value;
+        if (order > applied) begin
+          out_o   = value;
+          applied = order;
+        end
       end
     join_none
   end

@@ -14,6 +14,21 @@ task automatic wait_byte_start(int ch, output realtime at);
   at = $realtime;
 endtask
 
+// Wait until a star has been high for 11 bits, then for the first byte start edge after it.
+// Started inside a frame, the plain wait would take two data edges for the frame start.
+task automatic wait_quiet_byte_start(int ch, output realtime at);
+  real step_ns;
+  realtime quiet_from;
+  step_ns = real'(star_bit_ps) / 4000.0;
+  quiet_from = $realtime;
+  while ($realtime - quiet_from < 11.0 * 4.0 * step_ns) begin
+    #(step_ns);
+    if ((ch == 0 ? g_star[0].u_star.delayed : g_star[1].u_star.delayed) !== 1'b1)
+      quiet_from = $realtime;
+  end
+  wait_byte_start(ch, at);
+endtask
+
 function automatic real bit_ns_of(int n);
   return 8.0 * real'(clocks_per_ut(rate)) * clk_period_ns(n);
 endfunction
@@ -29,6 +44,19 @@ typedef enum int {
   FaultTruncateA
 } fault_e;
 
+// Membership flag of a node's latest intact frame in a slot
+function automatic bit last_membership(int ch, int slot, int node_id);
+  for (int i = wire_frames[ch].size() - 1; i >= 0; i--) begin
+    wire_frame_t f;
+    f = wire_frames[ch][i];
+    if (f.is_symbol || !f.header_crc_ok || f.bytes.size() < 7) continue;
+    if (int'(f.header[35:25]) != slot || int'(f.header[11:6]) != node_id) continue;
+    if (injected(ch, f.start_ns, f.start_ns + 1.0)) continue;
+    return f.header[36];
+  end
+  return 1'b0;
+endfunction
+
 // Apply one fault to node 0's next frame in slot 3, starting from its byte start edge
 task automatic fault_slot3(fault_e fault, int length_words, int cycle, output realtime ap);
   realtime start;
@@ -38,15 +66,20 @@ task automatic fault_slot3(fault_e fault, int length_words, int cycle, output re
   realtime last;
   realtime period;
   int last_cycle;
+  bit membership;
   if (!last_frame(0, 3, node_cfg[0].node_id, last, period, last_cycle))
     fail_now("no frames of node 0 in slot 3 on channel A");
+
+  // Size the frame as the last one was sent, since the vector adds 8 bytes from the second
+  // normal cycle on
+  membership = last_membership(0, 3, node_cfg[0].node_id);
   ap = last;
   while (ap - 30_000.0 < $realtime) ap += period;
   #(ap - 30_000.0 - $realtime);
   wait_byte_start(0, start);
   ap = start - real'(8 * (node_cfg[0].tss_len + 3) * clocks_per_ut(rate)) * 12.5;
   bit_ns = bit_ns_of(0);
-  bytes = frame_bytes(length_words, 1'b0);
+  bytes = frame_bytes(length_words, membership);
   last_bit_end = start + (10.0 * real'(bytes) - 1.0) * bit_ns;
   case (fault)
     FaultCutA: force_star(0, 2'd2, last_bit_end + 0.05 * bit_ns, 4.0 * bit_ns);
@@ -73,7 +106,8 @@ task automatic fault_slot3(fault_e fault, int length_words, int cycle, output re
 
       // Invert a frame CRC bit, a header bit, or nothing
       invert = -1;
-      if (fault == FaultSecondBadCrc) invert = node_cfg[0].tss_len + 2 + 10 * (bytes - 1) + 5;
+      if (fault == FaultSecondBadCrc)
+        invert = node_cfg[0].tss_len + 2 + 10 * (frame_bytes(length_words, 1'b0) - 1) + 5;
       if (fault == FaultSecondBadHeader) invert = node_cfg[0].tss_len + 2 + 10 * 2 + 4;
       #(last_bit_end + 14.0 * bit_ns - $realtime);
       inject_frame(0, h, payload, node_cfg[0].tss_len, 100.0 * real'(1 << rate), invert, -1);
@@ -431,27 +465,34 @@ task automatic test_noise();
       realtime at;
       int ch;
       int cut;
+      bit named;
       ch  = random_below(2);
       cut = 72 + random_below(34);
 
       // Corrupt or cut one frame after its header, excluded from the acceptance count
-      wait_byte_start(ch, at);
+      // A cut holds the line high past the end of the longest frame, vector included.
+      wait_quiet_byte_start(ch, at);
       if (random_below(2) == 0)
         force_star(ch, 2'd3, at + real'(72 + random_below(34)) * 100.0 * real'(1 << rate),
                    100.0 * real'(1 << rate));
       else
         force_star(ch, 2'd2, at + real'(cut) * 100.0 * real'(1 << rate),
-                   real'(290 - cut) * 100.0 * real'(1 << rate));
+                   real'(10 * frame_bytes(payload, 1'b1) + 4 - cut) * 100.0 * real'(1 << rate));
 
       // Name the frame by its intact header once it has ended
-      #(real'(frame_mt(payload, 1'b0, 15, rate) + 30) * 1000.0);
+      #(real'(frame_mt(payload, 1'b1, 15, rate) + 30) * 1000.0);
+      named = 1'b0;
       for (int i = wire_frames[ch].size() - 1; i >= 0; i--) begin
         if (wire_frames[ch][i].byte_start_ns < at - 1000.0) break;
         if (wire_frames[ch][i].byte_start_ns <= at + 1000.0 && wire_frames[ch][i].bytes.size() >= 7 &&
-            wire_frames[ch][i].header_crc_ok)
+            wire_frames[ch][i].header_crc_ok) begin
           injected_frames[ch][64 * int'(wire_frames[ch][i].header[35:25]) +
                               int'(wire_frames[ch][i].header[24:19])] = 1'b1;
+          named = 1'b1;
+        end
       end
+      if (!named)
+        error($sformatf("no frame with an intact header at the fault injected at %0t", at));
       injected_count++;
     end
     cycles++;

@@ -581,6 +581,23 @@ task automatic test_stuck();
   $display("stuck: channel %s %s, every node normal %0.3f ms after the reset release",
            ch ? "B" : "A", from_start ? string'("low from before the startup") : string'("free"),
            took / 1.0e6);
+
+  // Expect no CAS before the noise timeout, since the held channel has never been idle
+  if (from_start) begin
+    realtime first_tx;
+    realtime earliest;
+    first_tx = -1;
+    for (int n = 0; n < nodes; n++)
+      for (int c = 0; c < 2; c++)
+        if (txen_fall[n][c].size() > 0 && (first_tx < 0 || txen_fall[n][c][0] < first_tx))
+          first_tx = txen_fall[n][c][0];
+    earliest = reset_release + 0.999 * real'(node_cfg[0].noise_timeout) * 1000.0;
+    $display("stuck: first transmission %0.3f ms after the reset release, noise timeout %0d MT",
+             (first_tx - reset_release) / 1.0e6, node_cfg[0].noise_timeout);
+    if (first_tx < earliest)
+      error($sformatf("a node sent at %0t, before the noise timeout ran out on the held channel",
+                      first_tx));
+  end
   check_drivers = 1'b1;
   if (!from_start) begin
     #(4.0 * real'(cycle_ns(0)));
