@@ -400,7 +400,8 @@ Top-level tests
 
 The cluster testbench instantiates up to eight nodes, each with its own clk_i
 and bg_clk_i oscillator (ppm offset and jitter), transceivers with asymmetric
-edge delays, and an AXI4-Lite host model. A transceiver drives the line only
+edge delays, and an AXI4-Lite host model. A pulse shorter than the difference
+of a transceiver's rising and falling delays is swallowed. A transceiver drives the line only
 while both txen_n_o and bgen_n_o are low, as the pad does. A star coupler per
 channel can delay one sender differently towards each receiver (a two-faced
 node), truncate, hold the line low or high, and inject noise bursts, and noise
@@ -493,9 +494,15 @@ The noise target with long payloads simulates about 0.75 s of two nodes for
 its 5,000 frames, because every static slot must hold the longest frame. It
 runs as four parts of 1,250 frames on their own seeds, so that it shares the
 cores of ``make test`` instead of setting its length, and the figure is the
-sum of the four parts. The four parts are marked as known failures, because
-about 2% of the long frames are rejected with a syntax error, where the short
-frames of the noise test are all accepted.
+sum of the four parts.
+
+In about one cycle in four the noise test cuts or corrupts one frame on one
+star after its header. The fault is placed only on a frame that starts after
+11 bits of idle on that star, because a wait begun inside a frame would take
+two data edges for the frame start and hit an unnamed frame. The test names
+the frame by its intact header on the wire and fails when it cannot, so an
+injected frame is never counted against the acceptance figure. A cut holds
+the line high past the end of the longest frame, membership vector included.
 
 The timer tests stop the host services once both nodes are in normal
 operation, so that each host port serves the test alone. Every rise of an
@@ -564,8 +571,9 @@ collision                Two coldstart nodes started together and blinded to the
                          the end of their listen timeout, as by a long wire, send their CAS at
                          once: the lower key slot leads from cycle 0 and the other joins from
                          cycle 2
-stuck_from_start         Channel A held low from before the reset release: startup on channel
-                         B, every slot on A with activity alone
+stuck_from_start         Channel A held low from before the reset release: no CAS before the
+                         noise timeout, startup on channel B, every slot on A with activity
+                         alone
 stuck_mid                Channel B held low for 8 cycles of normal operation and released: no
                          node leaves normal operation, status and delivery against the model
 ======================== ======================================================================
