@@ -589,12 +589,14 @@ task automatic test_stuck();
     first_tx = -1;
     for (int n = 0; n < nodes; n++)
       for (int c = 0; c < 2; c++)
-        if (txen_fall[n][c].size() > 0 && (first_tx < 0 || txen_fall[n][c][0] < first_tx))
-          first_tx = txen_fall[n][c][0];
+        foreach (txen_fall[n][c][i])
+          if (txen_fall[n][c][i] > reset_release && (first_tx < 0 || txen_fall[n][c][i] < first_tx))
+            first_tx = txen_fall[n][c][i];
     earliest = reset_release + 0.999 * real'(node_cfg[0].noise_timeout) * 1000.0;
     $display("stuck: first transmission %0.3f ms after the reset release, noise timeout %0d MT",
              (first_tx - reset_release) / 1.0e6, node_cfg[0].noise_timeout);
-    if (first_tx < earliest)
+    if (first_tx < 0) error("no node sent anything after the reset release");
+    else if (first_tx < earliest)
       error($sformatf("a node sent at %0t, before the noise timeout ran out on the held channel",
                       first_tx));
   end
