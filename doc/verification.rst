@@ -596,6 +596,8 @@ Restart, leader lost before its CAS        within 10 ms   5.142 ms           res
 Restart, leader lost after its CAS         within 10 ms   6.189 ms           restart_after_cas
 Restart, leader lost after a startup frame within 10 ms   6.213 ms           restart_cycle0
 Restart, leader lost in cycle 2            within 10 ms   5.086 ms           restart_cycle2
+Noise at 1e-3, payloads of 0 to 16 bytes   99.9% of 5,000 5,005 of 5,005     noise
+                                                          (100%), none wrong
 Noise at 1e-3, payloads of 0 to 254 bytes  99.9% of 5,000 4,904 of 5,015     noise_254_a to
                                                           (97.79%), none     noise_254_d
                                                           wrong
