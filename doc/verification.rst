@@ -598,10 +598,11 @@ Restart, leader lost after a startup frame within 10 ms   6.213 ms           res
 Restart, leader lost in cycle 2            within 10 ms   5.086 ms           restart_cycle2
 Noise at 1e-3, payloads of 0 to 16 bytes   99.9% of 5,000 5,005 of 5,005     noise
                                                           (100%), none wrong
-Noise at 1e-3, payloads of 0 to 254 bytes  99.9% of 5,000 Part a: 1,255 of  noise_254_a to
-                                                          1,255 (100%),      noise_254_d
-                                                          none wrong. Parts
-                                                          b to d not
+Noise at 1e-3, payloads of 0 to 254 bytes  99.9% of 5,000 Parts a and b:     noise_254_a to
+                                                          2,508 of 2,508     noise_254_d
+                                                          (100%), none
+                                                          wrong. Parts c
+                                                          and d not
                                                           measured
 ========================================== ============== ================== ==================
 
