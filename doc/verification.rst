@@ -477,9 +477,9 @@ Babble limit    The longest of a static slot, the dynamic segment and a
 
 A test stops at once when the margin does not fit below D or the tolerance
 does not fit behind the static segment, so the cluster tests use an action
-point of 8 MT. A test that holds bg_clk_i (``+bg_clk_idle``) cannot arm a
-guardian and needs ``+ignore_bgen``, with which the transceivers ignore
-bgen_n_o. No test in the lists holds bg_clk_i.
+point of 8 MT. Only the tests given ``+arm_guardians`` arm their guardians.
+In every other test the transceivers ignore bgen_n_o, and the long unarmed
+target tests hold bg_clk_i (``+bg_clk_idle``) to save simulation time.
 
 ===================== =========================================================================
 Test                  Checks
