@@ -1046,8 +1046,8 @@ Sending the vector
 
 A full cycle in normal operation is a cycle that begins while the node is in
 NORMAL_ACTIVE or NORMAL_PASSIVE. From the second full cycle in normal operation
-on, every frame that the node sends carries the membership flag and the 8-byte
-vector R(c - 1). Frames sent earlier, startup frames included, carry the flag
+on, every static frame that the node sends carries the membership flag and the
+8-byte vector R(c - 1). Dynamic frames never carry them. Frames sent earlier, startup frames included, carry the flag
 as 0 and no vector. For example, a leader enters NORMAL_ACTIVE in the NIT of
 cycle 3. Cycle 4 is its first full cycle in normal operation, and from cycle 5
 on its frames carry R(c - 1), the first of them R(4). A passive node sends

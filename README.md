@@ -68,14 +68,17 @@ These features are shown by the unit and top-level tests described in
 - Clock synchronization with the fault-tolerant midpoint, offset correction
   every cycle and rate correction every double cycle, in an eight-node cluster
   with one two-faced sync node.
-- Membership in the membership unit testbench: the reception set, per-node
-  votes with a quorum of two and clique avoidance. At the top level the
-  frames carry the membership flag and vector from the second full cycle in
-  normal operation, as the reference model predicts.
-- Wakeup with a listen before the pattern and collision detection, in the
-  cluster tests wakeup_sleeping and wakeup_collision. The return from
-  NORMAL_PASSIVE and passive recovery are built, but their cluster tests do
-  not pass yet (see Known issues).
+- Membership and clique avoidance: the reception set, per-node votes with a
+  quorum of two, the vector sent from the second full cycle in normal
+  operation, clique avoidance at every cycle end, and the membership vector
+  and error counters in host registers, in four-node clusters with crashed,
+  cut-off and returning nodes.
+- Startup checks against a faulty coldstart node: a check cycle fails when
+  frames off the schedule outnumber the fitting startup frames, and a plain
+  node checks three cycles before it becomes active.
+- The return from NORMAL_PASSIVE after good double cycles, passive recovery
+  after a disturbed cycle, and wakeup with a listen before the pattern,
+  refusal into running traffic and collision detection.
 - The local bus guardian on its own clock: rate learning, checked
   resynchronization to cycle starts against bus evidence, provisional start,
   static, shadow, dynamic and startup windows, stuck and babble detection,
