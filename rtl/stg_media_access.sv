@@ -178,9 +178,11 @@ module stg_media_access
 
   // Decode schedule events
   // The coldstart request is made during the CAS, before the schedule runs.
+  // Count the fall of the schedule as a stop too, because the POC may drop its run request for
+  // one clock only and integrate at once, which would leave the old schedule's frames locked.
   assign keep = tb_i.running || poc_i.tb_run ||
       (poc_i.state == POC_STARTUP && poc_i.startup == SU_COLDSTART_CAS);
-  assign stopped = !keep;
+  assign stopped = !keep || (running_q && !tb_i.running);
   assign start_now = tb_i.running && !running_q;
   assign static_slot = tb_i.running && tb_i.segment == SEG_STATIC && tb_i.slot != '0;
   assign slot_over = current_q.valid && (tb_i.slot_end || tb_i.static_end || !tb_i.running);
@@ -447,10 +449,10 @@ module stg_media_access
         act_d[ch]            = '0;
       end
 
-      // A staged frame that meets its action point has missed it, and dynamic ones end with
-      // the segment
+      // A staged frame that meets its action point has missed it, dynamic ones end with the
+      // segment, and all end with the schedule
       stage_next = stage_q[ch];
-      if (stage_due || (dyn_end && stage_q[ch].dynamic)) begin
+      if (stage_due || (dyn_end && stage_q[ch].dynamic) || stopped) begin
         stage_next.discard = 1'b1;
       end
 

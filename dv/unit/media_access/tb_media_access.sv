@@ -94,6 +94,7 @@ module tb_media_access;
   int unsigned cycles_to_run;
   int unsigned late_pct;
   int unsigned stop_pct;
+  int unsigned restart_pct;
   int unsigned ready_pct;
   int unsigned allowed_pct;
   int unsigned key_hit_pct;
@@ -103,6 +104,7 @@ module tb_media_access;
   bit          need_late;
   bit          need_null;
   bit          need_stops;
+  bit          need_restarts;
 
   // Schedule as configured
   int unsigned static_slots;
@@ -128,6 +130,7 @@ module tb_media_access;
   longint      reset_at;
   longint      last_due;
   bit          ending;
+  bit          quick_restart;
 
   // Message handler and encoder model state
   token_t      tokens             [          $];
@@ -150,6 +153,7 @@ module tb_media_access;
   int unsigned n_null;
   int unsigned n_cas;
   int unsigned n_stops;
+  int unsigned n_restarts;
   int unsigned n_resets;
   int unsigned n_errors;
 
@@ -298,6 +302,7 @@ module tb_media_access;
     int unsigned m;
     stg_tb_t t;
     if (mode != 1) epoch++;
+    quick_restart = 1'b0;
     if (mode == 1) begin
       m = 0;
       cycle_count = 0;
@@ -369,6 +374,7 @@ module tb_media_access;
       end else if (t.mtick && !ending && cas_start_at < 0) begin
         int unsigned mode;
         mode = (start_mode == 0) ? rand_range(1, 3) : start_mode;
+        if (quick_restart) mode = rand_range(2, 3);
         if (mode == 1) begin
           cas_start_at = now + longint'(48 * 8 * clocks_per_ut(cfg.rate));
           cas_due = 1'b1;
@@ -389,7 +395,14 @@ module tb_media_access;
       t.mt_in_slot = '0;
       n_stops++;
       idle_left = rand_range(50, 3000);
-      $display("[%0t] schedule stop", $time);
+
+      // Integrate again at once now and then, with the run request low for one clock only
+      if (!ending && ($urandom % 100) < restart_pct) begin
+        quick_restart = 1'b1;
+        idle_left = 0;
+        n_restarts++;
+      end
+      $display("[%0t] schedule stop%s", $time, quick_restart ? ", quick restart" : "");
       tb <= t;
       return;
     end
@@ -765,7 +778,7 @@ module tb_media_access;
 
     // Collision resolution follows the CAS, and the POC runs the schedule from the CAS on
     if (!tb.running && cas_start_at >= 0 && now + 100 >= cas_start_at) p.startup = SU_COLLISION_RES;
-    p.tb_run = tb.running || cas_start_at >= 0;
+    p.tb_run = tb.running || cas_start_at >= 0 || quick_restart;
     poc <= p;
     for (int ch = 0; ch < NumChannels; ch++) begin
       dec_evt[ch] <= dyn_dec[ch];
@@ -801,6 +814,7 @@ module tb_media_access;
     last_due = 0;
     stop_at = -1;
     idle_left = 0;
+    quick_restart = 1'b0;
     epoch++;
     tb = '0;
     poc = '0;
@@ -844,6 +858,7 @@ module tb_media_access;
     if (!$value$plusargs("cycles=%d", cycles_to_run)) cycles_to_run = 60;
     if (!$value$plusargs("late=%d", late_pct)) late_pct = 0;
     if (!$value$plusargs("stops=%d", stop_pct)) stop_pct = 0;
+    if (!$value$plusargs("restarts=%d", restart_pct)) restart_pct = 0;
     if (!$value$plusargs("ready=%d", ready_pct)) ready_pct = 80;
     if (!$value$plusargs("allowed=%d", allowed_pct)) allowed_pct = 90;
     if (!$value$plusargs("key_hit=%d", key_hit_pct)) key_hit_pct = 70;
@@ -853,6 +868,7 @@ module tb_media_access;
     need_late  = $test$plusargs("need_late");
     need_null  = $test$plusargs("need_null");
     need_stops = $test$plusargs("need_stops");
+    need_restarts = $test$plusargs("need_restarts");
     dyn_mode   = $test$plusargs("dyn");
     dyn_shadow = $test$plusargs("shadow");
     mts_test   = $test$plusargs("mts");
@@ -904,9 +920,9 @@ module tb_media_access;
     end
 
     $display(
-        "summary: %0d requests, %0d frames started, %0d lock late, %0d null frames, %0d released sent, %0d released unsent, %0d CAS, %0d stops, %0d resets",
+        "summary: %0d requests, %0d frames started, %0d lock late, %0d null frames, %0d released sent, %0d released unsent, %0d CAS, %0d stops, %0d quick restarts, %0d resets",
         n_requests, n_go, n_late, n_null, n_release_sent, n_release_unsent, n_cas, n_stops,
-        n_resets);
+        n_restarts, n_resets);
     if (n_go == 0 || n_release_sent == 0) fail("no frame was sent");
     if (dyn_mode || dyn_shadow)
       $display(
@@ -921,6 +937,7 @@ module tb_media_access;
     if (need_late && n_late == 0) fail("no late lock was exercised");
     if (need_null && n_null == 0) fail("no key slot null frame was exercised");
     if (need_stops && n_stops == 0) fail("no schedule stop was exercised");
+    if (need_restarts && n_restarts == 0) fail("no quick restart was exercised");
     if (n_errors != 0) begin
       $display("TEST FAILED: %0d errors", n_errors);
       $fatal(1);
