@@ -261,8 +261,6 @@ name them, and says planned where none exists yet. *Stanger-TTCC verification* d
        as a coldstart node with a short listen timeout, alone before the
        others, and forges frames in its spare slot: its guardian blocks after
        the provisional run, and the good nodes reach normal operation.
-       guardian_tr2 is a known failure: the lone run passes its checks, and
-       then an assertion of the faulty node's message handler stops it.
    * - TR-3
      - The guardian's bus estimate trusts the last decoded frame. A shadow
        frame 4 us late puts every guardian's estimate 4 us off, every engine

@@ -432,7 +432,8 @@ one slot ahead.
    slot on the frame's channel, which is also where a frame that is not
    pending, deferred or muted gives its lock back), or at the end of the
    dynamic segment for a dynamic slot that never came, or when the schedule
-   stops. The release follows one clk_i cycle after the event. A static
+   stops, also when the node integrates again in the next clk_i cycle. The
+   release follows one clk_i cycle after the event. A static
    buffer without the continuous bit loses its pending bit when its frame has
    been sent, and a dynamic buffer always does.
 

@@ -262,6 +262,9 @@ late_responses       One answer in four late, no frame and the late flag
 key_slot_null        Key slots without a buffer send a null frame of length 0
 backpressure         Match requests held while the message handler is not ready
 schedule_stops       Schedule stops, and starts at random positions
+quick_restarts       Schedule stops in which the run request stays high, as when the POC aborts
+                     collision resolution and integrates in the next clock: every prepared frame
+                     of the old schedule is released
 rate_5m              The basic case at 5 Mbit/s
 rate_2m5             The basic case at 2.5 Mbit/s
 reset_midrun         Resets in mid-traffic, the schedule starting in the first clock after
@@ -728,10 +731,6 @@ to send late only in those cycles. guardian_tr2 drives the forged frames at
 the pads, where the transceiver still gates them with bgen_n_o, because an
 engine that keeps to its configuration sends only startup frames before a
 cluster is formed. The guardian does not see these frames on txen_n_o.
-guardian_tr2 is a known failure. Its lone run passes its checks, but about
-0.95 ms after the good nodes are started the assertion transmit_a_released
-fails in the message handler of the faulty node, whose engine holds a
-transmit buffer in a non-key static slot, so the later checks do not run.
 
 Membership and wakeup in the cluster
 ------------------------------------
