@@ -396,7 +396,7 @@ module tb_media_access;
       n_stops++;
       idle_left = rand_range(50, 3000);
 
-      // Integrate again at once now and then, with the run request low for one clock only
+      // Integrate again at once now and then, with the run request held high through the stop
       if (!ending && ($urandom % 100) < restart_pct) begin
         quick_restart = 1'b1;
         idle_left = 0;
