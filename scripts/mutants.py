@@ -371,7 +371,7 @@ def verdict(output, code):
     # time-out (exit 124 from its per-test limit) is never a kill.
     if re.search(r"^FAIL build", output, re.M):
         return "build-error"
-    failures = re.findall(r"^FAIL \S+ \(\d+s, exit (\d+)\)", output, re.M)
+    failures = re.findall(r"^FAIL \S+ \(\d+s(?:, \d+s CPU)?, exit (\d+)\)", output, re.M)
     if any(rc != "124" for rc in failures):
         return "killed"
     if failures:

@@ -95,104 +95,108 @@ These features are shown by the unit and top-level tests described in
 
 | Figure | Requirement | Measured | Measured by |
 |---|---|---|---|
-| Clock precision, 8 nodes, 6 sync nodes with one two-faced, clk_i across +-1,500 ppm with jitter, 200 cycles of 250 us | within 1 us | 649.4 ns | `make test-cluster TEST=precision` |
-| Restart from reset, 1 ms cycles, 4 coldstart nodes, the leader crashed before its CAS | within 10 ms | 5.142 ms | `make test-cluster TEST=restart_before_cas` |
-| The same, the leader crashed just after its CAS | within 10 ms | 6.189 ms | `make test-cluster TEST=restart_after_cas` |
-| The same, the leader crashed after its first startup frame | within 10 ms | 6.213 ms | `make test-cluster TEST=restart_cycle0` |
-| The same, the leader crashed in cycle 2 | within 10 ms | 5.086 ms | `make test-cluster TEST=restart_cycle2` |
-| Frames accepted with each sample inverted at 1e-3, two nodes, 16-byte payloads | at least 99.9% of 5,000 frames | 4,909 of 5,006 (98.06%), no wrong content delivered. Missed | `make test-top TEST=noise` |
-| The same with payloads of 0 to 254 bytes, four parts | at least 99.9% of 5,000 frames | 4,904 of 5,015 (97.79%), no wrong content delivered. Missed | `make test-top TEST=noise_254_a` to `_d` |
+| Clock precision, 8 nodes, 6 sync nodes with one two-faced, clk_i across +-1,500 ppm with jitter, 200 cycles of 250 us, guardians unarmed | within 1 us | 198.4 ns | `make test-cluster TEST=precision` |
+| The same with every guardian armed, empty payloads, D = 5 MT | within 1 us | PRECISION_ARMED | `make test-cluster TEST=precision_armed` |
+| Restart from reset, 1 ms cycles, 4 coldstart nodes, the leader crashed before its CAS | within 10 ms | 6.140 ms unarmed, 8.197 ms armed | `make test-cluster TEST=restart_before_cas` and `TEST=restart_before_cas_armed` |
+| The same, the leader crashed just after its CAS | within 10 ms | 7.188 ms unarmed, 9.245 ms armed | `make test-cluster TEST=restart_after_cas` and `TEST=restart_after_cas_armed` |
+| The same, the leader crashed after its first startup frame | within 10 ms | 7.210 ms unarmed, 9.274 ms armed | `make test-cluster TEST=restart_cycle0` and `TEST=restart_cycle0_armed` |
+| The same, the leader crashed in cycle 2 | within 10 ms | 6.082 ms unarmed, 8.143 ms armed | `make test-cluster TEST=restart_cycle2` and `TEST=restart_cycle2_armed` |
+| Frames accepted with each sample inverted at 1e-3, two nodes, 16-byte payloads | at least 99.9% of 5,000 frames | 5,005 of 5,005 (100%), no wrong content delivered | `make test-top TEST=noise` |
+| The same with payloads of 0 to 254 bytes, four parts | at least 99.9% of 5,000 frames | 5,010 of 5,010 (100%), no wrong content delivered | `make test-top TEST=noise_254_a` to `_d` |
 | Cycle start agreement, two nodes at +1,500 and -1,500 ppm with jitter | within 1 us | 197.6 ns | `make test-top TEST=drift` |
-| Standard cells after synthesis, with the guardian | | 129,094 cells, 2.77 mm2 with the SRAM macros | `make synth` |
-| Setup slack at 80 MHz after floorplan, slow corner | no negative slack | +4.09 ns on clk_i, +1.29 ns on bg_clk_i | `make synth` |
+| Standard cells after synthesis, with the guardian | | 131,589 cells, 2.79 mm2 with the SRAM macros | `make synth` |
+| Setup slack at 80 MHz after floorplan, slow corner | no negative slack | +3.90 ns on clk_i, +4.41 ns on bg_clk_i | `make synth` |
+| Setup slack at 80 MHz after detailed placement, slow corner | no negative slack | PLACE_SLACK | the flow's `place` target, then `scripts/timing_report.sh -r 3_detailed_place` |
+| `make test` on 8 cores | about 10 minutes | CI_TIME | `make test` |
 
-The precision and restart figures come from runs in which the guardians are
-unarmed and the transceivers ignore bgen_n_o. The slack from `make synth` is
-measured before placement, with ideal clocks. A placement run of an earlier
-tree, before the guardian, membership and the dynamic segment were added, left
-+2.22 ns of setup slack at the slow corner. It was run by hand with the flow's
-`place` target followed by `scripts/timing_report.sh -r 3_detailed_place`, and
-has not been repeated on this tree.
+The precision figure fell from 649.4 ns in the previous measurement of the
+same test. Between the two runs the testbench's line delay model was
+corrected (an edge overtaken by a later edge is now dropped) and plain nodes
+check three cycles before they become active. Which of the two moved the
+figure was not traced. The restart times grew by about 1 ms with the third
+check cycle of plain nodes, and the armed runs need D = 9 MT. The slack from
+`make synth` is measured before placement, with ideal clocks, and the
+placement figure is taken before clock tree synthesis, so hold is not checked
+there. `make pnr` does not exist yet.
 
 ## Known issues
 
 Not built or not tested yet:
 
-- SR-1 and TR-2 at the top level. A shifted or withheld engine cycle start and
-  an engine that starts alone are tested in the guardian unit testbench only,
-  because no cluster test forces a node's engine time base yet.
-- Targets with the guardians armed. Only the guardian cluster tests
-  (guardian_stuck, guardian_babble, guardian_reset_bg) and reset_clk arm the
-  guardians. The other cluster tests use D = 4 MT, which leaves no guardian
-  margin that covers the offset correction limit, so their guardians stay
-  unarmed and the transceivers ignore bgen_n_o.
 - The SymbiYosys proofs of the midpoint bounds and of buffer handoff, and
   coverage. `make formal` runs the decoder's single-flip check (bounded, 330
   steps) and the guardian window proof (unbounded, the window unit alone),
-  outside CI. It was last run before the final merge.
+  outside CI. Both passed on the guardian's own tree before the last merge,
+  and `make formal` was not run again on this tree.
 - The full layout flow (`make pnr`). The power grid of the SRAM macros is not
   connected by the flow's default grid.
+- Shadow takeover and the media test symbol are tested with the guardians
+  unarmed. The guardian's shadow window (TR-5) is tested in the guardian unit
+  testbench only.
 
 Open issues in what is built:
 
-- reset_clk is marked known. After a clk_i reset of a node whose guardian is
-  armed, the node's host port holds AWREADY low for 20,000 clocks when the host
-  reconfigures it. This is a hang of the host port and is not traced yet.
-- The noise target is missed. About 2% of the frames end with a syntax error
-  at the receiver, for short and long payloads alike (noise, noise_254_a to
-  noise_254_d, all marked known). No frame with wrong content is delivered.
-  The noise test accepted every frame before the membership vector, the
-  dynamic segment and the reworked line models of the testbench came in, and
-  the cause is not traced.
-- The cluster tests membership_agree, membership_crash, membership_passive,
-  membership_recovery, wakeup_traffic and forged_startup are marked known.
-  In their four-node configuration no node reaches normal operation. The
-  membership unit tests pass, and wakeup_sleeping and wakeup_collision pass.
-- `make model` fails. A faulty coldstart node can make a coldstart node join
-  one cycle count behind the others, or leave a plain node active alone
-  (findings 1 and 2 of the model check). lone_plain replays the second case
-  and is marked known.
-- The cluster test mts_short is marked known. It reports node 1 leaving
-  normal operation during the test, which is not traced.
-- cut_frame is marked known. The first frame of the slot that also carries an
-  injected second frame is seen with a syntax error and is not valid, where
-  it passed before the membership vector came in. The testbench's injection
-  may not allow for the vector, and this is not traced.
-- stuck_from_start is marked known. A channel held low from the reset release
-  shows no activity in the slot status and does not delay the coldstart.
-- The guardian unit tests drift_fast_16ms and drift_slow_16ms are marked
-  known. An engine that starts in cycle 1, on a candidate decoded before the
-  guardian has learned its rate, is refused, because the candidate is carried
-  at the nominal rate. Learning the rate takes up to 2.05 ms after reset.
-- The guardian unit test sr1_walk_no_sync is marked known. With no sync frame
-  in a cycle only the prediction is checked, so a faulty engine can walk the
-  windows by just under the tolerance every cycle. With a two-faced sync node
-  the windows can be dragged by twice the tolerance (tr3_two_faced_follow).
-- Mutant M026 survives with a waiver. No guardian test gives a startup frame
-  of another node in exactly one of the two check cycles of a provisional
-  start.
-- The host interface unit tests timer_past_cycle_len and position_stopped are
-  marked known. An absolute timer set at or past the cycle length fires, and
-  CYCLE_STATUS passes a position through while the schedule is stopped, in a
-  unit stimulus that the time base does not produce.
-- The time base unit test big_negative_offset_10m is marked known. Its
-  stimulus applies offset corrections down to -550 uT with a 15 MT NIT, past
-  the 520 uT that the configuration check allows for that NIT.
+- `make model` fails. The startup rules remove findings 1, 2 and 5 of the
+  model check, but scenario 0 runs past its 300 s limit, and longer runs find
+  three more counterexamples: a faulty coldstart node out of phase by whole
+  slots with the right cycle counts (finding 6), a plain node that gets its
+  second sender from a different good coldstart node in each check cycle
+  (finding 7, with a timed candidate drop that the RTL does not have), and a
+  clique-avoidance case right after startup (finding 8, not traced).
+- A cluster of three nodes in which one node falls silent goes passive and
+  then halts. With a quorum of two and no self-votes, each of the two
+  remaining nodes has one vote, so neither stays in M. The shadow takeover
+  test therefore runs four nodes.
+- forged_startup checks that one cluster forms. The aborted leader is not yet
+  back in normal operation when the test ends.
+- The guardian unit test sr1_walk_no_sync is marked known, as a limit of the
+  specification (*Stanger-TTCC protocol*, Bus guardian, Limits). With no
+  sync frame on the bus only the prediction is checked, so a faulty engine can
+  walk the windows by just under the tolerance every cycle, and a two-faced
+  sync node can drag them by twice the tolerance (tr3_two_faced_follow).
+- The time base unit test offset_bound_rate_10m is marked known. Rule 3 of the
+  configuration check takes the NIT at its nominal length, so an offset limit
+  of 520 uT with a rate limit of 6,000 uT passes the check, but a rate
+  correction of -6,000 uT shortens the 15 MT NIT to about 840 uT, and the
+  assertion offset_fits_nit fails. big_negative_offset_10m shows the check
+  refusing 550 uT with the same NIT.
+- With armed guardians the margin must cover the offset correction limit, the
+  drift of a cycle and the precision, and it must stay below D. In cycles of
+  250 us, eight static slots then fit only with D = 5 MT, empty payloads and
+  an offset correction limit of at most 249 uT, which is how precision_armed
+  runs. The unarmed precision test keeps payloads and D = 4 MT.
+- The guardian's listen timeout equals the engine's, and no rule links the
+  two. With the guardian's clock slow and the engine's fast, the startup
+  window can open up to about 3.3 us after the engine's listen timeout.
+- A clk_i reset asserted while the guardian holds a register request during
+  the table clear that follows a bg_clk_i reset (the first 128 bg_clk_i
+  cycles) can return that request's answer to the next access. This was found
+  by reasoning and has no test.
 - The membership reception set is keyed on the sender node ID in the header,
   which nothing checks against the slot. A node active alone has an empty M
   and never finds itself in a minority.
 - The static slot rule does not guarantee 11 idle bits between frames at low
   rates, and a node that integrates inside the dynamic segment has no dynamic
   slots in that cycle.
-- The bg_clk_i domain has only +1.29 ns of setup slack after floorplan.
-- `make ci` is over the ten minutes aimed at: `make test` took about 40
-  minutes on 8 cores, of which the precision test alone takes 20.
 - The time base spreads a negative offset correction over at most half of the
   NIT, so the configuration check demands a NIT of at least twice the offset
   correction limit plus 2 MT.
 - A bad byte start followed by 11 high bits lets the decoder see idle inside a
   broken frame and restart on the following bits. This yields a coding error,
   never a good frame.
+- A shadow takeover in stg_media_access does not check that the schedule is
+  still running. A takeover in the same clock as a slot end or a stop would
+  start a frame from a buffer whose lock has just been released. This was
+  found by reading the code and has no test. It needs a takeover delay that
+  reaches the slot end, or a stop on that microtick.
+- The host model's write and read tasks sample ready just after the rising
+  clock edge, the pattern that hung one reset test before it was changed to
+  sample on the falling edge. No failure has been seen from them.
+- The match look-ahead bound is asserted (match_latency_bound) in every
+  top-level run, but no planted fault has been seen to fire it at the top
+  level. dyn_sr4 has no empty dynamic slot, and dyn_noise places only a few
+  bursts.
+CITIME
 
 SECDED on the message RAM, a second schedule table, selective wakeup, a
 global-time export with a pulse-per-second output and a lockstep copy of the
