@@ -628,10 +628,6 @@ stuck_mid                Channel B held low for 8 cycles of normal operation and
                          node leaves normal operation, status and delivery against the model
 ======================== ======================================================================
 
-precision_armed has not yet been run to its end. A run of the same line
-with ``+cycles=20`` passed with a worst spread of 648.3 ns, which is not the
-target figure.
-
 The armed variants run the same seeds as the unarmed ones, with the guardian
 of every node programmed and armed before RUN and the transceivers gated by
 bgen_n_o. The guardian window of a slot opens D x T - m after the slot
@@ -658,23 +654,20 @@ These figures were measured with ``make test-cluster TEST=<test>`` and
 ========================================== ============== ================== ==================
 Figure                                     Target         Measured           Test
 ========================================== ============== ================== ==================
-Precision, 8 nodes, 200 cycles of 250 us   within 1 us    649.4 ns           precision
-Restart, leader lost before its CAS        within 10 ms   5.142 ms           restart_before_cas
-Restart, leader lost after its CAS         within 10 ms   6.189 ms           restart_after_cas
-Restart, leader lost after a startup frame within 10 ms   6.213 ms           restart_cycle0
-Restart, leader lost in cycle 2            within 10 ms   5.086 ms           restart_cycle2
-Armed, leader lost before its CAS          within 10 ms   7.201 ms           restart_before_cas_armed
-Armed, leader lost after its CAS           within 10 ms   8.246 ms           restart_after_cas_armed
-Armed, leader lost after a startup frame   within 10 ms   8.276 ms           restart_cycle0_armed
-Armed, leader lost in cycle 2              within 10 ms   7.143 ms           restart_cycle2_armed
+Precision, 8 nodes, 200 cycles of 250 us   within 1 us    198.4 ns           precision
+Armed, 8 nodes, 200 cycles of 250 us       within 1 us    192.3 ns           precision_armed
+Restart, leader lost before its CAS        within 10 ms   6.140 ms           restart_before_cas
+Restart, leader lost after its CAS         within 10 ms   7.188 ms           restart_after_cas
+Restart, leader lost after a startup frame within 10 ms   7.210 ms           restart_cycle0
+Restart, leader lost in cycle 2            within 10 ms   6.082 ms           restart_cycle2
+Armed, leader lost before its CAS          within 10 ms   8.197 ms           restart_before_cas_armed
+Armed, leader lost after its CAS           within 10 ms   9.245 ms           restart_after_cas_armed
+Armed, leader lost after a startup frame   within 10 ms   9.274 ms           restart_cycle0_armed
+Armed, leader lost in cycle 2              within 10 ms   8.143 ms           restart_cycle2_armed
 Noise at 1e-3, payloads of 0 to 16 bytes   99.9% of 5,000 5,005 of 5,005     noise
                                                           (100%), none wrong
-Noise at 1e-3, payloads of 0 to 254 bytes  99.9% of 5,000 Parts a and b:     noise_254_a to
-                                                          2,508 of 2,508     noise_254_d
-                                                          (100%), none
-                                                          wrong. Parts c
-                                                          and d not
-                                                          measured
+Noise at 1e-3, payloads of 0 to 254 bytes  99.9% of 5,000 5,010 of 5,010     noise_254_a to
+                                                          (100%), none wrong noise_254_d
 ========================================== ============== ================== ==================
 
 Guardians in the cluster

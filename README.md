@@ -96,7 +96,7 @@ These features are shown by the unit and top-level tests described in
 | Figure | Requirement | Measured | Measured by |
 |---|---|---|---|
 | Clock precision, 8 nodes, 6 sync nodes with one two-faced, clk_i across +-1,500 ppm with jitter, 200 cycles of 250 us, guardians unarmed | within 1 us | 198.4 ns | `make test-cluster TEST=precision` |
-| The same with every guardian armed, empty payloads, D = 5 MT | within 1 us | PRECISION_ARMED | `make test-cluster TEST=precision_armed` |
+| The same with every guardian armed, empty payloads, D = 5 MT | within 1 us | 192.3 ns | `make test-cluster TEST=precision_armed` |
 | Restart from reset, 1 ms cycles, 4 coldstart nodes, the leader crashed before its CAS | within 10 ms | 6.140 ms unarmed, 8.197 ms armed | `make test-cluster TEST=restart_before_cas` and `TEST=restart_before_cas_armed` |
 | The same, the leader crashed just after its CAS | within 10 ms | 7.188 ms unarmed, 9.245 ms armed | `make test-cluster TEST=restart_after_cas` and `TEST=restart_after_cas_armed` |
 | The same, the leader crashed after its first startup frame | within 10 ms | 7.210 ms unarmed, 9.274 ms armed | `make test-cluster TEST=restart_cycle0` and `TEST=restart_cycle0_armed` |
@@ -106,8 +106,8 @@ These features are shown by the unit and top-level tests described in
 | Cycle start agreement, two nodes at +1,500 and -1,500 ppm with jitter | within 1 us | 197.6 ns | `make test-top TEST=drift` |
 | Standard cells after synthesis, with the guardian | | 131,589 cells, 2.79 mm2 with the SRAM macros | `make synth` |
 | Setup slack at 80 MHz after floorplan, slow corner | no negative slack | +3.90 ns on clk_i, +4.41 ns on bg_clk_i | `make synth` |
-| Setup slack at 80 MHz after detailed placement, slow corner | no negative slack | PLACE_SLACK | the flow's `place` target, then `scripts/timing_report.sh -r 3_detailed_place` |
-| `make test` on 8 cores | about 10 minutes | CI_TIME | `make test` |
+| Setup slack at 80 MHz after detailed placement, slow corner | no negative slack | +0.68 ns on clk_i, +0.96 ns on bg_clk_i | the flow's `place` target, then `scripts/timing_report.sh -r 3_detailed_place` |
+| `make test` on 8 cores | about 10 minutes | 67.8 minutes with 8 jobs on a machine shared with a placement run, 15,105 s of processor time summed over the tests. Missed | `make test` |
 
 The precision figure fell from 649.4 ns in the previous measurement of the
 same test. Between the two runs the testbench's line delay model was
@@ -117,7 +117,9 @@ figure was not traced. The restart times grew by about 1 ms with the third
 check cycle of plain nodes, and the armed runs need D = 9 MT. The slack from
 `make synth` is measured before placement, with ideal clocks, and the
 placement figure is taken before clock tree synthesis, so hold is not checked
-there. `make pnr` does not exist yet.
+there. Synthesis and placement were run on this tree before the last change
+to the media access unit (the lock release on a one-clock schedule stop), which adds
+one compare to a release condition. `make pnr` does not exist yet.
 
 ## Known issues
 
@@ -196,7 +198,14 @@ Open issues in what is built:
   top-level run, but no planted fault has been seen to fire it at the top
   level. dyn_sr4 has no empty dynamic slot, and dyn_noise places only a few
   bursts.
-CITIME
+- `make ci` is far over the ten minutes aimed at. `make test` took 67.8
+  minutes on 8 cores that a placement run shared. Its critical path is the
+  cluster build (about 17 minutes) followed by precision_armed (about 30
+  minutes of one core). The cost of a cluster time step grows with the square
+  of the node count, and about a third of it is the sampling and evaluation
+  of the RTL's concurrent assertions. On 2 cores `make ci` would need about
+  two hours (15,105 s of test processor time plus the builds), which is at
+  the limit of CI.
 
 SECDED on the message RAM, a second schedule table, selective wakeup, a
 global-time export with a pulse-per-second output and a lockstep copy of the
