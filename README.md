@@ -128,8 +128,9 @@ Not built or not tested yet:
 - The SymbiYosys proofs of the midpoint bounds and of buffer handoff, and
   coverage. `make formal` runs the decoder's single-flip check (bounded, 330
   steps) and the guardian window proof (unbounded, the window unit alone),
-  outside CI. Both passed on the guardian's own tree before the last merge,
-  and `make formal` was not run again on this tree.
+  outside CI. Both passed on this RTL before the guardian's bus cycle
+  measurement was registered, and `make formal` was not run again after
+  that change.
 - The full layout flow (`make pnr`). The power grid of the SRAM macros is not
   connected by the flow's default grid.
 - Shadow takeover and the media test symbol are tested with the guardians
