@@ -4,6 +4,8 @@
 # STG_BUILD_JOBS sets the parallel compile jobs (default: all cores).
 set -u
 root=$(cd "$(dirname "$0")/.." && pwd)
+# shellcheck source=scripts/child_cpu.sh
+source "$root/scripts/child_cpu.sh"
 export STG_ROOT=$root
 dir=$1
 top=$2
@@ -49,6 +51,6 @@ if ! make -C "$obj" -f stg_build.mk -j "$jobs" >>"$log" 2>&1; then
 fi
 
 # Report the wall and processor time of the build
-times >"$build/build.times"
-cpu=$(awk 'NR == 2 { split($1, u, /[ms]/); split($2, s, /[ms]/); printf "%d", u[1] * 60 + u[2] + s[1] * 60 + s[2] + 0.5 }' "$build/build.times")
+child_cpu
+cpu=$child_cpu_s
 echo "built $top in $build ($(($(date +%s) - start)) s, $cpu s CPU)"

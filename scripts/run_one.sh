@@ -2,6 +2,8 @@
 # Run one test: [<expected seconds> TAB] <binary> TAB <log> TAB <test|known> TAB <name and plusargs>
 # A known failure prints KNOWN-FAIL while it fails, and FAIL once it passes, so its mark is removed
 set -u
+# shellcheck source=scripts/child_cpu.sh
+source "$(dirname "$0")/child_cpu.sh"
 if [[ $1 =~ ^[0-9]+$'\t' ]]; then
   IFS=$'\t' read -r expected binary log mark line <<<"$1"
 else
@@ -30,9 +32,8 @@ rc=$?
 secs=$(( $(date +%s) - start ))
 
 # Take the processor time of the run from the shell's child times
-times >"$log.times"
-cpu=$(awk 'NR == 2 { split($1, u, /[ms]/); split($2, s, /[ms]/); printf "%d", u[1] * 60 + u[2] + s[1] * 60 + s[2] + 0.5 }' "$log.times")
-rm -f "$log.times"
+child_cpu
+cpu=$child_cpu_s
 if [ $rc -eq 0 ] && tail -n 5 "$log" | grep -q "TEST PASSED" &&
     ! grep -q "%Error\|Assertion failed\|assertion .* failed" "$log"; then
   if [ "$mark" = known ]; then
