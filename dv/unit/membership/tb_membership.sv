@@ -76,6 +76,7 @@ module tb_membership;
   vec_t   m_vote_vec[64];
   vec_t   m_members;
   vec_t   m_prev_members;
+  vec_t   m_prev_voted;
   vec_t   m_tx_vector;
   int     m_normal_cycles;
   bit     m_full;
@@ -97,6 +98,16 @@ module tb_membership;
   bit     stop_req;
   longint stop_at;
   bit     to_passive;
+
+  // Directed scenarios: exact frames, reception per node and no random faults
+  bit     clean = 0;
+  vec_t   own_hears;
+  vec_t   hears[64];
+  vec_t   heard_by[64];
+  vec_t   established;
+  vec_t   sent_now;
+  vec_t   members_at[int];
+  int     passive_at = -1;
 
   // Report an error and count it
   function automatic void fail(input string msg);
@@ -129,6 +140,7 @@ module tb_membership;
     m_members = '0;
     m_prev_members = '0;
     m_tx_vector = '0;
+    m_prev_voted = '0;
     m_normal_cycles = 0;
     m_full = 0;
     m_running = 0;
@@ -198,6 +210,7 @@ module tb_membership;
     m_prev_members = resolved;
     m_members = resolved;
     m_tx_vector = m_rx;
+    m_prev_voted = m_voted;
     m_rx = '0;
     m_voted = '0;
     m_full = 1;
@@ -233,6 +246,7 @@ module tb_membership;
     if (status.members != x.members) begin
       fail($sformatf("cycle %0d members %h, expected %h", x.cycle_no, status.members, x.members));
     end
+    members_at[x.cycle_no] = status.members;
     if (status.changed != x.changed) begin
       fail($sformatf("cycle %0d changed %0d, expected %0d", x.cycle_no, status.changed, x.changed));
     end
@@ -302,6 +316,7 @@ module tb_membership;
     if (to_passive) begin
       poc.state = POC_NORMAL_PASSIVE;
       to_passive = 1'b0;
+      if (passive_at < 0) passive_at = cycle_no;
       seen["passive on minority"]++;
     end
   endtask
@@ -326,7 +341,7 @@ module tb_membership;
     stg_frame_evt_t e = '0;
     e.valid = 1'b1;
     e.channel = channel;
-    e.scheduled = chance(92);
+    e.scheduled = clean || chance(92);
     e.own = id == own_id;
     e.header.slot_id = SlotW'(slot);
     e.header.cycle = CycleW'(tb.cycle);
@@ -360,7 +375,18 @@ module tb_membership;
     tb.segment = SEG_STATIC;
 
     // Plan the events of the slot owner and of stray senders
-    if (id >= 0 && alive[id] && !(id == own_id && poc.state != POC_NORMAL_ACTIVE)) begin
+    if (clean) begin
+      if (id >= 0 && alive[id] && !(id == own_id && poc.state != POC_NORMAL_ACTIVE)) begin
+        bit with_vector = id == own_id ? m_normal_cycles >= 2 : established[id];
+        vec_t v = id == own_id ? m_tx_vector : heard_by[id];
+        int pattern = $urandom % 3;
+        sent_now[id] = 1'b1;
+        if (id == own_id || own_hears[id]) begin
+          if (pattern != 1) plan.push_back(make_event(id, slot, 1'b0, v, with_vector));
+          if (pattern != 0) plan.push_back(make_event(id, slot, 1'b1, v, with_vector));
+        end
+      end
+    end else if (id >= 0 && alive[id] && !(id == own_id && poc.state != POC_NORMAL_ACTIVE)) begin
       bit with_vector = chance(85);
       vec_t v = sender_vector(id);
       int pattern = $urandom % 4;
@@ -376,7 +402,7 @@ module tb_membership;
         end
       end
     end
-    if (chance(4)) begin
+    if (!clean && chance(4)) begin
       int other = $urandom % 64;
       plan.push_back(make_event(other, slot, 1'b0, {$urandom, $urandom}, chance(70)));
       seen["stray sender"]++;
@@ -442,7 +468,7 @@ module tb_membership;
       tb.cycle_start = 1'b1;
       if (is_normal(poc.state) && m_normal_cycles < 2) m_normal_cycles++;
     end
-    deaf = chance(8);
+    deaf = !clean && chance(8);
     if (deaf) seen["deaf cycle"]++;
 
     // Static segment
@@ -457,6 +483,12 @@ module tb_membership;
       static_slot(s, late);
     end
     sent_last = alive & cluster;
+
+    // Form the vectors that the other nodes send next cycle
+    if (clean) begin
+      for (int id = 0; id < 64; id++) heard_by[id] = hears[id] & sent_now;
+      sent_now = '0;
+    end
 
     // Dynamic segment without counted frames
     if (dyn_len > 0) begin
@@ -505,7 +537,7 @@ module tb_membership;
     idle();
 
     // Return to active as a POC might, after the update
-    if (poc.state == POC_NORMAL_PASSIVE && tb.cycle % 2 == 1 && chance(50)) begin
+    if (!clean && poc.state == POC_NORMAL_PASSIVE && tb.cycle % 2 == 1 && chance(50)) begin
       poc.state = POC_NORMAL_ACTIVE;
       seen["return to active"]++;
     end
@@ -571,6 +603,136 @@ module tb_membership;
     stop_schedule();
   endtask
 
+  // One directed run: a formed cluster of exact frames, one fault from a fixed cycle on
+  task automatic run_directed(input int lose_first);
+    int size;
+    int ids[$];
+    int first_cycle;
+    int fault_cycle;
+    int fault_at = 4;
+    int run_cycles = 12;
+    bit running;
+    size = test_name == "crash3" ? 3 : test_name == "split4" || test_name == "first" ? 4 : 5;
+
+    // Place the nodes, every one of them in its own slot
+    slots = size;
+    slot_len = 24 + $urandom % 40;
+    nit_len = CycleEndDelay + 8 + $urandom % 40;
+    dyn_len = 0;
+    own_id = $urandom % 64;
+    cluster = '0;
+    cluster[own_id] = 1'b1;
+    ids.push_back(own_id);
+    while (ids.size() < size) begin
+      int id = $urandom % 64;
+      if (!cluster[id]) begin
+        cluster[id] = 1'b1;
+        ids.push_back(id);
+      end
+    end
+    ids.shuffle();
+    for (int s = 0; s <= MaxSlots; s++) slot_owner[s] = -1;
+    for (int s = 1; s <= size; s++) slot_owner[s] = ids[s-1];
+    ids.delete();
+    for (int id = 0; id < 64; id++) if (cluster[id] && id != own_id) ids.push_back(id);
+    ids.shuffle();
+    cfg.node_id = NodeW'(own_id);
+    cfg.static_slots = StaticSlotW'(slots);
+    cfg.static_slot_len = SlotLenW'(slot_len);
+
+    // Start every node in normal operation, the others already sending vectors
+    alive = cluster;
+    own_hears = cluster;
+    sent_now = '0;
+    for (int id = 0; id < 64; id++) begin
+      hears[id] = cluster;
+      heard_by[id] = cluster;
+    end
+    established = cluster & ~(vec_t'(1) << own_id);
+    if (test_name == "first") begin
+      established = vec_t'(1) << ids[0];
+      if (lose_first != 0) own_hears[ids[0]] = 1'b0;
+    end
+    tb.cycle = '0;
+    poc.state = POC_NORMAL_ACTIVE;
+    tb.running = 1'b1;
+    poc.tb_run = 1'b1;
+    m_running = 1;
+    m_full = 1;
+    stop_req = 0;
+    passive_at = -1;
+    first_cycle = cycle_no + 1;
+    fault_cycle = first_cycle + fault_at;
+
+    for (int c = 0; c < run_cycles; c++) begin
+      // Apply the fault of the scenario
+      if (c == fault_at) begin
+        case (test_name)
+          "crash3": alive[ids[0]] = 1'b0;
+          "split4": begin
+            own_hears = (vec_t'(1) << own_id) | (vec_t'(1) << ids[0]);
+            hears[own_id] = own_hears;
+            hears[ids[0]] = own_hears;
+            hears[ids[1]] = (vec_t'(1) << ids[1]) | (vec_t'(1) << ids[2]);
+            hears[ids[2]] = hears[ids[1]];
+          end
+          "deaf5": begin
+            own_hears = (vec_t'(1) << own_id) | (vec_t'(1) << ids[0]);
+            hears[own_id] = own_hears;
+          end
+          "lone5": hears[ids[0]] = vec_t'(1) << ids[0];
+          default: ;
+        endcase
+      end
+
+      // The deaf node of lone5 finds itself in a minority and falls silent
+      if (test_name == "lone5" && c == fault_at + 1) alive[ids[0]] = 1'b0;
+      if (test_name == "first" && c == 1) begin
+        established = cluster & ~(vec_t'(1) << own_id);
+        own_hears = cluster;
+      end
+      run_cycle(1, 1, running);
+    end
+    stop_schedule();
+
+    // Check the outcome that the scenario requires
+    if (test_name != "first" && members_at[fault_cycle - 1] != cluster) begin
+      fail($sformatf("members %h before the fault, expected the whole cluster %h",
+                     members_at[fault_cycle - 1], cluster));
+    end
+    case (test_name)
+      "crash3", "lone5": begin
+        if (passive_at >= 0) begin
+          fail($sformatf("%s: node went passive at cycle %0d, fault in cycle %0d", test_name,
+                         passive_at, fault_cycle));
+        end else begin
+          seen["active after the fault"]++;
+        end
+      end
+      "split4", "deaf5": begin
+        if (passive_at != fault_cycle) begin
+          fail($sformatf("%s: node went passive at cycle %0d, expected %0d", test_name,
+                         passive_at, fault_cycle));
+        end else begin
+          seen["passive at the fault"]++;
+        end
+      end
+      "first": begin
+        if (members_at[first_cycle] != '0) begin
+          fail($sformatf("first: members %h from a single vector, expected none",
+                         members_at[first_cycle]));
+        end else begin
+          seen[lose_first != 0 ? "first vector lost" : "first vector received"]++;
+        end
+        if (members_at[first_cycle + 2] != cluster) begin
+          fail($sformatf("first: members %h two cycles later, expected %h",
+                         members_at[first_cycle + 2], cluster));
+        end
+      end
+      default: fail($sformatf("no directed scenario %s", test_name));
+    endcase
+  endtask
+
   // Reset in mid-traffic, then an event in the first clock after it
   task automatic reset_pulse();
     rst_n = 1'b0;
@@ -607,7 +769,13 @@ module tb_membership;
     rst_n = 1'b1;
     repeat (3) @(negedge clk);
 
-    while (cycle_no < int'(cycles)) begin
+    clean = test_name inside {"crash3", "split4", "deaf5", "lone5", "first"};
+    while (clean && cycle_no < int'(cycles)) begin
+      runs++;
+      run_directed(runs % 2);
+      $display("clock %0d: %s run %0d done, %0d errors", clocks, test_name, runs, errors);
+    end
+    while (!clean && cycle_no < int'(cycles)) begin
       runs++;
       run_schedule(test_name == "random" || test_name == "reset" ? 4 + $urandom % 40 : 200);
       if (runs % 10 == 0) $display("clock %0d: %0d runs, %0d cycles, %0d errors", clocks, runs,
@@ -626,6 +794,12 @@ module tb_membership;
                          "edge node member", "deaf cycle", "stray sender",
                          "single vote left out"};
       if (test_name == "reset") need.push_back("reset");
+      if (clean) begin
+        need = '{"majority"};
+        if (test_name == "crash3" || test_name == "lone5") need.push_back("active after the fault");
+        if (test_name == "split4" || test_name == "deaf5") need.push_back("passive at the fault");
+        if (test_name == "first") need = '{"first vector lost", "first vector received"};
+      end
       if (test_name == "coldstart" || test_name == "integrate") begin
         need = '{"majority", "members changed", "flag sent"};
         if (test_name == "integrate") need.push_back("partial cycle");
