@@ -44,12 +44,16 @@ module stg_membership
   logic            [MaxNodes-1:0] rx_d;
   logic            [MaxNodes-1:0] voted_q;
   logic            [MaxNodes-1:0] voted_d;
+  logic            [MaxNodes-1:0] last_voted_q;
+  logic            [MaxNodes-1:0] last_voted_d;
   logic signed     [   VoteW-1:0] balance_q      [  MaxNodes];
   logic signed     [   VoteW-1:0] balance_d      [  MaxNodes];
   logic            [    YesW-1:0] yes_q          [  MaxNodes];
   logic            [    YesW-1:0] yes_d          [  MaxNodes];
   logic            [  CountW-1:0] heard_q;
   logic            [  CountW-1:0] heard_d;
+  logic            [  CountW-1:0] heard_voters_q;
+  logic            [  CountW-1:0] heard_voters_d;
   logic            [MaxNodes-1:0] members_q;
   logic            [MaxNodes-1:0] members_d;
   logic            [MaxNodes-1:0] tx_vector_q;
@@ -114,10 +118,11 @@ module stg_membership
     end
   end
 
-  // Test the clique: accepted 1 + heard against rejected members - heard
+  // Test the clique: accepted 1 + heard + heard voters against rejected members - heard
   assign twice_heard = {heard_q, 1'b0};
   assign tested = close && full_q && normal_now;
-  assign in_minority = twice_heard + (CountW + 1)'(1) <= (CountW + 1)'(member_count_q);
+  assign in_minority = twice_heard + (CountW + 1)'(heard_voters_q) + (CountW + 1)'(1) <=
+      (CountW + 1)'(member_count_q);
 
   // Track cycles, reception, votes and the vector to send
   always_comb begin
@@ -126,9 +131,11 @@ module stg_membership
     flag_d           = flag_q;
     rx_d             = rx_q;
     voted_d          = voted_q;
+    last_voted_d     = last_voted_q;
     balance_d        = balance_q;
     yes_d            = yes_q;
     heard_d          = heard_q;
+    heard_voters_d   = heard_voters_q;
     members_d        = members_q;
     tx_vector_d      = tx_vector_q;
     minority_d       = 1'b0;
@@ -156,7 +163,9 @@ module stg_membership
       tx_vector_d       = rx_q;
       rx_d              = '0;
       voted_d           = '0;
+      last_voted_d      = voted_q;
       heard_d           = '0;
+      heard_voters_d    = '0;
       balance_d         = '{default: '0};
       yes_d             = '{default: '0};
       minority_d        = tested && in_minority;
@@ -167,12 +176,19 @@ module stg_membership
       status_d.members  = resolved;
     end
 
-    // Count reception, and the other members of M(c - 1) heard for the first time
+    // Count reception, and the other nodes heard for the first time
     if (counted) begin
       rx_d = rx_d | sender_bit;
       if (members_q[sender] && !rx_q[sender] && sender != cfg_i.node_id) begin
         heard_d = heard_d + CountW'(1);
       end
+    end
+
+    // Accept a node outside M(c - 1) that voted in cycle c - 1. The quorum can leave a live node
+    // out of M, and rejecting on M alone sends both survivors of a three-node cluster passive.
+    if (counted && last_voted_q[sender] && !members_q[sender] && !rx_q[sender] &&
+        sender != cfg_i.node_id) begin
+      heard_voters_d = heard_voters_d + CountW'(1);
     end
 
     // Add one vote on every node but the sender
@@ -199,7 +215,9 @@ module stg_membership
       flag_d         = 1'b0;
       rx_d           = '0;
       voted_d        = '0;
+      last_voted_d   = '0;
       heard_d        = '0;
+      heard_voters_d = '0;
       balance_d      = '{default: '0};
       yes_d          = '{default: '0};
       members_d      = '0;
@@ -239,9 +257,11 @@ module stg_membership
       close_timer_q  <= '0;
       rx_q           <= '0;
       voted_q        <= '0;
+      last_voted_q   <= '0;
       balance_q      <= '{default: '0};
       yes_q          <= '{default: '0};
       heard_q        <= '0;
+      heard_voters_q <= '0;
       members_q      <= '0;
       tx_vector_q    <= '0;
       minority_q     <= 1'b0;
@@ -256,9 +276,11 @@ module stg_membership
       close_timer_q  <= close_timer_d;
       rx_q           <= rx_d;
       voted_q        <= voted_d;
+      last_voted_q   <= last_voted_d;
       balance_q      <= balance_d;
       yes_q          <= yes_d;
       heard_q        <= heard_d;
+      heard_voters_q <= heard_voters_d;
       members_q      <= members_d;
       tx_vector_q    <= tx_vector_d;
       minority_q     <= minority_d;
@@ -279,6 +301,10 @@ module stg_membership
   `STG_ASSERT(NoFrameAtClose, !(close && counted))
   `STG_ASSERT(OneCliqueResult, !(minority_o && majority_o))
   `STG_ASSERT(HeardWithinMembers, heard_q <= member_count_q)
+  `STG_ASSERT(HeardMembersMatchReception, heard_q == CountW'($countones(rx_q & others)))
+  `STG_ASSERT(HeardVotersMatchReception,
+              heard_voters_q == CountW'($countones(rx_q & last_voted_q & ~members_q & ~self_bit)))
+  `STG_ASSERT(VotersOnlyWhenRunning, !running_q |-> last_voted_q == '0)
   `STG_ASSERT(FlagWhileRunning, !tb_i.running |=> !mem_flag_o)
   `STG_ASSERT(MembersOnlyWhenRunning, !running_q |-> members_q == '0)
   `STG_ASSERT(StatusShowsMembers, status_o.members == members_q)

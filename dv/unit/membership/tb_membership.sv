@@ -192,9 +192,14 @@ module tb_membership;
     x.tested = m_full && is_normal(state);
     if (x.tested) begin
       for (int j = 0; j < 64; j++) begin
-        if (j == own_id || !m_prev_members[j]) continue;
-        if (m_rx[j]) accepted++;
-        else rejected++;
+        if (j == own_id) continue;
+        if (m_prev_members[j]) begin
+          if (m_rx[j]) accepted++;
+          else rejected++;
+        end else if (m_prev_voted[j] && m_rx[j]) begin
+          accepted++;
+          seen["voter outside M accepted"]++;
+        end
       end
       x.minority = accepted <= rejected;
       if (x.minority) seen[state == POC_NORMAL_ACTIVE ? "minority active" : "minority passive"]++;
@@ -792,11 +797,12 @@ module tb_membership;
                          "stop update", "unscheduled event", "late event of last slot",
                          "channels differ", "passive on minority", "integration start",
                          "edge node member", "deaf cycle", "stray sender",
-                         "single vote left out"};
+                         "single vote left out", "voter outside M accepted"};
       if (test_name == "reset") need.push_back("reset");
       if (clean) begin
         need = '{"majority"};
         if (test_name == "crash3" || test_name == "lone5") need.push_back("active after the fault");
+        if (test_name == "crash3") need.push_back("voter outside M accepted");
         if (test_name == "split4" || test_name == "deaf5") need.push_back("passive at the fault");
         if (test_name == "first") need = '{"first vector lost", "first vector received"};
       end
