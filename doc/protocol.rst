@@ -1029,6 +1029,8 @@ on one clock:
 #. M(c) is resolved from the votes of cycle c and shown to the host.
 #. The clique test of cycle c runs (see `Clique avoidance`_).
 #. R(c) is kept as the vector that the node sends in cycle c + 1.
+#. The set of senders that voted in cycle c is kept as V(c) for the clique
+   test of cycle c + 1.
 #. R and the votes start empty for cycle c + 1.
 
 The new M and the interrupts reach the host registers within a few clk_i
@@ -1039,7 +1041,7 @@ A cycle end happens only while the schedule runs. A cycle that the node did
 not run from its start is partial. This is the cycle in which it integrated.
 The cycle end of a partial cycle sets M(c) empty and runs no clique test. When
 the schedule stops (passive recovery, an aborted startup, HALT or FREEZE), R,
-the votes, M and the vector to send are cleared, and so is the count of full
+the votes, V, M and the vector to send are cleared, and so is the count of full
 cycles below. The node starts again as after reset.
 
 Sending the vector
@@ -1087,15 +1089,17 @@ Clique avoidance
 At the cycle end of every full cycle that finds the node in NORMAL_ACTIVE or
 NORMAL_PASSIVE it counts
 
-    accepted = 1 + number of nodes j in M(c - 1) with j in R(c)
+    accepted = 1 + number of nodes j in M(c - 1) or in V(c - 1) with j in R(c)
 
     rejected = number of nodes j in M(c - 1) with j not in R(c)
 
 where j runs over the other nodes only, never the node itself. M(c - 1) is the
 M of the previous cycle end. It is empty at the first cycle end after the
 schedule starts and after a partial cycle. With
-M(c - 1) empty the node is therefore always in the majority. The counts use
-reception alone and not the content of the vectors.
+M(c - 1) empty the node is therefore always in the majority. V(c - 1) holds
+the senders whose vectors voted at this node in cycle c - 1 (see
+`Resolution`_), whatever those vectors held. The counts use reception and
+not the content of the vectors.
 
 =================================== ==========================================
 Result                              Consequence
@@ -1113,12 +1117,42 @@ A node cut off with a few others by a channel or star fault thus stops, while
 the majority carries on. The membership invariant (all non-faulty nodes hold
 the same M at every cycle end) is checked among the nodes in NORMAL_ACTIVE.
 
+A node heard in cycle c that voted in cycle c - 1 is accepted even when it is
+not in M(c - 1), because the quorum can keep a live node out of M while a
+silent node is still in it. Only nodes in their second full cycle in normal
+operation or later send a vector, so a node that has just integrated is
+never accepted this way, and a rejection still needs a member of M(c - 1).
+
+Take a cluster of nodes 1, 2 and 3 in which node 3 crashes at the start of
+cycle c. Every vector of cycle c - 1 held all three nodes. At node 1, and in
+the same way at node 2:
+
+========= =========================== ======== ================================
+Cycle end Votes received              M        Clique test at node 1
+========= =========================== ======== ================================
+c - 1     1, 2, 3, each {1, 2, 3}     {1,2,3}  Accepted 3, rejected 0
+c         1 and 2, each {1, 2, 3}     {3}      Node 2 is in M(c - 1), so
+                                               accepted 2, rejected 1 (node 3)
+c + 1     1 and 2, each {1, 2}        empty    Node 2 is not in M(c) = {3} but
+                                               is in V(c), so accepted 2,
+                                               rejected 1 (node 3)
+c + 2     1 and 2, each {1, 2}        empty    Accepted 2, rejected 0
+========= =========================== ======== ================================
+
+In cycle c each of nodes 1 and 2 has a single yes vote, from the other, so
+the quorum leaves both out of M(c), while the lagging vectors keep node 3 in
+it. Without V, the test at cycle end c + 1 would count accepted 1 against
+rejected 1, and both nodes would go passive. From cycle c + 1 on M stays
+empty, as in a cluster of two nodes, until node 3 sends a vector again.
+
 The model check of these rules (see *Stanger-TTCC verification*, section
 Model checking) found two limits that these rules do not remove. A node
 that is active alone, with an empty M, never finds a rejection, so clique
 avoidance cannot stop it. It leaves normal operation only through failed
 clock corrections, and a lone sync node has its own reading, so its
-corrections do not fail. R(c) is also keyed on the node ID in the header,
+corrections do not fail. The two nodes left of a cluster of three hold an
+empty M in the same way, so clique avoidance no longer separates them if
+they lose each other. R(c) is also keyed on the node ID in the header,
 which nothing checks against the slot, so a faulty node can make the others
 count another node as received.
 

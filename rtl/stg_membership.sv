@@ -75,6 +75,7 @@ module stg_membership
   logic            [MaxNodes-1:0] sender_bit;
   logic            [MaxNodes-1:0] self_bit;
   logic            [MaxNodes-1:0] others;
+  logic            [MaxNodes-1:0] outside_voters;
   logic            [MaxNodes-1:0] resolved;
   logic                           tested;
   logic                           in_minority;
@@ -123,6 +124,9 @@ module stg_membership
   assign tested = close && full_q && normal_now;
   assign in_minority = twice_heard + (CountW + 1)'(heard_voters_q) + (CountW + 1)'(1) <=
       (CountW + 1)'(member_count_q);
+
+  // Mark the other voters of cycle c - 1 outside M(c - 1)
+  assign outside_voters = last_voted_q & ~members_q & ~self_bit;
 
   // Track cycles, reception, votes and the vector to send
   always_comb begin
@@ -186,8 +190,7 @@ module stg_membership
 
     // Accept a node outside M(c - 1) that voted in cycle c - 1. The quorum can leave a live node
     // out of M, and rejecting on M alone sends both survivors of a three-node cluster passive.
-    if (counted && last_voted_q[sender] && !members_q[sender] && !rx_q[sender] &&
-        sender != cfg_i.node_id) begin
+    if (counted && outside_voters[sender] && !rx_q[sender]) begin
       heard_voters_d = heard_voters_d + CountW'(1);
     end
 
@@ -301,9 +304,8 @@ module stg_membership
   `STG_ASSERT(NoFrameAtClose, !(close && counted))
   `STG_ASSERT(OneCliqueResult, !(minority_o && majority_o))
   `STG_ASSERT(HeardWithinMembers, heard_q <= member_count_q)
-  `STG_ASSERT(HeardMembersMatchReception, heard_q == CountW'($countones(rx_q & others)))
-  `STG_ASSERT(HeardVotersMatchReception,
-              heard_voters_q == CountW'($countones(rx_q & last_voted_q & ~members_q & ~self_bit)))
+  `STG_ASSERT(HeardMembersMatch, heard_q == CountW'($countones(rx_q & others)))
+  `STG_ASSERT(HeardVotersMatch, heard_voters_q == CountW'($countones(rx_q & outside_voters)))
   `STG_ASSERT(VotersOnlyWhenRunning, !running_q |-> last_voted_q == '0)
   `STG_ASSERT(FlagWhileRunning, !tb_i.running |=> !mem_flag_o)
   `STG_ASSERT(MembersOnlyWhenRunning, !running_q |-> members_q == '0)

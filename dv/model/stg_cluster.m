@@ -47,6 +47,9 @@ const
   -- Proposed: the membership invariant holds among active nodes that sent
   -- their own vector in the cycle
   SENDERS_AGREE: false;
+  -- The clique test also accepts a node heard in cycle c that is outside
+  -- M(c - 1) but sent a vector in cycle c - 1, as specified
+  VOTERS_ACCEPTED: true;
 
 type
   node_t: 0..NODES - 1;
@@ -102,6 +105,7 @@ type
     last_rx: set_t;
     members: set_t;
     got_vector: set_t;
+    last_voters: set_t;
     vectors: array [node_t] of set_t;
     normal_cycles: 0..2;
     even_majority: boolean;
@@ -504,6 +508,15 @@ begin
       end;
     end;
   end;
+  -- With no rejection the voters do not matter, and they are undefined
+  -- before the first cycle end
+  if VOTERS_ACCEPTED & rejected > 0 then
+    for j: node_t do
+      if j != self & !n.members[j] & n.rx[j] & n.last_voters[j] then
+        accepted := accepted + 1;
+      end;
+    end;
+  end;
   return accepted > rejected;
 end;
 
@@ -550,6 +563,9 @@ begin
   end;
   n.last_rx := n.rx;
   n.voted := n.sent_vector;
+  if VOTERS_ACCEPTED then
+    n.last_voters := n.got_vector;
+  end;
 
   if n.poc = NORMAL_PASSIVE & n.quiet = RECOVERY then
     restart_startup(n, self);
