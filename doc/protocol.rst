@@ -1119,9 +1119,9 @@ the same M at every cycle end) is checked among the nodes in NORMAL_ACTIVE.
 
 A node heard in cycle c that voted in cycle c - 1 is accepted even when it is
 not in M(c - 1), because the quorum can keep a live node out of M while a
-silent node is still in it. Only nodes in their second full cycle in normal
-operation or later send a vector, so a node that has just integrated is
-never accepted this way, and a rejection still needs a member of M(c - 1).
+silent node is still in it. V(c - 1) never adds to rejected. A node sends a
+vector only from its second full cycle in normal operation, so a node that
+has just integrated is not accepted this way.
 
 Take a cluster of nodes 1, 2 and 3 in which node 3 crashes at the start of
 cycle c. Every vector of cycle c - 1 held all three nodes. At node 1, and in
@@ -1144,15 +1144,15 @@ the quorum leaves both out of M(c), while the lagging vectors keep node 3 in
 it. Without V, the test at cycle end c + 1 would count accepted 1 against
 rejected 1, and both nodes would go passive. From cycle c + 1 on M stays
 empty, as in a cluster of two nodes, until node 3 sends a vector again.
+Until then clique avoidance does not separate nodes 1 and 2 if they lose
+each other.
 
 The model check of these rules (see *Stanger-TTCC verification*, section
 Model checking) found two limits that these rules do not remove. A node
 that is active alone, with an empty M, never finds a rejection, so clique
 avoidance cannot stop it. It leaves normal operation only through failed
 clock corrections, and a lone sync node has its own reading, so its
-corrections do not fail. The two nodes left of a cluster of three hold an
-empty M in the same way, so clique avoidance no longer separates them if
-they lose each other. R(c) is also keyed on the node ID in the header,
+corrections do not fail. R(c) is also keyed on the node ID in the header,
 which nothing checks against the slot, so a faulty node can make the others
 count another node as received.
 

@@ -323,6 +323,12 @@ NIT starts. The testbench plays the POC, so a minority sends it to
 NORMAL_PASSIVE on the next clock, and it returns to NORMAL_ACTIVE at random
 odd cycle ends.
 
+The directed tests drive the exact frames of a formed cluster, one node per
+slot and every vector the true reception of its sender, with one fault from
+the fifth cycle of each run. Besides the model's check of every update, each
+run checks the outcome that *Stanger-TTCC protocol*, section Clique
+avoidance, requires of that fault.
+
 ==================== ==========================================================================
 Test                 Checks
 ==================== ==========================================================================
@@ -336,6 +342,17 @@ random_c             The random case with another seed
 long_runs            Runs of 200 cycles without a stop, minorities and returns to active
 reset                Resets at random points of the traffic, the outputs cleared, and a schedule
                      started in the clock after the reset ends
+crash3               Three nodes, one of the others stops sending: this node stays in
+                     NORMAL_ACTIVE
+split4               Four nodes split two against two: this node goes passive at the cycle end
+                     of the first split cycle
+deaf5                Five nodes, this node hears only one other: it goes passive at the cycle
+                     end of that cycle
+lone5                Five nodes, another node hears nobody, goes passive and falls silent:
+                     this node stays in NORMAL_ACTIVE
+first                Four nodes, only one vector in the first full normal cycle, received in
+                     every other run and lost in the rest: M of that cycle is empty, and holds
+                     the whole cluster two cycles later
 ==================== ==========================================================================
 
 Protocol operation control (poc)
