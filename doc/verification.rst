@@ -350,6 +350,9 @@ deaf5                Five nodes, this node hears only one other: it goes passive
                      end of that cycle
 lone5                Five nodes, another node hears nobody, goes passive and falls silent:
                      this node stays in NORMAL_ACTIVE
+join5                Three nodes formed, two more send their first frames, without a vector, as
+                     the cluster splits into this node with the two new ones and the other
+                     two: this node goes passive at the cycle end of that cycle
 first                Four nodes, only one vector in the first full normal cycle, received in
                      every other run and lost in the rest: M of that cycle is empty, and holds
                      the whole cluster two cycles later

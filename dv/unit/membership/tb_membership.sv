@@ -617,6 +617,7 @@ module tb_membership;
     int fault_at = 4;
     int run_cycles = 12;
     bit running;
+    vec_t formed;
     size = test_name == "crash3" ? 3 : test_name == "split4" || test_name == "first" ? 4 : 5;
 
     // Place the nodes, every one of them in its own slot
@@ -645,15 +646,21 @@ module tb_membership;
     cfg.static_slots = StaticSlotW'(slots);
     cfg.static_slot_len = SlotLenW'(slot_len);
 
-    // Start every node in normal operation, the others already sending vectors
+    // Start every node in normal operation, the others already sending vectors, and hold back the
+    // two nodes that join5 brings in at the fault
     alive = cluster;
+    if (test_name == "join5") begin
+      alive[ids[0]] = 1'b0;
+      alive[ids[1]] = 1'b0;
+    end
+    formed = alive;
     own_hears = cluster;
     sent_now = '0;
     for (int id = 0; id < 64; id++) begin
       hears[id] = cluster;
-      heard_by[id] = cluster;
+      heard_by[id] = formed;
     end
-    established = cluster & ~(vec_t'(1) << own_id);
+    established = formed & ~(vec_t'(1) << own_id);
     if (test_name == "first") begin
       established = vec_t'(1) << ids[0];
       if (lose_first != 0) own_hears[ids[0]] = 1'b0;
@@ -686,6 +693,15 @@ module tb_membership;
             hears[own_id] = own_hears;
           end
           "lone5": hears[ids[0]] = vec_t'(1) << ids[0];
+          "join5": begin
+            alive = cluster;
+            own_hears = (vec_t'(1) << own_id) | (vec_t'(1) << ids[0]) | (vec_t'(1) << ids[1]);
+            hears[own_id] = own_hears;
+            hears[ids[0]] = own_hears;
+            hears[ids[1]] = own_hears;
+            hears[ids[2]] = (vec_t'(1) << ids[2]) | (vec_t'(1) << ids[3]);
+            hears[ids[3]] = hears[ids[2]];
+          end
           default: ;
         endcase
       end
@@ -701,9 +717,9 @@ module tb_membership;
     stop_schedule();
 
     // Check the outcome that the scenario requires
-    if (test_name != "first" && members_at[fault_cycle - 1] != cluster) begin
-      fail($sformatf("members %h before the fault, expected the whole cluster %h",
-                     members_at[fault_cycle - 1], cluster));
+    if (test_name != "first" && members_at[fault_cycle - 1] != formed) begin
+      fail($sformatf("members %h before the fault, expected the formed cluster %h",
+                     members_at[fault_cycle - 1], formed));
     end
     case (test_name)
       "crash3", "lone5": begin
@@ -714,7 +730,7 @@ module tb_membership;
           seen["active after the fault"]++;
         end
       end
-      "split4", "deaf5": begin
+      "split4", "deaf5", "join5": begin
         if (passive_at != fault_cycle) begin
           fail($sformatf("%s: node went passive at cycle %0d, expected %0d", test_name,
                          passive_at, fault_cycle));
@@ -774,7 +790,7 @@ module tb_membership;
     rst_n = 1'b1;
     repeat (3) @(negedge clk);
 
-    clean = test_name inside {"crash3", "split4", "deaf5", "lone5", "first"};
+    clean = test_name inside {"crash3", "split4", "deaf5", "lone5", "join5", "first"};
     while (clean && cycle_no < int'(cycles)) begin
       runs++;
       run_directed(runs % 2);
@@ -803,7 +819,7 @@ module tb_membership;
         need = '{"majority"};
         if (test_name == "crash3" || test_name == "lone5") need.push_back("active after the fault");
         if (test_name == "crash3") need.push_back("voter outside M accepted");
-        if (test_name == "split4" || test_name == "deaf5") need.push_back("passive at the fault");
+        if (test_name inside {"split4", "deaf5", "join5"}) need.push_back("passive at the fault");
         if (test_name == "first") need = '{"first vector lost", "first vector received"};
       end
       if (test_name == "coldstart" || test_name == "integrate") begin
