@@ -99,7 +99,7 @@ module tb_membership;
   longint stop_at;
   bit     to_passive;
 
-  // Directed scenarios: exact frames, reception per node and no random faults
+  // Directed scenario state
   bit     clean = 0;
   vec_t   own_hears;
   vec_t   hears[64];
@@ -608,7 +608,7 @@ module tb_membership;
     stop_schedule();
   endtask
 
-  // One directed run: a formed cluster of exact frames, one fault from a fixed cycle on
+  // Run one directed scenario on a formed cluster, exact frames and one fault
   task automatic run_directed(input int lose_first);
     int size;
     int ids[$];
@@ -706,8 +706,10 @@ module tb_membership;
         endcase
       end
 
-      // The deaf node of lone5 finds itself in a minority and falls silent
+      // Silence the deaf node of lone5 after its minority
       if (test_name == "lone5" && c == fault_at + 1) alive[ids[0]] = 1'b0;
+
+      // Let every node vote from the second cycle of first
       if (test_name == "first" && c == 1) begin
         established = cluster & ~(vec_t'(1) << own_id);
         own_hears = cluster;
