@@ -180,7 +180,7 @@ module stg_membership
       status_d.members  = resolved;
     end
 
-    // Count reception, and the other nodes heard for the first time
+    // Count reception, and the other members of M(c - 1) heard for the first time
     if (counted) begin
       rx_d = rx_d | sender_bit;
       if (members_q[sender] && !rx_q[sender] && sender != cfg_i.node_id) begin
