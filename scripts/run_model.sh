@@ -8,6 +8,8 @@ shift
 scenarios=${*:-0 1 2}
 model=$root/dv/model/stg_cluster.m
 limit=${STG_MODEL_SECONDS:-300}
+threads=${STG_MODEL_THREADS:-4}
+nodes=4
 
 # Install rumur when it is missing
 if ! command -v rumur >/dev/null; then
@@ -15,39 +17,68 @@ if ! command -v rumur >/dev/null; then
   apt-get update && apt-get install -y rumur || { echo "model: rumur could not be installed"; exit 1; }
 fi
 
+# Split scenario 0 into one run per faulty node, which together cover its
+# whole state space, so that each run stays within the time limit
+runs=""
+for scenario in $scenarios; do
+  if [ "$scenario" = 0 ]; then
+    for faulty in $(seq 0 $((nodes - 1))); do
+      runs="$runs 0:$faulty"
+    done
+  else
+    runs="$runs $scenario"
+  fi
+done
+
 mkdir -p "$build"
 status=0
-for scenario in $scenarios; do
+for run in $runs; do
+  scenario=${run%%:*}
   name=stg_cluster_$scenario
-  echo "== scenario $scenario: generating the verifier"
+  label="scenario $scenario"
+  if [ "$run" != "$scenario" ]; then
+    faulty=${run#*:}
+    name=${name}_faulty_$faulty
+    label="$label, faulty node $faulty"
+  fi
+  echo "== $label: generating the verifier"
 
-  # Set the scenario constant in a copy of the model
+  # Set the scenario constant, and the faulty node of a split run, in a copy
   sed "s/^  SCENARIO: 0;/  SCENARIO: $scenario;/" "$model" >"$build/$name.m"
   if ! grep -q "^  SCENARIO: $scenario;" "$build/$name.m"; then
     echo "model: scenario constant not found in $model"
     exit 1
   fi
+  if [ "$run" != "$scenario" ]; then
+    sed -i -e "s/^  FAULTY_FIRST: 0;/  FAULTY_FIRST: $faulty;/" \
+      -e "s/^  FAULTY_LAST: NODES - 1;/  FAULTY_LAST: $faulty;/" "$build/$name.m"
+    if ! grep -q "^  FAULTY_FIRST: $faulty;" "$build/$name.m" ||
+      ! grep -q "^  FAULTY_LAST: $faulty;" "$build/$name.m"; then
+      echo "model: faulty node constants not found in $model"
+      exit 1
+    fi
+  fi
 
   # Generate and compile the verifier
-  rumur --threads 2 --output "$build/$name.c" "$build/$name.m" || { status=1; continue; }
-  cc -std=gnu11 -O2 -mcx16 -o "$build/$name" "$build/$name.c" -lpthread || { status=1; continue; }
+  rumur --threads "$threads" --output "$build/$name.c" "$build/$name.m" || { echo "FAIL $label: rumur failed"; status=1; continue; }
+  cc -std=gnu11 -O2 -mcx16 -o "$build/$name" "$build/$name.c" -lpthread || { echo "FAIL $label: verifier does not build"; status=1; continue; }
 
   # Run it, a time-out is a failure
-  echo "== scenario $scenario: checking (log in $build/$name.log)"
+  echo "== $label: checking with $threads threads (log in $build/$name.log)"
   start=$(date +%s)
   timeout "$limit" stdbuf -oL "$build/$name" >"$build/$name.log" 2>&1
   rc=$?
   seconds=$(($(date +%s) - start))
   summary=$(grep -E '^[[:space:]]+[0-9]+ states, [0-9]+ rules fired' "$build/$name.log" | tail -n 1 | sed 's/^[[:space:]]*//')
   if [ "$rc" -eq 124 ]; then
-    echo "FAIL scenario $scenario: not complete within $limit s"
+    echo "FAIL $label: not complete within $limit s"
     status=1
   elif [ "$rc" -ne 0 ] || ! grep -q "No error found" "$build/$name.log"; then
     reason=$(grep -A 2 'error trace for' "$build/$name.log" | tail -n 1 | sed 's/^[[:space:]]*//')
-    echo "FAIL scenario $scenario: ${reason:-verifier exit $rc} ($summary)"
+    echo "FAIL $label: ${reason:-verifier exit $rc} ($summary)"
     status=1
   else
-    echo "PASS scenario $scenario: $summary ($seconds s)"
+    echo "PASS $label: $summary ($seconds s, $threads threads)"
   fi
 done
 exit $status

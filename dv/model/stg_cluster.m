@@ -37,16 +37,18 @@ const
   -- that does not fit it: 0 never, 1 when its slot and cycle count do not
   -- lie between the kept frame and its pair (specified), 2 when it is not at
   -- the slot and cycle count that the kept frame gives for its time
-  CANDIDATE_FIT: 1;
+  CANDIDATE_FIT: 2;
   -- Proposed: the first two startup senders of the first INTEGRATION_CONSISTENCY
   -- cycle must send again in each later one
-  STEADY_SENDERS: false;
+  STEADY_SENDERS: true;
   -- Valid startup frames from other nodes that CONSISTENCY_CHECK and JOIN need
   -- in each cycle, 1 as specified
   JOIN_OTHERS: 1;
   -- Proposed: the membership invariant holds among active nodes that sent
   -- their own vector in the cycle
   SENDERS_AGREE: false;
+  -- Proposed: a node that is not in its own M(c - 1) runs no clique test
+  TEST_IN_M: true;
 
 type
   node_t: 0..NODES - 1;
@@ -292,9 +294,16 @@ begin
   if !startup_from_other(self, m) then
     return;
   end;
+
+  -- Drop a kept frame that this frame contradicts. With CANDIDATE_FIT = 2 a
+  -- frame from the kept sender with the next cycle count is dropped too when
+  -- it is not at its expected time, because a faulty sender whose guardian
+  -- runs out of phase can otherwise complete the pair one slot early.
   if CANDIDATE_FIT != 0 & n.kept & !fits_candidate(n, m) then
     clear_kept(n);
   end;
+
+  -- Integrate on the odd frame of the pair
   if n.kept & m.sender = n.kept_sender & m.cycle = (n.kept_cycle + 1) % CYCLES then
     start_schedule(n, INTEGRATION_CHECK, m.slot, m.cycle);
     n.partial := true;
@@ -387,16 +396,26 @@ begin
         n.misfit := n.misfit + 1;
       end;
     end;
-  case INTEGRATION_CHECK, INTEGRATION_CONSISTENCY, NORMAL_PASSIVE:
+  case INTEGRATION_CHECK, INTEGRATION_CONSISTENCY:
     switch m.kind
     case M_NONE, M_CAS, M_ERR:
     case M_FRAME:
       if fits(n, m) then
         accept(n, self, m);
-      elsif from_good & n.poc = NORMAL_PASSIVE then
-        error "frame of another schedule reaches a passive node";
       elsif STARTUP_FIT & m.sender != self & n.misfit < NODES then
         n.misfit := n.misfit + 1;
+      end;
+    end;
+  case NORMAL_PASSIVE:
+    switch m.kind
+    case M_NONE, M_CAS, M_ERR:
+    case M_FRAME:
+      -- A node that restarted while this one is passive can send off this
+      -- schedule. That is no error, because a passive node sends nothing,
+      -- drops the frame as invalid for the slot and leaves through passive
+      -- recovery when nothing else is heard.
+      if fits(n, m) then
+        accept(n, self, m);
       end;
     end;
   else
@@ -513,7 +532,7 @@ var ok: boolean;
     heard: boolean;
 begin
   -- Skip the clique test after a partial cycle
-  ok := n.partial | majority(n, self);
+  ok := n.partial | (TEST_IN_M & !n.members[self]) | majority(n, self);
   heard := exists j: node_t do j != self & n.rx[j] end;
 
   if n.poc = NORMAL_ACTIVE & !ok then
