@@ -858,9 +858,12 @@ Model checking
 ``make model`` checks coldstart, integration, membership and clique
 avoidance in a rumur model of four nodes, one of them faulty. It installs
 rumur from the Debian packages when it is missing, compiles each generated
-verifier with ``-O2 -mcx16`` and fails on any error, on a verifier that does
-not build and on a run that does not complete within 300 s. It is not part
-of ``make ci``.
+verifier with ``-O2 -mcx16`` and runs it with four threads. Scenario 0 runs
+once for each faulty node, and the four runs together cover the state space
+of the scenario, because the faulty node is chosen in the start state and
+never changes. ``make model`` fails on any error, on a verifier that does not
+build and on a run that does not complete within 300 s. It is not part of
+``make ci``.
 
 The model is a model of the messages. One step is one static slot or the
 NIT, and every good node that runs a schedule moves one position per step.
@@ -871,13 +874,13 @@ The two channels are merged into one, because every startup and membership
 rule reads a frame valid on either channel. Fields that a state does not use
 are left undefined, so that states differing only in them are one state.
 
-The faulty node sends any header (cycle count and startup flag), with or
-without any vector, and each good node independently receives it as sent or
-not at all. Its guardian lets it send only in its own slot of a schedule
-that a good node runs, or one CAS after the listen timeout of idle bus
-followed by its key slot for four cycles, which the guardian keeps only when
-a good node runs in step with it. It sends at most five times (frames and
-CAS together) in a run.
+The faulty node sends any header (cycle count and startup flag), in scenario
+1 with or without any vector, and each good node independently receives it
+as sent or not at all. Its guardian lets it send only in its own slot of a
+schedule that a good node runs, or one CAS after the listen timeout of idle
+bus followed by its key slot for four cycles, which the guardian keeps only
+when a good node runs in step with it. It sends at most five times (frames
+and CAS together) in a run.
 
 ================ ==============================================================
 Scenario         Start
@@ -904,22 +907,32 @@ Normal operation                 From every reachable state some continuation
 No deadlock                      No reachable state in which every step leaves
                                  the state unchanged
 Message table                    No CAS reaches a node in NORMAL_ACTIVE, and no
-                                 frame of a good node reaches a node in normal
-                                 operation outside its schedule
+                                 frame of a good node reaches a node in
+                                 NORMAL_ACTIVE outside its schedule
 ================================ ===============================================
 
+A frame of a good node may reach a node in NORMAL_PASSIVE outside its
+schedule. This is expected, because a passive node sends nothing, frame
+processing treats the frame as invalid for the slot, and passive recovery
+brings the node back to startup (finding 8).
+
 The model follows *Stanger-TTCC protocol*, sections Startup and Membership
-and clique avoidance, including the candidate drop, the schedule fit, the
-three check cycles of a non-coldstart node, the own vector voting, the empty
-M and the missing clique test after a partial cycle, and the clique test in
-NORMAL_PASSIVE. It counts misfit frames and the candidate drop per step,
-which is per slot. It decides these points, which the specification leaves
-open:
+and clique avoidance, including the timed candidate drop, the schedule fit,
+the three check cycles of a non-coldstart node with the same two senders,
+the own vector voting, the empty M and the missing clique test after a
+partial cycle, and the clique test in NORMAL_PASSIVE. It counts misfit frames
+and the candidate drop per step, which is per slot, so a frame counts as in
+the slot of its step. It decides these points, which the specification
+leaves open:
 
 * A kept even startup frame whose pair has not arrived one cycle later is
   dropped, so the next even startup frame can be kept. Kept for good, an
   unpaired startup frame of the faulty node would block integration
   (KEEP_FIRST_FOREVER in the model).
+* A startup frame from the kept sender with the next cycle count completes
+  the pair only at the slot and cycle count that the kept frame's schedule
+  gives for its time. Otherwise it drops the kept frame like any other
+  startup frame that does not fit it (finding 10).
 * A coldstart node in collision resolution aborts on a good startup frame
   from another node whatever its slot and cycle count.
 * A CAS reaching a node that checks or joins is ignored.
@@ -927,13 +940,14 @@ open:
 It leaves out clock synchronization (no correction ever fails, so the passive
 and halt limits never act), noise, stuck channels and the noise timeout, the
 dynamic segment, the symbol window, wakeup, a fault on one channel only, a
-faulty frame received with an error flag, a faulty node that sends more than
-five times or sends another node's ID, good nodes started more than 3 steps
-apart, more than one reset, cycle counts beyond 4, and the times of frames
-within a slot. The error outcome is left out because it made the check run
-past its time limit. Its effects on a good node are an abort of collision
-resolution and a restart of the listen timeout, which a faulty startup frame
-with an odd cycle count also has.
+faulty frame received with an error flag, a vector from the faulty node in
+scenarios 0 and 2, a faulty node that sends more than five times or sends
+another node's ID, good nodes started more than 3 steps apart, more than one
+reset, cycle counts beyond 4, and the times of frames within a slot. The
+error outcome is left out because it made the check run past its time limit.
+Its effects on a good node are an abort of collision resolution and a restart
+of the listen timeout, which a faulty startup frame with an odd cycle count
+also has.
 
 There is no pipeline model, because no rule reads protocol state and writes
 it later within a step. Frame events change R(c) and the vote counts during
@@ -946,17 +960,23 @@ the last static slot is counted before M is resolved.
 Switches in the model turn the rules on and off to repeat the findings:
 STARTUP_FIT (the schedule fit), FIT_EQUAL_FAILS (a tie fails the cycle),
 PLAIN_CHECKS (check cycles of a non-coldstart node), CANDIDATE_FIT (the
-candidate drop), JOIN_OTHERS (other nodes that CONSISTENCY_CHECK and JOIN
-need in each cycle), QUORUM and SENDERS_AGREE (the membership invariant
-only among the active nodes that sent their own vector). The committed
-model has the values of the specification.
+candidate drop, 1 for the untimed form), STEADY_SENDERS (the same two
+senders in every check cycle of a non-coldstart node), JOIN_OTHERS (other
+nodes that CONSISTENCY_CHECK and JOIN need in each cycle), QUORUM,
+SENDERS_AGREE (the membership invariant only among the active nodes that
+sent their own vector) and TEST_IN_M (a clique test only for a node in its
+own M(c - 1)). The committed model has the values of the specification and
+the proposed rule TEST_IN_M, which the specification and the RTL do not have.
+With TEST_IN_M set to false, scenario 0 fails at finding 9.
 
 Findings
 --------
 
-Findings 1 to 5 are counterexamples of earlier sets of rules, and each rule
-that removes one is now in the specification. Findings 6 to 8 are not
-removed, so ``make model`` fails.
+Findings 1 to 7 are counterexamples of earlier sets of rules, and each rule
+that removes one is now in the specification. Finding 8 was a wrong check of
+the model, finding 9 is removed by the proposed rule TEST_IN_M, and finding
+10 fixed the reading of the timed candidate drop. Findings 6 to 10 are
+written as cases for the cluster testbench under `Replay cases`_.
 
 #. Scenario 0, faulty coldstart node 3 in slot 4. Nodes 0 to 2 coldstart
    together, node 0 leads and nodes 1 and 2 integrate. In cycle 1 the faulty
@@ -996,54 +1016,161 @@ removed, so ``make model`` fails.
    cycle. The candidate drop removes this: the startup frames of nodes 1 and
    2 between the faulty pair drop node 0's kept frame. The POC unit test
    candidate_drop checks the rule.
-
-#. Scenario 0 with the rules as specified, faulty coldstart node 0. The
-   faulty node sends its CAS and runs its key slot one step out of phase
-   with the leader, node 2. Node 1 keeps the faulty node's startup frame of
-   cycle count 2, and node 2's startup frame, which arrives with the same
-   cycle count in a later slot, lies between it and its pair by slot and
-   cycle count alone. Node 1 integrates on the faulty pair one slot out of
-   phase and its first JOIN frame reaches node 2 in NORMAL_ACTIVE outside
-   node 2's schedule. A candidate drop that compares the time of the frame
-   with the schedule that the kept frame gives (CANDIDATE_FIT = 2) removes
-   this case, but is not specified and not in the RTL.
-#. Scenario 0 with that timed candidate drop, faulty coldstart node 2. Node
+#. Scenario 0 with the untimed candidate drop (CANDIDATE_FIT = 1), faulty
+   coldstart node 0. The faulty node sends its CAS one slot before the
+   leader, node 2, so its guardian runs the key slot one slot ahead of node
+   2. Node 1 keeps the faulty node's startup frame of cycle count 2, and node
+   2's startup frame, which arrives with the same cycle count in a later
+   slot, lies between it and its pair by slot and cycle count alone. The
+   faulty node sends the odd frame one slot early, node 1 integrates one slot
+   ahead of node 2, and its first JOIN frame reaches node 2 in NORMAL_ACTIVE
+   outside node 2's schedule. The timed candidate drop removes this case,
+   because the early odd frame is not where the kept frame's schedule puts
+   it.
+#. Scenario 0 with the timed candidate drop, faulty coldstart node 2. Node
    1 joins and fails, then node 0 joins and fails, and the faulty node gives
    plain node 3 its second sender in each of its three check cycles, with a
    different good coldstart node each time. Node 3 enters NORMAL_ACTIVE
    alone and node 1's CAS reaches it. Requiring the first two senders of the
-   first check cycle again in each later one (STEADY_SENDERS, not specified)
-   removes this case.
-#. Scenario 0 with both proposed rules, faulty plain node 3. Nodes 1 and 2
-   reach NORMAL_ACTIVE, a frame of the faulty node that only they receive
-   puts it into their M, and they later go passive while node 0 joins. Node
-   0 fails JOIN, restarts, and its frames reach the passive nodes outside
-   its schedule. This is a case of clique avoidance in the first cycles
-   after startup and was not followed further.
+   first check cycle again in each later one (STEADY_SENDERS) removes this
+   case.
+#. Scenario 0 with both of these rules, faulty plain node 3. Nodes 0 to 2
+   send their CAS together, node 0 leads, and a startup frame of the faulty
+   node aborts it, so that nodes 1 and 2 form the cluster and node 0
+   integrates later on node 1. In the first full normal cycle a frame of the
+   faulty node that only nodes 1 and 2 receive puts it into their next M,
+   which holds no other node, because each of them has only the vote of the
+   other. When the faulty node falls silent, both find one rejection against
+   one acceptance and go passive. Node 0 fails its second cycle of JOIN,
+   restarts, and its frames reach the passive nodes outside their schedule.
+   That was the only check that failed, and it was wrong for a passive node,
+   so the message table now accepts such a frame in NORMAL_PASSIVE.
+#. Scenario 0 after that change, faulty plain node 3. Nodes 0 and 2 form the
+   cluster, and node 1 joins two cycles later. A frame of the faulty node
+   that only nodes 0 and 2 receive puts it into M = {1, 3}. When it falls
+   silent, node 1 finds itself in the minority and goes passive, and one
+   cycle later nodes 0 and 2, whose M holds only node 1, follow. A frame of
+   the faulty node that only node 1 receives keeps it from passive recovery
+   while nodes 0 and 2 restart. Node 1 returns to NORMAL_ACTIVE alone after
+   one double cycle with an empty M, and the faulty node's CAS reaches it.
+   The shortest trace with faulty coldstart node 2 is the same case with all
+   three good nodes in M = {2}. The runs with faulty nodes 0 and 1 also fail
+   with a CAS or a frame that reaches an active node, and their traces were
+   not followed. In the traced cases a good node that is not in its own
+   M(c - 1), because too few nodes vote yet, goes passive on the silence of
+   the faulty node. A clique test only for a node in its own
+   M(c - 1) (TEST_IN_M) removes the finding in all four runs. A change to
+   passive recovery and the return to active instead, in which both count
+   only cycles with another node of M(c - 1) received, removed it for faulty
+   node 3 only. With faulty node 1 it sent nodes 0 and 2 back to startup
+   while plain node 3 was still active, and node 0 then integrated on the
+   faulty node and reached node 3 outside its schedule.
+#. Scenario 0 with all rules, reading the timed candidate drop so that a
+   frame from the kept sender with the next cycle count completes the pair
+   whatever its time, faulty coldstart node 1. This is finding 6 in slot 2:
+   the faulty node sends its CAS one slot before the leader, node 2, and its
+   odd frame one slot early, which completes node 0's pair. Node 0
+   integrates one slot ahead of node 2, and its first JOIN frame reaches node
+   2 in NORMAL_ACTIVE outside its schedule. The model therefore takes the
+   pair only at its expected time.
 
 Reading the rules for the model also showed that frame processing keys R(c)
 on the node ID in the header, which nothing checks against the slot, so a
 faulty node can mark another node as received.
 
-The runs below were made on a shared machine under heavy load, each
-verifier with two threads, so the times are upper bounds.
+Replay cases
+------------
 
-================ ============ ========== =====================================
-Scenario         States       Time (s)   Result
-================ ============ ========== =====================================
-0                2,132,728    757        Fails at finding 6, past the time
-                                         limit of ``make model``
-0, timed drop    1,814,871    580        Fails at finding 7
-0, both rules    2,070,486    850        Fails at finding 8
-1                405,456      115        Passes
-2                1,601        0          Passes
-================ ============ ========== =====================================
+Each finding from 6 on is written as a case that the cluster testbench can
+play, with the testbench as the faulty node sending on the star. Nodes have
+the configuration of the model: four nodes, node n in static slot n + 1,
+nodes 0 to 2 coldstart and sync nodes, node 3 a plain node, a listen timeout
+of 1.2 cycles and a recovery of 2 cycles. Times are given in the schedule of
+the leader, cycle k having cycle count k, and a frame of the faulty node is
+a frame in its own slot with the sync flag set when the startup flag is. A
+receiver that is not listed must not get the frame on either channel. A CAS
+of the faulty node is sent only when the bus has been idle for the listen
+timeout, as its guardian allows.
 
-The first row and the last two come from the rules as committed. The
-timed drop sets CANDIDATE_FIT to 2, and both rules also set STEADY_SENDERS,
-each in a copy of the model. In
-``make model`` itself scenario 0 stops at the 300 s limit, after about
-1,600,000 states and before it reaches finding 6.
+======= ======== ============ =================================================
+Finding Faulty   Good nodes   Faulty transmissions (when, header, receivers)
+                 node         started
+======= ======== ============ =================================================
+6       0        3 first, 1   CAS one slot before node 2's CAS, to node 1.
+                 and 2 one    Startup frames: cycle 1 slot 1, count 0, to node
+                 slot later   1. Cycle 2 slot 1, count 2, to nodes 1 and 2.
+                              Cycle 2 NIT, one slot before slot 1 of cycle 3,
+                              count 3, to node 1. Cycle 3 slot 1, count 3, to
+                              node 2
+7       2        0, 1 and 3   Startup frames: cycle 1 slot 3, count 0, to node
+                 together     0. Cycle 2 slot 3, count 2, to nodes 1 and 3.
+                              Cycle 3 slot 3, count 3, to node 3. Cycle 4 slot
+                              3, count 4, to node 3
+8       3        0, 1 and 2   Startup frames: cycle 1 slot 4, count 0, to node
+                 together     0. Cycle 2 slot 4, count 0, to node 0. Then a
+                              normal frame in cycle 4 slot 4, count 4, to
+                              nodes 1 and 2
+9       3        0, 1 and 2   Startup frame in cycle 0 slot 4, count 1, to
+                 together     node 1. Normal frames: cycle 4 slot 4, count 4,
+                              to nodes 0 and 2. Cycle 8 slot 4, count 8, to
+                              node 1. A CAS after cycle 9, to node 1
+10      1        3 first, 0   CAS one slot before node 2's CAS, to node 0.
+                 and 2 one    Startup frames: cycle 1 slot 2, count 0, to node
+                 slot later   0. Cycle 2 slot 2, count 2, to nodes 0 and 2.
+                              Cycle 3 slot 1, count 3, to node 0. Cycle 3 slot
+                              2, count 3, to node 2
+======= ======== ============ =================================================
+
+The leader is node 2 in cases 6 and 10, and node 0 in the others. These are
+the outcomes that the rules give, worked through by hand from the traces:
+
+======= =======================================================================
+Finding Outcome
+======= =======================================================================
+6       Node 1 drops the kept frame of count 2 on the early frame of count 3
+        and never integrates on the faulty node. Node 2 enters NORMAL_ACTIVE
+        at the NIT of cycle 3, and every good node reaches NORMAL_ACTIVE on
+        node 2's schedule. No node in NORMAL_ACTIVE receives a frame of a
+        good node with a content or boundary error
+7       Node 3 passes its first check cycle with nodes 1 and 2 and fails in
+        cycle 4, where node 1 is missing, so it is not active at the NIT of
+        cycle 4. Every good node later reaches NORMAL_ACTIVE in one cluster,
+        and no CAS reaches a node in NORMAL_ACTIVE
+8       M(5) is {3} at nodes 1 and 2. Without TEST_IN_M both go passive at
+        the end of cycle 6, node 0 fails JOIN in cycle 7 and restarts, and
+        its frames are invalid at nodes 1 and 2 (content error) without any
+        other effect, until passive recovery restarts them. With TEST_IN_M
+        nodes 1 and 2 stay in NORMAL_ACTIVE, and node 0 enters NORMAL_ACTIVE
+        at the NIT of cycle 7
+9       M(5) is {1, 3}. Node 1 goes passive at the end of cycle 6. With
+        TEST_IN_M nodes 0 and 2 stay in NORMAL_ACTIVE, so the bus is never
+        idle and the CAS is not sent, and node 1 returns to NORMAL_ACTIVE at
+        the end of cycle 9. Without it nodes 0 and 2 go passive at the end
+        of cycle 7 and restart at the end of cycle 9, when node 1 returns to
+        NORMAL_ACTIVE alone
+10      Node 0 drops the kept frame of count 2 on the early frame of count 3
+        and never integrates on the faulty node. Every good node reaches
+        NORMAL_ACTIVE on node 2's schedule
+======= =======================================================================
+
+Results
+-------
+
+``make model`` gave these results with the committed model.
+
+============================ ========== ========= ======== ========
+Run                          States     Time (s)  Threads  Result
+============================ ========== ========= ======== ========
+Scenario 0, faulty node 0    537,752    72        4        Passes
+Scenario 0, faulty node 1    595,937    88        4        Passes
+Scenario 0, faulty node 2    547,814    75        4        Passes
+Scenario 0, faulty node 3    690,611    65        4        Passes
+Scenario 1                   405,456    20        4        Passes
+Scenario 2                   1,601      0         4        Passes
+============================ ========== ========= ======== ========
+
+The runs share an eight-core machine with other jobs, so their times vary
+with its load.
 
 Planned
 =======

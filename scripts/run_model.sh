@@ -69,12 +69,12 @@ for run in $runs; do
   timeout "$limit" stdbuf -oL "$build/$name" >"$build/$name.log" 2>&1
   rc=$?
   seconds=$(($(date +%s) - start))
-  summary=$(grep -E '^[[:space:]]+[0-9]+ states, [0-9]+ rules fired' "$build/$name.log" | tail -n 1 | sed 's/^[[:space:]]*//')
+  summary=$(grep -E '^[[:space:]]+[0-9]+ states, [0-9]+ rules fired' "$build/$name.log" | tail -n 1 | sed -e 's/^[[:space:]]*//' -e 's/\.$//')
   if [ "$rc" -eq 124 ]; then
     echo "FAIL $label: not complete within $limit s"
     status=1
   elif [ "$rc" -ne 0 ] || ! grep -q "No error found" "$build/$name.log"; then
-    reason=$(grep -A 2 'error trace for' "$build/$name.log" | tail -n 1 | sed 's/^[[:space:]]*//')
+    reason=$(grep -A 2 'error trace for' "$build/$name.log" | tail -n 1 | sed -e 's/^[[:space:]]*//' -e 's/\.$//')
     echo "FAIL $label: ${reason:-verifier exit $rc} ($summary)"
     status=1
   else

@@ -35,11 +35,11 @@ const
   PLAIN_CHECKS: 3;
   -- A kept startup frame is dropped by a startup frame from another node
   -- that does not fit it: 0 never, 1 when its slot and cycle count do not
-  -- lie between the kept frame and its pair (specified), 2 when it is not at
-  -- the slot and cycle count that the kept frame gives for its time
+  -- lie between the kept frame and its pair, 2 when it is not at the slot
+  -- and cycle count that the kept frame gives for its time (specified)
   CANDIDATE_FIT: 2;
-  -- Proposed: the first two startup senders of the first INTEGRATION_CONSISTENCY
-  -- cycle must send again in each later one
+  -- The first two startup senders of the first INTEGRATION_CONSISTENCY cycle
+  -- must send again in each later one
   STEADY_SENDERS: true;
   -- Valid startup frames from other nodes that CONSISTENCY_CHECK and JOIN need
   -- in each cycle, 1 as specified

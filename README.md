@@ -139,13 +139,12 @@ Not built or not tested yet:
 
 Open issues in what is built:
 
-- `make model` fails. The startup rules remove findings 1, 2 and 5 of the
-  model check, but scenario 0 runs past its 300 s limit, and longer runs find
-  three more counterexamples: a faulty coldstart node out of phase by whole
-  slots with the right cycle counts (finding 6), a plain node that gets its
-  second sender from a different good coldstart node in each check cycle
-  (finding 7, with a timed candidate drop that the RTL does not have), and a
-  clique-avoidance case right after startup (finding 8, not traced).
+- `make model` passes with the rules of the specification and one proposed
+  rule that the specification and the RTL do not have yet: a node that is
+  not in its own M(c - 1) runs no clique test (finding 9 of the model check).
+  Without it, a faulty node that is received once in the first normal cycles
+  and then falls silent sends good nodes passive, and one of them can return
+  to NORMAL_ACTIVE alone.
 - A cluster of three nodes in which one node falls silent goes passive and
   then halts. With a quorum of two and no self-votes, each of the two
   remaining nodes has one vote, so neither stays in M. The shadow takeover
