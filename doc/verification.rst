@@ -941,7 +941,7 @@ It leaves out clock synchronization (no correction ever fails, so the passive
 and halt limits never act), noise, stuck channels and the noise timeout, the
 dynamic segment, the symbol window, wakeup, a fault on one channel only, a
 faulty frame received with an error flag, a vector from the faulty node in
-scenarios 0 and 2, a faulty node that sends more than five times or sends
+scenarios 0 and 2 (which finding 11 needs), a faulty node that sends more than five times or sends
 another node's ID, good nodes started more than 3 steps apart, more than one
 reset, cycle counts beyond 4, and the times of frames within a slot. The
 error outcome is left out because it made the check run past its time limit.
@@ -975,7 +975,7 @@ Findings
 Findings 1 to 7 are counterexamples of earlier sets of rules, and each rule
 that removes one is now in the specification. Finding 8 was a wrong check of
 the model, finding 9 is removed by the proposed rule TEST_IN_M, and finding
-10 fixed the reading of the timed candidate drop. Findings 6 to 10 are
+10 fixed the reading of the timed candidate drop. Finding 11 is open. Findings 6 to 11 are
 written as cases for the cluster testbench under `Replay cases`_.
 
 #. Scenario 0, faulty coldstart node 3 in slot 4. Nodes 0 to 2 coldstart
@@ -1073,6 +1073,17 @@ written as cases for the cluster testbench under `Replay cases`_.
    integrates one slot ahead of node 2, and its first JOIN frame reaches node
    2 in NORMAL_ACTIVE outside its schedule. The model therefore takes the
    pair only at its expected time.
+#. Scenario 0 with a vector from the faulty node allowed, faulty plain node
+   3, in a copy of the model outside ``make model``. Node 2 leads, a startup
+   frame of the faulty node aborts it, and nodes 0 and 1 form the cluster,
+   which node 2 joins two cycles later. In the second full normal cycle of
+   nodes 0 and 1 only they send vectors, and the faulty node sends a frame
+   with the vector {0} that only node 0 receives. Node 0 counts two yes
+   votes on itself and resolves M = {0, 2}, and node 1 counts one and
+   resolves M = {2}, so the active nodes hold different memberships. While
+   exactly two good nodes vote, a single faulty vote decides the quorum. No
+   rule removes this finding yet, and ``make model`` does not cover it, because
+   scenario 0 leaves out the vector of the faulty node.
 
 Reading the rules for the model also showed that frame processing keys R(c)
 on the node ID in the header, which nothing checks against the slot, so a
@@ -1119,9 +1130,13 @@ Finding Faulty   Good nodes   Faulty transmissions (when, header, receivers)
                  slot later   0. Cycle 2 slot 2, count 2, to nodes 0 and 2.
                               Cycle 3 slot 1, count 3, to node 0. Cycle 3 slot
                               2, count 3, to node 2
+11      3        2 first, 0   CAS one slot before node 2's CAS, to node 0.
+                 one slot and Startup frame in cycle 1 slot 4, count 0, to
+                 1 two slots  node 2. Normal frame with the membership vector
+                 later        {0} in cycle 5 slot 4, count 5, to node 0
 ======= ======== ============ =================================================
 
-The leader is node 2 in cases 6 and 10, and node 0 in the others. These are
+The leader is node 2 in cases 6, 10 and 11, and node 0 in the others. These are
 the outcomes that the rules give, worked through by hand from the traces:
 
 ======= =======================================================================
@@ -1151,6 +1166,10 @@ Finding Outcome
 10      Node 0 drops the kept frame of count 2 on the early frame of count 3
         and never integrates on the faulty node. Every good node reaches
         NORMAL_ACTIVE on node 2's schedule
+11      Nodes 0 and 1 enter NORMAL_ACTIVE at the NIT of cycle 3 and node 2 at
+        the NIT of cycle 5. The membership invariant requires one M(5) at
+        every node, but the rules give {0, 2} at node 0 and {2} at nodes 1
+        and 2, so this case fails until a rule removes finding 11
 ======= =======================================================================
 
 Results

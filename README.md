@@ -145,6 +145,11 @@ Open issues in what is built:
   Without it, a faulty node that is received once in the first normal cycles
   and then falls silent sends good nodes passive, and one of them can return
   to NORMAL_ACTIVE alone.
+- While exactly two good nodes send vectors, as when a third node joins late,
+  one vector of a faulty node that only one of them receives gives the two
+  different memberships (finding 11 of the model check). No rule removes this
+  yet, and `make model` leaves out the vector of the faulty node in the cold
+  start scenario, so it passes without covering the case.
 - A cluster of three nodes in which one node falls silent goes passive and
   then halts. With a quorum of two and no self-votes, each of the two
   remaining nodes has one vote, so neither stays in M. The shadow takeover
