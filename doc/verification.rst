@@ -1058,8 +1058,8 @@ written as cases for the cluster testbench under `Replay cases`_.
    with a CAS or a frame that reaches an active node, and their traces were
    not followed. In the traced cases a good node that is not in its own
    M(c - 1), because too few nodes vote yet, goes passive on the silence of
-   the faulty node. A clique test only for a node in its own
-   M(c - 1) (TEST_IN_M) removes the finding in all four runs. A change to
+   the faulty node. A clique test only for a node in its own M(c - 1)
+   (TEST_IN_M) removes the finding in all four runs. A change to
    passive recovery and the return to active instead, in which both count
    only cycles with another node of M(c - 1) received, removed it for faulty
    node 3 only. With faulty node 1 it sent nodes 0 and 2 back to startup
@@ -1096,7 +1096,7 @@ Each finding from 6 on is written as a case that the cluster testbench can
 play, with the testbench as the faulty node sending on the star. Nodes have
 the configuration of the model: four nodes, node n in static slot n + 1,
 nodes 0 to 2 coldstart and sync nodes, node 3 a plain node, a listen timeout
-of 1.2 cycles and a recovery of 2 cycles. Times are given in the schedule of
+of 1.2 cycles, a recovery of 2 cycles and an active_return of 1. Times are given in the schedule of
 the leader, cycle k having cycle count k, and a frame of the faulty node is
 a frame in its own slot with the sync flag set when the startup flag is. A
 receiver that is not listed must not get the frame on either channel. A CAS
@@ -1180,16 +1180,17 @@ Results
 ============================ ========== ========= ======== ========
 Run                          States     Time (s)  Threads  Result
 ============================ ========== ========= ======== ========
-Scenario 0, faulty node 0    537,752    72        4        Passes
-Scenario 0, faulty node 1    595,937    88        4        Passes
-Scenario 0, faulty node 2    547,814    75        4        Passes
-Scenario 0, faulty node 3    690,611    65        4        Passes
-Scenario 1                   405,456    20        4        Passes
+Scenario 0, faulty node 0    537,752    102       4        Passes
+Scenario 0, faulty node 1    595,937    87        4        Passes
+Scenario 0, faulty node 2    547,814    89        4        Passes
+Scenario 0, faulty node 3    690,611    86        4        Passes
+Scenario 1                   405,456    9         4        Passes
 Scenario 2                   1,601      0         4        Passes
 ============================ ========== ========= ======== ========
 
 The runs share an eight-core machine with other jobs, so their times vary
-with its load.
+with its load. An earlier run of the same model took 65 to 88 s for each run
+of scenario 0 and 20 s for scenario 1.
 
 Planned
 =======
