@@ -9,7 +9,11 @@ scenarios=${*:-0 1 2}
 model=$root/dv/model/stg_cluster.m
 limit=${STG_MODEL_SECONDS:-300}
 threads=${STG_MODEL_THREADS:-4}
-nodes=4
+nodes=$(sed -n 's/^  NODES: \([0-9][0-9]*\);$/\1/p' "$model")
+if [ -z "$nodes" ]; then
+  echo "model: node count not found in $model"
+  exit 1
+fi
 
 # Install rumur when it is missing
 if ! command -v rumur >/dev/null; then

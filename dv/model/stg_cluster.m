@@ -531,7 +531,7 @@ procedure cycle_end(var n: node_s; self: node_t);
 var ok: boolean;
     heard: boolean;
 begin
-  -- Skip the clique test after a partial cycle
+  -- Skip the clique test after a partial cycle or outside the own M(c - 1)
   ok := n.partial | (TEST_IN_M & !n.members[self]) | majority(n, self);
   heard := exists j: node_t do j != self & n.rx[j] end;
 
