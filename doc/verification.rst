@@ -1189,8 +1189,8 @@ Scenario 2                   1,601      0         4        Passes
 ============================ ========== ========= ======== ========
 
 The runs share an eight-core machine with other jobs, so their times vary
-with its load. An earlier run of the same model took 65 to 88 s for each run
-of scenario 0 and 20 s for scenario 1.
+with its load. Two other runs of the same model took 65 to 103 s for each
+run of scenario 0 and 20 to 26 s for scenario 1.
 
 Planned
 =======
