@@ -35,12 +35,12 @@ const
   PLAIN_CHECKS: 3;
   -- A kept startup frame is dropped by a startup frame from another node
   -- that does not fit it: 0 never, 1 when its slot and cycle count do not
-  -- lie between the kept frame and its pair (specified), 2 when it is not at
-  -- the slot and cycle count that the kept frame gives for its time
-  CANDIDATE_FIT: 1;
-  -- Proposed: the first two startup senders of the first INTEGRATION_CONSISTENCY
-  -- cycle must send again in each later one
-  STEADY_SENDERS: false;
+  -- lie between the kept frame and its pair, 2 when it is not at the slot
+  -- and cycle count that the kept frame gives for its time (specified)
+  CANDIDATE_FIT: 2;
+  -- The first two startup senders of the first INTEGRATION_CONSISTENCY cycle
+  -- must send again in each later one
+  STEADY_SENDERS: true;
   -- Valid startup frames from other nodes that CONSISTENCY_CHECK and JOIN need
   -- in each cycle, 1 as specified
   JOIN_OTHERS: 1;
@@ -50,6 +50,9 @@ const
   -- The clique test also accepts a node heard in cycle c that is outside
   -- M(c - 1) but sent a vector in cycle c - 1, as specified
   VOTERS_ACCEPTED: true;
+  -- Alternative to VOTERS_ACCEPTED, not specified: a node that is not in its
+  -- own M(c - 1) runs no clique test
+  TEST_IN_M: false;
 
 type
   node_t: 0..NODES - 1;
@@ -296,9 +299,16 @@ begin
   if !startup_from_other(self, m) then
     return;
   end;
+
+  -- Drop a kept frame that this frame contradicts. With CANDIDATE_FIT = 2 a
+  -- frame from the kept sender with the next cycle count is dropped too when
+  -- it is not at its expected time, because a faulty sender whose guardian
+  -- runs out of phase can otherwise complete the pair one slot early.
   if CANDIDATE_FIT != 0 & n.kept & !fits_candidate(n, m) then
     clear_kept(n);
   end;
+
+  -- Integrate on the odd frame of the pair
   if n.kept & m.sender = n.kept_sender & m.cycle = (n.kept_cycle + 1) % CYCLES then
     start_schedule(n, INTEGRATION_CHECK, m.slot, m.cycle);
     n.partial := true;
@@ -391,16 +401,26 @@ begin
         n.misfit := n.misfit + 1;
       end;
     end;
-  case INTEGRATION_CHECK, INTEGRATION_CONSISTENCY, NORMAL_PASSIVE:
+  case INTEGRATION_CHECK, INTEGRATION_CONSISTENCY:
     switch m.kind
     case M_NONE, M_CAS, M_ERR:
     case M_FRAME:
       if fits(n, m) then
         accept(n, self, m);
-      elsif from_good & n.poc = NORMAL_PASSIVE then
-        error "frame of another schedule reaches a passive node";
       elsif STARTUP_FIT & m.sender != self & n.misfit < NODES then
         n.misfit := n.misfit + 1;
+      end;
+    end;
+  case NORMAL_PASSIVE:
+    switch m.kind
+    case M_NONE, M_CAS, M_ERR:
+    case M_FRAME:
+      -- A node that restarted while this one is passive can send off this
+      -- schedule. That is no error, because a passive node sends nothing,
+      -- drops the frame as invalid for the slot and leaves through passive
+      -- recovery when nothing else is heard.
+      if fits(n, m) then
+        accept(n, self, m);
       end;
     end;
   else
@@ -525,8 +545,8 @@ procedure cycle_end(var n: node_s; self: node_t);
 var ok: boolean;
     heard: boolean;
 begin
-  -- Skip the clique test after a partial cycle
-  ok := n.partial | majority(n, self);
+  -- Skip the clique test after a partial cycle or outside the own M(c - 1)
+  ok := n.partial | (TEST_IN_M & !n.members[self]) | majority(n, self);
   heard := exists j: node_t do j != self & n.rx[j] end;
 
   if n.poc = NORMAL_ACTIVE & !ok then

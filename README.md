@@ -139,17 +139,11 @@ Not built or not tested yet:
 
 Open issues in what is built:
 
-- `make model` fails. The startup rules remove findings 1, 2 and 5 of the
-  model check, but scenario 0 runs past its 300 s limit, and longer runs find
-  three more counterexamples: a faulty coldstart node out of phase by whole
-  slots with the right cycle counts (finding 6), a plain node that gets its
-  second sender from a different good coldstart node in each check cycle
-  (finding 7, with a timed candidate drop that the RTL does not have), and a
-  clique-avoidance case right after startup (finding 8, not traced).
-- A cluster of three nodes in which one node falls silent goes passive and
-  then halts. With a quorum of two and no self-votes, each of the two
-  remaining nodes has one vote, so neither stays in M. The shadow takeover
-  test therefore runs four nodes.
+- While exactly two good nodes send vectors, as when a third node joins late,
+  one vector of a faulty node that only one of them receives gives the two
+  different memberships (finding 11 of the model check). No rule removes this
+  yet, and `make model` leaves out the vector of the faulty node in the cold
+  start scenario, so it passes without covering the case.
 - forged_startup checks that one cluster forms. The aborted leader is not yet
   back in normal operation when the test ends.
 - The guardian unit test sr1_walk_no_sync is marked known, as a limit of the
