@@ -104,12 +104,13 @@ name them, and says planned where none exists yet. *Stanger-TTCC verification* d
        good nodes splits the membership and sends half of them passive.
      - High
      - M(c) comes from the vectors of cycle c only, without self-votes and
-       with ties left out. Vectors are sent from the second full normal cycle.
-       Clique avoidance counts reception from the members of M(c - 1).
+       with ties left out and at least two yes votes. Vectors are sent from
+       the second full normal cycle. Clique avoidance counts reception from
+       the members of M(c - 1) and from the nodes that voted in cycle c - 1.
      - ``make model``, scenarios 0 to 2, four nodes with one faulty sender
        received by any subset of the others, and a node reset and restarted.
-       Unit testbench membership, tests random_a to random_c, integrate and
-       reset. Cluster tests membership_agree, membership_crash (a node
+       Unit testbench membership, tests random_a to random_c, integrate,
+       reset, crash3, split4, deaf5, lone5 and join5. Cluster tests membership_agree, membership_crash (a node
        rejoining after a reset), membership_passive (a node cut off from the
        others goes passive alone), forged_startup and lone_plain. A faulty sender
        seen by half the cluster and a partition by a star fault: planned.

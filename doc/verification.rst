@@ -847,12 +847,9 @@ Dynamic segment, walks the minislots of both channels and predicts every
 dynamic frame, its minislot and stretched end, every deferral and the result
 that each receiver commits.
 
-shadow_takeover runs four nodes. While the master is silent, clique avoidance
-(see *Stanger-TTCC protocol*, section Membership and clique avoidance) keeps
-the others in normal operation only when three correct nodes remain to vouch
-for each other. With three nodes the remaining two find themselves in a
-minority two cycles after the master falls silent, go passive, and end in
-HALT. Every dynamic test also reads ERROR_FLAGS of every node at its end and
+shadow_takeover runs four nodes, so that three correct nodes keep vouching
+for each other in M while the master is silent. Two survivors of three keep
+normal operation too (three_node_crash), but with an empty M. Every dynamic test also reads ERROR_FLAGS of every node at its end and
 fails when the transmit-lock-late flag (bit 6) is set, and the shadow tests
 read and clear it once per checked cycle. A shadow test fails at once when
 node 0 shows no new cycle for three cycle lengths, so a cluster that stops
