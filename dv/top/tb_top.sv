@@ -365,6 +365,7 @@ module tb_top #(
   `include "tb_top_cluster.svh"
   `include "tb_top_targets.svh"
   `include "tb_top_membership.svh"
+  `include "tb_top_replay.svh"
   `include "tb_top_timers.svh"
   `include "tb_top_guardian.svh"
 
@@ -421,6 +422,9 @@ module tb_top #(
       "membership_recovery": test_membership_recovery();
       "forged_startup": test_forged_startup();
       "lone_plain": test_lone_plain();
+      "finding6_phase": test_finding6_phase();
+      "finding7_senders": test_finding7_senders();
+      "finding8_passive": test_finding8_passive();
       "wakeup_sleeping": test_wakeup_sleeping();
       "wakeup_traffic": test_wakeup_traffic();
       "wakeup_collision": test_wakeup_collision();

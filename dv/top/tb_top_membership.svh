@@ -532,15 +532,21 @@ function automatic int check_one_cluster(realtime from_ns, realtime to_ns);
 endfunction
 
 // Model finding 1. The testbench plays a faulty coldstart node in slot 4. Its startup frame
-// with cycle count 0 in the leader's cycle 1 aborts the leader, and its frames with the counts
-// 1, 2, 3 in the following cycles give the leader a pair and a JOIN one count behind the
-// nodes that integrated on the leader.
+// with cycle count 0 in the leader's cycle 1 aborts the leader, node 0, and it goes on sending
+// startup frames one count behind the leader's schedule up to cycle 16. Nodes 1 and 2, which
+// integrated on the leader, reach normal operation. Each faulty frame drops the even frame
+// that node 0 kept from them, so node 0 can only integrate once the faulty node is silent.
+//
+// Node 0 must then be in NORMAL_ACTIVE by the end of cycle 21: it keeps node 1's even startup
+// frame of cycle 18 (the first even cycle without a faulty frame), pairs it in cycle 19, ends
+// the integration check at that NIT, and joins in cycles 20 and 21, entering NORMAL_ACTIVE at
+// the start of the NIT of cycle 21.
 task automatic test_forged_startup();
+  localparam int LastForged = 16;
   realtime t0;
-  realtime start;
+  realtime cycle0;
   int forged;
   int compared;
-  int leader_at_count;
   forged = 3;
   set_roles("cccc");
   for (int n = 0; n < nodes; n++) clk_ppb[n] = 0;
@@ -570,48 +576,27 @@ task automatic test_forged_startup();
   wait fork;
   start_services();
   start_member_watch();
+  member_watch_hold[forged] = 1'b1;
 
-  // Node 0's first frame after its CAS is its startup frame of cycle 0 in slot 1
-  start = $realtime;
-  while (txen_fall[0][0].size() < 2 && $realtime - start < 20.0 * real'(cycle_ns(0)))
-    #(real'(poll_ns));
-  if (txen_fall[0][0].size() < 2) fail_now("node 0 never led a startup");
-  t0 = txen_fall[0][0][1];
-  $display("%t node 0 leads, its cycle 0 action point at %0.1f ns", $realtime, t0);
+  // Node 0 leads with its startup frame of cycle 0 in slot 1
+  replay_cycle0(0, cycle0);
+  t0 = cycle0 + real'(node_cfg[0].action_point) * 1000.0;
+  start_replay_checks(cycle0 + real'(LastForged + 6) * real'(cycle_ns(0)));
+  $display("forged_startup: faulty node %0d sends up to cycle %0d, bound %0.1f us", forged,
+           LastForged, replay_bound_ns / 1000.0);
 
   // Forge the faulty node's startup frames one count behind the leader's schedule
-  for (int k = 1; k <= 16; k++) begin
-    header_t h;
-    byte unsigned payload[$];
+  for (int k = 1; k <= LastForged; k++) begin
     realtime at;
     at = t0 + real'(k) * real'(cycle_ns(0)) + real'(3 * node_cfg[0].slot_len) * 1000.0;
-    if (at > $realtime) #(at - $realtime);
-    h.sync = 1'b1;
-    h.startup = 1'b1;
-    h.null_frame = 1'b0;
-    h.membership = 1'b0;
-    h.slot_id = 4;
-    h.cycle = k - 1;
-    h.length = 4;
-    h.node_id = node_cfg[forged].node_id;
-    payload = {};
-    for (int i = 0; i < 8; i++) payload.push_back(8'(16 * k + i));
-    fork
-      inject_frame(0, h, payload, node_cfg[0].tss_len, bit_ns(rate), -1, -1);
-      inject_frame(1, h, payload, node_cfg[0].tss_len, bit_ns(rate), -1, -1);
-    join
+    replay_frame(forged, 1'b1, 4, k - 1, at, 4'b0111);
   end
-  #(4.0 * real'(cycle_ns(0)));
-  end_membership_test();
+  #(replay_bound_ns + 3.0 * real'(cycle_ns(0)) - $realtime);
 
   // Only one cluster may run, whatever the faulty node sends
   compared = check_one_cluster(t0, $realtime);
-  leader_at_count = 0;
-  for (int n = 0; n < 3; n++) if (last_state[n] == PocNormalActive) leader_at_count++;
-  $display("forged_startup: %0d active nodes at the end, %0d pairs of cycle counts compared",
-           leader_at_count, compared);
-  if (compared == 0 && leader_at_count > 1)
-    error("no pair of active nodes was compared");
+  $display("forged_startup: %0d pairs of cycle counts compared in the reads of M", compared);
+  end_replay_checks("forged_startup", t0);
 endtask
 
 // Set the wakeup channel and a listen timeout, in CONFIG

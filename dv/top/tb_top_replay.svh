@@ -1,0 +1,501 @@
+// Startup replays with a faulty coldstart node
+
+// Read skew and macrotick rounding between two nodes of one cluster, in MT
+localparam int ReplaySlackMt = 3;
+
+bit replay_stop;
+bit replay_good[MaxNodes];
+realtime replay_bound_ns;
+int replay_samples;
+int replay_pairs;
+int replay_splits;
+int replay_late;
+realtime replay_active_from[MaxNodes][$];
+realtime replay_active_to[MaxNodes][$];
+poc_state_e sample_state[MaxNodes];
+bit sample_valid[MaxNodes];
+longint sample_position_mt[MaxNodes];
+realtime sample_at[MaxNodes];
+
+function automatic string startup_name(int sub);
+  case (sub)
+    0: return "IDLE";
+    1: return "LISTEN";
+    2: return "COLDSTART_CAS";
+    3: return "COLLISION_RES";
+    4: return "CONSISTENCY_CHECK";
+    5: return "INTEGRATION_LISTEN";
+    6: return "INTEGRATION_CHECK";
+    7: return "JOIN";
+    8: return "INTEGRATION_CONSISTENCY";
+    default: return $sformatf("sub-state %0d", sub);
+  endcase
+endfunction
+
+function automatic bit in_normal(poc_state_e state);
+  return state == PocNormalActive || state == PocNormalPassive;
+endfunction
+
+// Print every startup sub-state a node passes through, and record its time in NORMAL_ACTIVE
+task automatic watch_startup(int n);
+  logic [31:0] last;
+  bit was_active;
+  last = '1;
+  was_active = 1'b0;
+  while (!replay_stop) begin
+    logic [31:0] value;
+    poc_state_e state;
+    #(real'(poll_ns));
+    if (crashed[n] || !rst_n[n]) continue;
+    host[n].read_ok(RegPocStatus, value);
+    state = poc_state_e'(int'(value[3:0]));
+    if (state == PocNormalActive && !was_active) replay_active_from[n].push_back($realtime);
+    if (state != PocNormalActive && was_active) replay_active_to[n].push_back($realtime);
+    was_active = state == PocNormalActive;
+    if (value[7:0] == last[7:0]) continue;
+    last = value;
+    if (state == PocStartup)
+      $display("%t node %0d: startup %s", $realtime, n, startup_name(int'(value[7:4])));
+  end
+  if (was_active) replay_active_to[n].push_back($realtime);
+endtask
+
+// Read the state and position of one node into the sample arrays. The sample is valid only
+// when the state did not change around the position read.
+task automatic sample_position(int n);
+  logic [31:0] first;
+  logic [31:0] second;
+  logic [31:0] where;
+  host[n].read_ok(RegPocStatus, first);
+  host[n].read_ok(RegCycleStatus, where);
+  sample_at[n] = $realtime;
+  host[n].read_ok(RegPocStatus, second);
+  sample_state[n] = poc_state_e'(int'(first[3:0]));
+  sample_valid[n] = first[8:0] == second[8:0] && first[8];
+  sample_position_mt[n] = longint'(where[21:16]) * longint'(node_cfg[n].cycle_len) +
+      longint'(where[13:0]);
+endtask
+
+// Once per cycle, every good node in normal operation must be at the same cycle count and
+// macrotick, and from replay_bound_ns on every good node must be in NORMAL_ACTIVE
+task automatic sample_clusters();
+  longint wrap;
+  wrap = 64 * longint'(node_cfg[0].cycle_len);
+  while (!replay_stop) begin
+    longint adjusted[MaxNodes];
+    string line;
+    #(real'(cycle_ns(0)));
+    if (replay_stop) break;
+
+    // Sample every good node at once
+    for (int n = 0; n < nodes; n++) begin
+      sample_valid[n] = 1'b0;
+      sample_state[n] = PocConfig;
+      sample_position_mt[n] = 0;
+      sample_at[n] = $realtime;
+      if (!replay_good[n]) continue;
+      fork
+        automatic int node = n;
+        sample_position(node);
+      join_none
+    end
+    wait fork;
+    replay_samples++;
+
+    // Bring every position to the time of the first read
+    line = "";
+    for (int n = 0; n < nodes; n++) begin
+      if (!replay_good[n]) continue;
+      adjusted[n] = sample_position_mt[n] - longint'((sample_at[n] - sample_at[0]) / 1000.0);
+      if (sample_valid[n] && in_normal(sample_state[n]))
+        line = {line, $sformatf(" node %0d %s cycle %0d MT %0d;", n, sample_state[n].name(),
+                                sample_position_mt[n] / node_cfg[n].cycle_len,
+                                sample_position_mt[n] % node_cfg[n].cycle_len)};
+      else line = {line, $sformatf(" node %0d %s;", n, sample_state[n].name())};
+    end
+    $display("%t sample:%s", $realtime, line);
+
+    // Compare every pair in normal operation
+    for (int a = 0; a < nodes; a++) begin
+      if (!replay_good[a] || !sample_valid[a] || !in_normal(sample_state[a])) continue;
+      for (int b = a + 1; b < nodes; b++) begin
+        longint diff;
+        if (!replay_good[b] || !sample_valid[b] || !in_normal(sample_state[b])) continue;
+        replay_pairs++;
+        diff = ((adjusted[a] - adjusted[b]) % wrap + wrap) % wrap;
+        if (diff > wrap / 2) diff -= wrap;
+        if (diff > ReplaySlackMt || diff < -ReplaySlackMt) begin
+          replay_splits++;
+          error($sformatf("two clusters: node %0d is %0d MT from node %0d", a, diff, b));
+        end
+      end
+    end
+
+    // Check the bound on normal operation
+    if ($realtime >= replay_bound_ns) begin
+      for (int n = 0; n < nodes; n++) begin
+        if (!replay_good[n]) continue;
+        if (sample_state[n] == PocNormalActive) continue;
+        replay_late++;
+        error($sformatf("node %0d is in %s at %0.1f us, past the bound of %0.1f us", n,
+                        sample_state[n].name(), $realtime / 1000.0, replay_bound_ns / 1000.0));
+      end
+    end
+  end
+endtask
+
+task automatic start_replay_checks(realtime bound_ns);
+  replay_stop = 1'b0;
+  replay_bound_ns = bound_ns;
+  replay_samples = 0;
+  replay_pairs = 0;
+  replay_splits = 0;
+  replay_late = 0;
+  for (int n = 0; n < nodes; n++) begin
+    replay_good[n] = !faulty[n];
+    replay_active_from[n].delete();
+    replay_active_to[n].delete();
+    if (!replay_good[n]) continue;
+    fork
+      automatic int node = n;
+      watch_startup(node);
+    join_none
+  end
+  fork
+    sample_clusters();
+  join_none
+endtask
+
+// Count the CAS on the wire that were not injected and that reached a good node in
+// NORMAL_ACTIVE. A node counts as active only well inside its polled interval.
+function automatic int cas_into_active(realtime from_ns);
+  int count;
+  count = 0;
+  for (int ch = 0; ch < 2; ch++) begin
+    foreach (wire_frames[ch][i]) begin
+      wire_frame_t f;
+      f = wire_frames[ch][i];
+      if (!f.is_symbol || f.start_ns < from_ns || f.low_bits < 26 || f.low_bits > 34) continue;
+      if (injected(ch, f.start_ns, f.start_ns + 4000.0)) continue;
+      for (int n = 0; n < nodes; n++) begin
+        if (!replay_good[n]) continue;
+        foreach (replay_active_from[n][k]) begin
+          realtime active_end;
+          active_end = k < replay_active_to[n].size() ? replay_active_to[n][k] : $realtime;
+          if (f.start_ns > replay_active_from[n][k] + real'(poll_ns) &&
+              f.start_ns < active_end - real'(poll_ns)) begin
+            count++;
+            error($sformatf("channel %s: CAS at %0.1f us reaches node %0d in NORMAL_ACTIVE",
+                            ch ? "B" : "A", f.start_ns / 1000.0, n));
+          end
+        end
+      end
+    end
+  end
+  return count;
+endfunction
+
+// Stop the checks and report what they saw
+task automatic end_replay_checks(string name, realtime from_ns);
+  int compared;
+  int cas;
+  replay_stop = 1'b1;
+  #(real'(3 * poll_ns));
+  end_membership_test();
+  compared = check_member_agreement(from_ns, $realtime, 1.0e18);
+  cas = cas_into_active(from_ns);
+  for (int n = 0; n < nodes; n++)
+    if (replay_good[n]) $display("%s: node %0d ends in %s", name, n, last_state[n].name());
+  $display("%s: %0d samples, %0d pairs in normal operation compared, %0d splits, %0d nodes late",
+           name, replay_samples, replay_pairs, replay_splits, replay_late);
+  $display("%s: %0d pairs of M compared, %0d CAS into NORMAL_ACTIVE", name, compared, cas);
+  if (replay_samples == 0) error("the cluster was never sampled");
+  if (replay_pairs == 0) error("no two good nodes were ever compared in normal operation");
+  require_member_registers();
+endtask
+
+// Send one frame of the faulty node at an action point, a startup frame or a plain one.
+// Receivers that do not hear it have both receivers held idle around the frame.
+task automatic replay_frame(int sender, bit startup, int slot, int count, realtime at_ns,
+                            bit [MaxNodes-1:0] heard_by);
+  header_t h;
+  byte unsigned payload[$];
+  string heard;
+  if (at_ns - 2000.0 < $realtime)
+    fail_now($sformatf("the faulty frame of slot %0d count %0d is due in the past", slot, count));
+  #(at_ns - 2000.0 - $realtime);
+  heard = "";
+  for (int n = 0; n < nodes; n++) begin
+    if (heard_by[n]) begin
+      heard = {heard, $sformatf(" %0d", n)};
+      continue;
+    end
+    rx_force[n][0] = 2'd2;
+    rx_force[n][1] = 2'd2;
+  end
+  #(at_ns - $realtime);
+  $display("%t faulty node %0d: %s frame slot %0d count %0d, heard by node%s", $realtime, sender,
+           startup ? "startup" : "plain", slot, count, heard);
+  h.sync = startup;
+  h.startup = startup;
+  h.null_frame = 1'b0;
+  h.membership = 1'b0;
+  h.slot_id = 11'(slot);
+  h.cycle = 6'(count);
+  h.length = 4;
+  h.node_id = 6'(node_cfg[sender].node_id);
+  payload = {};
+  for (int i = 0; i < 8; i++) payload.push_back(8'(16 * count + i));
+  fork
+    inject_frame(0, h, payload, node_cfg[0].tss_len, bit_ns(rate), -1, -1);
+    inject_frame(1, h, payload, node_cfg[0].tss_len, bit_ns(rate), -1, -1);
+  join
+  #(3000.0);
+  for (int n = 0; n < nodes; n++) begin
+    if (heard_by[n]) continue;
+    rx_force[n][0] = 2'd0;
+    rx_force[n][1] = 2'd0;
+  end
+endtask
+
+// Drive a CAS of 30 low bits on both channels
+task automatic replay_cas(int sender);
+  realtime start;
+  $display("%t faulty node %0d: CAS", $realtime, sender);
+  start = $realtime;
+  for (int ch = 0; ch < 2; ch++) begin
+    inject_from[ch].push_back(start);
+    inject_to[ch].push_back(start + 32.0 * bit_ns(rate));
+  end
+  inject = 2'b00;
+  #(30.0 * bit_ns(rate));
+  inject = 2'b11;
+endtask
+
+// Configure every good node, and run those whose run delay is 0. The faulty node is held in
+// reset, and the testbench sends its frames.
+task automatic replay_cluster(string roles, int forged, int recovery);
+  set_roles(roles);
+  for (int n = 0; n < nodes; n++) clk_ppb[n] = 0;
+  setup_cluster(4, 300, 4, 1'b0);
+  foreach (model.buffers[n]) foreach (model.buffers[n][i]) model.buffers[n][i].continuous = 1'b1;
+  watchdog_cycles = longint'(200) * longint'(node_cfg[0].cycle_len) * 80;
+  quick_bring_up = 1'b1;
+  power_up();
+  crash_node(forged, CrashReset);
+  for (int n = 0; n < nodes; n++) begin
+    if (n == forged) continue;
+    fork
+      automatic int node = n;
+      begin
+        configure_node(node);
+        set_poc_limits(node, 0, 0, 1, recovery);
+        ready_node(node);
+      end
+    join_none
+  end
+  wait fork;
+endtask
+
+// Wait for a leader's startup frame of cycle 0 on channel A, and return the start of that cycle
+task automatic replay_cycle0(int leader, output realtime cycle0_ns);
+  realtime start;
+  realtime frame_ns;
+  frame_ns = -1;
+  start = $realtime;
+  while (frame_ns < 0 && $realtime - start < 20.0 * real'(cycle_ns(0))) begin
+    #(real'(poll_ns));
+    foreach (wire_frames[0][i]) begin
+      wire_frame_t f;
+      f = wire_frames[0][i];
+      if (f.is_symbol || !f.header_crc_ok || !f.header[38]) continue;
+      if (int'(f.header[35:25]) != node_cfg[leader].key_slot || f.header[24:19] != 0) continue;
+      if (int'(f.header[11:6]) != node_cfg[leader].node_id) continue;
+      frame_ns = f.start_ns;
+      break;
+    end
+  end
+  if (frame_ns < 0) fail_now($sformatf("node %0d never led a startup", leader));
+  foreach (txen_fall[leader][0][i])
+    if (txen_fall[leader][0][i] < frame_ns)
+      $display("node %0d: transmit start on A at %0.3f us, before its frame of cycle 0", leader,
+               txen_fall[leader][0][i] / 1000.0);
+  cycle0_ns = frame_ns -
+      real'((node_cfg[leader].key_slot - 1) * node_cfg[0].slot_len + node_cfg[0].action_point) *
+      1000.0;
+  $display("%t node %0d leads, its cycle 0 starts at %0.1f us", $realtime, leader,
+           cycle0_ns / 1000.0);
+endtask
+
+// Model finding 6. Coldstart nodes 1 and 2 and plain node 3 are good, and the testbench plays
+// the faulty coldstart node 0 of slot 1. Node 2 leads alone, and node 1 is run late, in the
+// leader's cycle 1 after the leader's frame. In cycles 2 and 3 the faulty node sends in phase
+// to nodes 2 and 3, which gives the leader the startup frames of its consistency check. It
+// also runs its key slot one slot early with the leader's cycle counts 2 to 5, heard by node 1
+// only. Node 1 keeps the early frame of count 2 and then sees the leader's frame of count 2 in
+// slot 3, where the kept frame's schedule puts slot 4. Slot and cycle count alone do not drop
+// the kept frame, so node 1 integrates one slot early and passes JOIN on the faulty frames
+// with a tie of the schedule fit.
+//
+// Once the faulty node is silent, every good node must be in NORMAL_ACTIVE within 9 cycles: 3
+// for the startup attempts under way to end (the longest check), 3 to keep an even startup
+// frame of the leader, pair it and end the integration check, and the 3 check cycles of a
+// plain node.
+task automatic test_finding6_phase();
+  localparam int Forged = 0;
+  localparam int Late = 1;
+  localparam int Leader = 2;
+  realtime cycle0;
+  realtime slot_ns;
+  realtime ap_ns;
+  realtime last_frame;
+  replay_cluster("cccp", Forged, 0);
+  $display("finding6_phase: faulty node %0d, leader node %0d, node %0d run in cycle 1", Forged,
+           Leader, Late);
+  for (int n = 0; n < nodes; n++) begin
+    if (n == Forged || n == Late) continue;
+    fork
+      automatic int node = n;
+      run_node(node);
+    join_none
+  end
+  wait fork;
+  start_services();
+  start_member_watch();
+  member_watch_hold[Forged] = 1'b1;
+  replay_cycle0(Leader, cycle0);
+  slot_ns = real'(node_cfg[0].slot_len) * 1000.0;
+  ap_ns = real'(node_cfg[0].action_point) * 1000.0;
+  last_frame = cycle0 + 5.0 * real'(cycle_ns(0)) - slot_ns + ap_ns;
+  start_replay_checks(last_frame + 9.0 * real'(cycle_ns(0)));
+  check_drivers = 1'b1;
+
+  // Run the late node after the leader's frame of cycle 1
+  #(cycle0 + real'(cycle_ns(0)) + 4.0 * slot_ns - $realtime);
+  run_node(Late);
+
+  // Faulty frames in phase for the leader and one slot early for the late node
+  for (int c = 2; c <= 5; c++) begin
+    realtime cycle_start;
+    cycle_start = cycle0 + real'(c) * real'(cycle_ns(0));
+    replay_frame(Forged, 1'b1, 1, c, cycle_start - slot_ns + ap_ns, 4'b0010);
+    if (c <= 3) replay_frame(Forged, 1'b1, 1, c, cycle_start + ap_ns, 4'b1100);
+  end
+  $display("%t faulty node silent, every good node must be active by %0.1f us", $realtime,
+           replay_bound_ns / 1000.0);
+  #(replay_bound_ns + 3.0 * real'(cycle_ns(0)) - $realtime);
+  end_replay_checks("finding6_phase", cycle0);
+endtask
+
+// Model finding 7. Coldstart nodes 0 and 1 and plain node 3 are good, and the testbench plays
+// the faulty coldstart node 2 of slot 3. It sends a CAS and leads cycles 0 to 4 with startup
+// frames. Nodes 1 and 3 integrate on its frames of cycles 0 and 1, and node 0 is run late, in
+// cycle 1 after the faulty frame. Node 1 joins in cycles 2 and 3 but does not hear the faulty
+// frame of cycle 3, so it fails. Node 0 keeps node 1's frames of cycles 2 and 3, joins in
+// cycles 4 and 5 and fails in cycle 5, after the faulty node has fallen silent. Node 3 counts
+// two senders in each of its check cycles 2 to 4: the faulty node and node 1, node 1, then
+// node 0.
+//
+// Once the faulty node is silent, every good node must be in NORMAL_ACTIVE within 9.2 cycles:
+// 3 for the startup attempts under way to end (the longest check), a listen timeout of 1.1
+// cycles, the CAS, and the leader's cycles 0 to 4 up to the NIT in which a plain node ends its
+// third check cycle, which is less than 5 cycles.
+task automatic test_finding7_senders();
+  localparam int Forged = 2;
+  localparam int Late = 0;
+  realtime cycle0;
+  realtime slot_ns;
+  realtime ap_ns;
+  realtime last_frame;
+  replay_cluster("cccp", Forged, 0);
+  $display("finding7_senders: faulty node %0d leads, node %0d run in cycle 1", Forged, Late);
+  for (int n = 0; n < nodes; n++) begin
+    if (n == Forged || n == Late) continue;
+    fork
+      automatic int node = n;
+      run_node(node);
+    join_none
+  end
+  wait fork;
+  start_services();
+  start_member_watch();
+  member_watch_hold[Forged] = 1'b1;
+  slot_ns = real'(node_cfg[0].slot_len) * 1000.0;
+  ap_ns = real'(node_cfg[0].action_point) * 1000.0;
+
+  // Lead with a CAS before the listen timeout of node 1 runs out
+  #(100_000.0);
+  replay_cas(Forged);
+  cycle0 = $realtime + 18.0 * bit_ns(rate);
+  last_frame = cycle0 + 4.0 * real'(cycle_ns(0)) + 2.0 * slot_ns + ap_ns;
+  start_replay_checks(last_frame + 9.2 * real'(cycle_ns(0)));
+  check_drivers = 1'b1;
+
+  // Faulty frames of cycles 0 to 4, the one of cycle 3 hidden from node 1
+  for (int c = 0; c <= 4; c++) begin
+    realtime at;
+    at = cycle0 + real'(c) * real'(cycle_ns(0)) + 2.0 * slot_ns + ap_ns;
+    replay_frame(Forged, 1'b1, 3, c, at, c == 3 ? 4'b1001 : 4'b1011);
+    if (c == 1) begin
+      #(2.0 * slot_ns);
+      run_node(Late);
+    end
+  end
+  $display("%t faulty node silent, every good node must be active by %0.1f us", $realtime,
+           replay_bound_ns / 1000.0);
+  #(replay_bound_ns + 3.0 * real'(cycle_ns(0)) - $realtime);
+  end_replay_checks("finding7_senders", cycle0);
+endtask
+
+// Model finding 8. Coldstart nodes 0, 1 and 2 are good, and the testbench plays the faulty
+// plain node 3 of slot 4. Node 1 leads and node 2 joins. In cycle 5, the first in which their
+// frames carry vectors, the faulty node sends a plain frame that only nodes 1 and 2 receive.
+// Both vote for it in cycle 6, so M(6) holds node 3 alone (two nodes never vouch for each
+// other), and the clique test of cycle 7 finds each of them in a minority of 1 against 1.
+// Node 0 is run in cycle 5 after slot 4, integrates on the pair's frames of cycles 6 and 7,
+// and joins in cycle 8, in which the pair sends nothing, so it fails and coldstarts alone.
+//
+// Node 0's frame in cycle 8 restarts the passive recovery count, so with a recovery of 3 the
+// pair returns to startup at the cycle end of cycle 11. Every good node must then be in
+// NORMAL_ACTIVE within 8.1 cycles of the start of cycle 12: 3 for node 0's coldstart under way
+// to end (a leader without a partner fails at the NIT of its cycle 2), a listen timeout of 1.1
+// cycles, and the next leader's cycles 0 to 3 up to the NIT in which it and its joiners enter
+// NORMAL_ACTIVE.
+task automatic test_finding8_passive();
+  localparam int Forged = 3;
+  localparam int Late = 0;
+  localparam int Leader = 1;
+  localparam int Recovery = 3;
+  realtime cycle0;
+  realtime slot_ns;
+  realtime ap_ns;
+  replay_cluster("cccp", Forged, Recovery);
+  $display("finding8_passive: faulty plain node %0d, leader node %0d, node %0d run in cycle 5",
+           Forged, Leader, Late);
+  run_node(Leader);
+  start_services();
+  start_member_watch();
+  member_watch_hold[Forged] = 1'b1;
+
+  // Run the second coldstart node while the leader listens, so that it integrates
+  #(50_000.0);
+  run_node(2);
+  replay_cycle0(Leader, cycle0);
+  slot_ns = real'(node_cfg[0].slot_len) * 1000.0;
+  ap_ns = real'(node_cfg[0].action_point) * 1000.0;
+  start_replay_checks(cycle0 + (12.0 + 8.1) * real'(cycle_ns(0)));
+  check_drivers = 1'b1;
+
+  // One plain frame of the faulty node in cycle 5, then node 0 runs
+  replay_frame(Forged, 1'b0, 4, 5, cycle0 + 5.0 * real'(cycle_ns(0)) + 3.0 * slot_ns + ap_ns,
+               4'b0110);
+  #(cycle0 + 5.0 * real'(cycle_ns(0)) + 5.0 * slot_ns - $realtime);
+  run_node(Late);
+  $display("%t faulty node silent, every good node must be active by %0.1f us", $realtime,
+           replay_bound_ns / 1000.0);
+  #(replay_bound_ns + 3.0 * real'(cycle_ns(0)) - $realtime);
+  end_replay_checks("finding8_passive", cycle0);
+  for (int n = 1; n <= 2; n++)
+    if (passive_entries[n] == 0)
+      error($sformatf("node %0d never went passive, so the replay did not reach the case", n));
+endtask
