@@ -799,7 +799,7 @@ endtask
 // node must still reach normal operation, and no node may be active alone.
 task automatic test_lone_plain();
   realtime t0;
-  realtime start;
+  realtime cycle0;
   realtime quiet_from;
   int forged;
   bit all_active;
@@ -837,12 +837,8 @@ task automatic test_lone_plain();
   start_services();
   start_member_watch();
 
-  start = $realtime;
-  while (txen_fall[0][0].size() < 2 && $realtime - start < 20.0 * real'(cycle_ns(0)))
-    #(real'(poll_ns));
-  if (txen_fall[0][0].size() < 2) fail_now("node 0 never led a startup");
-  t0 = txen_fall[0][0][1];
-  $display("%t node 0 leads, its cycle 0 action point at %0.1f ns", $realtime, t0);
+  replay_cycle0(0, cycle0);
+  t0 = cycle0 + real'(node_cfg[0].action_point) * 1000.0;
 
   // Faulty startup frames in slot 3 of cycles 1 to 3, each hidden from some receivers
   for (int k = 1; k <= 3; k++) begin

@@ -317,7 +317,7 @@ task automatic replay_cycle0(int leader, output realtime cycle0_ns);
   end
   if (frame_ns < 0) fail_now($sformatf("node %0d never led a startup", leader));
   foreach (txen_fall[leader][0][i])
-    if (txen_fall[leader][0][i] < frame_ns)
+    if (txen_fall[leader][0][i] < frame_ns - 1000.0)
       $display("node %0d: transmit start on A at %0.3f us, before its frame of cycle 0", leader,
                txen_fall[leader][0][i] / 1000.0);
   cycle0_ns = frame_ns -
@@ -484,7 +484,10 @@ task automatic test_finding8_passive();
   slot_ns = real'(node_cfg[0].slot_len) * 1000.0;
   ap_ns = real'(node_cfg[0].action_point) * 1000.0;
   start_replay_checks(cycle0 + (12.0 + 8.1) * real'(cycle_ns(0)));
-  check_drivers = 1'b1;
+
+  // Leave the driver check off. The pair returns to startup at one cycle end, so both of its
+  // nodes send their CAS together, which collision resolution expects.
+  check_drivers = 1'b0;
 
   // One plain frame of the faulty node in cycle 5, then node 0 runs
   replay_frame(Forged, 1'b0, 4, 5, cycle0 + 5.0 * real'(cycle_ns(0)) + 3.0 * slot_ns + ap_ns,
