@@ -758,12 +758,32 @@ membership_passive    Both receivers of one node held idle for 3 cycles. It goes
 membership_recovery   Both channels held low for 1.2 cycles. Every node goes passive, restarts
                       after 2 silent cycles, and the cluster is back in NORMAL_ACTIVE with one M
 forged_startup        Model finding 1 replayed. The testbench plays the faulty coldstart node
-                      of slot 4 and sends startup frames one cycle count behind the leader. The
-                      active nodes must run one cycle count, so one cluster
+                      of slot 4 and sends startup frames one cycle count behind the leader up
+                      to cycle 16. They drop every frame that the aborted leader keeps, so it
+                      must pair cycles 18 and 19, join in 20 and 21, and be in NORMAL_ACTIVE
+                      by the end of cycle 21
 lone_plain            Model finding 2 replayed. The testbench plays the faulty coldstart node
                       of slot 3 and hides its startup frames from chosen receivers in cycles
                       1 to 3, then falls silent. Every good node must reach NORMAL_ACTIVE
                       within 30 cycles
+finding6_phase        Model finding 6 replayed. The testbench plays the faulty coldstart node
+                      of slot 1. Only the leader (node 2) and the plain node hear it in
+                      cycles 2 and 3, in phase. Only node 1, run in cycle 1, hears it one
+                      slot early with the leader's cycle counts 2 to 5. Every good node must
+                      be in NORMAL_ACTIVE within 9 cycles of the last faulty frame. Fails,
+                      because node 1 integrates one slot early and runs a second cluster
+finding7_senders      Model finding 7 replayed. The testbench plays the faulty coldstart node
+                      of slot 3, sends a CAS, leads cycles 0 to 4 and hides its frame of cycle
+                      3 from node 1. Nodes 1 and 0 fail JOIN in turn, while the plain node
+                      counts the faulty node and one of them in each of its check cycles.
+                      Every good node must be in NORMAL_ACTIVE within 9.2 cycles of the last
+                      faulty frame. Fails, because the plain node is active alone
+finding8_passive      Model finding 8 replayed. The testbench plays the faulty plain node and
+                      sends one frame in cycle 5 that only the formed pair (nodes 1 and 2)
+                      receives. M(6) holds the faulty node alone, the pair goes passive at the
+                      end of cycle 7, and node 0 fails JOIN and coldstarts alone. With a
+                      recovery of 3, every good node must be in NORMAL_ACTIVE within 8.1
+                      cycles of the start of cycle 12
 wakeup_sleeping       One node wakes channel A while the others wait in READY: two WUS on A,
                       none on B, outcome sent, the pattern flagged at every other node and not
                       at the sender
@@ -772,6 +792,18 @@ wakeup_traffic        WAKEUP into a running cluster: outcome aborted by traffic,
 wakeup_collision      A second node starts its wakeup in the first node's high phase. The first
                       reports a collision and leaves out its second WUS, the second reports sent
 ===================== =========================================================================
+
+In the four replays of faulty startups (forged_startup and the finding tests)
+the testbench reads POC_STATUS and CYCLE_STATUS of every good node once per
+cycle. Every two nodes in NORMAL_ACTIVE or NORMAL_PASSIVE must then be within
+3 MT of one cycle count and macrotick, every two active nodes must hold the
+same M for the same cycle, no CAS may reach an active node, and from the
+bound of the test on every good node must be in NORMAL_ACTIVE. The bounds are
+derived from *Stanger-TTCC protocol*, section Startup, in each test. The
+faulty node's frames are timed from the leader's startup frame of cycle 0 on
+the wire, or in finding7_senders, where the faulty node leads, from its own
+CAS. A node that must not hear one of them has both receivers held idle
+around it.
 
 The M checks need MEMBERSHIP_LO and MEMBERSHIP_HI, and the wakeup outcomes
 and flags need WAKEUP_STATUS. Where these registers answer SLVERR, the tests

@@ -145,13 +145,20 @@ Open issues in what is built:
   slots with the right cycle counts (finding 6), a plain node that gets its
   second sender from a different good coldstart node in each check cycle
   (finding 7, with a timed candidate drop that the RTL does not have), and a
-  clique-avoidance case right after startup (finding 8, not traced).
+  clique-avoidance case right after startup (finding 8). The cluster test
+  finding8_passive replays finding 8 as read from its description, and there
+  passive recovery restarts the pair and one cluster forms.
 - A cluster of three nodes in which one node falls silent goes passive and
   then halts. With a quorum of two and no self-votes, each of the two
   remaining nodes has one vote, so neither stays in M. The shadow takeover
   test therefore runs four nodes.
-- forged_startup checks that one cluster forms. The aborted leader is not yet
-  back in normal operation when the test ends.
+- The cluster tests finding6_phase and finding7_senders fail. They replay
+  findings 6 and 7 of the model check, which the startup rules do not remove.
+  In finding6_phase a coldstart node integrates on a faulty node that runs one
+  slot early and enters NORMAL_ACTIVE one slot (36 MT) away from the leader,
+  so two clusters run. In finding7_senders the plain node enters
+  NORMAL_ACTIVE alone, and the frames it sends keep the coldstart nodes
+  listening, so they never start again.
 - The guardian unit test sr1_walk_no_sync is marked known, as a limit of the
   specification (*Stanger-TTCC protocol*, Bus guardian, Limits). With no
   sync frame on the bus only the prediction is checked, so a faulty engine can
