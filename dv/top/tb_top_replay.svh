@@ -498,7 +498,23 @@ task automatic test_finding8_passive();
            replay_bound_ns / 1000.0);
   #(replay_bound_ns + 3.0 * real'(cycle_ns(0)) - $realtime);
   end_replay_checks("finding8_passive", cycle0);
-  for (int n = 1; n <= 2; n++)
+
+  // Check that the pair held the faulty node alone in M and then went passive
+  for (int n = 1; n <= 2; n++) begin
+    int alone;
+    alone = -1;
+    foreach (member_reads[n][i]) begin
+      if (!member_reads[n][i].has_members) continue;
+      if (member_reads[n][i].members === 64'(1) << node_cfg[Forged].node_id) begin
+        alone = member_reads[n][i].cycle;
+        break;
+      end
+    end
+    $display("finding8_passive: node %0d held the faulty node alone in M of cycle %0d", n, alone);
+    $display("finding8_passive: node %0d entered NORMAL_PASSIVE %0d times", n, passive_entries[n]);
+    if (alone < 0 && !members_unreadable)
+      error($sformatf("node %0d never held the faulty node alone in M", n));
     if (passive_entries[n] == 0)
       error($sformatf("node %0d never went passive, so the replay did not reach the case", n));
+  end
 endtask
