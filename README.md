@@ -144,8 +144,13 @@ Open issues in what is built:
   different memberships (finding 11 of the model check). No rule removes this
   yet, and `make model` leaves out the vector of the faulty node in the cold
   start scenario, so it passes without covering the case.
-- forged_startup checks that one cluster forms. The aborted leader is not yet
-  back in normal operation when the test ends.
+- A faulty coldstart node that keeps sending startup frames out of phase with
+  the cluster keeps an aborted leader from integrating for as long as it
+  sends, because each such frame drops the leader's kept frame
+  (forged_startup shows 16 cycles of it). The model limits the faulty node to
+  five transmissions and cannot show this.
+- A plain node that is active alone keeps the coldstart nodes listening for as
+  long as it sends, while the passive and halt limits are 0.
 - The guardian unit test sr1_walk_no_sync is marked known, as a limit of the
   specification (*Stanger-TTCC protocol*, Bus guardian, Limits). With no
   sync frame on the bus only the prediction is checked, so a faulty engine can
