@@ -967,7 +967,7 @@ brings the node back to startup (finding 8).
 
 The model follows *Stanger-TTCC protocol*, sections Startup and Membership
 and clique avoidance, including the timed candidate drop, the schedule fit,
-the three check cycles of a non-coldstart node with the same two senders,
+the three check cycles of a non-coldstart node with the steady senders,
 the own vector voting, the empty M and the missing clique test after a
 partial cycle, and the clique test in NORMAL_PASSIVE. It counts misfit frames
 and the candidate drop per step, which is per slot, so a frame counts as in
@@ -1009,8 +1009,8 @@ the last static slot is counted before M is resolved.
 Switches in the model turn the rules on and off to repeat the findings:
 STARTUP_FIT (the schedule fit), FIT_EQUAL_FAILS (a tie fails the cycle),
 PLAIN_CHECKS (check cycles of a non-coldstart node), CANDIDATE_FIT (the
-candidate drop, 1 for the untimed form), STEADY_SENDERS (the same two
-senders in every check cycle of a non-coldstart node), JOIN_OTHERS (other
+candidate drop, 1 for the untimed form), STEADY_SENDERS (two senders
+of the first check cycle in every later one of a non-coldstart node), JOIN_OTHERS (other
 nodes that CONSISTENCY_CHECK and JOIN need in each cycle), QUORUM,
 SENDERS_AGREE (the membership invariant only among the active nodes that
 sent their own vector), VOTERS_ACCEPTED (the clique test also accepts the
@@ -1082,9 +1082,13 @@ written as cases for the cluster testbench under `Replay cases`_.
    1 joins and fails, then node 0 joins and fails, and the faulty node gives
    plain node 3 its second sender in each of its three check cycles, with a
    different good coldstart node each time. Node 3 enters NORMAL_ACTIVE
-   alone and node 1's CAS reaches it. Requiring the first two senders of the
-   first check cycle again in each later one (STEADY_SENDERS) removes this
-   case.
+   alone and node 1's CAS reaches it. Requiring in each later check cycle
+   startup frames from at least two of the nodes that sent in the first one
+   (STEADY_SENDERS) removes this case. A first form of the rule required the
+   first two senders of the first check cycle in each later one. It removed
+   the finding too, but a plain node then integrated again whenever the
+   leader crashed in its first check cycle, which took the restart after a
+   leader crash in cycle 2 past 10 ms.
 #. Scenario 0 with both of these rules, faulty plain node 3. Nodes 0 to 2
    send their CAS together, node 0 leads, and a startup frame of the faulty
    node aborts it, so that nodes 1 and 2 form the cluster and node 0

@@ -38,8 +38,8 @@ const
   -- lie between the kept frame and its pair, 2 when it is not at the slot
   -- and cycle count that the kept frame gives for its time (specified)
   CANDIDATE_FIT: 2;
-  -- The first two startup senders of the first INTEGRATION_CONSISTENCY cycle
-  -- must send again in each later one
+  -- Each later INTEGRATION_CONSISTENCY cycle needs startup frames from at
+  -- least two of the senders of the first one
   STEADY_SENDERS: true;
   -- Valid startup frames from other nodes that CONSISTENCY_CHECK and JOIN need
   -- in each cycle, 1 as specified
@@ -430,16 +430,11 @@ begin
 end;
 
 -- The two lowest nodes of a set, which are the first two senders of a cycle
-function first_two(s: set_t): set_t;
+function both(a: set_t; b: set_t): set_t;
 var r: set_t;
-    taken: 0..2;
 begin
-  taken := 0;
   for i: node_t do
-    r[i] := s[i] & taken < 2;
-    if r[i] then
-      taken := taken + 1;
-    end;
+    r[i] := a[i] & b[i];
   end;
   return r;
 end;
@@ -475,10 +470,10 @@ begin
     end;
   case INTEGRATION_CONSISTENCY:
     if STEADY_SENDERS & n.phase = 0 then
-      n.steady := first_two(n.seen);
+      n.steady := n.seen;
     end;
     if count(n.seen) < 2 | misfit_fails(n) |
-       (STEADY_SENDERS & exists i: node_t do n.steady[i] & !n.seen[i] end) then
+       (STEADY_SENDERS & count(both(n.steady, n.seen)) < 2) then
       stop_schedule(n, INTEGRATION_LISTEN);
     elsif n.phase = PLAIN_CHECKS - 1 then
       enter_normal(n, false);
