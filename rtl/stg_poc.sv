@@ -38,19 +38,17 @@ module stg_poc
   localparam logic [PhaseW-1:0] LastJoinCheck = PhaseW'(1);
   localparam logic [PhaseW-1:0] LastPlainCheck = PhaseW'(2);
 
-  // Even-cycle startup frame waiting for its odd partner
-  typedef struct packed {
-    logic                   valid;
-    logic [NodeW-1:0]       node_id;
-    logic [CycleW-1:0]      cycle;
-    logic [StaticSlotW-1:0] slot;
-  } candidate_t;
-
   // First sender of a startup frame in the checked cycle
   typedef struct packed {
     logic             valid;
     logic [NodeW-1:0] node_id;
   } sender_t;
+
+  // Senders that every later check cycle of a non-coldstart node must show again
+  typedef struct packed {
+    logic [NodeW-1:0] first;
+    logic [NodeW-1:0] second;
+  } steady_t;
 
   stg_poc_state_e                  state_q;
   stg_poc_state_e                  state_d;
@@ -72,18 +70,18 @@ module stg_poc
   logic           [   ListenW-1:0] listen_d;
   logic           [   ListenW-1:0] noise_q;
   logic           [   ListenW-1:0] noise_d;
-  candidate_t                      candidate_q;
-  candidate_t                      candidate_d;
-  logic           [    MtCycleW:0] candidate_age_q;
-  logic                            candidate_stale;
-  logic                            candidate_fits;
-  logic                            candidate_drop;
   sender_t                         first_q;
   sender_t                         first_d;
   logic                            seen_q;
   logic                            seen_d;
   logic                            second_q;
   logic                            second_d;
+  logic           [     NodeW-1:0] second_id_q;
+  logic           [     NodeW-1:0] second_id_d;
+  steady_t                         steady_q;
+  steady_t                         steady_d;
+  logic           [           1:0] steady_seen_q;
+  logic           [           1:0] steady_seen_d;
   logic           [    PhaseW-1:0] phase_q;
   logic           [    PhaseW-1:0] phase_d;
   logic                            slot_startup_q;
@@ -134,11 +132,17 @@ module stg_poc
   logic                            schedule_fits;
   logic                            check_passed;
   logic           [    PhaseW-1:0] last_check;
-  logic                            pair_even;
-  logic                            pair_odd;
   logic                            listen_expired;
   logic                            seen_now;
   logic                            second_now;
+  logic           [     NodeW-1:0] first_id_now;
+  logic           [     NodeW-1:0] second_id_now;
+  logic           [           1:0] steady_seen_now;
+  logic                            steady_now;
+  logic                            candidate_keep;
+  logic                            candidate_clear;
+  stg_tb_init_t                    pair;
+  logic                            candidate_busy;
   logic                            may_coldstart;
   logic                            accept_cmd;
   logic           [           3:0] fail_next;
@@ -187,6 +191,22 @@ module stg_poc
 
   assign wakeup_channel_on = cfg_i.wakeup_channel ? cfg_i.channels[ChB] : cfg_i.channels[ChA];
 
+  // Keep, time and drop the integration candidate
+  stg_poc_candidate u_candidate (
+      .clk_i      (clk_i),
+      .rst_n_i    (rst_n_i),
+      .cfg_i      (cfg_i),
+      .tb_i       (tb_i),
+      .frame_evt_i(frame_evt_i),
+      .keep_i     (candidate_keep),
+      .clear_i    (candidate_clear),
+      .pair_o     (pair),
+      .busy_o     (candidate_busy)
+  );
+
+  assign candidate_keep = state_q == POC_STARTUP &&
+      (sub_q == SU_LISTEN || sub_q == SU_INTEGRATION_LISTEN || sub_q == SU_COLLISION_RES);
+
   // Classify channel and frame events
   always_comb begin
     formed     = frame_evt_i.valid;
@@ -207,20 +227,30 @@ module stg_poc
   assign startup_scheduled = startup_other && frame_evt_i.scheduled;
   assign misfit_frame = frame_evt_i.valid && !frame_evt_i.scheduled && !frame_evt_i.own &&
       tb_i.segment == SEG_STATIC;
-  assign pair_even         = startup_other && !frame_evt_i.header.cycle[0] &&
-      frame_evt_i.header.slot_id[SlotW-1] == 1'b0 && frame_evt_i.header.slot_id != '0;
-  assign pair_odd          = startup_other && frame_evt_i.header.cycle[0] && candidate_q.valid &&
-      frame_evt_i.header.node_id == candidate_q.node_id &&
-      frame_evt_i.header.slot_id == SlotW'(candidate_q.slot) &&
-      frame_evt_i.header.cycle == candidate_q.cycle + CycleW'(1);
 
   // Ignore activity that forms no frame or symbol within the noise timeout
-  assign listen_expired = listen_q >= cfg_i.listen_timeout && !formed &&
+  // Hold the CAS while a frame is still in the candidate stages, so that it is kept in LISTEN.
+  assign listen_expired = listen_q >= cfg_i.listen_timeout && !formed && !candidate_busy &&
       (!any_active || noise_q >= cfg_i.noise_timeout);
 
+  // Record the first two senders of the cycle in frame event order
   assign seen_now = seen_q || startup_scheduled;
   assign second_now = second_q ||
       (startup_scheduled && first_q.valid && frame_evt_i.header.node_id != first_q.node_id);
+  assign first_id_now = first_q.valid ? first_q.node_id : frame_evt_i.header.node_id;
+  assign second_id_now = second_q ? second_id_q : frame_evt_i.header.node_id;
+
+  // Find both steady senders again in the later check cycles of a non-coldstart node
+  always_comb begin
+    steady_seen_now = steady_seen_q;
+    if (startup_scheduled && frame_evt_i.header.node_id == steady_q.first) begin
+      steady_seen_now[0] = 1'b1;
+    end
+    if (startup_scheduled && frame_evt_i.header.node_id == steady_q.second) begin
+      steady_seen_now[1] = 1'b1;
+    end
+  end
+  assign steady_now = phase_q == '0 || steady_seen_now == 2'b11;
   assign fail_next = (fail_q == '1) ? fail_q : fail_q + 4'd1;
 
   // Count static slots with a fitting startup frame and with a frame that misses the schedule
@@ -235,7 +265,7 @@ module stg_poc
 
   // Pass a check cycle on its startup frames, and only while the schedule fits the traffic
   assign check_passed = schedule_fits &&
-      (sub_q == SU_INTEGRATION_CONSISTENCY ? second_now : seen_now);
+      (sub_q == SU_INTEGRATION_CONSISTENCY ? second_now && steady_now : seen_now);
   assign last_check = sub_q == SU_INTEGRATION_CONSISTENCY ? LastPlainCheck : LastJoinCheck;
 
   // Close each cycle with the clique test of membership, one strobe per cycle end
@@ -248,29 +278,6 @@ module stg_poc
   assign recover = !heard_q && cfg_i.recovery_cycles != '0 && silent_next >= cfg_i.recovery_cycles;
   assign pair_good = pair_q && corr_seen_q && majority_i;
 
-  // Drop a candidate when a startup frame of another node lies neither between it and its pair
-  // nor is the pair, so that a cluster running another schedule cannot be bypassed
-  assign candidate_fits = (frame_evt_i.header.cycle == candidate_q.cycle &&
-      frame_evt_i.header.slot_id >= SlotW'(candidate_q.slot)) ||
-      (frame_evt_i.header.cycle == candidate_q.cycle + CycleW'(1) &&
-      frame_evt_i.header.slot_id <= SlotW'(candidate_q.slot));
-  assign candidate_drop = startup_other && candidate_q.valid && !candidate_fits;
-
-  // Age the integration candidate in nominal macroticks, so that the frame of a leader lost
-  // before its odd cycle cannot block the pair of the next leader, which also starts at cycle 0
-  assign candidate_stale = candidate_q.valid &&
-      candidate_age_q > (MtCycleW + 1)'(cfg_i.cycle_len) + (MtCycleW + 1)'(cfg_i.static_slot_len);
-
-  always_ff @(posedge clk_i or negedge rst_n_i) begin
-    if (!rst_n_i) begin
-      candidate_age_q <= '0;
-    end else if (candidate_d.valid && candidate_d != candidate_q) begin
-      candidate_age_q <= '0;
-    end else if (candidate_q.valid && tb_i.mtick && !candidate_stale) begin
-      candidate_age_q <= candidate_age_q + 1'b1;
-    end
-  end
-
   // Next state
   always_comb begin
     state_d         = state_q;
@@ -279,10 +286,13 @@ module stg_poc
     halt_pending_d  = halt_pending_q;
     tb_run_d        = tb_run_q;
     startup_tx_d    = startup_tx_q;
-    candidate_d     = candidate_q;
+    candidate_clear = 1'b0;
     first_d         = first_q;
     seen_d          = seen_q;
     second_d        = second_q;
+    second_id_d     = second_id_q;
+    steady_d        = steady_q;
+    steady_seen_d   = steady_seen_now;
     phase_d         = phase_q;
     slot_startup_d  = slot_startup_now;
     slot_misfit_d   = slot_misfit_now;
@@ -331,8 +341,9 @@ module stg_poc
       if (!first_q.valid) begin
         first_d.valid   = 1'b1;
         first_d.node_id = frame_evt_i.header.node_id;
-      end else if (frame_evt_i.header.node_id != first_q.node_id) begin
-        second_d = 1'b1;
+      end else if (frame_evt_i.header.node_id != first_q.node_id && !second_q) begin
+        second_d    = 1'b1;
+        second_id_d = frame_evt_i.header.node_id;
       end
     end
     if (tb_i.slot_end) begin
@@ -343,24 +354,15 @@ module stg_poc
       seen_d          = 1'b0;
       second_d        = 1'b0;
       first_d         = '0;
+      steady_seen_d   = '0;
       startup_slots_d = '0;
       misfit_slots_d  = '0;
     end
 
-    // Drop a candidate whose pair has not come one cycle later, or that traffic contradicts
-    if (candidate_stale || candidate_drop) begin
-      candidate_d = '0;
-    end
-
-    // Keep the first even-cycle startup frame of its cycle as the integration candidate
-    if (state_q == POC_STARTUP && pair_even &&
-        (!candidate_q.valid || candidate_stale || candidate_drop ||
-         candidate_q.cycle != frame_evt_i.header.cycle) &&
-        (sub_q == SU_LISTEN || sub_q == SU_INTEGRATION_LISTEN || sub_q == SU_COLLISION_RES)) begin
-      candidate_d.valid   = 1'b1;
-      candidate_d.node_id = frame_evt_i.header.node_id;
-      candidate_d.cycle   = frame_evt_i.header.cycle;
-      candidate_d.slot    = StaticSlotW'(frame_evt_i.header.slot_id);
+    // Take the first two senders of the first check cycle as the steady senders
+    if (tb_i.nit_start && sub_q == SU_INTEGRATION_CONSISTENCY && phase_q == '0) begin
+      steady_d.first  = first_id_now;
+      steady_d.second = second_id_now;
     end
 
     unique case (state_q)
@@ -383,13 +385,10 @@ module stg_poc
       POC_STARTUP: begin
         unique case (sub_q)
           SU_LISTEN, SU_INTEGRATION_LISTEN: begin
-            if (pair_odd) begin
-              tb_init_d.valid    = 1'b1;
-              tb_init_d.cycle    = frame_evt_i.header.cycle;
-              tb_init_d.slot     = StaticSlotW'(frame_evt_i.header.slot_id);
-              tb_init_d.ap_stamp = frame_evt_i.ap_stamp;
+            if (pair.valid) begin
+              tb_init_d          = pair;
               tb_run_d           = 1'b1;
-              candidate_d        = '0;
+              candidate_clear    = 1'b1;
               phase_d            = '0;
               sub_d              = SU_INTEGRATION_CHECK;
             end else if (sub_q == SU_LISTEN && listen_expired) begin
@@ -555,10 +554,10 @@ module stg_poc
         end
         CMD_RUN: begin
           if (state_q == POC_READY) begin
-            accept_cmd  = 1'b1;
-            fail_d      = '0;
-            candidate_d = '0;
-            state_d     = POC_STARTUP;
+            accept_cmd      = 1'b1;
+            fail_d          = '0;
+            candidate_clear = 1'b1;
+            state_d         = POC_STARTUP;
             sub_d       = (cfg_i.coldstart && allowed_q) ? SU_LISTEN : SU_INTEGRATION_LISTEN;
           end
         end
@@ -599,7 +598,7 @@ module stg_poc
       tb_init_d      = '0;
     end
     if (state_d != POC_STARTUP) begin
-      candidate_d = '0;
+      candidate_clear = 1'b1;
     end
 
     // Start the passive counts on entry
@@ -624,10 +623,12 @@ module stg_poc
       timer_q         <= '0;
       listen_q        <= '0;
       noise_q         <= '0;
-      candidate_q     <= '0;
       first_q         <= '0;
       seen_q          <= 1'b0;
       second_q        <= 1'b0;
+      second_id_q     <= '0;
+      steady_q        <= '0;
+      steady_seen_q   <= '0;
       phase_q         <= '0;
       slot_startup_q  <= 1'b0;
       slot_misfit_q   <= 1'b0;
@@ -654,10 +655,12 @@ module stg_poc
       timer_q         <= timer_d;
       listen_q        <= listen_d;
       noise_q         <= noise_d;
-      candidate_q     <= candidate_d;
       first_q         <= first_d;
       seen_q          <= seen_d;
       second_q        <= second_d;
+      second_id_q     <= second_id_d;
+      steady_q        <= steady_d;
+      steady_seen_q   <= steady_seen_d;
       phase_q         <= phase_d;
       slot_startup_q  <= slot_startup_d;
       slot_misfit_q   <= slot_misfit_d;
@@ -730,6 +733,13 @@ module stg_poc
               state_q == POC_STARTUP && state_d == POC_NORMAL_ACTIVE |-> schedule_fits)
   `STG_ASSERT(ReturnAtClose,
               state_q == POC_NORMAL_PASSIVE && state_d == POC_NORMAL_ACTIVE |-> cycle_closed)
+  `STG_ASSERT(SecondDiffers, second_q |-> first_q.valid && second_id_q != first_q.node_id)
+  `STG_ASSERT(SteadyDiffer,
+              sub_q == SU_INTEGRATION_CONSISTENCY && phase_q != '0 |-> steady_q.first != steady_q.second)
+  `STG_ASSERT(PlainActiveWithSteady,
+              sub_q == SU_INTEGRATION_CONSISTENCY && state_d == POC_NORMAL_ACTIVE |->
+              steady_seen_now == 2'b11 && second_now)
+  `STG_ASSERT(IntegrateOnPair, tb_init_d.valid |-> pair.valid)
 `endif
 
 endmodule

@@ -20,6 +20,7 @@ ${STG_ROOT}/rtl/stg_media_access_dyn.sv
 ${STG_ROOT}/rtl/stg_media_access.sv
 ${STG_ROOT}/rtl/stg_poc_cfg_check.sv
 ${STG_ROOT}/rtl/stg_poc_wakeup.sv
+${STG_ROOT}/rtl/stg_poc_candidate.sv
 ${STG_ROOT}/rtl/stg_poc.sv
 ${STG_ROOT}/rtl/stg_membership.sv
 ${STG_ROOT}/rtl/stg_msg_pkg.sv
