@@ -1108,11 +1108,221 @@ module tb_poc;
           "integrated on a pair that another startup frame contradicts");
     s = g_stamp;
     inject.push_back(make_frame(-1, startup_header(56, 2, 40), s, now + 10));
-    inject.push_back(make_frame(-1, startup_header(57, 3, 40), s, now + 1500));
+    inject.push_back(make_frame(-1, startup_header(57, 3, 40),
+                                s + cfg[0].static_slot_len * ut_per_mt(cfg[0].rate), now + 1500));
     inject.push_back(make_frame(-1, startup_header(56, 2, 41), s + 7, now + 3000));
     repeat (3000 + cfg[0].static_slot_len * 80) tick();
     check(init_seen[0].valid && init_seen[0].cycle == 41 && init_seen[0].slot == 2,
           "integration on a pair with a fitting startup frame between");
+  endtask
+
+  // Frame of a candidate timing case, its action point in microticks after the kept frame's
+  typedef struct {
+    int unsigned node;
+    int unsigned slot;
+    int unsigned cycle;
+    longint      ap;
+  } timed_frame_t;
+
+  // Integration that the candidate rules of the specification give for a run of startup frames
+  // from other nodes, all within the candidate's age limit: the index of the odd frame that
+  // completes a pair, or -1
+  function automatic int expected_pair(input timed_frame_t frames[$], input stg_cfg_t c);
+    bit          kept;
+    timed_frame_t candidate;
+    longint      slot_ut;
+    longint      half;
+    longint      error;
+    bit          in_order;
+    bit          on_time;
+    slot_ut = longint'(c.static_slot_len) * longint'(ut_per_mt(c.rate));
+    half    = slot_ut / 2;
+    kept    = 1'b0;
+    foreach (frames[i]) begin
+      timed_frame_t f;
+      f = frames[i];
+      if (kept) begin
+        if (f.node == candidate.node && f.slot == candidate.slot &&
+            f.cycle == (candidate.cycle + 1) % 64) begin
+          return i;
+        end
+        in_order = (f.cycle == candidate.cycle && f.slot >= candidate.slot) ||
+            (f.cycle == (candidate.cycle + 1) % 64 && f.slot <= candidate.slot);
+        error = f.ap - candidate.ap - longint'(f.cycle - candidate.cycle) * c.cycle_len *
+            ut_per_mt(c.rate) - (longint'(f.slot) - longint'(candidate.slot)) * slot_ut;
+        on_time = f.slot >= 1 && f.slot <= c.static_slots && error >= -half && error < half;
+        if (!(in_order && on_time)) kept = 1'b0;
+      end
+      if (f.cycle % 2 == 0 && f.slot >= 1 && f.slot <= c.static_slots &&
+          (!kept || candidate.cycle != f.cycle)) begin
+        kept = 1'b1;
+        candidate = f;
+      end
+    end
+    return -1;
+  endfunction
+
+  // A kept frame of node 54 in slot 2 of cycle 30, a startup frame of node 55 in a slot of the
+  // same or the next cycle, placed off the kept schedule by an error in microticks, then the
+  // pairs of both
+  task automatic candidate_timing_case(input string name, input int unsigned slot,
+                                       input int unsigned step, input longint error,
+                                       input bit fits);
+    stg_cfg_t c;
+    timed_frame_t frames[$];
+    timed_frame_t f;
+    longint slot_ut;
+    longint cycle_ut;
+    longint gap;
+    int expected;
+    logic [StampW-1:0] base;
+    c        = cluster_cfg(1, 1'b0, 0);
+    slot_ut  = longint'(c.static_slot_len) * ut_per_mt(c.rate);
+    cycle_ut = longint'(c.cycle_len) * ut_per_mt(c.rate);
+    frames   = {};
+    f        = '{node: 54, slot: 2, cycle: 30, ap: 0};
+    frames.push_back(f);
+    f = '{node: 55, slot: slot, cycle: 30 + step,
+          ap: longint'(step) * cycle_ut + (longint'(slot) - 2) * slot_ut + error};
+    frames.push_back(f);
+    f = '{node: 54, slot: 2, cycle: 31, ap: cycle_ut};
+    frames.push_back(f);
+    if (step == 0) begin
+      f = '{node: 55, slot: slot, cycle: 31, ap: frames[1].ap + cycle_ut};
+      frames.push_back(f);
+    end
+    expected = expected_pair(frames, c);
+    $display("[%0t] case %s: slot %0d of cycle %0d, %0d uT off the kept schedule, expected %s",
+             $time, name, slot, 30 + step, error,
+             expected < 0 ? "no integration" : $sformatf("integration on frame %0d", expected));
+    check((expected == 2) == fits, $sformatf("%s: the rule model disagrees with the case", name));
+
+    // Send the frames one after another, each with its own action point stamp
+    reset_all();
+    bring_ready(0, c);
+    command_ok(0, CMD_RUN);
+    base = g_stamp;
+    gap  = longint'(c.static_slot_len - 2 * ActionPoint - 4) * 80 + 200;
+    foreach (frames[i]) begin
+      inject.push_back(make_frame(-1, startup_header(frames[i].node, frames[i].slot,
+                                                     frames[i].cycle),
+                                  base + StampW'(frames[i].ap), now + 10 + i * gap));
+    end
+    repeat (frames.size() * gap + c.static_slot_len * 80) tick();
+    if (expected < 0) begin
+      check(!init_seen[0].valid && poc[0].startup == SU_INTEGRATION_LISTEN,
+            $sformatf("%s: integrated on slot %0d of cycle %0d", name, init_seen[0].slot,
+                      init_seen[0].cycle));
+    end else begin
+      check(
+          init_seen[0].valid && init_seen[0].slot == frames[expected].slot &&
+            init_seen[0].cycle == frames[expected].cycle &&
+            init_seen[0].ap_stamp == base + StampW'(frames[expected].ap),
+          $sformatf(
+          "%s: integration %0b on slot %0d of cycle %0d, expected slot %0d of cycle %0d",
+          name,
+          init_seen[0].valid,
+          init_seen[0].slot,
+          init_seen[0].cycle,
+          frames[expected].slot,
+          frames[expected].cycle
+          ));
+    end
+  endtask
+
+  // A startup frame of another node keeps the candidate only at the slot and cycle count that
+  // the kept frame's schedule gives, within half a static slot
+  task automatic test_candidate_timing();
+    longint half;
+    longint slot_ut;
+    slot_ut = longint'(cluster_cfg(1, 1'b0, 0).static_slot_len) *
+        ut_per_mt(stg_rate_e'(rate_sel));
+    half = slot_ut / 2;
+    candidate_timing_case("in phase", 3, 0, 0, 1'b1);
+    candidate_timing_case("late within the tolerance", 3, 0, half - 1, 1'b1);
+    candidate_timing_case("late by half a slot", 3, 0, half, 1'b0);
+    candidate_timing_case("early by half a slot", 3, 0, -half, 1'b1);
+    candidate_timing_case("early beyond the tolerance", 3, 0, -half - 1, 1'b0);
+    candidate_timing_case("one slot late", 3, 0, slot_ut, 1'b0);
+    candidate_timing_case("one slot early", 3, 0, -slot_ut, 1'b0);
+    candidate_timing_case("next cycle in phase", 1, 1, 0, 1'b1);
+    candidate_timing_case("next cycle late within the tolerance", 1, 1, half - 1, 1'b1);
+    candidate_timing_case("next cycle late by half a slot", 1, 1, half, 1'b0);
+    candidate_timing_case("next cycle early by half a slot", 1, 1, -half, 1'b1);
+    candidate_timing_case("next cycle early beyond the tolerance", 1, 1, -half - 1, 1'b0);
+    candidate_timing_case("slot beyond the static segment", SlotCount + 1, 0, 0, 1'b0);
+  endtask
+
+  // Pass or fail of the check cycles of a non-coldstart node from the startup frames of each
+  // cycle, listed by slot, one sender per slot: the first failing check cycle, or -1
+  function automatic int expected_plain_fail(input int unsigned senders[3][$]);
+    int unsigned steady[2];
+    for (int k = 0; k < 3; k++) begin
+      int found;
+      if (senders[k].size() < 2) return k;
+      if (k == 0) begin
+        steady[0] = senders[0][0];
+        steady[1] = senders[0][1];
+      end else begin
+        found = 0;
+        foreach (senders[k][i]) if (senders[k][i] == steady[0] || senders[k][i] == steady[1]) found++;
+        if (found < 2) return k;
+      end
+    end
+    return -1;
+  endfunction
+
+  // A plain node integrates on the phantom cluster and then sees the given phantom slots send in
+  // each of its three check cycles
+  task automatic test_steady_senders(input int unsigned variant);
+    int unsigned senders[3][$];
+    int unsigned cyc;
+    int expected;
+    string plan;
+    case (variant)
+      0: senders = '{'{1, 2, 3}, '{1, 2}, '{1, 2}};
+      1: senders = '{'{2, 3, 4}, '{1, 2, 3}, '{2, 3}};
+      2: senders = '{'{1, 2, 3}, '{1, 3}, '{1, 2}};
+      default: senders = '{'{1, 2}, '{1, 2}, '{2, 3, 4}};
+    endcase
+    expected = expected_plain_fail(senders);
+    plan = "";
+    for (int k = 0; k < 3; k++) begin
+      plan = {plan, " {"};
+      foreach (senders[k][i]) plan = {plan, $sformatf(" %0d", senders[k][i])};
+      plan = {plan, " }"};
+    end
+    $display("[%0t] check cycle senders by slot:%s, expected %s", $time, plan,
+             expected < 0 ? "NORMAL_ACTIVE" : $sformatf("failure in check cycle %0d", expected));
+
+    reset_all();
+    for (int s = 1; s <= SlotCount; s++) phantom_send[s] = 1'b1;
+    phantom_on = 1'b1;
+    bring_ready(0, cluster_cfg(1, 1'b0, 0));
+    command_ok(0, CMD_RUN);
+    wait_sub(0, SU_INTEGRATION_CONSISTENCY, 4 * cycle_clocks(0));
+    cyc = tb[0].cycle;
+
+    // Change the senders in the NIT before each check cycle
+    for (int k = 0; k < 3; k++) begin
+      for (int s = 1; s <= SlotCount; s++) phantom_send[s] = 1'b0;
+      foreach (senders[k][i]) phantom_send[senders[k][i]] = 1'b1;
+      while (!tb[0].nit_start && poc[0].state == POC_STARTUP) tick();
+      tick();
+      if (k == expected) break;
+    end
+    repeat (4) tick();
+    if (expected < 0) begin
+      check(poc[0].state == POC_NORMAL_ACTIVE && tb[0].cycle == (cyc + 3) % 64,
+            $sformatf("%s in cycle %0d, integrated in %0d, expected NORMAL_ACTIVE in %0d",
+                      state_name(poc[0].state), tb[0].cycle, cyc, (cyc + 3) % 64));
+    end else begin
+      check(poc[0].state == POC_STARTUP && poc[0].startup == SU_INTEGRATION_LISTEN &&
+              !poc[0].tb_run && tb[0].cycle == (cyc + 1 + expected) % 64,
+            $sformatf("%s %s in cycle %0d, integrated in %0d, expected INT_LISTEN from %0d",
+                      state_name(poc[0].state), sub_name(poc[0].startup), tb[0].cycle, cyc,
+                      (cyc + 1 + expected) % 64));
+    end
   endtask
 
   // Two or three nodes from reset to NORMAL_ACTIVE
@@ -1353,6 +1563,11 @@ module tb_poc;
       "integration_fail": test_integration(1'b1);
       "integration_negative": test_integration_negative();
       "candidate_drop": test_candidate_drop();
+      "candidate_timing": test_candidate_timing();
+      "steady_third": test_steady_senders(0);
+      "steady_third_late": test_steady_senders(1);
+      "steady_swap": test_steady_senders(2);
+      "steady_swap_last": test_steady_senders(3);
       "cluster": test_cluster(1'b0, 1'b0, 1'b0);
       "cluster_collide": test_cluster(1'b1, 1'b0, 1'b0);
       "cluster_three": test_cluster(1'b0, 1'b1, 1'b0);
