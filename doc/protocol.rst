@@ -636,27 +636,69 @@ Collision resolution
 Consistency check
     In each of cycles 2 and 3 the leader, still sending startup frames, must
     receive at least one valid startup frame from another node, and its
-    schedule must fit (see `Schedule fit`_). It then enters NORMAL_ACTIVE at
+    schedule must fit (see Schedule fit below). It then enters NORMAL_ACTIVE at
     the start of the NIT of cycle 3 and sends its other frames from cycle 4.
     Otherwise it stops its schedule in the NIT of the failing cycle and
     returns to LISTEN.
 
 Integration
     In LISTEN, INTEGRATION_LISTEN and COLLISION_RES the node keeps the first
-    good startup frame from another node in a static slot of an even cycle. A
-    good startup frame from the same sender, in the same slot, with the next
-    cycle count completes a pair, and the node integrates on it as in
-    `Macrotick generation`_, using the odd frame's slot ID, cycle count and
-    sender action point. It stays in INTEGRATION_CHECK, sending nothing, until
-    the NIT of that cycle. A kept frame is dropped when its pair has not come
-    within cycle_len + static_slot_len nominal macroticks, so that the frame
-    of a leader lost in cycle 0 does not block the pair of the next leader,
-    whose cycles also start at 0. A kept frame of slot s and cycle count c is
-    also dropped by a good startup frame from another node (on either channel,
-    fitting the local schedule or not) that is not its pair and lies neither
-    in cycle c at slot s or later nor in cycle c + 1 at slot s or earlier. An
+    good startup frame from another node in a static slot (slot ID 1 to N) of
+    an even cycle. A good startup frame from the same sender, in the same
+    slot, with the next cycle count completes a pair, and the node integrates
+    on it as in `Macrotick generation`_, using the odd frame's slot ID, cycle
+    count and sender action point. It stays in INTEGRATION_CHECK, sending
+    nothing, until the NIT of that cycle. A kept frame is dropped when its
+    pair has not come within cycle_len + static_slot_len nominal macroticks,
+    so that the frame of a leader lost in cycle 0 does not block the pair of
+    the next leader, whose cycles also start at 0.
+
+Candidate drop
+    A kept frame of slot s and cycle count c is also dropped by a good startup
+    frame from another node (on either channel, fitting the local schedule or
+    not) that is not its pair and that does not lie on the kept frame's
+    schedule. A frame of slot s' and cycle count c' lies on that schedule when
+    all of these hold:
+
+    * c' is c and s' is s or later, or c' is c + 1 and s' is s or earlier,
+    * s' is a static slot (1 to N),
+    * its timing error e, defined below, lies in -h <= e < h, with the
+      tolerance h = static_slot_len x ut_per_mt / 2 microticks.
+
+    The kept frame defines a schedule at the nominal rate. Its slot s begins
+    D macroticks before its sender action point, slots follow every
+    static_slot_len macroticks, and cycle c + 1 begins cycle_len macroticks
+    after the start of cycle c. Both frames are placed by their sender action
+    points (frame_ap in `Time stamp`_), the same point that integration uses.
+    With A the action point of the kept frame and B that of the other frame,
+
+        e = B - A - ((c' - c) x cycle_len + (s' - s) x static_slot_len) x ut_per_mt
+
+    in microticks, with c' - c taken as 0 or 1. The other frame thus counts
+    as sent in slot s' of cycle c' when its action point lies within half a
+    static slot of the action point of that slot in the kept schedule. An
     even startup frame that arrives after the drop, or is the one that caused
     it, is kept in its place.
+
+    The action point is used because every sender places it at the same
+    offset in its slot, whatever its TSS length, channel or payload length,
+    and the delay compensation removes the line delays. The frame end would
+    vary with the length of the frame. Half a slot is the widest tolerance
+    that still gives every moment exactly one slot of the kept schedule. A
+    good frame misses the kept schedule by the precision, the offset
+    correction of at most one NIT, and the drift of the receiving node, which
+    is not synchronized yet, against the cluster over at most one cycle. With
+    1 ms cycles and oscillators within 1,500 ppm the drift is 3 us, while half
+    a slot is at least D plus half the shortest static frame. A frame out of
+    phase by one whole slot misses it by 2h, twice the tolerance. You must
+    keep the sum of the precision, the offset correction limit and the drift
+    over one cycle (3,000 ppm of cycle_len for oscillators within 1,500 ppm)
+    below half a static slot. The configuration check does not test this.
+
+    The node judges each frame two clk_i cycles after its frame event, in the
+    order of the frame events, so a drop, the keeping of the frame that caused
+    it and a pair take effect in the order of the frames. The listen timeout
+    does not end while a frame is being judged.
 
 Joining
     A coldstart node with coldstart allowed enters JOIN from INTEGRATION_CHECK.
@@ -669,9 +711,21 @@ Joining
 Non-coldstart integration
     Any other node enters INTEGRATION_CONSISTENCY from INTEGRATION_CHECK. In
     each of the next three cycles it must receive valid startup frames from at
-    least two different nodes, and its schedule must fit. It then enters
-    NORMAL_ACTIVE at the start of the NIT of the third cycle. Otherwise it
-    stops its schedule and returns to INTEGRATION_LISTEN.
+    least two different nodes, and its schedule must fit. The first two
+    different senders of such frames in the first of these cycles are its
+    steady senders, and in the second and third cycles it must receive valid
+    startup frames from both of them. It then enters NORMAL_ACTIVE at the
+    start of the NIT of the third cycle. Otherwise it stops its schedule in
+    the NIT of the failing cycle and returns to INTEGRATION_LISTEN.
+
+    The steady senders are the first two in the order of the frame events, as
+    for the votes in `Resolution`_: the frame of the earlier slot, in one slot
+    the one whose frame end is decoded first, and channel A when both end on
+    the same clock. Senders after the first two in the first cycle are not
+    recorded. A node whose first cycle shows three senders and whose later
+    cycles show the first two passes, and one whose later cycles show the
+    first and the third but not the second fails, even though it still sees
+    two senders.
 
 Schedule fit
     In CONSISTENCY_CHECK, JOIN and INTEGRATION_CONSISTENCY the node counts,
@@ -692,11 +746,11 @@ frames are sent by a sync node in NORMAL_ACTIVE and whenever it sends startup
 frames. A startup frame always carries the sync flag, so configure every
 coldstart node as a sync node too.
 
-The candidate drop, the schedule fit and the third check cycle of other
-nodes are there for a faulty coldstart node. The model check (see
-*Stanger-TTCC verification*, section Model checking) found the cases in
-which one such node split the cluster without them. In the first, the faulty node aborts the leader and
-then gives it an even and odd pair of startup frames with shifted cycle
+The candidate drop, the schedule fit, the third check cycle and the steady
+senders of other nodes are there for a faulty coldstart node. The model check
+(see *Stanger-TTCC verification*, section Model checking) found the cases in
+which one such node split the cluster without them. In the first, the faulty
+node aborts the leader and then gives it an even and odd pair of startup frames with shifted cycle
 counts. The leader integrates on them and passes JOIN on the faulty node's
 frames alone, one cycle count behind the nodes that had integrated on it.
 With the schedule fit, the startup frames of those nodes arrive in the
@@ -717,16 +771,18 @@ still lets a leader that the faulty node aborted integrate on the faulty
 node's pair and send one startup frame in JOIN, one cycle count behind the
 nodes already in NORMAL_ACTIVE, before the fit fails it. The candidate drop
 removes that case, because the startup frames of the running cluster arrive
-between the faulty node's two frames and contradict them. It compares slot
-IDs and cycle counts only, not the times of the frames.
+between the faulty node's two frames and contradict them.
 
-These rules still do not tolerate every faulty coldstart node. A faulty node
-whose schedule runs out of phase with the leader's by whole slots, with the
-same cycle counts, passes the candidate drop, and a faulty node can give a
-non-coldstart node its second sender in each of its three check cycles with
-a different good coldstart node each time, while each of these fails its
-own check. Both cases, and a case of clique avoidance in the first cycles
-after startup, are findings 6 to 8 of the model check.
+Slot IDs and cycle counts alone do not contradict a faulty node whose
+schedule runs out of phase with the leader's by whole slots with the same
+cycle counts, so the candidate drop also compares the times of the frames.
+A faulty node can also give a non-coldstart node its second sender in each
+of its three check cycles with a different good coldstart node each time,
+while each of these fails its own check. The steady senders remove this
+case, because the faulty node can then be only one of the two senders that
+all three cycles must show. These two cases are findings 6 and 7 of the model
+check. A case of clique avoidance in the first cycles after startup, finding
+8, is not removed by these rules.
 
 Error handling
 --------------

@@ -363,6 +363,19 @@ integration          A plain node integrates on a pair and checks two senders pe
                      three cycles
 integration_fail     The plain node fails its check when the second sender stops
 integration_negative Pairs that must not integrate
+candidate_drop       A startup frame outside the cycle counts of a kept frame and its pair
+                     drops it, and one in phase between them keeps it
+candidate_timing     A startup frame in the same or the next cycle at the tolerance limits
+                     of the kept schedule, one slot out of phase and beyond the static
+                     segment, against a model of the candidate rules
+candidate_timing_2m5 The timing cases at 2.5 Mbit/s
+steady_third         A third sender in the first plain check cycle, later cycles with the
+                     first two pass
+steady_third_late    The first two senders of the first cycle come after an empty slot 1,
+                     and a new sender in slot 1 later does not replace them
+steady_swap          The second steady sender replaced by the third fails the second check
+                     cycle
+steady_swap_last     A steady sender missing in the third check cycle fails it
 cluster              Two nodes from reset to NORMAL_ACTIVE
 cluster_collide      Two colliding coldstart nodes
 cluster_three        Two coldstart nodes and a plain node
