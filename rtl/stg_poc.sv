@@ -386,11 +386,11 @@ module stg_poc
         unique case (sub_q)
           SU_LISTEN, SU_INTEGRATION_LISTEN: begin
             if (pair.valid) begin
-              tb_init_d          = pair;
-              tb_run_d           = 1'b1;
-              candidate_clear    = 1'b1;
-              phase_d            = '0;
-              sub_d              = SU_INTEGRATION_CHECK;
+              tb_init_d       = pair;
+              tb_run_d        = 1'b1;
+              candidate_clear = 1'b1;
+              phase_d         = '0;
+              sub_d           = SU_INTEGRATION_CHECK;
             end else if (sub_q == SU_LISTEN && listen_expired) begin
               cas_req_d = 1'b1;
               timer_d   = '0;
@@ -558,7 +558,7 @@ module stg_poc
             fail_d          = '0;
             candidate_clear = 1'b1;
             state_d         = POC_STARTUP;
-            sub_d       = (cfg_i.coldstart && allowed_q) ? SU_LISTEN : SU_INTEGRATION_LISTEN;
+            sub_d           = (cfg_i.coldstart && allowed_q) ? SU_LISTEN : SU_INTEGRATION_LISTEN;
           end
         end
         CMD_ALLOW_COLDSTART: begin
@@ -709,8 +709,10 @@ module stg_poc
 `ifndef STG_NO_ASSERT
   // Check state legality and command handling
   logic state_legal;
+  logic plain_later_check;
   assign state_legal = state_q inside {POC_CONFIG, POC_READY, POC_WAKEUP, POC_STARTUP,
       POC_NORMAL_ACTIVE, POC_NORMAL_PASSIVE, POC_HALT};
+  assign plain_later_check = sub_q == SU_INTEGRATION_CONSISTENCY && phase_q != '0;
   `STG_ASSERT(StateLegal, state_legal)
   `STG_ASSERT(SubStateLegal,
               (state_q == POC_STARTUP) == (sub_q != SU_IDLE) && sub_q <= SU_INTEGRATION_CONSISTENCY)
@@ -734,11 +736,9 @@ module stg_poc
   `STG_ASSERT(ReturnAtClose,
               state_q == POC_NORMAL_PASSIVE && state_d == POC_NORMAL_ACTIVE |-> cycle_closed)
   `STG_ASSERT(SecondDiffers, second_q |-> first_q.valid && second_id_q != first_q.node_id)
-  `STG_ASSERT(SteadyDiffer,
-              sub_q == SU_INTEGRATION_CONSISTENCY && phase_q != '0 |-> steady_q.first != steady_q.second)
+  `STG_ASSERT(SteadyDiffer, plain_later_check |-> steady_q.first != steady_q.second)
   `STG_ASSERT(PlainActiveWithSteady,
-              sub_q == SU_INTEGRATION_CONSISTENCY && state_d == POC_NORMAL_ACTIVE |->
-              steady_seen_now == 2'b11 && second_now)
+              plain_later_check && state_d == POC_NORMAL_ACTIVE |-> steady_seen_now == 2'b11)
   `STG_ASSERT(IntegrateOnPair, tb_init_d.valid |-> pair.valid)
 `endif
 

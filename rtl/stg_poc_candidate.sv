@@ -22,51 +22,53 @@ module stg_poc_candidate
   localparam int unsigned SlotMtW = StaticSlotW + SlotLenW;
   localparam int unsigned SlotUtW = SlotLenW + 7;
   localparam int unsigned CycleUtW = MtCycleW + 7;
-  localparam int unsigned SpanLimit = 1 << (StampW - 2);
+  localparam logic signed [StampW-1:0] ErrorLimit = StampW'(1 << (StampW - 2));
 
   // Startup frame of another node on its way through the timing stages
   typedef struct packed {
-    logic                   valid;
-    logic [NodeW-1:0]       node_id;
-    logic [SlotW-1:0]       slot_id;
-    logic [CycleW-1:0]      cycle;
-    logic [StampW-1:0]      ap_stamp;
-    logic                   in_static;
+    logic              valid;
+    logic [NodeW-1:0]  node_id;
+    logic [SlotW-1:0]  slot_id;
+    logic [CycleW-1:0] cycle;
+    logic [StampW-1:0] ap_stamp;
+    logic              in_static;
   } event_t;
 
-  // Even-cycle startup frame waiting for its odd partner
+  // Even-cycle startup frame waiting for its odd partner, with the start of its tolerance window
+  // in its own cycle and in the next
   typedef struct packed {
     logic                   valid;
     logic [NodeW-1:0]       node_id;
     logic [CycleW-1:0]      cycle;
     logic [StaticSlotW-1:0] slot;
-    logic [StampW-1:0]      origin;
+    logic [StampW-1:0]      window_same;
+    logic [StampW-1:0]      window_next;
   } candidate_t;
 
-  event_t                     offset_evt_q;
-  logic       [  SlotMtW-1:0] offset_mt_q;
-  event_t                     origin_evt_q;
-  logic       [   StampW-1:0] origin_q;
-  logic       [  SlotUtW-1:0] slot_ut_q;
-  logic       [  SlotUtW-1:0] half_slot_ut_q;
-  logic       [ CycleUtW-1:0] cycle_ut_q;
-  logic       [          2:0] rate_shift;
-  logic       [  SlotMtW+2:0] offset_mt_x5;
-  logic       [  SlotUtW-1:0] slot_x5;
-  logic       [ CycleUtW-1:0] cycle_x5;
+  event_t                    offset_evt_q;
+  logic       [ SlotMtW-1:0] offset_mt_q;
+  event_t                    origin_evt_q;
+  logic       [  StampW-1:0] origin_q;
+  logic       [ SlotUtW-1:0] slot_ut_q;
+  logic       [ SlotUtW-1:0] half_slot_ut_q;
+  logic       [CycleUtW-1:0] cycle_ut_q;
+  logic       [         2:0] rate_shift;
+  logic       [ SlotMtW+2:0] offset_mt_x5;
+  logic       [ SlotUtW-1:0] slot_x5;
+  logic       [CycleUtW-1:0] cycle_x5;
 
-  candidate_t                 candidate_q;
-  candidate_t                 candidate_d;
-  logic       [   MtCycleW:0] candidate_age_q;
-  logic                       candidate_stale;
-  logic                       next_cycle;
-  logic                       in_order;
-  logic       [   StampW-1:0] origin_span;
-  logic       [   StampW-1:0] phase_error;
-  logic                       on_time;
-  logic                       is_pair;
-  logic                       is_even;
-  logic                       drop;
+  candidate_t                candidate_q;
+  candidate_t                candidate_d;
+  logic       [  MtCycleW:0] candidate_age_q;
+  logic                      candidate_stale;
+  logic                      next_cycle;
+  logic                      in_order;
+  logic       [  StampW-1:0] phase_error;
+  logic                      on_time;
+  logic                      is_pair;
+  logic                      is_even;
+  logic                      drop;
+  logic                      replace;
 
   // Scale macroticks to microticks as 5 x 2^k, for 80, 40 and 20 microticks per macrotick
   always_comb begin
@@ -125,15 +127,13 @@ module stg_poc_candidate
   end
 
   // Judge the frame against the slot and cycle count that the kept frame's schedule gives
-  // The span is taken modulo the stamp width. It stays far inside half that range, because a
+  // The error is taken modulo the stamp width. It stays far inside half that range, because a
   // candidate lasts at most a cycle and a slot.
   assign next_cycle = origin_evt_q.cycle == candidate_q.cycle + CycleW'(1);
   assign in_order = (origin_evt_q.cycle == candidate_q.cycle &&
       origin_evt_q.slot_id >= SlotW'(candidate_q.slot)) ||
       (next_cycle && origin_evt_q.slot_id <= SlotW'(candidate_q.slot));
-  assign origin_span = origin_q - candidate_q.origin;
-  assign phase_error = origin_span - (next_cycle ? StampW'(cycle_ut_q) : '0) +
-      StampW'(half_slot_ut_q);
+  assign phase_error = origin_q - (next_cycle ? candidate_q.window_next : candidate_q.window_same);
   assign on_time = origin_evt_q.in_static && phase_error < StampW'(slot_ut_q);
 
   assign is_pair = candidate_q.valid && origin_evt_q.node_id == candidate_q.node_id &&
@@ -157,19 +157,21 @@ module stg_poc_candidate
   end
 
   // Drop a stale or contradicted candidate, and keep the first even frame of its cycle count
+  assign replace = !candidate_q.valid || candidate_stale || drop ||
+      candidate_q.cycle != origin_evt_q.cycle;
+
   always_comb begin
     candidate_d = candidate_q;
     if (candidate_stale || drop) begin
       candidate_d = '0;
     end
-    if (keep_i && is_even &&
-        (!candidate_q.valid || candidate_stale || drop || candidate_q.cycle != origin_evt_q.cycle))
-        begin
-      candidate_d.valid   = 1'b1;
-      candidate_d.node_id = origin_evt_q.node_id;
-      candidate_d.cycle   = origin_evt_q.cycle;
-      candidate_d.slot    = StaticSlotW'(origin_evt_q.slot_id);
-      candidate_d.origin  = origin_q;
+    if (keep_i && is_even && replace) begin
+      candidate_d.valid       = 1'b1;
+      candidate_d.node_id     = origin_evt_q.node_id;
+      candidate_d.cycle       = origin_evt_q.cycle;
+      candidate_d.slot        = StaticSlotW'(origin_evt_q.slot_id);
+      candidate_d.window_same = origin_q - StampW'(half_slot_ut_q);
+      candidate_d.window_next = origin_q + StampW'(cycle_ut_q) - StampW'(half_slot_ut_q);
     end
     if (clear_i) begin
       candidate_d = '0;
@@ -198,15 +200,16 @@ module stg_poc_candidate
 `ifndef STG_NO_ASSERT
   // Check the candidate and the timing stages
   logic judged;
+  logic candidate_static;
+  logic signed [StampW-1:0] error_signed;
   assign judged = origin_evt_q.valid && candidate_q.valid && !candidate_stale;
-  `STG_ASSERT(CandidateEvenStatic,
-              candidate_q.valid |-> !candidate_q.cycle[0] && candidate_q.slot != '0 &&
-              candidate_q.slot <= cfg_i.static_slots)
+  assign candidate_static = candidate_q.slot != '0 && candidate_q.slot <= cfg_i.static_slots;
+  assign error_signed = phase_error;
+  `STG_ASSERT(CandidateEvenStatic, candidate_q.valid |-> !candidate_q.cycle[0] && candidate_static)
   `STG_ASSERT(HalfSlotExact, slot_ut_q == {half_slot_ut_q[SlotUtW-2:0], 1'b0})
-  `STG_ASSERT(SpanInRange,
-              judged && origin_evt_q.in_static |->
-              $signed(origin_span) > -$signed(StampW'(SpanLimit)) &&
-              $signed(origin_span) < $signed(StampW'(SpanLimit)))
+  `STG_ASSERT(
+      ErrorInRange,
+      judged && origin_evt_q.in_static |-> error_signed > -ErrorLimit && error_signed < ErrorLimit)
   `STG_ASSERT(PairNeverDropped, !(pair_o.valid && drop))
   `STG_ASSERT(PairOfCandidate, pair_o.valid |-> candidate_q.valid)
 `endif
