@@ -144,14 +144,29 @@ Open issues in what is built:
   three more counterexamples: a faulty coldstart node out of phase by whole
   slots with the right cycle counts (finding 6), a plain node that gets its
   second sender from a different good coldstart node in each check cycle
-  (finding 7, with a timed candidate drop that the RTL does not have), and a
-  clique-avoidance case right after startup (finding 8, not traced).
+  (finding 7), and a clique-avoidance case right after startup (finding 8,
+  not traced). The specification and the RTL now have the timed candidate
+  drop and the steady senders for findings 6 and 7, which the committed model
+  does not have switched on.
+- The timed candidate drop needs the precision, the offset correction limit
+  and the drift of one cycle to stay below half a static slot, which the
+  configuration check does not test. With 16 ms cycles and oscillators within
+  1,500 ppm the drift alone is 48 us, so with static slots shorter than about
+  100 MT a joining node can drop the frames of a good leader and never
+  integrate.
+- While a faulty coldstart node sends a startup frame with a wrong cycle count
+  in every cycle, the candidate drop keeps every other node from integrating.
+  The model check limits the faulty node to five frames and does not show it.
 - A cluster of three nodes in which one node falls silent goes passive and
   then halts. With a quorum of two and no self-votes, each of the two
   remaining nodes has one vote, so neither stays in M. The shadow takeover
   test therefore runs four nodes.
 - forged_startup checks that one cluster forms. The aborted leader is not yet
-  back in normal operation when the test ends.
+  back in normal operation when the test ends, which the specification
+  requires: each forged frame drops its integration candidate, and after the
+  last one it needs two cycles to see a pair and two cycles of JOIN, so it
+  reaches NORMAL_ACTIVE in the NIT of the fifth cycle after the last forged
+  frame, about 0.35 ms after the test ends.
 - The guardian unit test sr1_walk_no_sync is marked known, as a limit of the
   specification (*Stanger-TTCC protocol*, Bus guardian, Limits). With no
   sync frame on the bus only the prediction is checked, so a faulty engine can
