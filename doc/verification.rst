@@ -803,20 +803,21 @@ finding6_phase        Model finding 6 replayed. The testbench plays the faulty c
                       of slot 1. Only the leader (node 2) and the plain node hear it in
                       cycles 2 and 3, in phase. Only node 1, run in cycle 1, hears it one
                       slot early with the leader's cycle counts 2 to 5. Every good node must
-                      be in NORMAL_ACTIVE within 9 cycles of the last faulty frame. Fails,
-                      because node 1 integrates one slot early and runs a second cluster
+                      be in NORMAL_ACTIVE within 9 cycles of the last faulty frame. Without
+                      the timed candidate drop node 1 integrates one slot early and runs a
+                      second cluster
 finding7_senders      Model finding 7 replayed. The testbench plays the faulty coldstart node
                       of slot 3, sends a CAS, leads cycles 0 to 4 and hides its frame of cycle
                       3 from node 1. Nodes 1 and 0 fail JOIN in turn, while the plain node
                       counts the faulty node and one of them in each of its check cycles.
                       Every good node must be in NORMAL_ACTIVE within 9.2 cycles of the last
-                      faulty frame. Fails, because the plain node is active alone
+                      faulty frame. Without the steady senders the plain node is active alone
 finding8_passive      Model finding 8 replayed. The testbench plays the faulty plain node and
                       sends one frame in cycle 5 that only the formed pair (nodes 1 and 2)
-                      receives. M(6) holds the faulty node alone, the pair goes passive at the
-                      end of cycle 7, and node 0 fails JOIN and coldstarts alone. With a
-                      recovery of 3, every good node must be in NORMAL_ACTIVE within 8.1
-                      cycles of the start of cycle 12
+                      receives. M(6) holds the faulty node alone at both. Neither may go
+                      passive, because each hears the other, which voted in cycle 6, and node
+                      0 must be in NORMAL_ACTIVE after joining in cycles 8 and 9 (checked
+                      from 10.5 cycles on)
 wakeup_sleeping       One node wakes channel A while the others wait in READY: two WUS on A,
                       none on B, outcome sent, the pattern flagged at every other node and not
                       at the sender

@@ -451,16 +451,13 @@ endtask
 // plain node 3 of slot 4. Node 1 leads and node 2 joins. In cycle 5, the first in which their
 // frames carry vectors, the faulty node sends a plain frame that only nodes 1 and 2 receive.
 // Both vote for it in cycle 6, so M(6) holds node 3 alone (two nodes never vouch for each
-// other), and the clique test of cycle 7 finds each of them in a minority of 1 against 1.
-// Node 0 is run in cycle 5 after slot 4, integrates on the pair's frames of cycles 6 and 7,
-// and joins in cycle 8, in which the pair sends nothing, so it fails and coldstarts alone.
+// other). At the cycle end of cycle 7 each of them hears the other, which voted in cycle 6, so
+// it counts accepted 2 against rejected 1 and stays in NORMAL_ACTIVE. Without the voters of the
+// previous cycle in the clique test both would go passive there.
 //
-// Node 0's frame in cycle 8 restarts the passive recovery count, so with a recovery of 3 the
-// pair returns to startup at the cycle end of cycle 11. Every good node must then be in
-// NORMAL_ACTIVE within 8.1 cycles of the start of cycle 12: 3 for node 0's coldstart under way
-// to end (a leader without a partner fails at the NIT of its cycle 2), a listen timeout of 1.1
-// cycles, and the next leader's cycles 0 to 3 up to the NIT in which it and its joiners enter
-// NORMAL_ACTIVE.
+// Node 0 is run in cycle 5 after slot 4, integrates on the pair's frames of cycles 6 and 7,
+// joins in cycles 8 and 9 and must be in NORMAL_ACTIVE from the NIT of cycle 9. The bound is
+// taken half a cycle after the end of cycle 9, because the check samples once per cycle.
 task automatic test_finding8_passive();
   localparam int Forged = 3;
   localparam int Late = 0;
@@ -483,11 +480,7 @@ task automatic test_finding8_passive();
   replay_cycle0(Leader, cycle0);
   slot_ns = real'(node_cfg[0].slot_len) * 1000.0;
   ap_ns = real'(node_cfg[0].action_point) * 1000.0;
-  start_replay_checks(cycle0 + (12.0 + 8.1) * real'(cycle_ns(0)));
-
-  // Leave the driver check off. The pair returns to startup at one cycle end, so both of its
-  // nodes send their CAS together, which collision resolution expects.
-  check_drivers = 1'b0;
+  start_replay_checks(cycle0 + 10.5 * real'(cycle_ns(0)));
 
   // One plain frame of the faulty node in cycle 5, then node 0 runs
   replay_frame(Forged, 1'b0, 4, 5, cycle0 + 5.0 * real'(cycle_ns(0)) + 3.0 * slot_ns + ap_ns,
@@ -499,7 +492,7 @@ task automatic test_finding8_passive();
   #(replay_bound_ns + 3.0 * real'(cycle_ns(0)) - $realtime);
   end_replay_checks("finding8_passive", cycle0);
 
-  // Check that the pair held the faulty node alone in M and then went passive
+  // Check that the pair held the faulty node alone in M and never went passive
   for (int n = 1; n <= 2; n++) begin
     int alone;
     alone = -1;
@@ -514,7 +507,7 @@ task automatic test_finding8_passive();
     $display("finding8_passive: node %0d entered NORMAL_PASSIVE %0d times", n, passive_entries[n]);
     if (alone < 0 && !members_unreadable)
       error($sformatf("node %0d never held the faulty node alone in M", n));
-    if (passive_entries[n] == 0)
-      error($sformatf("node %0d never went passive, so the replay did not reach the case", n));
+    if (passive_entries[n] != 0)
+      error($sformatf("node %0d went passive after the faulty node fell silent", n));
   end
 endtask
