@@ -365,6 +365,7 @@ module tb_top #(
   `include "tb_top_cluster.svh"
   `include "tb_top_targets.svh"
   `include "tb_top_membership.svh"
+  `include "tb_top_poc.svh"
   `include "tb_top_timers.svh"
   `include "tb_top_guardian.svh"
 
@@ -424,6 +425,12 @@ module tb_top #(
       "wakeup_sleeping": test_wakeup_sleeping();
       "wakeup_traffic": test_wakeup_traffic();
       "wakeup_collision": test_wakeup_collision();
+      "three_node_crash": test_three_node_crash();
+      "membership_every_cycle": test_membership_every_cycle();
+      "passive_return": test_passive_return();
+      "recovery_noise": test_recovery_noise();
+      "wakeup_channel_b": test_wakeup_channel_b();
+      "cfg_recovery": test_cfg_recovery();
       "timer_abs": test_timer_abs();
       "timer_rel": test_timer_rel();
       "reset_regs": test_reset_regs();
