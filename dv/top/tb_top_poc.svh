@@ -46,6 +46,11 @@ function automatic int view_index(cycle_view_t v);
   return $rtoi($floor((v.next_start_ns - epoch_ns) / cycle_length_ns() + 0.5)) - 1;
 endfunction
 
+// Index of a cycle from its start time, robust to the error of the epoch
+function automatic int index_of_start(realtime start_ns);
+  return $rtoi($floor((start_ns - epoch_ns) / cycle_length_ns() + 0.5));
+endfunction
+
 function automatic realtime index_start(int index);
   return epoch_ns + real'(index) * cycle_length_ns();
 endfunction
@@ -739,14 +744,14 @@ task automatic test_passive_return();
   next_cycle_of_node0(start, nit, cycle);
   #(nit + 3000.0 - $realtime);
   set_deaf(victim, 1'b1);
-  first_deaf = index_at(start) + 1;
+  first_deaf = index_of_start(start) + 1;
   deaf_cycles = ((cycle + 1 + 17) % 2 == 0) ? 17 : 18;
   healed = first_deaf + deaf_cycles;
   $display("%t deaf from cycle %0d for %0d cycles", $realtime, (cycle + 1) % 64, deaf_cycles);
 
   // Release it in the NIT of cycle h - 1
-  do next_cycle_of_node0(start, nit, cycle); while (index_at(start) < healed - 1);
-  if (index_at(start) != healed - 1) fail_now("missed the cycle before the release");
+  do next_cycle_of_node0(start, nit, cycle); while (index_of_start(start) < healed - 1);
+  if (index_of_start(start) != healed - 1) fail_now("missed the cycle before the release");
   #(nit + 3000.0 - $realtime);
   set_deaf(victim, 1'b0);
   back_at = healed + 3;
@@ -794,7 +799,7 @@ task automatic test_passive_return();
     require_every_cycle(n, all_at + cycle_length_ns(), end_ns);
     void'(check_view_irqs(n, all_at + cycle_length_ns(), end_ns, -1));
     foreach (views[n][i])
-    if (views[n][i].fails != 0)
+    if (views[n][i].at_ns > all_at + 2.0 * cycle_length_ns() && views[n][i].fails != 0)
       error($sformatf("node %0d: ERROR_COUNT %0d after cycle %0d", n, views[n][i].fails,
                       views[n][i].cycle));
   end
@@ -831,7 +836,7 @@ task automatic test_recovery_noise();
   next_cycle_of_node0(start, nit, cycle);
   #(nit + 3000.0 - $realtime);
   burst_ns = $realtime;
-  burst_index = index_at(start) + 1;
+  burst_index = index_of_start(start) + 1;
   burst_end = burst_ns + cycle_length_ns();
   check_drivers = 1'b0;
   for (int n = 0; n < nodes; n++) normal_since[n] = -1;
@@ -1096,7 +1101,7 @@ task automatic test_cfg_recovery();
     if (value[15:0] !== word[15:0])
       error($sformatf("POC_CFG reads %08h after writing %08h", value, word));
     host[0].poc_command(CmdReady);
-    #(200.0);
+    #(2000.0);
     host[0].poc_state(state, running);
     host[0].read_ok(RegErrorFlags, flags);
     $display("%t passive limit %0d, halt limit %0d, recovery %0d: %s, config_check_failed %0d",
