@@ -771,7 +771,60 @@ wakeup_traffic        WAKEUP into a running cluster: outcome aborted by traffic,
                       wire, no node of the cluster passive
 wakeup_collision      A second node starts its wakeup in the first node's high phase. The first
                       reports a collision and leaves out its second WUS, the second reports sent
+membership_each_cycle Five nodes with node IDs 5, 40, 63, 31 and 32, so that M fills both
+                      registers. M of every active node is compared in every cycle with the
+                      other nodes, with M resolved from the wire and with the model. The
+                      membership interrupt must be set exactly in the cycles in which M
+                      changed, the minority interrupt never. Nodes 31 and 32 crash in slot 1,
+                      so both halves of M change at one cycle end. Node 0 reads MEMBERSHIP_LO
+                      before that cycle end and MEMBERSHIP_HI after it, placed by the
+                      membership interrupt, and must get the old vector whole. M holds both
+                      nodes in the crash cycle and neither in the next. After its restart, a
+                      node is in M of the second cycle after the one in whose NIT it became
+                      active, and not in M of the first
+passive_return        Both receivers of the plain node held idle for 17 or 18 cycles and
+                      released in the NIT before an even cycle h, with an active_return of 2.
+                      The node goes passive with the minority interrupt at the end of its first
+                      deaf cycle, ERROR_COUNT counts each deaf cycle up to 15 and reads 0 from
+                      h on, it sends nothing while passive, and it is in NORMAL_ACTIVE from the
+                      cycle end of h + 3. The others stay active with the same M in every cycle
+recovery_noise        Noise on both channels for one whole cycle, with a recovery of 2. Every
+                      node goes passive at that cycle end with the minority interrupt and an
+                      empty M, restarts at the cycle end of the second or third cycle after it,
+                      reads M as 0 while its schedule is stopped, and the cluster is back in
+                      NORMAL_ACTIVE within the 10 ms restart budget of the requirements, with
+                      one M that the wire confirms and ERROR_COUNT 0
+wakeup_channel_b      Node 1 wakes channel B. After each of the two WUS every other node shows
+                      wus_rx_b and the wakeup_rx interrupt, cleared in between, and nothing on
+                      A. The sender flags nothing of its own pattern and reports sent with the
+                      wakeup_done interrupt, and every node stays in READY
+three_node_crash      Three coldstart nodes, one crashed just after its slot. For 12 cycles the
+                      other two must stay in NORMAL_ACTIVE, agree on M in every cycle with each
+                      other and with the wire, drop the crashed node from M by the second cycle
+                      after the crash, and send valid frames on both channels in every cycle
 ===================== =========================================================================
+
+The tests membership_each_cycle, passive_return, recovery_noise and
+three_node_crash read POC_STATUS every 2 us, and once early in the static
+segment of every cycle they read MEMBERSHIP_LO, MEMBERSHIP_HI, IRQ_STATUS,
+ERROR_COUNT and POC_STATUS, then clear the membership and minority interrupt
+bits. A cycle without such a read is an error. M from the wire is resolved by
+the rules of *Stanger-TTCC protocol*, section Membership and clique avoidance,
+from the first valid frame with the membership flag of each sender in that
+cycle on either channel. It is compared only for nodes whose receivers were
+not held idle in that cycle.
+
+three_node_crash checks the fault-tolerance requirement that a cluster of
+three survives one crash. With the membership rules as they are specified
+now, each survivor has one vote and neither stays in M, so both go passive
+two cycles after the crash and the test fails.
+
+cfg_recovery, in the top-level list, checks rule 13 of the configuration
+check (see *Stanger-TTCC protocol*, section Configuration check) with eleven
+settings of passive_limit, halt_limit and recovery, at the limit and one step
+past it, and with a recovery or a halt limit of 0. POC_CFG must read back as
+written, and a refused READY must leave the node in CONFIG with
+ERROR_FLAGS[1] set.
 
 The M checks need MEMBERSHIP_LO and MEMBERSHIP_HI, and the wakeup outcomes
 and flags need WAKEUP_STATUS. Where these registers answer SLVERR, the tests

@@ -426,7 +426,7 @@ module tb_top #(
       "wakeup_traffic": test_wakeup_traffic();
       "wakeup_collision": test_wakeup_collision();
       "three_node_crash": test_three_node_crash();
-      "membership_every_cycle": test_membership_every_cycle();
+      "membership_each_cycle": test_membership_each_cycle();
       "passive_return": test_passive_return();
       "recovery_noise": test_recovery_noise();
       "wakeup_channel_b": test_wakeup_channel_b();

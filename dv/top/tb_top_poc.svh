@@ -546,7 +546,7 @@ endtask
 // of M change on one cycle end, and the host reads MEMBERSHIP_LO before that cycle end and
 // MEMBERSHIP_HI after it. The two nodes then restart and join M again in the cycle that the
 // rules give.
-task automatic test_membership_every_cycle();
+task automatic test_membership_each_cycle();
   int ids[5] = '{5, 40, 63, 31, 32};
   realtime all_at;
   realtime crash_ns;
@@ -568,7 +568,7 @@ task automatic test_membership_every_cycle();
   int wired;
   int modelled;
   int high_views;
-  if (nodes != 5) fail_now("membership_every_cycle needs +nodes=5");
+  if (nodes != 5) fail_now("membership_each_cycle needs +nodes=5");
   poc_setup("cccpp");
   for (int n = 0; n < nodes; n++) begin
     node_cfg[n].node_id = ids[n];
@@ -708,7 +708,7 @@ task automatic test_membership_every_cycle();
   wired = check_views_wire(all_at, end_ns);
   modelled = check_views_model(all_at + 3.0 * cycle_length_ns(), end_ns);
   $display(
-      "membership_every_cycle: %0d pairs of M compared, %0d against the wire, %0d against the model, %0d views with MEMBERSHIP_HI set",
+      "membership_each_cycle: %0d pairs of M compared, %0d against the wire, %0d against the model, %0d views with MEMBERSHIP_HI set",
       agreed, wired, modelled, high_views);
   if (agreed < 120) error("too few pairs of M compared");
   if (wired < 80) error("too few M compared with the wire");
