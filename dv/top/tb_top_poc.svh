@@ -1114,3 +1114,56 @@ task automatic test_cfg_recovery();
     if (state == PocReady) host[0].poc_command(CmdConfig);
   end
 endtask
+
+// A coldstart node, and so a sync node, loses both receivers for 10 cycles with an
+// active_return of 1. It hears no vector, so its M is empty and every clique test finds it in
+// the majority, and its own sync reading keeps its corrections good. It must still not return
+// to NORMAL_ACTIVE, nor send, before it hears the cluster again.
+task automatic test_deaf_sync_node();
+  realtime all_at;
+  realtime start;
+  realtime nit;
+  realtime end_ns;
+  int victim;
+  int cycle;
+  int first_deaf;
+  int healed;
+  victim = 2;
+  poc_setup("cccp");
+  poc_start(0, 0, 1, 0, all_at);
+  check_drivers = 1'b1;
+  #(4.0 * cycle_length_ns());
+
+  // Cut the victim off after a cycle end and release it 10 cycles later
+  next_cycle_of_node0(start, nit, cycle);
+  #(nit + 3000.0 - $realtime);
+  set_deaf(victim, 1'b1);
+  first_deaf = index_of_start(start) + 1;
+  healed = first_deaf + 10;
+  do next_cycle_of_node0(start, nit, cycle); while (index_of_start(start) < healed - 1);
+  #(nit + 3000.0 - $realtime);
+  set_deaf(victim, 1'b0);
+  #(6.0 * cycle_length_ns());
+  end_ns = $realtime;
+  end_poc_test();
+
+  // Passive from the end of the first deaf cycle until it hears the cluster again
+  foreach (views[victim][i]) begin
+    cycle_view_t v;
+    int k;
+    v = views[victim][i];
+    k = view_index(v);
+    if (k >= first_deaf && k < healed && v.state != PocNormalPassive)
+      error($sformatf("node %0d: POC state %s after deaf cycle %0d (index %0d)", victim,
+                      v.state.name(), v.cycle, k));
+  end
+  for (int ch = 0; ch < 2; ch++)
+  if (frames_of(victim, ch, index_start(first_deaf + 1) + 0.05 * cycle_length_ns(),
+                index_start(healed) + 0.05 * cycle_length_ns()) != 0)
+    error($sformatf("node %0d sent on %s while deaf", victim, ch ? "B" : "A"));
+  for (int n = 0; n < nodes; n++) begin
+    if (n == victim) continue;
+    require_active(n, all_at + cycle_length_ns(), end_ns);
+  end
+  $display("deaf_sync_node: %0d pairs of M compared", check_views_agree(all_at, end_ns));
+endtask
