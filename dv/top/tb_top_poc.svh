@@ -1060,13 +1060,14 @@ endtask
 
 // Rule 13 of the configuration check: passive_limit + recovery < halt_limit when recovery and
 // halt_limit are both not 0. The recovery field reads back as written.
+typedef struct {
+  int passive_limit;
+  int halt_limit;
+  int recovery;
+  bit pass;
+} rule_case_t;
+
 task automatic test_cfg_recovery();
-  typedef struct {
-    int passive_limit;
-    int halt_limit;
-    int recovery;
-    bit pass;
-  } rule_case_t;
   rule_case_t cases[$];
   cases = '{
       '{3, 6, 2, 1'b1},
