@@ -432,6 +432,7 @@ module tb_top #(
       "wakeup_channel_b": test_wakeup_channel_b();
       "cfg_recovery": test_cfg_recovery();
       "deaf_sync_node": test_deaf_sync_node();
+      "passive_halt": test_passive_halt();
       "timer_abs": test_timer_abs();
       "timer_rel": test_timer_rel();
       "reset_regs": test_reset_regs();

@@ -1168,3 +1168,53 @@ task automatic test_deaf_sync_node();
   end
   $display("deaf_sync_node: %0d pairs of M compared", check_views_agree(all_at, end_ns));
 endtask
+
+// Node 0, with key slot 1, loses both receivers for good. It goes passive at the end of its
+// first deaf cycle, then fails every correction, because it hears no sync frame and sends none
+// of its own, and enters HALT once ERROR_COUNT reaches the halt limit of 6. The others stay
+// active.
+task automatic test_passive_halt();
+  realtime all_at;
+  realtime start;
+  realtime nit;
+  realtime end_ns;
+  realtime halt_at;
+  int victim;
+  int cycle;
+  int first_deaf;
+  victim = 0;
+  poc_setup("cccp");
+  poc_start(3, 6, 2, 0, all_at);
+  check_drivers = 1'b1;
+  #(4.0 * cycle_length_ns());
+  next_cycle_of_node0(start, nit, cycle);
+  #(nit + 3000.0 - $realtime);
+  halt_commanded[victim] = 1'b1;
+  set_deaf(victim, 1'b1);
+  first_deaf = index_of_start(start) + 1;
+
+  // Wait for the halt
+  halt_at = -1;
+  while (halt_at < 0 && $realtime - start < 16.0 * cycle_length_ns()) begin
+    #(real'(poll_ns));
+    foreach (state_log[victim][i])
+    if (state_log[victim][i].state == PocHalt && state_log[victim][i].at_ns > start)
+      halt_at = state_log[victim][i].at_ns;
+  end
+  #(3.0 * cycle_length_ns());
+  end_ns = $realtime;
+  end_poc_test();
+  if (halt_at < 0) error($sformatf("node %0d did not halt", victim));
+  else $display("node %0d halted in cycle index %0d, deaf from %0d", victim, index_at(halt_at),
+                first_deaf);
+  foreach (views[victim][i]) begin
+    cycle_view_t v;
+    int k;
+    v = views[victim][i];
+    k = view_index(v);
+    if (k >= first_deaf && v.state != PocNormalPassive)
+      error($sformatf("node %0d: POC state %s after cycle %0d (index %0d)", victim,
+                      v.state.name(), v.cycle, k));
+  end
+  for (int n = 1; n < nodes; n++) require_active(n, all_at + cycle_length_ns(), end_ns);
+endtask
