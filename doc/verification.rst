@@ -790,7 +790,7 @@ passive_return        Both receivers of the plain node held idle for 17 or 18 cy
                       cycle end of h + 3. The others stay active with the same M in every cycle
 recovery_noise        Noise on both channels for one whole cycle, with a recovery of 2. Every
                       node goes passive at that cycle end with the minority interrupt and an
-                      empty M, restarts at the cycle end of the second or third cycle after it,
+                      empty M, restarts at the cycle end of the first or second cycle after it,
                       reads M as 0 while its schedule is stopped, and the cluster is back in
                       NORMAL_ACTIVE within the 10 ms restart budget of the requirements, with
                       one M that the wire confirms and ERROR_COUNT 0
@@ -798,14 +798,22 @@ wakeup_channel_b      Node 1 wakes channel B. After each of the two WUS every ot
                       wus_rx_b and the wakeup_rx interrupt, cleared in between, and nothing on
                       A. The sender flags nothing of its own pattern and reports sent with the
                       wakeup_done interrupt, and every node stays in READY
+deaf_sync_node        Both receivers of a coldstart node held idle for 10 cycles, with an
+                      active_return of 1. It goes passive, and it must neither return to
+                      NORMAL_ACTIVE nor send until it hears the cluster again, although its M
+                      is empty and every clique test finds it in the majority
+passive_halt          Both receivers of node 0, which owns slot 1, held idle for good, with a
+                      passive limit of 3 and a halt limit of 6. It goes passive at the end of
+                      its first deaf cycle and enters HALT once its failed corrections reach
+                      the halt limit, while the others stay active
 three_node_crash      Three coldstart nodes, one crashed just after its slot. For 12 cycles the
                       other two must stay in NORMAL_ACTIVE, agree on M in every cycle with each
                       other and with the wire, drop the crashed node from M by the second cycle
                       after the crash, and send valid frames on both channels in every cycle
 ===================== =========================================================================
 
-The tests membership_each_cycle, passive_return, recovery_noise and
-three_node_crash read POC_STATUS every 2 us, and once early in the static
+The tests membership_each_cycle, passive_return, recovery_noise,
+deaf_sync_node, passive_halt and three_node_crash read POC_STATUS every 2 us, and once early in the static
 segment of every cycle they read MEMBERSHIP_LO, MEMBERSHIP_HI, IRQ_STATUS,
 ERROR_COUNT and POC_STATUS, then clear the membership and minority interrupt
 bits. A cycle without such a read is an error. M from the wire is resolved by
@@ -813,6 +821,12 @@ the rules of *Stanger-TTCC protocol*, section Membership and clique avoidance,
 from the first valid frame with the membership flag of each sender in that
 cycle on either channel. It is compared only for nodes whose receivers were
 not held idle in that cycle.
+
+*Stanger-TTCC protocol*, section Error handling, does not say whether the
+cycle end at which clique avoidance sends a node passive counts as its first
+silent cycle for passive recovery, so recovery_noise accepts a restart at
+either of the two cycle ends. The RTL restarts at the cycle end of the second
+cycle after the disturbed one.
 
 three_node_crash checks the fault-tolerance requirement that a cluster of
 three survives one crash. With the membership rules as they are specified
