@@ -805,7 +805,8 @@ deaf_sync_node        Both receivers of a coldstart node held idle for 10 cycles
 passive_halt          Both receivers of node 0, which owns slot 1, held idle for good, with a
                       passive limit of 3 and a halt limit of 6. It goes passive at the end of
                       its first deaf cycle and enters HALT once its failed corrections reach
-                      the halt limit, while the others stay active
+                      the halt limit, while the others stay active. Marked known: the
+                      fetch_locked assertion of channel B fails at node 0 as it halts
 three_node_crash      Three coldstart nodes, one crashed just after its slot. For 12 cycles the
                       other two must stay in NORMAL_ACTIVE, agree on M in every cycle with each
                       other and with the wire, drop the crashed node from M by the second cycle

@@ -149,7 +149,11 @@ Open issues in what is built:
 - A cluster of three nodes in which one node falls silent goes passive and
   then halts. With a quorum of two and no self-votes, each of the two
   remaining nodes has one vote, so neither stays in M. The shadow takeover
-  test therefore runs four nodes.
+  test therefore runs four nodes. The cluster test three_node_crash checks
+  that the two remaining nodes stay active, and fails.
+- The cluster test passive_halt is marked known. A passive node with key
+  slot 1 that reaches its halt limit fails the fetch_locked assertion of
+  the message handler on channel B at the clock of its halt.
 - forged_startup checks that one cluster forms. The aborted leader is not yet
   back in normal operation when the test ends.
 - The guardian unit test sr1_walk_no_sync is marked known, as a limit of the
