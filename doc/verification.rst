@@ -806,7 +806,8 @@ passive_halt          Both receivers of node 0, which owns slot 1, held idle for
                       passive limit of 3 and a halt limit of 6. It goes passive at the end of
                       its first deaf cycle and enters HALT once its failed corrections reach
                       the halt limit, while the others stay active. Marked known: the
-                      fetch_locked assertion of channel B fails at node 0 as it halts
+                      fetch_locked assertion of channel B fails at node 0 at the start of
+                      the NIT of the cycle whose failed correction reaches the halt limit
 three_node_crash      Three coldstart nodes, one crashed just after its slot. For 12 cycles the
                       other two must stay in NORMAL_ACTIVE, agree on M in every cycle with each
                       other and with the wire, drop the crashed node from M by the second cycle

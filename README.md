@@ -151,9 +151,10 @@ Open issues in what is built:
   remaining nodes has one vote, so neither stays in M. The shadow takeover
   test therefore runs four nodes. The cluster test three_node_crash checks
   that the two remaining nodes stay active, and fails.
-- The cluster test passive_halt is marked known. A passive node with key
-  slot 1 that reaches its halt limit fails the fetch_locked assertion of
-  the message handler on channel B at the clock of its halt.
+- The cluster test passive_halt is marked known. In a passive node with key
+  slot 1, the fetch_locked assertion of the message handler fails on
+  channel B at the start of the NIT of the cycle whose failed correction
+  reaches the halt limit, and the run stops there.
 - forged_startup checks that one cluster forms. The aborted leader is not yet
   back in normal operation when the test ends.
 - The guardian unit test sr1_walk_no_sync is marked known, as a limit of the
