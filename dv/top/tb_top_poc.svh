@@ -1218,3 +1218,57 @@ task automatic test_passive_halt();
   end
   for (int n = 1; n < nodes; n++) require_active(n, all_at + cycle_length_ns(), end_ns);
 endtask
+
+// Noise on channel B over the spare static slots of 70 cycles. The syntax counter of every
+// node's CHAN_ERR_B saturates at 255, CHAN_ERR_A stays 0, and a clearing write brings
+// CHAN_ERR_B back to 0.
+task automatic test_chan_err_saturate();
+  realtime all_at;
+  realtime start;
+  realtime nit;
+  realtime from_ns;
+  realtime length_ns;
+  int cycle;
+  int first_spare;
+  poc_setup("cccp");
+  poc_start(3, 6, 2, 0, all_at);
+  check_drivers = 1'b1;
+  first_spare = nodes + 1;
+  if (first_spare > node_cfg[0].static_slots) fail_now("no spare slot for the noise");
+
+  // Clear the counters after a cycle of ordinary traffic
+  #(2.0 * cycle_length_ns());
+  next_cycle_of_node0(start, nit, cycle);
+  for (int n = 0; n < nodes; n++) begin
+    host[n].write_ok(ChanErrAReg, 32'hFFFF_FFFF);
+    host[n].write_ok(ChanErrBReg, 32'hFFFF_FFFF);
+  end
+
+  // Noise on B from just after the start of the first spare slot to just before the NIT
+  for (int k = 0; k < 70; k++) begin
+    next_cycle_of_node0(start, nit, cycle);
+    from_ns = start + real'((first_spare - 1) * node_cfg[0].slot_len + 2) * 1000.0;
+    length_ns = nit - from_ns - 2000.0;
+    noise_burst(1, from_ns, length_ns);
+    if (k % 10 == 0) $display("%t noise on B in the spare slots of cycle %0d", $realtime, cycle);
+  end
+  next_cycle_of_node0(start, nit, cycle);
+
+  // Read both counters, then clear B and read it again
+  for (int n = 0; n < nodes; n++) begin
+    logic [31:0] value_a;
+    logic [31:0] value_b;
+    host[n].read_ok(ChanErrAReg, value_a);
+    host[n].read_ok(ChanErrBReg, value_b);
+    $display("%t node %0d: CHAN_ERR_A %08h CHAN_ERR_B %08h", $realtime, n, value_a, value_b);
+    if (value_a !== 32'h0) error($sformatf("node %0d: CHAN_ERR_A %08h, expected 0", n, value_a));
+    if (value_b[7:0] !== 8'd255)
+      error($sformatf("node %0d: CHAN_ERR_B syntax %0d, expected 255", n, value_b[7:0]));
+    host[n].write_ok(ChanErrBReg, 32'hFFFF_FFFF);
+    host[n].read_ok(ChanErrBReg, value_b);
+    if (value_b !== 32'h0)
+      error($sformatf("node %0d: CHAN_ERR_B %08h after the clearing write", n, value_b));
+  end
+  end_poc_test();
+  for (int n = 0; n < nodes; n++) require_active(n, all_at + cycle_length_ns(), $realtime);
+endtask
