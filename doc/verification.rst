@@ -808,10 +808,6 @@ passive_halt          Both receivers of node 0, which owns slot 1, held idle for
                       the halt limit, while the others stay active. Marked known: the
                       fetch_locked assertion of channel B fails at node 0 at the start of
                       the NIT of the cycle whose failed correction reaches the halt limit
-chan_err_saturate     Noise on channel B over the spare static slots of 70 cycles, four spare
-                      slots in each. The syntax counter of CHAN_ERR_B saturates at 255 at
-                      every node, CHAN_ERR_A stays 0, and a clearing write brings CHAN_ERR_B
-                      back to 0
 three_node_crash      Three coldstart nodes, one crashed just after its slot. For 12 cycles the
                       other two must stay in NORMAL_ACTIVE, agree on M in every cycle with each
                       other and with the wire, drop the crashed node from M by the second cycle
