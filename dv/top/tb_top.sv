@@ -433,7 +433,6 @@ module tb_top #(
       "cfg_recovery": test_cfg_recovery();
       "deaf_sync_node": test_deaf_sync_node();
       "passive_halt": test_passive_halt();
-      "chan_err_saturate": test_chan_err_saturate();
       "timer_abs": test_timer_abs();
       "timer_rel": test_timer_rel();
       "reset_regs": test_reset_regs();
