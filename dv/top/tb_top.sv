@@ -366,6 +366,7 @@ module tb_top #(
   `include "tb_top_targets.svh"
   `include "tb_top_membership.svh"
   `include "tb_top_replay.svh"
+  `include "tb_top_poc.svh"
   `include "tb_top_timers.svh"
   `include "tb_top_guardian.svh"
 
@@ -428,6 +429,14 @@ module tb_top #(
       "wakeup_sleeping": test_wakeup_sleeping();
       "wakeup_traffic": test_wakeup_traffic();
       "wakeup_collision": test_wakeup_collision();
+      "three_node_crash": test_three_node_crash();
+      "membership_each_cycle": test_membership_each_cycle();
+      "passive_return": test_passive_return();
+      "recovery_noise": test_recovery_noise();
+      "wakeup_channel_b": test_wakeup_channel_b();
+      "cfg_recovery": test_cfg_recovery();
+      "deaf_sync_node": test_deaf_sync_node();
+      "passive_halt": test_passive_halt();
       "timer_abs": test_timer_abs();
       "timer_rel": test_timer_rel();
       "reset_regs": test_reset_regs();
