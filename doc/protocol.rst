@@ -1139,6 +1139,15 @@ on, each correct node is vouched for by the other correct nodes, which needs
 at least three correct nodes. A cluster of two nodes therefore always has an
 empty M, and its nodes never find themselves in a minority.
 
+The quorum does not protect a cycle in which exactly two correct nodes send
+vectors, as when a third correct node has just integrated and sends none yet.
+Each of the two then has one yes vote on the other, and one vector of a
+faulty node that only one of them receives adds the second yes vote there
+alone, so the two resolve different M. The model check found this case
+(finding 11 of *Stanger-TTCC verification*, section Model checking). The
+membership invariant is therefore kept against a faulty sender only in
+cycles in which at least three correct nodes vote.
+
 Clique avoidance
 ----------------
 
