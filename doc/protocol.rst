@@ -711,21 +711,22 @@ Joining
 Non-coldstart integration
     Any other node enters INTEGRATION_CONSISTENCY from INTEGRATION_CHECK. In
     each of the next three cycles it must receive valid startup frames from at
-    least two different nodes, and its schedule must fit. The first two
-    different senders of such frames in the first of these cycles are its
-    steady senders, and in the second and third cycles it must receive valid
-    startup frames from both of them. It then enters NORMAL_ACTIVE at the
-    start of the NIT of the third cycle. Otherwise it stops its schedule in
-    the NIT of the failing cycle and returns to INTEGRATION_LISTEN.
+    least two different nodes, and its schedule must fit. Every node from
+    which it receives a valid startup frame in the first of these cycles
+    joins its steady set, and in the second and third cycles at least two of
+    the different senders of valid startup frames must be members of that
+    set. It then enters NORMAL_ACTIVE at the start of the NIT of the third
+    cycle. Otherwise it stops its schedule in the NIT of the failing cycle
+    and returns to INTEGRATION_LISTEN.
 
-    The steady senders are the first two in the order of the frame events, as
-    for the votes in `Resolution`_: the frame of the earlier slot, in one slot
-    the one whose frame end is decoded first, and channel A when both end on
-    the same clock. Senders after the first two in the first cycle are not
-    recorded. A node whose first cycle shows three senders and whose later
-    cycles show the first two passes, and one whose later cycles show the
-    first and the third but not the second fails, even though it still sees
-    two senders.
+    The set is recorded in full, one bit per node ID. A node whose first
+    cycle shows the senders 1, 2 and 3 passes a later cycle that shows 1 and
+    3, and fails one that shows 3 and 4, even though it still sees two
+    senders there. A set rather than a fixed pair of senders lets the node
+    lose any one sender of its first cycle and still pass. When the leader
+    crashes during the first check cycle of a non-coldstart node, that node
+    still finds the joined coldstart nodes in its set and does not have to
+    integrate again.
 
 Schedule fit
     In CONSISTENCY_CHECK, JOIN and INTEGRATION_CONSISTENCY the node counts,
@@ -778,9 +779,10 @@ schedule runs out of phase with the leader's by whole slots with the same
 cycle counts, so the candidate drop also compares the times of the frames.
 A faulty node can also give a non-coldstart node its second sender in each
 of its three check cycles with a different good coldstart node each time,
-while each of these fails its own check. The steady senders remove this
-case, because the faulty node can then be only one of the two senders that
-all three cycles must show. These two cases are findings 6 and 7 of the model
+while each of these fails its own check. The steady set removes this case,
+because the faulty node can then be only one of the two members of the set
+that each later cycle must show, and a good coldstart node that was not in
+the first cycle does not count. These two cases are findings 6 and 7 of the model
 check. A case of clique avoidance in the first cycles after startup, finding
 8, is not removed by these rules.
 

@@ -371,11 +371,13 @@ candidate_timing     A startup frame in the same or the next cycle at the tolera
 candidate_timing_2m5 The timing cases at 2.5 Mbit/s
 steady_third         A third sender in the first plain check cycle, later cycles with the
                      first two pass
-steady_third_late    The first two senders of the first cycle come after an empty slot 1,
-                     and a new sender in slot 1 later does not replace them
-steady_swap          The second steady sender replaced by the third fails the second check
-                     cycle
-steady_swap_last     A steady sender missing in the third check cycle fails it
+steady_third_late    The senders of the first cycle come after an empty slot 1, and a new
+                     sender in slot 1 later does not join the steady set
+steady_swap          Later check cycles with different pairs from the steady set of three
+                     pass
+steady_swap_last     One member of the steady set in the third check cycle fails it
+steady_outside       One member of the steady set and one sender outside it fail the third
+                     check cycle
 cluster              Two nodes from reset to NORMAL_ACTIVE
 cluster_collide      Two colliding coldstart nodes
 cluster_three        Two coldstart nodes and a plain node

@@ -38,17 +38,13 @@ module stg_poc
   localparam logic [PhaseW-1:0] LastJoinCheck = PhaseW'(1);
   localparam logic [PhaseW-1:0] LastPlainCheck = PhaseW'(2);
 
-  // First sender of a startup frame in the checked cycle
+  // Sender of a startup frame in the checked cycle
   typedef struct packed {
     logic             valid;
     logic [NodeW-1:0] node_id;
   } sender_t;
 
-  // Senders that every later check cycle of a non-coldstart node must show again
-  typedef struct packed {
-    logic [NodeW-1:0] first;
-    logic [NodeW-1:0] second;
-  } steady_t;
+  localparam int unsigned MaxNodes = 1 << NodeW;
 
   stg_poc_state_e                  state_q;
   stg_poc_state_e                  state_d;
@@ -76,12 +72,12 @@ module stg_poc
   logic                            seen_d;
   logic                            second_q;
   logic                            second_d;
-  logic           [     NodeW-1:0] second_id_q;
-  logic           [     NodeW-1:0] second_id_d;
-  steady_t                         steady_q;
-  steady_t                         steady_d;
-  logic           [           1:0] steady_seen_q;
-  logic           [           1:0] steady_seen_d;
+  logic           [  MaxNodes-1:0] steady_set_q;
+  logic           [  MaxNodes-1:0] steady_set_d;
+  sender_t                         member_q;
+  sender_t                         member_d;
+  logic                            second_member_q;
+  logic                            second_member_d;
   logic           [    PhaseW-1:0] phase_q;
   logic           [    PhaseW-1:0] phase_d;
   logic                            slot_startup_q;
@@ -135,9 +131,8 @@ module stg_poc
   logic                            listen_expired;
   logic                            seen_now;
   logic                            second_now;
-  logic           [     NodeW-1:0] first_id_now;
-  logic           [     NodeW-1:0] second_id_now;
-  logic           [           1:0] steady_seen_now;
+  logic                            member_now;
+  logic                            second_member_now;
   logic                            steady_now;
   logic                            candidate_keep;
   logic                            candidate_clear;
@@ -237,20 +232,13 @@ module stg_poc
   assign seen_now = seen_q || startup_scheduled;
   assign second_now = second_q ||
       (startup_scheduled && first_q.valid && frame_evt_i.header.node_id != first_q.node_id);
-  assign first_id_now = first_q.valid ? first_q.node_id : frame_evt_i.header.node_id;
-  assign second_id_now = second_q ? second_id_q : frame_evt_i.header.node_id;
 
-  // Find both steady senders again in the later check cycles of a non-coldstart node
-  always_comb begin
-    steady_seen_now = steady_seen_q;
-    if (startup_scheduled && frame_evt_i.header.node_id == steady_q.first) begin
-      steady_seen_now[0] = 1'b1;
-    end
-    if (startup_scheduled && frame_evt_i.header.node_id == steady_q.second) begin
-      steady_seen_now[1] = 1'b1;
-    end
-  end
-  assign steady_now = phase_q == '0 || steady_seen_now == 2'b11;
+  // Find two different members of the steady set in the later check cycles of a non-coldstart node
+  assign member_now = startup_scheduled && phase_q != '0 &&
+      steady_set_q[frame_evt_i.header.node_id];
+  assign second_member_now = second_member_q ||
+      (member_now && member_q.valid && frame_evt_i.header.node_id != member_q.node_id);
+  assign steady_now = phase_q == '0 || second_member_now;
   assign fail_next = (fail_q == '1) ? fail_q : fail_q + 4'd1;
 
   // Count static slots with a fitting startup frame and with a frame that misses the schedule
@@ -290,9 +278,9 @@ module stg_poc
     first_d         = first_q;
     seen_d          = seen_q;
     second_d        = second_q;
-    second_id_d     = second_id_q;
-    steady_d        = steady_q;
-    steady_seen_d   = steady_seen_now;
+    steady_set_d    = steady_set_q;
+    member_d        = member_q;
+    second_member_d = second_member_now;
     phase_d         = phase_q;
     slot_startup_d  = slot_startup_now;
     slot_misfit_d   = slot_misfit_now;
@@ -341,10 +329,13 @@ module stg_poc
       if (!first_q.valid) begin
         first_d.valid   = 1'b1;
         first_d.node_id = frame_evt_i.header.node_id;
-      end else if (frame_evt_i.header.node_id != first_q.node_id && !second_q) begin
-        second_d    = 1'b1;
-        second_id_d = frame_evt_i.header.node_id;
+      end else if (frame_evt_i.header.node_id != first_q.node_id) begin
+        second_d = 1'b1;
       end
+    end
+    if (member_now && !member_q.valid) begin
+      member_d.valid   = 1'b1;
+      member_d.node_id = frame_evt_i.header.node_id;
     end
     if (tb_i.slot_end) begin
       slot_startup_d = 1'b0;
@@ -354,15 +345,17 @@ module stg_poc
       seen_d          = 1'b0;
       second_d        = 1'b0;
       first_d         = '0;
-      steady_seen_d   = '0;
+      member_d        = '0;
+      second_member_d = 1'b0;
       startup_slots_d = '0;
       misfit_slots_d  = '0;
     end
 
-    // Take the first two senders of the first check cycle as the steady senders
-    if (tb_i.nit_start && sub_q == SU_INTEGRATION_CONSISTENCY && phase_q == '0) begin
-      steady_d.first  = first_id_now;
-      steady_d.second = second_id_now;
+    // Collect every sender of the first check cycle into the steady set
+    if (sub_q != SU_INTEGRATION_CONSISTENCY) begin
+      steady_set_d = '0;
+    end else if (startup_scheduled && phase_q == '0) begin
+      steady_set_d[frame_evt_i.header.node_id] = 1'b1;
     end
 
     unique case (state_q)
@@ -626,9 +619,9 @@ module stg_poc
       first_q         <= '0;
       seen_q          <= 1'b0;
       second_q        <= 1'b0;
-      second_id_q     <= '0;
-      steady_q        <= '0;
-      steady_seen_q   <= '0;
+      steady_set_q    <= '0;
+      member_q        <= '0;
+      second_member_q <= 1'b0;
       phase_q         <= '0;
       slot_startup_q  <= 1'b0;
       slot_misfit_q   <= 1'b0;
@@ -658,9 +651,9 @@ module stg_poc
       first_q         <= first_d;
       seen_q          <= seen_d;
       second_q        <= second_d;
-      second_id_q     <= second_id_d;
-      steady_q        <= steady_d;
-      steady_seen_q   <= steady_seen_d;
+      steady_set_q    <= steady_set_d;
+      member_q        <= member_d;
+      second_member_q <= second_member_d;
       phase_q         <= phase_d;
       slot_startup_q  <= slot_startup_d;
       slot_misfit_q   <= slot_misfit_d;
@@ -735,10 +728,13 @@ module stg_poc
               state_q == POC_STARTUP && state_d == POC_NORMAL_ACTIVE |-> schedule_fits)
   `STG_ASSERT(ReturnAtClose,
               state_q == POC_NORMAL_PASSIVE && state_d == POC_NORMAL_ACTIVE |-> cycle_closed)
-  `STG_ASSERT(SecondDiffers, second_q |-> first_q.valid && second_id_q != first_q.node_id)
-  `STG_ASSERT(SteadyDiffer, plain_later_check |-> steady_q.first != steady_q.second)
+  `STG_ASSERT(SecondAfterFirst, second_q |-> first_q.valid)
+  `STG_ASSERT(SteadySetOfTwo, plain_later_check |-> $countones(steady_set_q) >= 2)
+  `STG_ASSERT(SteadySetFrozen, plain_later_check |-> steady_set_d == steady_set_q)
+  `STG_ASSERT(MemberInSet, member_q.valid |-> steady_set_q[member_q.node_id])
+  `STG_ASSERT(SecondMemberAfterFirst, second_member_q |-> member_q.valid)
   `STG_ASSERT(PlainActiveWithSteady,
-              plain_later_check && state_d == POC_NORMAL_ACTIVE |-> steady_seen_now == 2'b11)
+              plain_later_check && state_d == POC_NORMAL_ACTIVE |-> second_member_now)
   `STG_ASSERT(IntegrateOnPair, tb_init_d.valid |-> pair.valid)
 `endif
 

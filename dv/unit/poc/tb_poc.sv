@@ -1256,16 +1256,15 @@ module tb_poc;
   // Pass or fail of the check cycles of a non-coldstart node from the startup frames of each
   // cycle, listed by slot, one sender per slot: the first failing check cycle, or -1
   function automatic int expected_plain_fail(input int unsigned senders[3][$]);
-    int unsigned steady[2];
+    bit steady_set[int unsigned];
     for (int k = 0; k < 3; k++) begin
       int found;
       if (senders[k].size() < 2) return k;
       if (k == 0) begin
-        steady[0] = senders[0][0];
-        steady[1] = senders[0][1];
+        foreach (senders[0][i]) steady_set[senders[0][i]] = 1'b1;
       end else begin
         found = 0;
-        foreach (senders[k][i]) if (senders[k][i] == steady[0] || senders[k][i] == steady[1]) found++;
+        foreach (senders[k][i]) if (steady_set.exists(senders[k][i])) found++;
         if (found < 2) return k;
       end
     end
@@ -1283,7 +1282,8 @@ module tb_poc;
       0: senders = '{'{1, 2, 3}, '{1, 2}, '{1, 2}};
       1: senders = '{'{2, 3, 4}, '{1, 2, 3}, '{2, 3}};
       2: senders = '{'{1, 2, 3}, '{1, 3}, '{1, 2}};
-      default: senders = '{'{1, 2}, '{1, 2}, '{2, 3, 4}};
+      3: senders = '{'{1, 2}, '{1, 2}, '{2, 3, 4}};
+      default: senders = '{'{1, 2, 3}, '{1, 3}, '{3, 4}};
     endcase
     expected = expected_plain_fail(senders);
     plan = "";
@@ -1568,6 +1568,7 @@ module tb_poc;
       "steady_third_late": test_steady_senders(1);
       "steady_swap": test_steady_senders(2);
       "steady_swap_last": test_steady_senders(3);
+      "steady_outside": test_steady_senders(4);
       "cluster": test_cluster(1'b0, 1'b0, 1'b0);
       "cluster_collide": test_cluster(1'b1, 1'b0, 1'b0);
       "cluster_three": test_cluster(1'b0, 1'b1, 1'b0);
