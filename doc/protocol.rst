@@ -645,25 +645,33 @@ Integration
     In LISTEN, INTEGRATION_LISTEN and COLLISION_RES the node keeps the first
     good startup frame from another node in a static slot (slot ID 1 to N) of
     an even cycle. A good startup frame from the same sender, in the same
-    slot, with the next cycle count completes a pair, and the node integrates
-    on it as in `Macrotick generation`_, using the odd frame's slot ID, cycle
-    count and sender action point. It stays in INTEGRATION_CHECK, sending
-    nothing, until the NIT of that cycle. A kept frame is dropped when its
-    pair has not come within cycle_len + static_slot_len nominal macroticks,
-    so that the frame of a leader lost in cycle 0 does not block the pair of
-    the next leader, whose cycles also start at 0.
+    slot, with the next cycle count completes a pair when it lies on the kept
+    frame's schedule by the timed test of `Candidate drop`_, and the node
+    integrates on it as in `Macrotick generation`_, using the odd frame's
+    slot ID, cycle count and sender action point. It stays in
+    INTEGRATION_CHECK, sending nothing, until the NIT of that cycle. A kept
+    frame is dropped when its pair has not come within cycle_len +
+    static_slot_len + floor(cycle_len / 256) nominal macroticks, so that the
+    frame of a leader lost in cycle 0 does not block the pair of the next
+    leader, whose cycles also start at 0. The last term lets the tolerance of
+    a late pair end before the kept frame is dropped.
 
 Candidate drop
     A kept frame of slot s and cycle count c is also dropped by a good startup
     frame from another node (on either channel, fitting the local schedule or
-    not) that is not its pair and that does not lie on the kept frame's
-    schedule. A frame of slot s' and cycle count c' lies on that schedule when
-    all of these hold:
+    not) that does not lie on the kept frame's schedule. A frame of slot s'
+    and cycle count c' lies on that schedule when all of these hold:
 
     * c' is c and s' is s or later, or c' is c + 1 and s' is s or earlier,
     * s' is a static slot (1 to N),
-    * its timing error e, defined below, lies in -h <= e < h, with the
-      tolerance h = static_slot_len x ut_per_mt / 2 microticks.
+    * its timing error e, defined below, lies in -h <= e < h.
+
+    The tolerance h is half a static slot, static_slot_len x ut_per_mt / 2
+    microticks, for c' = c. For c' = c + 1 it is half a static slot plus the
+    drift allowance floor(cycle_len x ut_per_mt / 256) microticks, which is
+    3,906 ppm of the cycle. An odd frame from the kept sender in slot s that
+    is not on time is thus no pair, and it drops the kept frame like any
+    other frame that misses the schedule.
 
     The kept frame defines a schedule at the nominal rate. Its slot s begins
     D macroticks before its sender action point, slots follow every
@@ -687,13 +695,23 @@ Candidate drop
     that still gives every moment exactly one slot of the kept schedule. A
     good frame misses the kept schedule by the precision, the offset
     correction of at most one NIT, and the drift of the receiving node, which
-    is not synchronized yet, against the cluster over at most one cycle. With
-    1 ms cycles and oscillators within 1,500 ppm the drift is 3 us, while half
-    a slot is at least D plus half the shortest static frame. A frame out of
-    phase by one whole slot misses it by 2h, twice the tolerance. You must
-    keep the sum of the precision, the offset correction limit and the drift
-    over one cycle (3,000 ppm of cycle_len for oscillators within 1,500 ppm)
-    below half a static slot. The configuration check does not test this.
+    is not synchronized yet, against the cluster since the kept frame. For
+    oscillators within 1,500 ppm the drift is up to 3,000 ppm of that time.
+    Over the static segment this is small, but over a whole cycle it exceeds
+    half of a short static slot in long cycles (48 us in 16 ms cycles), which
+    would drop the pair of a good leader. The drift allowance of the next
+    cycle covers these 3,000 ppm. You must keep the sum of the precision, the
+    offset correction limit and the drift over the static segment (3,000 ppm
+    of static_slots x static_slot_len) below half a static slot. The
+    configuration check does not test this.
+
+    A frame out of phase by one whole slot misses the kept schedule by twice
+    half a slot. When the drift allowance reaches half a static slot
+    (cycle_len >= 128 x static_slot_len), the timed test no longer tells a
+    schedule shifted by one slot from drift for frames of the next cycle,
+    the pair included. This is a limit of the rule. The schedule fit then
+    catches a node that integrated on such a shifted pair, a coldstart node
+    in JOIN after its first startup frame.
 
     The node judges each frame two clk_i cycles after its frame event, in the
     order of the frame events, so a drop, the keeping of the frame that caused
@@ -777,6 +795,9 @@ between the faulty node's two frames and contradict them.
 Slot IDs and cycle counts alone do not contradict a faulty node whose
 schedule runs out of phase with the leader's by whole slots with the same
 cycle counts, so the candidate drop also compares the times of the frames.
+The pair is timed too, because a faulty node that sends the odd frame one
+slot early would otherwise shift the integrating node by a slot (finding 10
+of the model check).
 A faulty node can also give a non-coldstart node its second sender in each
 of its three check cycles with a different good coldstart node each time,
 while each of these fails its own check. The steady set removes this case,

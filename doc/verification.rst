@@ -369,6 +369,10 @@ candidate_timing     A startup frame in the same or the next cycle at the tolera
                      of the kept schedule, one slot out of phase and beyond the static
                      segment, against a model of the candidate rules
 candidate_timing_2m5 The timing cases at 2.5 Mbit/s
+pair_timing          The odd frame of the kept sender one slot early or late, and at the
+                     limits of the next-cycle tolerance, in short cycles and in 16 ms cycles
+                     with the receiver at the far drift, followed by an odd frame in phase
+pair_timing_2m5      The pair timing cases at 2.5 Mbit/s
 steady_third         A third sender in the first plain check cycle, later cycles with the
                      first two pass
 steady_third_late    The senders of the first cycle come after an empty slot 1, and a new

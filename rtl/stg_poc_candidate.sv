@@ -35,7 +35,7 @@ module stg_poc_candidate
   } event_t;
 
   // Even-cycle startup frame waiting for its odd partner, with the start of its tolerance window
-  // in its own cycle and in the next
+  // in its own cycle and in the next, which is wider by the drift allowance on both sides
   typedef struct packed {
     logic                   valid;
     logic [NodeW-1:0]       node_id;
@@ -52,6 +52,8 @@ module stg_poc_candidate
   logic       [ SlotUtW-1:0] slot_ut_q;
   logic       [ SlotUtW-1:0] half_slot_ut_q;
   logic       [CycleUtW-1:0] cycle_ut_q;
+  logic       [CycleUtW-1:0] allowance_ut_q;
+  logic       [CycleUtW-1:0] next_width_ut_q;
   logic       [         2:0] rate_shift;
   logic       [ SlotMtW+2:0] offset_mt_x5;
   logic       [ SlotUtW-1:0] slot_x5;
@@ -64,6 +66,7 @@ module stg_poc_candidate
   logic                      next_cycle;
   logic                      in_order;
   logic       [  StampW-1:0] phase_error;
+  logic       [  StampW-1:0] window_width;
   logic                      on_time;
   logic                      is_pair;
   logic                      is_even;
@@ -92,6 +95,19 @@ module stg_poc_candidate
       slot_ut_q      <= slot_x5 << rate_shift;
       half_slot_ut_q <= slot_x5 << (rate_shift - 3'd1);
       cycle_ut_q     <= cycle_x5 << rate_shift;
+    end
+  end
+
+  // Widen the window of the next cycle by cycle_len / 256 on each side for the drift
+  // The allowance is 3,906 ppm of the cycle, above the 3,000 ppm that two oscillators within
+  // 1,500 ppm drift apart while the receiver is not yet synchronized.
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      allowance_ut_q  <= '0;
+      next_width_ut_q <= '0;
+    end else begin
+      allowance_ut_q  <= cycle_ut_q >> 8;
+      next_width_ut_q <= CycleUtW'(slot_ut_q) + (allowance_ut_q << 1);
     end
   end
 
@@ -134,17 +150,22 @@ module stg_poc_candidate
       origin_evt_q.slot_id >= SlotW'(candidate_q.slot)) ||
       (next_cycle && origin_evt_q.slot_id <= SlotW'(candidate_q.slot));
   assign phase_error = origin_q - (next_cycle ? candidate_q.window_next : candidate_q.window_same);
-  assign on_time = origin_evt_q.in_static && phase_error < StampW'(slot_ut_q);
+  assign window_width = next_cycle ? StampW'(next_width_ut_q) : StampW'(slot_ut_q);
+  assign on_time = origin_evt_q.in_static && phase_error < window_width;
 
+  // Complete the pair only on time, so that an odd frame one slot early cannot shift the node
   assign is_pair = candidate_q.valid && origin_evt_q.node_id == candidate_q.node_id &&
-      origin_evt_q.slot_id == SlotW'(candidate_q.slot) && next_cycle;
+      origin_evt_q.slot_id == SlotW'(candidate_q.slot) && next_cycle && on_time;
   assign is_even = origin_evt_q.valid && !origin_evt_q.cycle[0] && origin_evt_q.in_static;
   assign drop = origin_evt_q.valid && candidate_q.valid && !is_pair && !(in_order && on_time);
 
   // Age the candidate in nominal macroticks, so that the frame of a leader lost before its odd
   // cycle cannot block the pair of the next leader, which also starts at cycle 0
+  // Wait for the allowance as well, so that the window of a late pair closes before the candidate
+  // goes stale
   assign candidate_stale = candidate_q.valid &&
-      candidate_age_q > (MtCycleW + 1)'(cfg_i.cycle_len) + (MtCycleW + 1)'(cfg_i.static_slot_len);
+      candidate_age_q > (MtCycleW + 1)'(cfg_i.cycle_len) + (MtCycleW + 1)'(cfg_i.static_slot_len) +
+      (MtCycleW + 1)'(cfg_i.cycle_len >> 8);
 
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
@@ -166,12 +187,13 @@ module stg_poc_candidate
       candidate_d = '0;
     end
     if (keep_i && is_even && replace) begin
-      candidate_d.valid       = 1'b1;
-      candidate_d.node_id     = origin_evt_q.node_id;
-      candidate_d.cycle       = origin_evt_q.cycle;
-      candidate_d.slot        = StaticSlotW'(origin_evt_q.slot_id);
+      candidate_d.valid = 1'b1;
+      candidate_d.node_id = origin_evt_q.node_id;
+      candidate_d.cycle = origin_evt_q.cycle;
+      candidate_d.slot = StaticSlotW'(origin_evt_q.slot_id);
       candidate_d.window_same = origin_q - StampW'(half_slot_ut_q);
-      candidate_d.window_next = origin_q + StampW'(cycle_ut_q) - StampW'(half_slot_ut_q);
+      candidate_d.window_next = origin_q + StampW'(cycle_ut_q) - StampW'(half_slot_ut_q) -
+          StampW'(allowance_ut_q);
     end
     if (clear_i) begin
       candidate_d = '0;
@@ -207,6 +229,9 @@ module stg_poc_candidate
   assign error_signed = phase_error;
   `STG_ASSERT(CandidateEvenStatic, candidate_q.valid |-> !candidate_q.cycle[0] && candidate_static)
   `STG_ASSERT(HalfSlotExact, slot_ut_q == {half_slot_ut_q[SlotUtW-2:0], 1'b0})
+  `STG_ASSERT(NextWindowWidth,
+              judged |-> next_width_ut_q == CycleUtW'(slot_ut_q) + (allowance_ut_q << 1))
+  `STG_ASSERT(PairOnTime, pair_o.valid |-> on_time && next_cycle)
   `STG_ASSERT(
       ErrorInRange,
       judged && origin_evt_q.in_static |-> error_signed > -ErrorLimit && error_signed < ErrorLimit)

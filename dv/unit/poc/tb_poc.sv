@@ -1058,37 +1058,49 @@ module tb_poc;
     end
   endtask
 
-  // Pairs that must not integrate
+  // Action point stamp a number of cycles and slots after another on the nominal schedule
+  function automatic logic [StampW-1:0] ap_after(input logic [StampW-1:0] base,
+                                                 input int unsigned cycles,
+                                                 input int unsigned slots);
+    return base + StampW'((longint'(cycles) * cfg[0].cycle_len +
+                           longint'(slots) * cfg[0].static_slot_len) * ut_per_mt(cfg[0].rate));
+  endfunction
+
+  // Pairs that must not integrate, each frame on time on one schedule
   task automatic test_integration_negative();
     logic [StampW-1:0] s;
     reset_all();
     bring_ready(0, cluster_cfg(1, 1'b0, 0));
     command_ok(0, CMD_RUN);
-    // Odd before even, different senders, a gap in the cycle count, no startup flag
-    inject.push_back(make_frame(-1, startup_header(50, 2, 5), g_stamp, now + 10));
-    inject.push_back(make_frame(-1, startup_header(50, 2, 6), g_stamp, now + 3000));
-    inject.push_back(make_frame(-1, startup_header(51, 2, 7), g_stamp, now + 6000));
-    inject.push_back(make_frame(-1, startup_header(52, 3, 10), g_stamp, now + 9000));
-    inject.push_back(make_frame(-1, startup_header(52, 3, 13), g_stamp, now + 12000));
+    s = g_stamp;
+
+    // Send odd before even, different senders, a gap in the cycle count, no startup flag
+    inject.push_back(make_frame(-1, startup_header(50, 2, 5), ap_after(s, 5, 1), now + 10));
+    inject.push_back(make_frame(-1, startup_header(50, 2, 6), ap_after(s, 6, 1), now + 3000));
+    inject.push_back(make_frame(-1, startup_header(51, 2, 7), ap_after(s, 7, 1), now + 6000));
+    inject.push_back(make_frame(-1, startup_header(52, 3, 10), ap_after(s, 10, 2), now + 9000));
+    inject.push_back(make_frame(-1, startup_header(52, 3, 13), ap_after(s, 13, 2), now + 12000));
     begin
       tx_t t;
-      t = make_frame(-1, startup_header(53, 1, 20), g_stamp, now + 15000);
+      t = make_frame(-1, startup_header(53, 1, 20), ap_after(s, 20, 0), now + 15000);
       t.header.startup = 1'b0;
       inject.push_back(t);
-      t = make_frame(-1, startup_header(53, 1, 21), g_stamp, now + 18000);
+      t = make_frame(-1, startup_header(53, 1, 21), ap_after(s, 21, 0), now + 18000);
       t.header.startup = 1'b0;
       inject.push_back(t);
     end
     repeat (22000) tick();
     check(!init_seen[0].valid && poc[0].startup == SU_INTEGRATION_LISTEN,
           "integrated on a bad pair");
+
+    // Send a good pair, the odd frame 7 microticks late
     s = g_stamp;
     inject.push_back(make_frame(-1, startup_header(53, 1, 22), s, now + 10));
-    inject.push_back(make_frame(-1, startup_header(53, 1, 23), s + 7, now + 3000));
+    inject.push_back(make_frame(-1, startup_header(53, 1, 23), ap_after(s, 1, 0) + 7, now + 3000));
     repeat (3000 + cfg[0].static_slot_len * 80) tick();
     check(
         init_seen[0].valid && init_seen[0].cycle == 23 && init_seen[0].slot == 1 &&
-          init_seen[0].ap_stamp == s + 7,
+          init_seen[0].ap_stamp == ap_after(s, 1, 0) + 7,
         "integration on the good pair");
   endtask
 
@@ -1102,7 +1114,7 @@ module tb_poc;
     s = g_stamp;
     inject.push_back(make_frame(-1, startup_header(54, 2, 30), s, now + 10));
     inject.push_back(make_frame(-1, startup_header(55, 3, 12), s, now + 1500));
-    inject.push_back(make_frame(-1, startup_header(54, 2, 31), s, now + 3000));
+    inject.push_back(make_frame(-1, startup_header(54, 2, 31), ap_after(s, 1, 0), now + 3000));
     repeat (3000 + cfg[0].static_slot_len * 80) tick();
     check(!init_seen[0].valid && poc[0].startup == SU_INTEGRATION_LISTEN,
           "integrated on a pair that another startup frame contradicts");
@@ -1110,7 +1122,7 @@ module tb_poc;
     inject.push_back(make_frame(-1, startup_header(56, 2, 40), s, now + 10));
     inject.push_back(make_frame(-1, startup_header(57, 3, 40),
                                 s + cfg[0].static_slot_len * ut_per_mt(cfg[0].rate), now + 1500));
-    inject.push_back(make_frame(-1, startup_header(56, 2, 41), s + 7, now + 3000));
+    inject.push_back(make_frame(-1, startup_header(56, 2, 41), ap_after(s, 1, 0) + 7, now + 3000));
     repeat (3000 + cfg[0].static_slot_len * 80) tick();
     check(init_seen[0].valid && init_seen[0].cycle == 41 && init_seen[0].slot == 2,
           "integration on a pair with a fitting startup frame between");
@@ -1124,6 +1136,24 @@ module tb_poc;
     longint      ap;
   } timed_frame_t;
 
+  // Drift allowance of the next cycle, cycle_len / 256 in microticks, rounded down
+  function automatic longint drift_allowance(input stg_cfg_t c);
+    return longint'(c.cycle_len) * longint'(ut_per_mt(c.rate)) / 256;
+  endfunction
+
+  // Cluster configuration with 16 ms cycles, the static slots unchanged and the rest dynamic
+  function automatic stg_cfg_t long_cycle_cfg();
+    stg_cfg_t c;
+    c               = cluster_cfg(1, 1'b0, 0);
+    c.cycle_len     = MtCycleW'(16000);
+    c.minislot_len  = 6'd10;
+    c.minislot_ap   = 5'(ActionPoint);
+    c.minislots     = 11'((16000 - SlotCount * c.static_slot_len - NitLen) / 10);
+    c.listen_timeout = 16'(16000 + 1600);
+    c.noise_timeout = 16'(3 * 16000);
+    return c;
+  endfunction
+
   // Integration that the candidate rules of the specification give for a run of startup frames
   // from other nodes, all within the candidate's age limit: the index of the odd frame that
   // completes a pair, or -1
@@ -1132,7 +1162,9 @@ module tb_poc;
     timed_frame_t candidate;
     longint      slot_ut;
     longint      half;
+    longint      tolerance;
     longint      error;
+    bit          next;
     bit          in_order;
     bit          on_time;
     slot_ut = longint'(c.static_slot_len) * longint'(ut_per_mt(c.rate));
@@ -1142,15 +1174,17 @@ module tb_poc;
       timed_frame_t f;
       f = frames[i];
       if (kept) begin
-        if (f.node == candidate.node && f.slot == candidate.slot &&
-            f.cycle == (candidate.cycle + 1) % 64) begin
+        next = f.cycle == (candidate.cycle + 1) % 64;
+        in_order = (f.cycle == candidate.cycle && f.slot >= candidate.slot) ||
+            (next && f.slot <= candidate.slot);
+        error = f.ap - candidate.ap - longint'(next) * c.cycle_len * ut_per_mt(c.rate) -
+            (longint'(f.slot) - longint'(candidate.slot)) * slot_ut;
+        tolerance = next ? half + drift_allowance(c) : half;
+        on_time = f.slot >= 1 && f.slot <= c.static_slots && error >= -tolerance &&
+            error < tolerance;
+        if (f.node == candidate.node && f.slot == candidate.slot && next && on_time) begin
           return i;
         end
-        in_order = (f.cycle == candidate.cycle && f.slot >= candidate.slot) ||
-            (f.cycle == (candidate.cycle + 1) % 64 && f.slot <= candidate.slot);
-        error = f.ap - candidate.ap - longint'(f.cycle - candidate.cycle) * c.cycle_len *
-            ut_per_mt(c.rate) - (longint'(f.slot) - longint'(candidate.slot)) * slot_ut;
-        on_time = f.slot >= 1 && f.slot <= c.static_slots && error >= -half && error < half;
         if (!(in_order && on_time)) kept = 1'b0;
       end
       if (f.cycle % 2 == 0 && f.slot >= 1 && f.slot <= c.static_slots &&
@@ -1162,42 +1196,14 @@ module tb_poc;
     return -1;
   endfunction
 
-  // A kept frame of node 54 in slot 2 of cycle 30, a startup frame of node 55 in a slot of the
-  // same or the next cycle, placed off the kept schedule by an error in microticks, then the
-  // pairs of both
-  task automatic candidate_timing_case(input string name, input int unsigned slot,
-                                       input int unsigned step, input longint error,
-                                       input bit fits);
-    stg_cfg_t c;
-    timed_frame_t frames[$];
-    timed_frame_t f;
-    longint slot_ut;
-    longint cycle_ut;
+  // Send timed frames one after another, each with its own action point stamp, and check the
+  // integration against the expected pair
+  task automatic send_timed_frames(input string name, input timed_frame_t frames[$],
+                                   input int expected, input stg_cfg_t c);
     longint gap;
-    int expected;
     logic [StampW-1:0] base;
-    c        = cluster_cfg(1, 1'b0, 0);
-    slot_ut  = longint'(c.static_slot_len) * ut_per_mt(c.rate);
-    cycle_ut = longint'(c.cycle_len) * ut_per_mt(c.rate);
-    frames   = {};
-    f        = '{node: 54, slot: 2, cycle: 30, ap: 0};
-    frames.push_back(f);
-    f = '{node: 55, slot: slot, cycle: 30 + step,
-          ap: longint'(step) * cycle_ut + (longint'(slot) - 2) * slot_ut + error};
-    frames.push_back(f);
-    f = '{node: 54, slot: 2, cycle: 31, ap: cycle_ut};
-    frames.push_back(f);
-    if (step == 0) begin
-      f = '{node: 55, slot: slot, cycle: 31, ap: frames[1].ap + cycle_ut};
-      frames.push_back(f);
-    end
-    expected = expected_pair(frames, c);
-    $display("[%0t] case %s: slot %0d of cycle %0d, %0d uT off the kept schedule, expected %s",
-             $time, name, slot, 30 + step, error,
-             expected < 0 ? "no integration" : $sformatf("integration on frame %0d", expected));
-    check((expected == 2) == fits, $sformatf("%s: the rule model disagrees with the case", name));
 
-    // Send the frames one after another, each with its own action point stamp
+    // Send the frames in order
     reset_all();
     bring_ready(0, c);
     command_ok(0, CMD_RUN);
@@ -1230,14 +1236,107 @@ module tb_poc;
     end
   endtask
 
+  // A kept frame of node 54 in slot 2 of cycle 30, a startup frame of node 55 in a slot of the
+  // same or the next cycle, placed off the kept schedule by an error in microticks, then the
+  // pairs of both
+  task automatic candidate_timing_case(input string name, input int unsigned slot,
+                                       input int unsigned step, input longint error,
+                                       input bit fits, input bit long_cycle = 1'b0);
+    stg_cfg_t c;
+    timed_frame_t frames[$];
+    timed_frame_t f;
+    longint slot_ut;
+    longint cycle_ut;
+    int expected;
+    c        = long_cycle ? long_cycle_cfg() : cluster_cfg(1, 1'b0, 0);
+    slot_ut  = longint'(c.static_slot_len) * ut_per_mt(c.rate);
+    cycle_ut = longint'(c.cycle_len) * ut_per_mt(c.rate);
+    frames   = {};
+    f        = '{node: 54, slot: 2, cycle: 30, ap: 0};
+    frames.push_back(f);
+    f = '{node: 55, slot: slot, cycle: 30 + step,
+          ap: longint'(step) * cycle_ut + (longint'(slot) - 2) * slot_ut + error};
+    frames.push_back(f);
+    f = '{node: 54, slot: 2, cycle: 31, ap: cycle_ut};
+    frames.push_back(f);
+    if (step == 0) begin
+      f = '{node: 55, slot: slot, cycle: 31, ap: frames[1].ap + cycle_ut};
+      frames.push_back(f);
+    end
+    expected = expected_pair(frames, c);
+    $display("[%0t] case %s: slot %0d of cycle %0d, %0d uT off the kept schedule, expected %s",
+             $time, name, slot, 30 + step, error,
+             expected < 0 ? "no integration" : $sformatf("integration on frame %0d", expected));
+    check((expected == 2) == fits, $sformatf("%s: the rule model disagrees with the case", name));
+
+    send_timed_frames(name, frames, expected, c);
+  endtask
+
+  // A kept frame of node 54 in slot 2 of cycle 30, its odd frame off the kept schedule by an error
+  // in microticks, then its odd frame in phase
+  task automatic pair_timing_case(input string name, input longint error, input bit fits,
+                                  input bit long_cycle);
+    stg_cfg_t c;
+    timed_frame_t frames[$];
+    longint cycle_ut;
+    int expected;
+    c        = long_cycle ? long_cycle_cfg() : cluster_cfg(1, 1'b0, 0);
+    cycle_ut = longint'(c.cycle_len) * ut_per_mt(c.rate);
+    frames   = {};
+    frames.push_back('{node: 54, slot: 2, cycle: 30, ap: 0});
+    frames.push_back('{node: 54, slot: 2, cycle: 31, ap: cycle_ut + error});
+    frames.push_back('{node: 54, slot: 2, cycle: 31, ap: cycle_ut});
+    expected = expected_pair(frames, c);
+    $display("[%0t] case %s: cycle of %0d MT, odd frame %0d uT off the kept schedule, expected %s",
+             $time, name, c.cycle_len, error,
+             expected < 0 ? "no integration" : $sformatf("integration on frame %0d", expected));
+    check((expected == 1) == fits && expected != 2,
+          $sformatf("%s: the rule model disagrees with the case", name));
+
+    send_timed_frames(name, frames, expected, c);
+  endtask
+
+  // The odd frame of the kept sender completes the pair only within the tolerance of the next
+  // cycle, half a slot and the drift allowance
+  task automatic test_pair_timing();
+    stg_cfg_t c;
+    longint slot_ut;
+    longint tolerance;
+    longint far_drift;
+    c = cluster_cfg(1, 1'b0, 0);
+    slot_ut = longint'(c.static_slot_len) * ut_per_mt(c.rate);
+    tolerance = slot_ut / 2 + drift_allowance(c);
+    pair_timing_case("pair in phase", 0, 1'b1, 1'b0);
+    pair_timing_case("pair one slot early", -slot_ut, 1'b0, 1'b0);
+    pair_timing_case("pair one slot late", slot_ut, 1'b0, 1'b0);
+    pair_timing_case("pair late within the tolerance", tolerance - 1, 1'b1, 1'b0);
+    pair_timing_case("pair late by the tolerance", tolerance, 1'b0, 1'b0);
+    pair_timing_case("pair early by the tolerance", -tolerance, 1'b1, 1'b0);
+    pair_timing_case("pair early beyond the tolerance", -tolerance - 1, 1'b0, 1'b0);
+
+    // Place the odd frame as a receiver at +1,500 ppm sees a sender at -1,500 ppm, and back
+    c = long_cycle_cfg();
+    slot_ut = longint'(c.static_slot_len) * ut_per_mt(c.rate);
+    tolerance = slot_ut / 2 + drift_allowance(c);
+    far_drift = longint'(c.cycle_len) * ut_per_mt(c.rate) * 3000 / 998500;
+    pair_timing_case("16 ms pair, receiver fast at the far drift", far_drift, 1'b1, 1'b1);
+    pair_timing_case("16 ms pair, receiver slow at the far drift", -far_drift, 1'b1, 1'b1);
+    pair_timing_case("16 ms pair late within the tolerance", tolerance - 1, 1'b1, 1'b1);
+    pair_timing_case("16 ms pair late by the tolerance", tolerance, 1'b0, 1'b1);
+    pair_timing_case("16 ms pair early by the tolerance", -tolerance, 1'b1, 1'b1);
+    pair_timing_case("16 ms pair early beyond the tolerance", -tolerance - 1, 1'b0, 1'b1);
+  endtask
+
   // A startup frame of another node keeps the candidate only at the slot and cycle count that
   // the kept frame's schedule gives, within half a static slot
   task automatic test_candidate_timing();
     longint half;
+    longint next;
     longint slot_ut;
     slot_ut = longint'(cluster_cfg(1, 1'b0, 0).static_slot_len) *
         ut_per_mt(stg_rate_e'(rate_sel));
     half = slot_ut / 2;
+    next = half + drift_allowance(cluster_cfg(1, 1'b0, 0));
     candidate_timing_case("in phase", 3, 0, 0, 1'b1);
     candidate_timing_case("late within the tolerance", 3, 0, half - 1, 1'b1);
     candidate_timing_case("late by half a slot", 3, 0, half, 1'b0);
@@ -1246,10 +1345,10 @@ module tb_poc;
     candidate_timing_case("one slot late", 3, 0, slot_ut, 1'b0);
     candidate_timing_case("one slot early", 3, 0, -slot_ut, 1'b0);
     candidate_timing_case("next cycle in phase", 1, 1, 0, 1'b1);
-    candidate_timing_case("next cycle late within the tolerance", 1, 1, half - 1, 1'b1);
-    candidate_timing_case("next cycle late by half a slot", 1, 1, half, 1'b0);
-    candidate_timing_case("next cycle early by half a slot", 1, 1, -half, 1'b1);
-    candidate_timing_case("next cycle early beyond the tolerance", 1, 1, -half - 1, 1'b0);
+    candidate_timing_case("next cycle late within the tolerance", 1, 1, next - 1, 1'b1);
+    candidate_timing_case("next cycle late by the tolerance", 1, 1, next, 1'b0);
+    candidate_timing_case("next cycle early by the tolerance", 1, 1, -next, 1'b1);
+    candidate_timing_case("next cycle early beyond the tolerance", 1, 1, -next - 1, 1'b0);
     candidate_timing_case("slot beyond the static segment", SlotCount + 1, 0, 0, 1'b0);
   endtask
 
@@ -1569,6 +1668,7 @@ module tb_poc;
       "steady_swap": test_steady_senders(2);
       "steady_swap_last": test_steady_senders(3);
       "steady_outside": test_steady_senders(4);
+      "pair_timing": test_pair_timing();
       "cluster": test_cluster(1'b0, 1'b0, 1'b0);
       "cluster_collide": test_cluster(1'b1, 1'b0, 1'b0);
       "cluster_three": test_cluster(1'b0, 1'b1, 1'b0);

@@ -153,14 +153,16 @@ Open issues in what is built:
   second sender from a different good coldstart node in each check cycle
   (finding 7), and a clique-avoidance case right after startup (finding 8,
   not traced). The specification and the RTL now have the timed candidate
-  drop and the steady senders for findings 6 and 7, which the committed model
-  does not have switched on.
+  drop and the steady set for findings 6 and 7, which the committed model
+  does not have switched on. The model's steady sender switch describes the
+  earlier rule of the first two senders, not the steady set, and the model
+  does not time the pair (finding 10).
 - The timed candidate drop needs the precision, the offset correction limit
-  and the drift of one cycle to stay below half a static slot, which the
-  configuration check does not test. With 16 ms cycles and oscillators within
-  1,500 ppm the drift alone is 48 us, so with static slots shorter than about
-  100 MT a joining node can drop the frames of a good leader and never
-  integrate.
+  and the drift over the static segment to stay below half a static slot,
+  which the configuration check does not test. When cycle_len is at least 128
+  static slots long, the drift allowance of the next cycle reaches half a
+  slot, and the timed test no longer tells a pair shifted by one slot from
+  drift. Only the schedule fit then catches a node that integrated on it.
 - While a faulty coldstart node sends a startup frame with a wrong cycle count
   in every cycle, the candidate drop keeps every other node from integrating.
   The model check limits the faulty node to five frames and does not show it.
