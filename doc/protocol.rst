@@ -646,7 +646,7 @@ Integration
     good startup frame from another node in a static slot (slot ID 1 to N) of
     an even cycle. A good startup frame from the same sender, in the same
     slot, with the next cycle count completes a pair when it lies on the kept
-    frame's schedule by the timed test of `Candidate drop`_, and the node
+    frame's schedule by the timed test of the candidate drop below, and the node
     integrates on it as in `Macrotick generation`_, using the odd frame's
     slot ID, cycle count and sender action point. It stays in
     INTEGRATION_CHECK, sending nothing, until the NIT of that cycle. A kept
@@ -766,7 +766,7 @@ frames. A startup frame always carries the sync flag, so configure every
 coldstart node as a sync node too.
 
 The candidate drop, the schedule fit, the third check cycle and the steady
-senders of other nodes are there for a faulty coldstart node. The model check
+set of other nodes are there for a faulty coldstart node. The model check
 (see *Stanger-TTCC verification*, section Model checking) found the cases in
 which one such node split the cluster without them. In the first, the faulty
 node aborts the leader and then gives it an even and odd pair of startup frames with shifted cycle
