@@ -161,8 +161,7 @@ module stg_poc_candidate
 
   // Age the candidate in nominal macroticks, so that the frame of a leader lost before its odd
   // cycle cannot block the pair of the next leader, which also starts at cycle 0
-  // Wait for the allowance as well, so that the window of a late pair closes before the candidate
-  // goes stale
+  // The limit includes the drift allowance, so that the window of a late pair closes first.
   assign candidate_stale = candidate_q.valid &&
       candidate_age_q > (MtCycleW + 1)'(cfg_i.cycle_len) + (MtCycleW + 1)'(cfg_i.static_slot_len) +
       (MtCycleW + 1)'(cfg_i.cycle_len >> 8);
