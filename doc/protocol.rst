@@ -645,25 +645,33 @@ Integration
     In LISTEN, INTEGRATION_LISTEN and COLLISION_RES the node keeps the first
     good startup frame from another node in a static slot (slot ID 1 to N) of
     an even cycle. A good startup frame from the same sender, in the same
-    slot, with the next cycle count completes a pair, and the node integrates
-    on it as in `Macrotick generation`_, using the odd frame's slot ID, cycle
-    count and sender action point. It stays in INTEGRATION_CHECK, sending
-    nothing, until the NIT of that cycle. A kept frame is dropped when its
-    pair has not come within cycle_len + static_slot_len nominal macroticks,
-    so that the frame of a leader lost in cycle 0 does not block the pair of
-    the next leader, whose cycles also start at 0.
+    slot, with the next cycle count completes a pair when it lies on the kept
+    frame's schedule by the timed test of the candidate drop below, and the node
+    integrates on it as in `Macrotick generation`_, using the odd frame's
+    slot ID, cycle count and sender action point. It stays in
+    INTEGRATION_CHECK, sending nothing, until the NIT of that cycle. A kept
+    frame is dropped when its pair has not come within cycle_len +
+    static_slot_len + floor(cycle_len / 256) nominal macroticks, so that the
+    frame of a leader lost in cycle 0 does not block the pair of the next
+    leader, whose cycles also start at 0. The last term lets the tolerance of
+    a late pair end before the kept frame is dropped.
 
 Candidate drop
     A kept frame of slot s and cycle count c is also dropped by a good startup
     frame from another node (on either channel, fitting the local schedule or
-    not) that is not its pair and that does not lie on the kept frame's
-    schedule. A frame of slot s' and cycle count c' lies on that schedule when
-    all of these hold:
+    not) that does not lie on the kept frame's schedule. A frame of slot s'
+    and cycle count c' lies on that schedule when all of these hold:
 
     * c' is c and s' is s or later, or c' is c + 1 and s' is s or earlier,
     * s' is a static slot (1 to N),
-    * its timing error e, defined below, lies in -h <= e < h, with the
-      tolerance h = static_slot_len x ut_per_mt / 2 microticks.
+    * its timing error e, defined below, lies in -h <= e < h.
+
+    The tolerance h is half a static slot, static_slot_len x ut_per_mt / 2
+    microticks, for c' = c. For c' = c + 1 it is half a static slot plus the
+    drift allowance floor(cycle_len x ut_per_mt / 256) microticks, which is
+    3,906 ppm of the cycle. An odd frame from the kept sender in slot s that
+    is not on time is thus no pair, and it drops the kept frame like any
+    other frame that misses the schedule.
 
     The kept frame defines a schedule at the nominal rate. Its slot s begins
     D macroticks before its sender action point, slots follow every
@@ -687,13 +695,23 @@ Candidate drop
     that still gives every moment exactly one slot of the kept schedule. A
     good frame misses the kept schedule by the precision, the offset
     correction of at most one NIT, and the drift of the receiving node, which
-    is not synchronized yet, against the cluster over at most one cycle. With
-    1 ms cycles and oscillators within 1,500 ppm the drift is 3 us, while half
-    a slot is at least D plus half the shortest static frame. A frame out of
-    phase by one whole slot misses it by 2h, twice the tolerance. You must
-    keep the sum of the precision, the offset correction limit and the drift
-    over one cycle (3,000 ppm of cycle_len for oscillators within 1,500 ppm)
-    below half a static slot. The configuration check does not test this.
+    is not synchronized yet, against the cluster since the kept frame. For
+    oscillators within 1,500 ppm the drift is up to 3,000 ppm of that time.
+    Over the static segment this is small, but over a whole cycle it exceeds
+    half of a short static slot in long cycles (48 us in 16 ms cycles), which
+    would drop the pair of a good leader. The drift allowance of the next
+    cycle covers these 3,000 ppm. You must keep the sum of the precision, the
+    offset correction limit and the drift over the static segment (3,000 ppm
+    of static_slots x static_slot_len) below half a static slot. The
+    configuration check does not test this.
+
+    A frame out of phase by one whole slot misses the kept schedule by twice
+    half a slot. When the drift allowance reaches half a static slot
+    (cycle_len >= 128 x static_slot_len), the timed test no longer tells a
+    schedule shifted by one slot from drift for frames of the next cycle,
+    the pair included. This is a limit of the rule. The schedule fit then
+    catches a node that integrated on such a shifted pair, a coldstart node
+    in JOIN after its first startup frame.
 
     The node judges each frame two clk_i cycles after its frame event, in the
     order of the frame events, so a drop, the keeping of the frame that caused
@@ -711,21 +729,22 @@ Joining
 Non-coldstart integration
     Any other node enters INTEGRATION_CONSISTENCY from INTEGRATION_CHECK. In
     each of the next three cycles it must receive valid startup frames from at
-    least two different nodes, and its schedule must fit. The first two
-    different senders of such frames in the first of these cycles are its
-    steady senders, and in the second and third cycles it must receive valid
-    startup frames from both of them. It then enters NORMAL_ACTIVE at the
-    start of the NIT of the third cycle. Otherwise it stops its schedule in
-    the NIT of the failing cycle and returns to INTEGRATION_LISTEN.
+    least two different nodes, and its schedule must fit. Every node from
+    which it receives a valid startup frame in the first of these cycles
+    joins its steady set, and in the second and third cycles at least two of
+    the different senders of valid startup frames must be members of that
+    set. It then enters NORMAL_ACTIVE at the start of the NIT of the third
+    cycle. Otherwise it stops its schedule in the NIT of the failing cycle
+    and returns to INTEGRATION_LISTEN.
 
-    The steady senders are the first two in the order of the frame events, as
-    for the votes in `Resolution`_: the frame of the earlier slot, in one slot
-    the one whose frame end is decoded first, and channel A when both end on
-    the same clock. Senders after the first two in the first cycle are not
-    recorded. A node whose first cycle shows three senders and whose later
-    cycles show the first two passes, and one whose later cycles show the
-    first and the third but not the second fails, even though it still sees
-    two senders.
+    The set is recorded in full, one bit per node ID. A node whose first
+    cycle shows the senders 1, 2 and 3 passes a later cycle that shows 1 and
+    3, and fails one that shows 3 and 4, even though it still sees two
+    senders there. A set rather than a fixed pair of senders lets the node
+    lose any one sender of its first cycle and still pass. When the leader
+    crashes during the first check cycle of a non-coldstart node, that node
+    still finds the joined coldstart nodes in its set and does not have to
+    integrate again.
 
 Schedule fit
     In CONSISTENCY_CHECK, JOIN and INTEGRATION_CONSISTENCY the node counts,
@@ -747,7 +766,7 @@ frames. A startup frame always carries the sync flag, so configure every
 coldstart node as a sync node too.
 
 The candidate drop, the schedule fit, the third check cycle and the steady
-senders of other nodes are there for a faulty coldstart node. The model check
+set of other nodes are there for a faulty coldstart node. The model check
 (see *Stanger-TTCC verification*, section Model checking) found the cases in
 which one such node split the cluster without them. In the first, the faulty
 node aborts the leader and then gives it an even and odd pair of startup frames with shifted cycle
@@ -776,11 +795,15 @@ between the faulty node's two frames and contradict them.
 Slot IDs and cycle counts alone do not contradict a faulty node whose
 schedule runs out of phase with the leader's by whole slots with the same
 cycle counts, so the candidate drop also compares the times of the frames.
+The pair is timed too, because a faulty node that sends the odd frame one
+slot early would otherwise shift the integrating node by a slot (finding 10
+of the model check).
 A faulty node can also give a non-coldstart node its second sender in each
 of its three check cycles with a different good coldstart node each time,
-while each of these fails its own check. The steady senders remove this
-case, because the faulty node can then be only one of the two senders that
-all three cycles must show. These two cases are findings 6 and 7 of the model
+while each of these fails its own check. The steady set removes this case,
+because the faulty node can then be only one of the two members of the set
+that each later cycle must show, and a good coldstart node that was not in
+the first cycle does not count. These two cases are findings 6 and 7 of the model
 check. A case of clique avoidance in the first cycles after startup, finding
 8, is not removed by these rules.
 
