@@ -797,15 +797,17 @@ schedule runs out of phase with the leader's by whole slots with the same
 cycle counts, so the candidate drop also compares the times of the frames.
 The pair is timed too, because a faulty node that sends the odd frame one
 slot early would otherwise shift the integrating node by a slot (finding 10
-of the model check).
-A faulty node can also give a non-coldstart node its second sender in each
+of the model check). A faulty node can also give a non-coldstart node its second sender in each
 of its three check cycles with a different good coldstart node each time,
 while each of these fails its own check. The steady set removes this case,
 because the faulty node can then be only one of the two members of the set
 that each later cycle must show, and a good coldstart node that was not in
-the first cycle does not count. These two cases are findings 6 and 7 of the model
-check. A case of clique avoidance in the first cycles after startup, finding
-8, is not removed by these rules.
+the first cycle does not count. These two cases are findings 6 and 7 of the
+model check. With these rules the model check passes (see *Stanger-TTCC
+verification*, section Model checking), within its limits: it moves one
+static slot per step, lets the faulty node send at most five times, and so
+cannot show a pair shifted by less than a slot or a faulty node that keeps
+sending.
 
 Error handling
 --------------
