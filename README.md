@@ -70,12 +70,20 @@ These features are shown by the unit and top-level tests described in
   with one two-faced sync node.
 - Membership and clique avoidance: the reception set, per-node votes with a
   quorum of two, the vector sent from the second full cycle in normal
-  operation, clique avoidance at every cycle end, and the membership vector
-  and error counters in host registers, in four-node clusters with crashed,
-  cut-off and returning nodes.
-- Startup checks against a faulty coldstart node: a check cycle fails when
-  frames off the schedule outnumber the fitting startup frames, and a plain
-  node checks three cycles before it becomes active.
+  operation, clique avoidance at every cycle end that also accepts the nodes
+  that voted in the previous cycle, and the membership vector and error
+  counters in host registers, in clusters of four and five nodes with
+  crashed, cut-off, deaf and returning nodes, and in a cluster of three that
+  survives the crash of one node.
+- Startup checks against a faulty coldstart node: an integration candidate
+  dropped by startup frames off its schedule in slot, cycle count or time, a
+  check cycle that fails when frames off the schedule outnumber the fitting
+  startup frames, and a plain node that checks three cycles, each later one
+  with two senders of the first. The cluster tests replay the model check's
+  findings 1, 2 and 6 to 8.
+- `make model`: the rumur model of coldstart, integration, membership and
+  clique avoidance with four nodes, one of them faulty, passes in six runs
+  of at most 300 s each, outside CI.
 - The return from NORMAL_PASSIVE after good double cycles, passive recovery
   after a disturbed cycle, and wakeup with a listen before the pattern,
   refusal into running traffic and collision detection.
@@ -104,9 +112,10 @@ These features are shown by the unit and top-level tests described in
 | Frames accepted with each sample inverted at 1e-3, two nodes, 16-byte payloads | at least 99.9% of 5,000 frames | 5,005 of 5,005 (100%), no wrong content delivered | `make test-top TEST=noise` |
 | The same with payloads of 0 to 254 bytes, four parts | at least 99.9% of 5,000 frames | 5,010 of 5,010 (100%), no wrong content delivered | `make test-top TEST=noise_254_a` to `_d` |
 | Cycle start agreement, two nodes at +1,500 and -1,500 ppm with jitter | within 1 us | 197.6 ns | `make test-top TEST=drift` |
-| Standard cells after synthesis, with the guardian | | 131,589 cells, 2.79 mm2 with the SRAM macros | `make synth` |
-| Setup slack at 80 MHz after floorplan, slow corner | no negative slack | +3.90 ns on clk_i, +4.41 ns on bg_clk_i | `make synth` |
-| Setup slack at 80 MHz after detailed placement, slow corner | no negative slack | +0.68 ns on clk_i, +0.96 ns on bg_clk_i | the flow's `place` target, then `scripts/timing_report.sh -r 3_detailed_place` |
+| Standard cells after synthesis, with the guardian | | 135,913 cells, 2.85 mm2 with the SRAM macros | `make synth` |
+| Setup slack at 80 MHz after floorplan, slow corner | no negative slack | +4.02 ns on clk_i, +2.61 ns on bg_clk_i | `make synth` |
+| Setup slack at 80 MHz after detailed placement, slow corner | no negative slack | -0.13 ns on clk_i, -0.87 ns on bg_clk_i, before the repair of the next stage | the flow's `place` target, then `scripts/timing_report.sh -r 3_detailed_place` |
+| Slack at 80 MHz after clock tree synthesis and the flow's timing repair, setup at the slow corner, hold at the fast corner | no negative slack | setup +0.20 ns on clk_i, +0.05 ns on bg_clk_i, hold +0.20 ns on both | the flow's `cts` target, then `scripts/timing_report.sh -r 4_cts_final` |
 | `make test` on 8 cores | about 10 minutes | 67.8 minutes with 8 jobs on a machine shared with a placement run, 15,105 s of processor time summed over the tests. Missed | `make test` |
 
 The precision figure fell from 649.4 ns in the previous measurement of the
@@ -117,10 +126,15 @@ figure was not traced. The restart times grew by about 1 ms with the third
 check cycle of plain nodes, and the armed runs need D = 9 MT. The slack from
 `make synth` is measured before placement, with ideal clocks, and the
 placement figure is taken before clock tree synthesis, so hold is not checked
-there. Synthesis and placement were run on this tree before the last change
-to the media access unit (the lock release on a one-clock schedule stop), which adds
-one compare to a release condition, and before the timed candidate drop added
-a two-stage slot offset multiply and a stamp compare to the POC. `make pnr`
+there. Synthesis, placement and clock tree synthesis were run on this tree
+before the last change of the POC (the steady set of plain nodes, the timed
+pair and the drift allowance of the next cycle), which adds a 64-bit set
+register and widens one compare. The same flow on the tree before the timed
+candidate drop and the clique test voters left +0.10 ns (clk_i) and +0.45 ns
+(bg_clk_i) of setup slack after clock tree synthesis. The worst paths after
+clock tree synthesis run from the time base's running flag to an encoder's
+vector register (clk_i) and from the guardian time base's slot count to its
+slot register (bg_clk_i). `make pnr`
 does not exist yet.
 
 ## Known issues
