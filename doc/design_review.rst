@@ -110,10 +110,14 @@ name them, and says planned where none exists yet. *Stanger-TTCC verification* d
      - ``make model``, scenarios 0 to 2, four nodes with one faulty sender
        received by any subset of the others, and a node reset and restarted.
        Unit testbench membership, tests random_a to random_c, integrate,
-       reset, crash3, split4, deaf5, lone5 and join5. Cluster tests membership_agree, membership_crash (a node
-       rejoining after a reset), membership_passive (a node cut off from the
-       others goes passive alone), forged_startup and lone_plain. A faulty sender
-       seen by half the cluster and a partition by a star fault: planned.
+       reset, crash3, split4, deaf5, lone5 and join5. Cluster tests
+       membership_agree, membership_each_cycle (M of every node against the
+       wire and the model in every cycle), membership_crash (a node rejoining
+       after a reset), membership_passive (a node cut off from the others
+       goes passive alone), three_node_crash, forged_startup, lone_plain and
+       finding6_phase to finding8_passive, in which the testbench's faulty
+       node reaches chosen good nodes only. A partition by a star fault:
+       planned.
    * - DR-08
      - A corrupt second frame in a static slot overwrites the transient buffer
        after a valid first frame, and the first frame's header is committed
@@ -182,8 +186,11 @@ name them, and says planned where none exists yet. *Stanger-TTCC verification* d
      - High
      - A passive node that has received no valid frame for a configured number
        of cycles returns to the start of startup, before the halt limit.
-     - Cluster test membership_recovery, one cycle of noise on both channels
-       and the cluster back in normal operation.
+     - Cluster tests membership_recovery (both channels held low) and
+       recovery_noise (one cycle of noise on both channels, every node back
+       in NORMAL_ACTIVE within 10 ms of the burst), with the recovery field
+       and its configuration rule checked by the top-level test
+       cfg_recovery.
    * - SR-3
      - Rounding the midpoints down biases every node the same way, so the
        common rate correction walks to the rate limit while precision still
