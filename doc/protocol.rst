@@ -433,7 +433,10 @@ one slot ahead.
    pending, deferred or muted gives its lock back), or at the end of the
    dynamic segment for a dynamic slot that never came, or when the schedule
    stops, also when the node integrates again in the next clk_i cycle. The
-   release follows one clk_i cycle after the event. A static
+   release of a sent frame follows one clk_i cycle after the event. A frame
+   that was never started is first withdrawn from the encoder, and its lock is
+   released one clk_i cycle later, once the encoder has no payload fetch in
+   flight and sends nothing. A static
    buffer without the continuous bit loses its pending bit when its frame has
    been sent, and a dynamic buffer always does.
 

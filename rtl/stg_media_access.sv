@@ -24,6 +24,7 @@ module stg_media_access
     output logic                  minislot_ap_o,
     input  logic            [1:0] enc_busy_i,
     input  logic            [1:0] enc_done_i,
+    input  logic            [1:0] enc_fetch_i,
     output logic            [1:0] own_tx_o,
     output logic                  lock_late_o,
     output stg_dyn_slot_t         dyn_slot_o   [NumChannels],
@@ -398,7 +399,8 @@ module stg_media_access
       dyn_due = act_q[ch].valid && !act_q[ch].discard && !act_q[ch].started &&
           act_q[ch].dynamic && dyn_tx_ap[ch] && act_q[ch].header.slot_id == dyn_slot[ch].slot_id &&
           act_q[ch].header.cycle == tb_i.cycle;
-      takeover = act_q[ch].valid && act_q[ch].armed && !act_q[ch].started && tb_i.utick &&
+      takeover = act_q[ch].valid && act_q[ch].armed && !act_q[ch].started &&
+          !act_q[ch].discard && tb_i.utick &&
           takeover_q[ch] + TakeoverW'(1) == takeover_at;
       if (act_q[ch].dynamic) begin
         act_ended = (dyn_slot[ch].stop && act_q[ch].header.slot_id == dyn_slot[ch].slot_id) ||
@@ -443,10 +445,16 @@ module stg_media_access
         act_d[ch]             = '0;
       end else if (act_q[ch].valid && !act_q[ch].started &&
                    (act_q[ch].discard || act_ended || stopped)) begin
-        release_d[ch].valid  = act_q[ch].locked;
-        release_d[ch].sent   = 1'b0;
-        release_d[ch].buffer = act_q[ch].buffer;
-        act_d[ch]            = '0;
+        // Withdraw the request first and release the buffer only once the encoder has no
+        // prefetch of it in flight, because a fetch outlives the request that started it.
+        if (act_q[ch].discard && !enc_fetch_i[ch] && !enc_busy_i[ch]) begin
+          release_d[ch].valid  = act_q[ch].locked;
+          release_d[ch].sent   = 1'b0;
+          release_d[ch].buffer = act_q[ch].buffer;
+          act_d[ch]            = '0;
+        end else begin
+          act_d[ch].discard = 1'b1;
+        end
       end
 
       // A staged frame that meets its action point has missed it, dynamic ones end with the

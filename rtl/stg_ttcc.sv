@@ -72,6 +72,7 @@ module stg_ttcc
   logic             lock_late;
   logic [1:0]       enc_busy;
   logic [1:0]       enc_done;
+  logic [1:0]       enc_fetch;
   logic [1:0]       enc_underrun;
   stg_fetch_req_t   fetch_req [NumChannels];
   stg_fetch_rsp_t   fetch_rsp [NumChannels];
@@ -238,6 +239,8 @@ module stg_ttcc
       .done_o     (enc_done[ch]),
       .underrun_o (enc_underrun[ch])
     );
+
+    assign enc_fetch[ch] = fetch_req[ch].valid;
   end
 
   // Frame processing
@@ -279,6 +282,7 @@ module stg_ttcc
     .minislot_ap_o(minislot_ap),
     .enc_busy_i  (enc_busy),
     .enc_done_i  (enc_done),
+    .enc_fetch_i (enc_fetch),
     .own_tx_o    (own_tx),
     .lock_late_o (lock_late),
     .dyn_slot_o  (dyn_slot),

@@ -53,6 +53,7 @@ module tb_media_access;
   logic            [1:0] wus_go;
   logic            [1:0] enc_busy;
   logic            [1:0] enc_done;
+  logic            [1:0] enc_fetch;
   logic            [1:0] own_tx;
   logic                  lock_late;
   stg_dec_evt_t          dec_evt     [NumChannels];
@@ -81,6 +82,7 @@ module tb_media_access;
       .minislot_ap_o(minislot_ap),
       .enc_busy_i   (enc_busy),
       .enc_done_i   (enc_done),
+      .enc_fetch_i  (enc_fetch),
       .own_tx_o     (own_tx),
       .lock_late_o  (lock_late),
       .dyn_slot_o   (dyn_slot),
@@ -101,10 +103,13 @@ module tb_media_access;
   int unsigned rate_sel;
   int unsigned start_mode;
   int unsigned resets_left;
+  int unsigned fetch_pct;
+  int unsigned nit_stop_pct;
   bit          need_late;
   bit          need_null;
   bit          need_stops;
   bit          need_restarts;
+  bit          need_fetch_holds;
 
   // Schedule as configured
   int unsigned static_slots;
@@ -142,6 +147,12 @@ module tb_media_access;
   stg_tx_req_t tx_req_prev        [NumChannels];
   longint      shadow_due         [NumChannels];
   int          shadow_token       [NumChannels];
+  int unsigned fetch_left         [NumChannels];
+  int unsigned fetch_buffer       [NumChannels];
+  bit          fetch_done         [NumChannels];
+  int unsigned fetch_words        [NumChannels];
+  bit          released           [NumChannels];
+  int unsigned released_buffer    [NumChannels];
   bit          low_since_slot     [NumChannels];
 
   // Counters for the summary
@@ -155,6 +166,8 @@ module tb_media_access;
   int unsigned n_stops;
   int unsigned n_restarts;
   int unsigned n_resets;
+  int unsigned n_fetches;
+  int unsigned n_fetch_holds;
   int unsigned n_errors;
 
   initial clk = 1'b0;
@@ -442,6 +455,11 @@ module tb_media_access;
       end
       if (t.nit_start) begin
         expect_request(1, cycle_count + 1, now + 1 + longint'(nit_len + ap) * ClocksPerMt);
+
+        // Stop in the NIT, as at a halt, often after slot 1 is prepared
+        if (!ending && stop_at < now && ($urandom % 100) < nit_stop_pct) begin
+          stop_at = now + 1 + longint'(rand_range(2, 40));
+        end
       end
     end
     tb <= t;
@@ -606,7 +624,7 @@ module tb_media_access;
         foreach (locks[i]) begin
           if (locks[i].token == ti && locks[i].ch == ch) begin
             locks[i].went = go_expected;
-            locks[i].deadline = go_expected ? -1 : now + longint'(slot_len - ap) * ClocksPerMt + 2;
+            locks[i].deadline = go_expected ? -1 : now + longint'(slot_len - ap) * ClocksPerMt + 3;
           end
         end
       end
@@ -651,7 +669,7 @@ module tb_media_access;
     if (!tb.running && cas_start_at < 0) begin
       foreach (locks[i]) begin
         if (!locks[i].went && locks[i].deadline < 0) begin
-          locks[i].deadline = now + 3;
+          locks[i].deadline = now + 4;
         end
       end
     end
@@ -670,6 +688,7 @@ module tb_media_access;
 
     // Release once per lock, with the right sent flag
     for (int ch = 0; ch < NumChannels; ch++) begin
+      released[ch] = 1'b0;
       if (tx_release[ch].valid) begin
         int found;
         found = -1;
@@ -699,7 +718,22 @@ module tb_media_access;
           if (tx_release[ch].sent) n_release_sent++;
           else n_release_unsent++;
           locks.delete(found);
+          released[ch] = 1'b1;
+          released_buffer[ch] = tx_release[ch].buffer;
+          foreach (locks[i]) begin
+            if (locks[i].ch == ch && locks[i].buffer == tx_release[ch].buffer) released[ch] = 1'b0;
+          end
         end
+      end
+    end
+
+    // An unsent frame waits for the encoder's fetch or frame before its release
+    foreach (locks[i]) begin
+      if (locks[i].deadline >= 0 && !locks[i].went &&
+          (fetch_left[locks[i].ch] > 0 || enc_busy[locks[i].ch])) begin
+        locks[i].deadline++;
+        if (fetch_left[locks[i].ch] > 0 && fetch_buffer[locks[i].ch] == locks[i].buffer)
+          n_fetch_holds++;
       end
     end
     foreach (locks[i]) begin
@@ -725,6 +759,7 @@ module tb_media_access;
     stg_poc_ctrl_t        p;
     logic           [1:0] busy;
     logic           [1:0] done;
+    logic           [1:0] fetch;
 
     // Answer the oldest accepted request once its latency has passed
     rsp = '0;
@@ -748,6 +783,32 @@ module tb_media_access;
     end
     enc_busy <= busy;
     enc_done <= done;
+
+    // Encoder prefetch: one request at a time and two words ahead while the request is presented,
+    // and a frame that starts has all of its words by its end
+    for (int ch = 0; ch < NumChannels; ch++) begin
+      if (fetch_left[ch] > 0) fetch_left[ch]--;
+      if (!tx_req[ch].valid) begin
+        fetch_done[ch]  = 1'b0;
+        fetch_words[ch] = 0;
+      end
+      if (tx_go[ch]) fetch_done[ch] = 1'b1;
+      if (fetch_left[ch] == 0 && tx_req[ch].valid && !fetch_done[ch] && fetch_words[ch] < 2 &&
+          ($urandom % 100) < fetch_pct) begin
+        fetch_words[ch]++;
+        fetch_left[ch] = rand_range(1, 12);
+        fetch_buffer[ch] = tx_req[ch].buffer;
+        n_fetches++;
+      end
+      fetch[ch] = fetch_left[ch] > 0;
+
+      // The message handler drops a released lock in the next clock
+      if (released[ch] && fetch[ch] && fetch_buffer[ch] == released_buffer[ch]) begin
+        fail($sformatf("buffer %0d on ch %0d released with a fetch in flight", released_buffer[ch],
+                       ch));
+      end
+    end
+    enc_fetch <= fetch;
 
     // POC flags change for the next cycle at the NIT, now and then in mid-cycle
     p = poc;
@@ -798,6 +859,12 @@ module tb_media_access;
       enc_left[ch] = 0;
       own_model[ch] = 1'b0;
       tx_req_prev[ch] = '0;
+      fetch_left[ch] = 0;
+      fetch_buffer[ch] = 0;
+      fetch_done[ch] = 1'b0;
+      fetch_words[ch] = 0;
+      released[ch] = 1'b0;
+      released_buffer[ch] = 0;
     end
     lock_late_expected = 1'b0;
     cas_start_at = -1;
@@ -822,6 +889,7 @@ module tb_media_access;
     match_ready = 1'b0;
     enc_busy = '0;
     enc_done = '0;
+    enc_fetch = '0;
   endtask
 
   `include "tb_media_access_dyn.svh"
@@ -865,10 +933,13 @@ module tb_media_access;
     if (!$value$plusargs("rate=%d", rate_sel)) rate_sel = 0;
     if (!$value$plusargs("start=%d", start_mode)) start_mode = 1;
     if (!$value$plusargs("resets=%d", resets_left)) resets_left = 0;
+    if (!$value$plusargs("fetch=%d", fetch_pct)) fetch_pct = 0;
+    if (!$value$plusargs("nit_stops=%d", nit_stop_pct)) nit_stop_pct = 0;
     need_late  = $test$plusargs("need_late");
     need_null  = $test$plusargs("need_null");
     need_stops = $test$plusargs("need_stops");
     need_restarts = $test$plusargs("need_restarts");
+    need_fetch_holds = $test$plusargs("need_fetch_holds");
     dyn_mode   = $test$plusargs("dyn");
     dyn_shadow = $test$plusargs("shadow");
     mts_test   = $test$plusargs("mts");
@@ -923,6 +994,9 @@ module tb_media_access;
         "summary: %0d requests, %0d frames started, %0d lock late, %0d null frames, %0d released sent, %0d released unsent, %0d CAS, %0d stops, %0d quick restarts, %0d resets",
         n_requests, n_go, n_late, n_null, n_release_sent, n_release_unsent, n_cas, n_stops,
         n_restarts, n_resets);
+    if (fetch_pct > 0)
+      $display("fetch summary: %0d fetches, %0d clocks of releases held by a fetch", n_fetches,
+               n_fetch_holds);
     if (n_go == 0 || n_release_sent == 0) fail("no frame was sent");
     if (dyn_mode || dyn_shadow)
       $display(
@@ -938,6 +1012,7 @@ module tb_media_access;
     if (need_null && n_null == 0) fail("no key slot null frame was exercised");
     if (need_stops && n_stops == 0) fail("no schedule stop was exercised");
     if (need_restarts && n_restarts == 0) fail("no quick restart was exercised");
+    if (need_fetch_holds && n_fetch_holds == 0) fail("no release waited for a fetch");
     if (n_errors != 0) begin
       $display("TEST FAILED: %0d errors", n_errors);
       $fatal(1);
