@@ -279,6 +279,9 @@ shadow               Shadow buffers in static slots: the start after the takeove
                      silence once the master's frame has been heard
 mts                  Media test symbols at the symbol window's action point on the requested
                      channels
+fetch_stops          Encoder payload fetches of up to 12 clocks, two words ahead of each
+                     prepared frame, with schedule stops in the NIT after slot 1 is prepared, as
+                     at a halt: no lock is released while a fetch of its buffer is in flight
 ==================== ==========================================================================
 
 Message handler (msg_handler)
@@ -859,9 +862,7 @@ deaf_sync_node        Both receivers of a coldstart node held idle for 10 cycles
 passive_halt          Both receivers of node 0, which owns slot 1, held idle for good, with a
                       passive limit of 3 and a halt limit of 6. It goes passive at the end of
                       its first deaf cycle and enters HALT once its failed corrections reach
-                      the halt limit, while the others stay active. Marked known: the
-                      fetch_locked assertion of channel B fails at node 0 at the start of
-                      the NIT of the cycle whose failed correction reaches the halt limit
+                      the halt limit, while the others stay active
 three_node_crash      Three coldstart nodes, one crashed just after its slot. For 12 cycles the
                       other two must stay in NORMAL_ACTIVE, agree on M in every cycle with each
                       other and with the wire, drop the crashed node from M by the second cycle

@@ -159,10 +159,6 @@ Open issues in what is built:
   1,500 ppm the drift alone is 48 us, so with static slots shorter than about
   100 MT a joining node can drop the frames of a good leader and never
   integrate.
-- The cluster test passive_halt is marked known. In a passive node with key
-  slot 1, the fetch_locked assertion of the message handler fails on
-  channel B at the start of the NIT of the cycle whose failed correction
-  reaches the halt limit, and the run stops there.
 - The guardian unit test sr1_walk_no_sync is marked known, as a limit of the
   specification (*Stanger-TTCC protocol*, Bus guardian, Limits). With no
   sync frame on the bus only the prediction is checked, so a faulty engine can
