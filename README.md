@@ -173,10 +173,6 @@ Open issues in what is built:
   static slots long, the drift allowance of the next cycle reaches half a
   slot, and the timed test no longer tells a pair shifted by one slot from
   drift. Only the schedule fit then catches a node that integrated on it.
-- The cluster test passive_halt is marked known. In a passive node with key
-  slot 1, the fetch_locked assertion of the message handler fails on
-  channel B at the start of the NIT of the cycle whose failed correction
-  reaches the halt limit, and the run stops there.
 - The guardian unit test sr1_walk_no_sync is marked known, as a limit of the
   specification (*Stanger-TTCC protocol*, Bus guardian, Limits). With no
   sync frame on the bus only the prediction is checked, so a faulty engine can
