@@ -1335,17 +1335,19 @@ Results
 ============================ ========== ========= ======== ========
 Run                          States     Time (s)  Threads  Result
 ============================ ========== ========= ======== ========
-Scenario 0, faulty node 0    537,752    102       4        Passes
-Scenario 0, faulty node 1    595,937    87        4        Passes
-Scenario 0, faulty node 2    547,814    89        4        Passes
-Scenario 0, faulty node 3    690,611    86        4        Passes
-Scenario 1                   405,456    9         4        Passes
-Scenario 2                   1,601      0         4        Passes
+Scenario 0, faulty node 0    753,834    102       4        Passes
+Scenario 0, faulty node 1    757,996    87        4        Passes
+Scenario 0, faulty node 2    733,761    88        4        Passes
+Scenario 0, faulty node 3    853,611    102       4        Passes
+Scenario 1                   745,586    29        4        Passes
+Scenario 2                   2,622      0         4        Passes
 ============================ ========== ========= ======== ========
 
-The runs share an eight-core machine with other jobs, so their times vary
-with its load. Two other runs of the same model took 65 to 103 s for each
-run of scenario 0 and 20 to 26 s for scenario 1.
+The runs shared an eight-core machine with one long simulation, so their
+times vary with its load. An earlier run of the same model on a machine
+loaded with four simulation builds took 202 s for faulty node 0 and did not
+complete the run of faulty node 3 within 300 s, so the limit leaves little
+room on a loaded machine.
 
 Planned
 =======

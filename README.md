@@ -116,7 +116,7 @@ These features are shown by the unit and top-level tests described in
 | Setup slack at 80 MHz after floorplan, slow corner | no negative slack | +4.02 ns on clk_i, +2.61 ns on bg_clk_i | `make synth` |
 | Setup slack at 80 MHz after detailed placement, slow corner | no negative slack | -0.13 ns on clk_i, -0.87 ns on bg_clk_i, before the repair of the next stage | the flow's `place` target, then `scripts/timing_report.sh -r 3_detailed_place` |
 | Slack at 80 MHz after clock tree synthesis and the flow's timing repair, setup at the slow corner, hold at the fast corner | no negative slack | setup +0.20 ns on clk_i, +0.05 ns on bg_clk_i, hold +0.20 ns on both | the flow's `cts` target, then `scripts/timing_report.sh -r 4_cts_final` |
-| `make test` on 8 cores | about 10 minutes | 67.8 minutes with 8 jobs on a machine shared with a placement run, 15,105 s of processor time summed over the tests. Missed | `make test` |
+| `make test` on 8 cores | about 10 minutes | 48.1 minutes with 8 jobs, 16,946 s of processor time summed over the tests. Missed | `make test` |
 
 The precision figure fell from 649.4 ns in the previous measurement of the
 same test. Between the two runs the testbench's line delay model was
@@ -220,14 +220,14 @@ Open issues in what is built:
   top-level run, but no planted fault has been seen to fire it at the top
   level. dyn_sr4 has no empty dynamic slot, and dyn_noise places only a few
   bursts.
-- `make ci` is far over the ten minutes aimed at. `make test` took 67.8
-  minutes on 8 cores that a placement run shared. Its critical path is the
-  cluster build (about 17 minutes) followed by precision_armed (about 30
-  minutes of one core). The cost of a cluster time step grows with the square
-  of the node count, and about a third of it is the sampling and evaluation
-  of the RTL's concurrent assertions. On 2 cores `make ci` would need about
-  two hours (15,105 s of test processor time plus the builds), which is at
-  the limit of CI.
+- `make ci` is far over the ten minutes aimed at. `make test` took 48.1
+  minutes on 8 cores. Its critical path is the cluster build (about 13
+  minutes) followed by precision_armed (about 30 minutes of one core). The
+  cost of a cluster time step grows with the square of the node count, and
+  about a third of it is the sampling and evaluation of the RTL's concurrent
+  assertions. On 2 cores `make ci` would need about three hours (16,946 s
+  of test processor time plus the builds and the mutants), which is over the
+  limit of CI.
 
 SECDED on the message RAM, a second schedule table, selective wakeup, a
 global-time export with a pulse-per-second output and a lockstep copy of the
