@@ -129,7 +129,9 @@ placement figure is taken before clock tree synthesis, so hold is not checked
 there. Synthesis, placement and clock tree synthesis were run on this tree
 before the last change of the POC (the steady set of plain nodes, the timed
 pair and the drift allowance of the next cycle), which adds a 64-bit set
-register and widens one compare. The same flow on the tree before the timed
+register and widens one compare, and before the media access held the lock
+of an unsent frame until the encoder's fetch ends, which adds one term to a
+release condition. The same flow on the tree before the timed
 candidate drop and the clique test voters left +0.10 ns (clk_i) and +0.45 ns
 (bg_clk_i) of setup slack after clock tree synthesis. The worst paths after
 clock tree synthesis run from the time base's running flag to an encoder's
