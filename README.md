@@ -222,6 +222,20 @@ Open issues in what is built:
   top-level run, but no planted fault has been seen to fire it at the top
   level. dyn_sr4 has no empty dynamic slot, and dyn_noise places only a few
   bursts.
+- After the crash of one node of three, the two survivors keep an empty M, so
+  clique avoidance cannot separate them if they then lose each other. By
+  reasoning only, and not tested: when M(c - 1) holds a single node while
+  three others voted, a split of four nodes two against two can leave both
+  halves active, where the clique test without the voters of the previous
+  cycle sent one half passive.
+- The media access releases a sent frame's lock one clock after the encoder
+  reports done, without checking for a payload fetch in flight. An encoder
+  underrun after a slow fetch could leave a fetch pending after that release.
+  This was found by reasoning and has no test.
+- The membership unit testbench never puts two frame events on one clock, so
+  the rule that channel A counts first then is not exercised. The cluster
+  replays of the model findings sample every node once per cycle, so a split
+  shorter than a cycle can be missed.
 - `make ci` is far over the ten minutes aimed at. `make test` took 48.1
   minutes on 8 cores. Its critical path is the cluster build (about 13
   minutes) followed by precision_armed (about 30 minutes of one core). The
