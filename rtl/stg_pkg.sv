@@ -535,13 +535,18 @@ package stg_pkg;
 
   localparam logic [31:0] IdValue = 32'h5354_0100;
 
+  // Microticks per nominal macrotick as 5 x 2^k, so that a length can be scaled with a shift
+  function automatic logic [2:0] ut_per_mt_shift(input stg_rate_e rate);
+    unique case (rate)
+      RATE_5M:  return 3'd3;
+      RATE_2M5: return 3'd2;
+      default:  return 3'd4;
+    endcase
+  endfunction
+
   // Microticks per nominal macrotick
   function automatic logic [6:0] ut_per_mt(input stg_rate_e rate);
-    unique case (rate)
-      RATE_5M:  return 7'd40;
-      RATE_2M5: return 7'd20;
-      default:  return 7'd80;
-    endcase
+    return 7'd5 << ut_per_mt_shift(rate);
   endfunction
 
   // Clocks per microtick

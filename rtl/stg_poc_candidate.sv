@@ -73,17 +73,11 @@ module stg_poc_candidate
   logic                      drop;
   logic                      replace;
 
-  // Scale macroticks to microticks as 5 x 2^k, for 80, 40 and 20 microticks per macrotick
-  always_comb begin
-    unique case (cfg_i.rate)
-      RATE_5M:  rate_shift = 3'd3;
-      RATE_2M5: rate_shift = 3'd2;
-      default:  rate_shift = 3'd4;
-    endcase
-  end
+  // Scale macroticks to microticks as 5 x 2^k
+  assign rate_shift = ut_per_mt_shift(cfg_i.rate);
 
   // Hold the nominal slot, half slot and cycle lengths in microticks
-  assign slot_x5  = SlotUtW'(cfg_i.static_slot_len) * SlotUtW'(5);
+  assign slot_x5 = SlotUtW'(cfg_i.static_slot_len) * SlotUtW'(5);
   assign cycle_x5 = CycleUtW'(cfg_i.cycle_len) * CycleUtW'(5);
 
   always_ff @(posedge clk_i or negedge rst_n_i) begin
