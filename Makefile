@@ -27,9 +27,10 @@ elab:
 	@yosys -q -l $(BUILD)/elab/yosys.log -c scripts/elab.tcl
 	@echo "elab passed"
 
-# Unit testbenches and top-level tests
+# Unit testbenches and top-level tests, built with line and user coverage of the RTL
+# (STG_COVERAGE=0 leaves it out), each run writing build/<testbench>/cov/<test>.dat
 test:
-	@BUILD=$(BUILD) bash scripts/test_all.sh $(UNITS)
+	@STG_COVERAGE=$${STG_COVERAGE-1} BUILD=$(BUILD) bash scripts/test_all.sh $(UNITS)
 
 test-unit:
 	@bash scripts/run_tests.sh dv/unit/$(UNIT) tb_$(UNIT) $(BUILD)/$(UNIT) $(TEST)
@@ -64,7 +65,7 @@ clean:
 
 # Everything CI runs, ending with one summary line
 ci:
-	@bash scripts/ci.sh
+	@STG_COVERAGE=$${STG_COVERAGE-1} bash scripts/ci.sh
 
 # Full-size synthesis with the SRAM macros, timed after floorplan at both corners
 ORFS_ARGS = -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(BUILD)/syn FLOW_VARIANT=base

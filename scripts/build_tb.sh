@@ -2,6 +2,8 @@
 # Build one testbench with Verilator
 #   build_tb.sh <test-dir> <top-module> <build-dir>
 # STG_BUILD_JOBS sets the parallel compile jobs (default: all cores).
+# STG_COVERAGE=1 adds line and user coverage of the RTL, with the testbench files (dv/) left
+# out, and makes <build-dir>/cov, where scripts/run_one.sh has each run write <test>.dat.
 set -u
 root=$(cd "$(dirname "$0")/.." && pwd)
 # shellcheck source=scripts/child_cpu.sh
@@ -23,9 +25,18 @@ fail() {
   exit 1
 }
 
+# Coverage of the RTL only: a build with coverage has the folder cov, one without has none
+rm -rf "$build/cov"
+cov_args=()
+if [ "${STG_COVERAGE:-0}" = 1 ]; then
+  mkdir -p "$build/cov"
+  printf '`verilator_config\ncoverage_off -file "%s/dv/*"\n' "$root" >"$build/coverage.vlt"
+  cov_args=(--coverage-line --coverage-user "$build/coverage.vlt")
+fi
+
 # Translate to C++
 if ! verilator --cc --exe --main --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-    --x-assign fast --x-initial unique -O2 \
+    --x-assign fast --x-initial unique -O2 "${cov_args[@]}" \
     -Mdir "$obj" --top-module "$top" -o "$top" \
     -f "$root/rtl/stg_ttcc.f" -f "$dir/files.f" >"$log" 2>&1; then
   fail

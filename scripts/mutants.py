@@ -456,7 +456,8 @@ def run_row(row, timeout, keep):
         lines[number - 1] = indent + row["new"] + "\n"
         target.write_text("".join(lines))
 
-        env = dict(os.environ, STG_ROOT=str(work), STG_TEST_TIMEOUT=str(timeout), TMPDIR="/tmp")
+        env = dict(os.environ, STG_ROOT=str(work), STG_TEST_TIMEOUT=str(timeout), TMPDIR="/tmp",
+                   STG_COVERAGE="0")
         env.setdefault("STG_BUILD_JOBS", "2")
         start = time.monotonic()
         code, output, timed_out = run_group(row["test"], work, env, timeout)

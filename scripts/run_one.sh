@@ -25,9 +25,14 @@ fi
 if [[ $args =~ \+wall_limit=([0-9]+) ]]; then
   timeout_s=${BASH_REMATCH[1]}
 fi
+# A build with coverage (scripts/build_tb.sh, STG_COVERAGE=1) has the folder cov next to the logs,
+# and each run writes its own data file there
+cov_arg=
+covdir=$(dirname "$log")/cov
+[ -d "$covdir" ] && cov_arg="+verilator+coverage+file+$covdir/$name.dat"
 start=$(date +%s)
 # shellcheck disable=SC2086
-timeout "$timeout_s" "$binary" +verilator+rand+reset+2 $args >"$log" 2>&1
+timeout "$timeout_s" "$binary" +verilator+rand+reset+2 $cov_arg $args >"$log" 2>&1
 rc=$?
 secs=$(( $(date +%s) - start ))
 
