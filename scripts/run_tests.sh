@@ -17,7 +17,7 @@ bash "$root/scripts/build_tb.sh" "$dir" "$top" "$build" || { echo "0 passed, 1 f
 bash "$root/scripts/test_list.sh" "$dir" "$top" "$build" "$filter" | sort -t $'\t' -k1,1nr |
   cut -f 2- >"$build/runs.tsv"
 if [ ! -s "$build/runs.tsv" ]; then
-  echo "no test named '$filter' in $dir/tests.txt"
+  echo "no test named '$filter' in $dir/tests.txt or tests_extra.txt"
   echo "0 passed, 1 failed"
   exit 1
 fi
