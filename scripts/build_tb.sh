@@ -1,7 +1,8 @@
 #!/usr/bin/env bash
 # Build one testbench with Verilator
 #   build_tb.sh <test-dir> <top-module> <build-dir>
-# STG_BUILD_JOBS sets the parallel compile jobs (default: all cores).
+# STG_BUILD_JOBS sets the parallel compile jobs (default: all cores), and jobserver takes them
+# from the make that runs this script.
 # STG_COVERAGE=1 adds line and user coverage of the RTL, with the testbench files (dv/) left
 # out, and makes <build-dir>/cov, where scripts/run_one.sh has each run write <test>.dat.
 set -u
@@ -12,7 +13,8 @@ export STG_ROOT=$root
 dir=$1
 top=$2
 build=$3
-jobs=${STG_BUILD_JOBS:-$(nproc)}
+jobs=(-j "${STG_BUILD_JOBS:-$(nproc)}")
+[ "${STG_BUILD_JOBS:-}" = jobserver ] && jobs=()
 obj=$build/obj
 log=$build/build.log
 mkdir -p "$build"
@@ -57,7 +59,7 @@ fi
       echo "${file%.cpp}.o: private VK_PCH_I_FAST := -include V${top}__pch.h"
     done
 } >"$obj/stg_build.mk"
-if ! make -C "$obj" -f stg_build.mk -j "$jobs" >>"$log" 2>&1; then
+if ! make -C "$obj" -f stg_build.mk "${jobs[@]}" >>"$log" 2>&1; then
   fail
 fi
 

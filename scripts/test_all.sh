@@ -1,20 +1,23 @@
 #!/usr/bin/env bash
 # Build every testbench, run every test list in parallel, then print one summary line
-#   test_all.sh <unit>...   (BUILD sets the build folder, STG_JOBS the parallel runs)
+#   test_all.sh <unit>...
+# BUILD sets the build folder, STG_JOBS the jobs (default: all cores) and STG_TEST_LIST the list
+# in each testbench folder (default tests.txt). A testbench without that list is left out.
 set -u
 root=$(cd "$(dirname "$0")/.." && pwd)
 export STG_ROOT=$root
 out=${BUILD:-$root/build}
 mkdir -p "$out"
 jobs=${STG_JOBS:-$(nproc)}
+list=${STG_TEST_LIST:-tests.txt}
 started=$(date +%s)
 
 # List the cluster and top-level testbenches first, as they take longest to build and run
 builds=()
-[ -f "$root/dv/cluster/tests.txt" ] && builds+=("$root/dv/cluster tb_top $out/cluster")
-[ -f "$root/dv/top/tests.txt" ] && builds+=("$root/dv/top tb_top $out/top")
+[ -f "$root/dv/cluster/$list" ] && builds+=("$root/dv/cluster tb_top $out/cluster")
+[ -f "$root/dv/top/$list" ] && builds+=("$root/dv/top tb_top $out/top")
 for unit in "$@"; do
-  builds+=("$root/dv/unit/$unit tb_$unit $out/$unit")
+  [ -f "$root/dv/unit/$unit/$list" ] && builds+=("$root/dv/unit/$unit tb_$unit $out/$unit")
 done
 
 # Check the register offsets of the specification, the C header and the RTL
@@ -27,30 +30,40 @@ else
   grep MISMATCH "$out/check-regs.log" | sed 's/^/    /'
 fi
 
-# Build one testbench and print its run lines, longest expected first
-build_and_list() {
-  local dir top build
-  read -r dir top build <<<"$1"
+# Collect the run lines of every list, each tagged with its build
+: >"$out/runs.tsv"
+for index in "${!builds[@]}"; do
+  read -r dir top build <<<"${builds[$index]}"
   mkdir -p "$build"
-  if STG_BUILD_JOBS=$build_jobs bash "$root/scripts/build_tb.sh" "$dir" "$top" "$build" \
-      >"$build/build.out" 2>&1; then
-    bash "$root/scripts/test_list.sh" "$dir" "$top" "$build" | sort -t $'\t' -k1,1nr >"$build/runs.tsv"
-    while IFS= read -r line; do
-      printf '%s\n' "$line"
-    done <"$build/runs.tsv"
-  fi
-  cat "$build/build.out" >&2
-}
-export -f build_and_list
-export root
-export build_jobs=$(( (jobs + 1) / 2 ))
+  rm -f "$build/build.out"
+  bash "$root/scripts/test_list.sh" "$dir" "$top" "$build" | sed "s/^/$index\t/" >>"$out/runs.tsv"
+done
 
-# Build three testbenches at a time and start the runs of each one as soon as it is built. The
-# cluster build leads, because its longest test ends the run. Builds and the first runs share
-# the cores for a while, which keeps every core busy.
-echo "== building ${#builds[@]} testbenches and running their tests, $jobs at a time"
-printf '%s\n' "${builds[@]}" | xargs -P 3 -d '\n' -n 1 bash -c 'build_and_list "$1"' _ |
-  xargs -P "$jobs" -d '\n' -n 1 bash "$root/scripts/run_one.sh" | tee "$out/test-results.txt"
+# Write one make rule per build and per run, and let make keep the jobs within STG_JOBS. The
+# runs are listed longest first, so the builds of the longest runs start first and each run
+# starts as soon as its build is done. The compile of a build takes its jobs from the same
+# limit, because make passes its job slots to the make of the build.
+sort -t $'\t' -k2,2nr -s "$out/runs.tsv" >"$out/runs.sorted.tsv"
+{
+  echo "all:"
+  for index in "${!builds[@]}"; do
+    read -r dir top build <<<"${builds[$index]}"
+    echo "build-$index:"
+    printf '\t+@bash %s/scripts/build_tb.sh %s %s %s >%s/build.out 2>&1; rc=$$?; cat %s/build.out >&2; exit $$rc\n' \
+      "$root" "$dir" "$top" "$build" "$build" "$build"
+  done
+  number=0
+  while IFS=$'\t' read -r index rest; do
+    number=$((number + 1))
+    echo "all: run-$number"
+    echo "run-$number: build-$index"
+    printf '\t@bash %s/scripts/run_one.sh "$$(sed -n %dp %s/runs.sorted.tsv | cut -f 2-)"\n' \
+      "$root" "$number" "$out"
+  done <"$out/runs.sorted.tsv"
+} >"$out/tests.mk"
+echo "== building ${#builds[@]} testbenches and running $(wc -l <"$out/runs.sorted.tsv") tests, $jobs jobs at a time"
+STG_BUILD_JOBS=jobserver make --no-print-directory -k -j "$jobs" -O -f "$out/tests.mk" SHELL=/bin/bash all |
+  tee "$out/test-results.txt"
 
 # Report the builds and count a failed one as a failed test
 : >"$out/test-build.log"
@@ -58,7 +71,7 @@ fail_builds=0
 for entry in "${builds[@]}"; do
   read -r dir top build <<<"$entry"
   cat "$build/build.out" >>"$out/test-build.log" 2>/dev/null
-  if [ ! -x "$build/obj/$top" ] || grep -q "^FAIL build" "$build/build.out" 2>/dev/null; then
+  if [ ! -x "$build/obj/$top" ] || ! grep -q "^built " "$build/build.out" 2>/dev/null; then
     echo "FAIL build $dir"
     tail -n 40 "$build/build.out" 2>/dev/null | sed 's/^/    /'
     fail_builds=$((fail_builds + 1))
@@ -68,6 +81,9 @@ done
 # Sum the wall and processor times of the runs
 read -r wall cpu < <(sed -n 's/^[A-Z-]* [^ ]* (\([0-9]*\)s, \([0-9]*\)s CPU.*/\1 \2/p' "$out/test-results.txt" |
   awk '{ w += $1; c += $2 } END { print w + 0, c + 0 }')
+read -r build_wall build_cpu < <(sed -n 's/^built .* (\([0-9]*\) s, \([0-9]*\) s CPU)$/\1 \2/p' "$out/test-build.log" |
+  awk '{ w += $1; c += $2 } END { print w + 0, c + 0 }')
+echo "builds: $build_wall s wall and $build_cpu s CPU summed over the builds"
 echo "test runs: $wall s wall and $cpu s CPU summed over the tests, $(( $(date +%s) - started )) s in all with $jobs jobs"
 pass=$(( $(grep -c '^PASS' "$out/test-results.txt") + 1 - regs_fail ))
 fail=$(( $(grep -c '^FAIL' "$out/test-results.txt") + fail_builds + regs_fail ))
