@@ -7,7 +7,7 @@ BUILD := $(CURDIR)/build
 UNITS := $(sort $(notdir $(wildcard dv/unit/*)))
 FILELISTS := rtl/stg_ttcc.f
 
-.PHONY: all lint elab test test-unit test-top test-cluster formal mutants synth clean ci
+.PHONY: all lint elab test test-extra test-unit test-top test-cluster formal mutants synth clean ci
 
 all: lint elab test
 
@@ -32,6 +32,10 @@ elab:
 test:
 	@STG_COVERAGE=$${STG_COVERAGE-1} BUILD=$(BUILD) bash scripts/test_all.sh $(UNITS)
 
+# Runs outside CI, listed in tests_extra.txt: the armed precision and restart runs, 16-byte noise
+test-extra:
+	@STG_TEST_LIST=tests_extra.txt BUILD=$(BUILD)/extra bash scripts/test_all.sh $(UNITS)
+
 test-unit:
 	@bash scripts/run_tests.sh dv/unit/$(UNIT) tb_$(UNIT) $(BUILD)/$(UNIT) $(TEST)
 
@@ -52,8 +56,9 @@ formal:
 	@grep -h "DONE" $(BUILD)/formal/guardian_window.log
 	@echo "formal passed"
 
+# One mutant per job (STG_JOBS, default all cores), each build on one core
 mutants:
-	@python3 scripts/mutants.py run
+	@STG_BUILD_JOBS=1 python3 scripts/mutants.py run --jobs $${STG_JOBS:-$$(nproc)}
 
 # rumur model of startup, integration and membership, outside CI
 .PHONY: model

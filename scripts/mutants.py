@@ -457,7 +457,7 @@ def run_row(row, timeout, keep):
         target.write_text("".join(lines))
 
         env = dict(os.environ, STG_ROOT=str(work), STG_TEST_TIMEOUT=str(timeout), TMPDIR="/tmp",
-                   STG_COVERAGE="0")
+                   STG_COVERAGE="0", STG_JOBS="1")
         env.setdefault("STG_BUILD_JOBS", "2")
         start = time.monotonic()
         code, output, timed_out = run_group(row["test"], work, env, timeout)
