@@ -55,6 +55,11 @@ formal:
 mutants:
 	@python3 scripts/mutants.py run
 
+# Line, branch and cover point coverage from the data of the last make test
+.PHONY: coverage
+coverage:
+	@python3 scripts/coverage.py --build $(BUILD)
+
 # rumur model of startup, integration and membership, outside CI
 .PHONY: model
 model:
