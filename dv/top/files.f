@@ -12,3 +12,8 @@ ${STG_ROOT}/dv/common/stg_dv_star.sv
 ${STG_ROOT}/dv/common/stg_dv_wire_mon.sv
 ${STG_ROOT}/dv/common/stg_dv_axi_mem.sv
 ${STG_ROOT}/dv/top/tb_top.sv
+${STG_ROOT}/dv/common/stg_dv_cover.sv
+${STG_ROOT}/dv/common/stg_dv_cover_guardian.sv
+${STG_ROOT}/dv/common/stg_dv_cover_buffer.sv
+${STG_ROOT}/dv/common/stg_dv_cover_timers.sv
+${STG_ROOT}/dv/common/stg_dv_cover_chan_err.sv
