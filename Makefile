@@ -60,6 +60,11 @@ formal:
 mutants:
 	@STG_BUILD_JOBS=1 python3 scripts/mutants.py run --jobs $${STG_JOBS:-$$(nproc)}
 
+# Line, branch and cover point coverage from the data of the last make test
+.PHONY: coverage
+coverage:
+	@python3 scripts/coverage.py --build $(BUILD)
+
 # rumur model of startup, integration and membership, outside CI
 .PHONY: model
 model:
