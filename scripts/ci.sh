@@ -13,7 +13,7 @@ started=$(date +%s)
 # if it exited with 0, and a failed exit is never counted as a pass.
 count() {
   local log=$1 rc=$2 line passed failed
-  line=$(grep -E '^(test: )?[0-9]+ passed, [0-9]+ failed$' "$log" | tail -n 1 | sed 's/^test: //')
+  line=$(grep -E '^([a-z]+: )?[0-9]+ passed, [0-9]+ failed$' "$log" | tail -n 1 | sed 's/^[a-z]*: //')
   if [ -z "$line" ]; then
     if [ "$rc" -eq 0 ]; then pass=$((pass + 1)); else fail=$((fail + 1)); fi
     return
