@@ -456,8 +456,10 @@ def run_row(row, timeout, keep):
         lines[number - 1] = indent + row["new"] + "\n"
         target.write_text("".join(lines))
 
+        # Build with the coverage setting of make test, whose compiles ccache then reuses for
+        # every generated file that the mutated line leaves unchanged
         env = dict(os.environ, STG_ROOT=str(work), STG_TEST_TIMEOUT=str(timeout), TMPDIR="/tmp",
-                   STG_COVERAGE="0", STG_JOBS="1")
+                   STG_COVERAGE=os.environ.get("STG_COVERAGE", "0"), STG_JOBS="1")
         env.setdefault("STG_BUILD_JOBS", "2")
         start = time.monotonic()
         code, output, timed_out = run_group(row["test"], work, env, timeout)
