@@ -36,17 +36,39 @@ test fails when it checks nothing. Seeds are fixed in the test lists.
 
 The concurrent assertions in the RTL are on in every run.
 
+``make test`` builds with line and user coverage of the RTL
+(``--coverage-line --coverage-user``, with coverage off for every file under
+``dv/``) and each run writes its own data file,
+``build/<testbench>/cov/<test>.dat``. ``STG_COVERAGE=0`` leaves coverage out.
+``make coverage`` merges the files and reports them per unit.
+
 A line of a test list gives the test name, optionally its expected run time in
 seconds on an idle core (for example ``900s``, 30 when absent), and the
-plusargs. ``make test`` builds the cluster and top-level testbenches first,
-three builds at a time, and starts the lines of each list, longest first, as
-soon as its testbench is built, so the long target tests start early and the
-short ones fill the other cores. Every result line gives the wall time and the
-processor time of the run, and the run ends with both summed over the tests. A
-name prefixed ``known:`` marks a known failure. It still runs and prints
+plusargs. Each testbench folder has ``tests.txt``, the list that CI runs, and
+may have ``tests_extra.txt`` with runs outside CI, which ``make test-extra``
+runs. The extra runs repeat targets that a CI test measures: the precision and
+restart targets with every guardian armed, and the noise target with 16-byte
+payloads. ``make test-unit``, ``make test-top`` and ``make test-cluster`` with
+``TEST=<test>`` find a test in either list.
+
+``make test`` writes one make rule per build and per run and runs them with
+``STG_JOBS`` jobs (all cores by default). The runs are listed longest first, so
+the builds of the long target tests start first, and each run starts as soon
+as its testbench is built. The C++ compiles of a build take their jobs from
+the same limit, so builds and runs never hold more than ``STG_JOBS`` cores.
+Every result line gives the wall time and the processor time of the run, and
+the run ends with both summed over the builds and over the tests. A name
+prefixed ``known:`` marks a known failure. It still runs and prints
 ``KNOWN-FAIL`` without failing the run, and it prints ``FAIL`` once it passes,
 so that the mark is removed. The number of known failures is printed on its
 own line before the summary line ``test: N passed, M failed``.
+
+``make ci`` runs lint and elab, starts ``make formal`` in the background at a
+lower priority, so that the proofs take the cores that the runs leave idle,
+runs ``make test``, ``make coverage`` and ``make mutants``, waits for the
+proofs, and ends with the summary line ``N passed, M failed`` over every step.
+A step that prints no summary line of its own counts as one check, passed only
+when it exits with 0.
 
 =============================== ================================================================
 Command                         What it runs
@@ -57,20 +79,74 @@ Command                         What it runs
                                 a combinational loop, an undriven or a multiply driven net
 ``make test``                   Checks the register offsets of *Stanger-TTCC interface*
                                 against the C header and the RTL packages
-                                (``scripts/check_regs.py``), builds every testbench and runs
-                                every unit and top-level test list in parallel, then prints one
-                                summary line
+                                (``scripts/check_regs.py``), builds every testbench with
+                                coverage and runs every ``tests.txt`` list in parallel, then
+                                prints one summary line
+``make test-extra``             The ``tests_extra.txt`` lists, outside CI
 ``make test-unit UNIT=<name>``  One unit test list. ``TEST=<test>`` runs one line of it
 ``make test-top``               The two-node top-level test list. ``TEST=<test>`` runs one line
-                                of it
+                                of it or of its extra list
 ``make test-cluster``           The cluster test list, on the eight-node build. ``TEST=<test>``
-                                runs one line of it
+                                runs one line of it or of its extra list
+``make coverage``               The merged coverage of ``make test``, per unit
+``make formal``                 The SymbiYosys proofs
 ``make mutants``                Every row of the mutant table, each applied to a copy of the
-                                design and run against its test
+                                design and run against its test, one row per job
 ``make synth``                  Full-size synthesis with the SRAM macros in the OpenROAD flow,
                                 timed after floorplan at the slow and fast corners
-``make ci``                     lint, elab, test and mutants, with one summary line
+``make ci``                     lint, elab, test, coverage, formal and mutants, with one summary
+                                line
 =============================== ================================================================
+
+Simulation speed
+----------------
+
+Every oscillator edge of the cluster falls on its own simulation time step,
+because the clocks are offset by up to +-1,500 ppm and carry jitter. A flat
+Verilator model does three things for every node at every time step, whatever
+node the step belongs to: it copies the sampled values of every concurrent
+assertion (``_eval_sample``), it computes every trigger of the model
+(``_eval_triggers__act``), and it tests every trigger bit to dispatch the
+logic of the active region. The number of time steps grows with the number of
+nodes, and so does the work of each step, so the cost per simulated
+millisecond grows with the square of the node count. The testbench processes
+are not the cause: the checks that join all nodes (the driver overlap check
+on ``driving_flat`` and the star inputs) run only when a driver changes, and
+the wire monitors and line delays run on edges of the lines, not of the
+clocks.
+
+The precision test with 20 cycles of 250 us after startup (``+cycles=20``)
+was profiled with ``perf`` on the eight-node build (``-GMaxNodes=8``) with
+eight nodes running. It spent 10.9% of its processor time in
+``_eval_sample``, 8.9% in computing triggers, 6.8% in dispatching the active
+region and 47% in the logic of the nodes. The table gives its processor time
+per node and simulated millisecond, measured on a loaded machine, so the
+figures compare with each other but not with an idle core. In the eight-node
+build every test pays for all eight nodes at every step, even when it runs two
+of them, which is why the cost per node does not fall with fewer nodes.
+
+===== ==========================================
+Nodes Processor time per node and simulated ms
+===== ==========================================
+2     4.98 s
+4     4.73 s
+8     4.46 s
+===== ==========================================
+
+A node compiled on its own as a Verilator library (``--lib-create``, without
+``--timing``) evaluates its assertions and triggers only at its own events,
+and its RTL is compiled once instead of once per node. It was tried and is not
+used: its generated wrapper evaluates the node at both edges of both clocks
+and at every change of an input, and the two-node precision run took 6.29 s
+per node and simulated ms with it (coverage on, at a higher machine load),
+against 4.98 s flat. The build of the cluster testbench took 1,833 s of
+processor time flat, of which Verilator took 384 s and produced 68 MB of C++.
+As a library the node took 5 s in Verilator and 7 MB of C++, and the testbench
+280 s and 40 MB, nearly all of it the inlined tests, so the tests and not the
+eight nodes are most of the build.
+
+Line and user coverage cost 11% of processor time in the ``time_base`` unit
+test ``nominal_10m`` (8.9 s against 8.0 s).
 
 ``make synth`` needs the OpenROAD flow scripts and the IHP SG13G2 PDK, and is
 not part of ``make ci``.
@@ -985,7 +1061,13 @@ The mutant table holds one-line faults in the RTL, drawn by a script with
 shuf from the lines of each unit, half of them in control logic, with each
 fault taken from a fixed list of operators. A row gives the file, line, old
 and new text and the test that must catch it. ``make mutants`` applies each
-row to a copy of the design and runs its test. A mutant that survives or times
+row to a copy of the design and runs its test, one row per job (``STG_JOBS``)
+with one core for its build. Each row names the single test of its unit's list
+that kills it in the shortest time, and the copy is built with the coverage
+setting of ``make test`` and Verilator run on paths relative to the copy, so
+that ccache reuses every compile of ``make test`` that the mutated line leaves
+unchanged. A build error or a wall-clock time-out is never a kill, and the
+cycle watchdog of a testbench is. A mutant that survives or times
 out without a waiver fails the run, and at most two rows may carry a waiver,
 each with its reason. A row leaves the table only when it no longer builds or
 its line is gone, and later draws only add rows. A unit's share of the 30

@@ -47,30 +47,10 @@ fi
 
 common=(--assert -Wno-fatal -Wno-lint -Wno-style --x-assign fast --x-initial unique -O2 "${cov_args[@]}")
 
-# Compile the node of a cluster testbench once, as a library of its own
-# A testbench folder with node.f instantiates stg_dv_node, which is verilated alone from the
-# files of node.f without --timing and linked into the testbench through a generated wrapper.
-# Each node then samples its assertions and computes its triggers only at its own events,
-# instead of at every event of the whole cluster, and its C++ is compiled once, not per node.
-node=()
-if [ -f "$dir/node.f" ]; then
-  node_obj=$build/node
-  node_top=stg_dv_node
-  if ! verilate --cc --lib-create "$node_top" "${common[@]}" -Mdir "$node_obj" \
-      --top-module "$node_top" -f "$root/rtl/stg_ttcc.f" -f "$dir/node.f" >"$log" 2>&1; then
-    fail
-  fi
-  if ! make -C "$node_obj" -f "V$node_top.mk" "${jobs[@]}" OPT_FAST=-O2 OPT_GLOBAL=-O2 \
-      "lib$node_top.a" >>"$log" 2>&1; then
-    fail
-  fi
-  node=("$node_obj/$node_top.sv" "$node_obj/lib$node_top.a")
-fi
-
 # Translate to C++
 if ! verilate --cc --exe --main --timing "${common[@]}" \
     -Mdir "$obj" --top-module "$top" -o "$top" \
-    -f "$root/rtl/stg_ttcc.f" -f "$dir/files.f" "${node[@]}" >>"$log" 2>&1; then
+    -f "$root/rtl/stg_ttcc.f" -f "$dir/files.f" >"$log" 2>&1; then
   fail
 fi
 

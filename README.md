@@ -104,12 +104,12 @@ These features are shown by the unit and top-level tests described in
 | Figure | Requirement | Measured | Measured by |
 |---|---|---|---|
 | Clock precision, 8 nodes, 6 sync nodes with one two-faced, clk_i across +-1,500 ppm with jitter, 200 cycles of 250 us, guardians unarmed | within 1 us | 198.4 ns | `make test-cluster TEST=precision` |
-| The same with every guardian armed, empty payloads, D = 5 MT | within 1 us | 192.3 ns | `make test-cluster TEST=precision_armed` |
-| Restart from reset, 1 ms cycles, 4 coldstart nodes, the leader crashed before its CAS | within 10 ms | 6.140 ms unarmed, 8.197 ms armed | `make test-cluster TEST=restart_before_cas` and `TEST=restart_before_cas_armed` |
-| The same, the leader crashed just after its CAS | within 10 ms | 7.188 ms unarmed, 9.245 ms armed | `make test-cluster TEST=restart_after_cas` and `TEST=restart_after_cas_armed` |
-| The same, the leader crashed after its first startup frame | within 10 ms | 7.210 ms unarmed, 9.274 ms armed | `make test-cluster TEST=restart_cycle0` and `TEST=restart_cycle0_armed` |
-| The same, the leader crashed in cycle 2 | within 10 ms | 6.082 ms unarmed, 8.143 ms armed | `make test-cluster TEST=restart_cycle2` and `TEST=restart_cycle2_armed` |
-| Frames accepted with each sample inverted at 1e-3, two nodes, 16-byte payloads | at least 99.9% of 5,000 frames | 5,005 of 5,005 (100%), no wrong content delivered | `make test-top TEST=noise` |
+| The same with every guardian armed, empty payloads, D = 5 MT | within 1 us | 192.3 ns | `make test-cluster TEST=precision_armed`, one of the runs of `make test-extra` |
+| Restart from reset, 1 ms cycles, 4 coldstart nodes, the leader crashed before its CAS | within 10 ms | 6.140 ms unarmed, 8.197 ms armed | `make test-cluster TEST=restart_before_cas` and `TEST=restart_before_cas_armed` (`make test-extra`) |
+| The same, the leader crashed just after its CAS | within 10 ms | 7.188 ms unarmed, 9.245 ms armed | `make test-cluster TEST=restart_after_cas` and `TEST=restart_after_cas_armed` (`make test-extra`) |
+| The same, the leader crashed after its first startup frame | within 10 ms | 7.210 ms unarmed, 9.274 ms armed | `make test-cluster TEST=restart_cycle0` and `TEST=restart_cycle0_armed` (`make test-extra`) |
+| The same, the leader crashed in cycle 2 | within 10 ms | 6.082 ms unarmed, 8.143 ms armed | `make test-cluster TEST=restart_cycle2` and `TEST=restart_cycle2_armed` (`make test-extra`) |
+| Frames accepted with each sample inverted at 1e-3, two nodes, 16-byte payloads | at least 99.9% of 5,000 frames | 5,005 of 5,005 (100%), no wrong content delivered | `make test-top TEST=noise`, one of the runs of `make test-extra` |
 | The same with payloads of 0 to 254 bytes, four parts | at least 99.9% of 5,000 frames | 5,010 of 5,010 (100%), no wrong content delivered | `make test-top TEST=noise_254_a` to `_d` |
 | Cycle start agreement, two nodes at +1,500 and -1,500 ppm with jitter | within 1 us | 197.6 ns | `make test-top TEST=drift` |
 | Standard cells after synthesis, with the guardian | | 135,913 cells, 2.85 mm2 with the SRAM macros | `make synth` |
@@ -117,6 +117,10 @@ These features are shown by the unit and top-level tests described in
 | Setup slack at 80 MHz after detailed placement, slow corner | no negative slack | -0.13 ns on clk_i, -0.87 ns on bg_clk_i, before the repair of the next stage | the flow's `place` target, then `scripts/timing_report.sh -r 3_detailed_place` |
 | Slack at 80 MHz after clock tree synthesis and the flow's timing repair, setup at the slow corner, hold at the fast corner | no negative slack | setup +0.20 ns on clk_i, +0.05 ns on bg_clk_i, hold +0.20 ns on both | the flow's `cts` target, then `scripts/timing_report.sh -r 4_cts_final` |
 | `make test` on 8 cores | about 10 minutes | 48.1 minutes with 8 jobs, 16,946 s of processor time summed over the tests. Missed | `make test` |
+| `make ci` on 8 cores, with the armed runs and the 16-byte noise run moved to `make test-extra` | at most 30 minutes | Not measured on an idle machine. Estimated at about 40 minutes from the expected run times of the lists (11,545 s for the cluster and top-level lists) and the build and mutant times below. Missed | `make ci` |
+| `make ci` held to two cores (`taskset -c 0,1`, STG_JOBS=2) | at most 100 minutes | Not measured. Estimated at about 150 minutes from the same figures. Missed | `make ci` |
+| `make mutants`, 30 rows, 3 jobs, on a loaded machine | | 1,415 s with each row's single fastest killing test and ccache, against 2,333 s with whole unit lists | `make mutants` |
+| Build of the eight-node cluster testbench, on a loaded machine | | 1,833 s of processor time, 384 s of it in Verilator | `make test-cluster` |
 
 The precision figure fell from 649.4 ns in the previous measurement of the
 same test. Between the two runs the testbench's line delay model was
@@ -251,23 +255,26 @@ protocol engine are later work.
 
 ## Build and test
 
-You need Verilator 5.052, slang, and Yosys 0.69 with read_slang built in, on
-the PATH, together with GNU make, gcc, g++, python3 and shuf. `make synth`
-also needs the OpenROAD flow scripts (FLOW_HOME) and the IHP SG13G2 PDK.
+You need Verilator 5.052, slang, Yosys 0.69 with read_slang built in and
+SymbiYosys, on the PATH, together with GNU make, gcc, g++, python3, shuf and
+ccache. `make synth` also needs the OpenROAD flow scripts (FLOW_HOME) and the
+IHP SG13G2 PDK.
 
 | Command | What it does |
 |---|---|
 | `make lint` | Verilator -Wall and slang on the RTL file list |
 | `make elab` | Yosys elaboration, fails on latches, loops, undriven or multiply driven nets |
-| `make test` | Every unit and top-level test, with one summary line |
+| `make test` | Every unit, top-level and cluster test of the CI lists, with RTL line and user coverage, and one summary line |
+| `make test-extra` | The runs outside CI (`tests_extra.txt`): the armed precision and restart runs and the 16-byte noise run |
 | `make test-unit UNIT=<name>` | One unit testbench, for example `UNIT=msg_handler`, and `TEST=<test>` for one test |
-| `make test-top` | The two-node top-level tests, and `TEST=<test>` for one test |
-| `make test-cluster` | The cluster tests of up to eight nodes, and `TEST=<test>` for one test |
-| `make formal` | The SymbiYosys proofs, outside CI |
+| `make test-top` | The two-node top-level tests, and `TEST=<test>` for one test of either list |
+| `make test-cluster` | The cluster tests of up to eight nodes, and `TEST=<test>` for one test of either list |
+| `make coverage` | Merges the coverage data of `make test` and reports it per unit |
+| `make formal` | The SymbiYosys proofs |
 | `make model` | The rumur model of startup, integration and membership, outside CI |
 | `make mutants` | The one-line RTL mutants, each run against its test |
 | `make synth` | Full-size synthesis and timing after floorplan |
-| `make ci` | lint, elab, test and mutants |
+| `make ci` | lint, elab, test, coverage, formal and mutants, with one summary line |
 
 The test command is:
 
@@ -275,5 +282,8 @@ The test command is:
 make ci
 ```
 
-`.ci/run` installs the Debian packages it needs, checks that verilator, slang
-and yosys are present, and then runs `make ci`.
+`.ci/run` installs the Debian packages it needs, checks that verilator, slang,
+yosys and sby are present, and then runs `make ci`. STG_JOBS sets the number
+of jobs of every step (all cores by default). `make test` keeps its builds,
+their compiles and its runs within that number and starts the longest runs
+first, and `make ci` runs the proofs at a lower priority beside the tests.
