@@ -137,13 +137,16 @@ A node compiled on its own as a Verilator library (``--lib-create``, without
 ``--timing``) evaluates its assertions and triggers only at its own events,
 and its RTL is compiled once instead of once per node. It was tried and is not
 used: its generated wrapper evaluates the node at both edges of both clocks
-and at every change of an input, and the two-node precision run took 6.29 s
-per node and simulated ms with it (coverage on, at a higher machine load),
-against 4.98 s flat. The build of the cluster testbench took 1,833 s of
-processor time flat, of which Verilator took 384 s and produced 68 MB of C++.
-As a library the node took 5 s in Verilator and 7 MB of C++, and the testbench
-280 s and 40 MB, nearly all of it the inlined tests, so the tests and not the
-eight nodes are most of the build.
+and at every change of an input. With it the precision run took 6.29 s (two
+nodes) and 5.13 s (four nodes) per node and simulated ms, with coverage on and
+at a higher machine load, against 4.98 s and 4.73 s flat, so it gains nothing
+that the measurement could show. The simulated figures were the same.
+
+The build of the cluster testbench took 1,833 s of processor time flat, of
+which Verilator took 384 s and produced 68 MB of C++. As a library the node
+took 5 s in Verilator and 7 MB of C++, and the testbench 280 s and 40 MB,
+nearly all of it the inlined tests, so the tests and not the eight nodes are
+most of the build.
 
 Line and user coverage cost 11% of processor time in the ``time_base`` unit
 test ``nominal_10m`` (8.9 s against 8.0 s).
