@@ -138,9 +138,11 @@ A node compiled on its own as a Verilator library (``--lib-create``, without
 and its RTL is compiled once instead of once per node. It was tried and is not
 used: its generated wrapper evaluates the node at both edges of both clocks
 and at every change of an input. With it the precision run took 6.29 s (two
-nodes) and 5.13 s (four nodes) per node and simulated ms, with coverage on and
-at a higher machine load, against 4.98 s and 4.73 s flat, so it gains nothing
-that the measurement could show. The simulated figures were the same.
+nodes), 5.13 s (four nodes) and 4.40 s (eight nodes) per node and simulated
+ms, with coverage on and at a higher machine load, against 4.98 s, 4.73 s and
+4.46 s flat. It gains only with many nodes, less than the measurement error
+of this machine, and the simulated figures were the same. guardian_babble,
+which forces the engine enable inside the node, passed with it.
 
 The build of the cluster testbench took 1,833 s of processor time flat, of
 which Verilator took 384 s and produced 68 MB of C++. As a library the node
