@@ -399,9 +399,6 @@ module stg_media_access
       dyn_due = act_q[ch].valid && !act_q[ch].discard && !act_q[ch].started &&
           act_q[ch].dynamic && dyn_tx_ap[ch] && act_q[ch].header.slot_id == dyn_slot[ch].slot_id &&
           act_q[ch].header.cycle == tb_i.cycle;
-      takeover = act_q[ch].valid && act_q[ch].armed && !act_q[ch].started &&
-          !act_q[ch].discard && tb_i.utick &&
-          takeover_q[ch] + TakeoverW'(1) == takeover_at;
       if (act_q[ch].dynamic) begin
         act_ended = (dyn_slot[ch].stop && act_q[ch].header.slot_id == dyn_slot[ch].slot_id) ||
             dyn_end;
@@ -409,6 +406,10 @@ module stg_media_access
         act_ended = slot_over && act_q[ch].header.slot_id == SlotW'(current_q.slot) &&
             act_q[ch].header.cycle == current_q.cycle;
       end
+      // A takeover on the clock of the slot end or a stop would start a frame whose slot is over
+      takeover = act_q[ch].valid && act_q[ch].armed && !act_q[ch].started &&
+          !act_q[ch].discard && tb_i.utick && tb_i.running && !act_ended && !stopped &&
+          takeover_q[ch] + TakeoverW'(1) == takeover_at;
       stage_due = stage_q[ch].valid && tb_i.running && !stage_q[ch].dynamic &&
           tb_i.action_point && stage_q[ch].header.slot_id == SlotW'(tb_i.slot) &&
           stage_q[ch].header.cycle == tb_i.cycle;
@@ -616,6 +617,8 @@ module stg_media_access
   `STG_ASSERT(GoPreparedB, tx_go_o[ChB] |-> tx_req_o[ChB].valid && tb_i.utick)
   `STG_ASSERT(DynamicFrameSent, tx_go_o[ChA] && act_q[ChA].dynamic |-> act_q[ChA].pending)
   `STG_ASSERT(ShadowAfterDelay, tx_go_o[ChB] && act_q[ChB].shadow |-> act_q[ChB].armed)
+  `STG_ASSERT(TakeoverInSlotA, tx_go_o[ChA] && act_q[ChA].armed |-> tb_i.running && !slot_over)
+  `STG_ASSERT(TakeoverInSlotB, tx_go_o[ChB] && act_q[ChB].armed |-> tb_i.running && !slot_over)
 
   // Count the locks held per channel to check one release per locked buffer
   logic [1:0] locks_q[NumChannels];

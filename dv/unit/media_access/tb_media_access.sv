@@ -105,6 +105,9 @@ module tb_media_access;
   int unsigned resets_left;
   int unsigned fetch_pct;
   int unsigned nit_stop_pct;
+  int unsigned shadow_stop_pct;
+  bit          shadow_end;
+  bit          need_shadow_edges;
   bit          need_late;
   bit          need_null;
   bit          need_stops;
@@ -168,6 +171,7 @@ module tb_media_access;
   int unsigned n_resets;
   int unsigned n_fetches;
   int unsigned n_fetch_holds;
+  int unsigned n_shadow_edges;
   int unsigned n_errors;
 
   initial clk = 1'b0;
@@ -304,6 +308,9 @@ module tb_media_access;
     cfg.symbol_window   = 8'(symbol_len);
     cfg.nit_len         = 10'(nit_len);
     cfg.shadow_delay    = 8'(dyn_shadow ? ap * int'(ut_per_mt(cfg.rate)) / 8 : 0);
+
+    // Let the takeover delay reach the slot end exactly
+    if (shadow_end) cfg.shadow_delay = 8'((slot_len - ap) * int'(ut_per_mt(cfg.rate)) / 8);
     $display(
         "config: %0d slots of %0d MT, D %0d, dynamic %0d, symbol %0d, NIT %0d, key %0d, channels %b, rate %0d",
         static_slots, slot_len, ap, dyn_len, symbol_len, nit_len, cfg.key_slot, cfg.channels,
@@ -549,6 +556,12 @@ module tb_media_access;
         bit want;
         si = shadow_token[ch];
         want = !low_since_slot[ch] && poc.tx_allowed && !enc_busy[ch];
+
+        // The slot end or a stop on the takeover microtick leaves the slot to the next owner
+        if (!tb.running || tb.slot_end || tb.static_end) begin
+          want = 1'b0;
+          n_shadow_edges++;
+        end
         if (tx_go[ch] != want)
           fail($sformatf("slot %0d ch %0d: shadow tx_go %0b, expected %0b (line low since the slot start %0b)",
                          tokens[si].slot, ch, tx_go[ch], want, low_since_slot[ch]));
@@ -590,6 +603,12 @@ module tb_media_access;
         if (prepared && tokens[ti].desc[ch].shadow && poc.tx_allowed) begin
           shadow_due[ch] = now + longint'(8 * int'(cfg.shadow_delay) * int'(clocks_per_ut(cfg.rate)));
           shadow_token[ch] = ti;
+
+          // Stop the schedule on the takeover microtick now and then
+          if (shadow_stop_pct > 0 && !ending && stop_at < now &&
+              ($urandom % 100) < shadow_stop_pct) begin
+            stop_at = shadow_due[ch];
+          end
         end
         if (prepared) begin
           if (!tx_req[ch].valid || tx_req[ch].header != tokens[ti].header[ch] ||
@@ -736,6 +755,7 @@ module tb_media_access;
           n_fetch_holds++;
       end
     end
+
     foreach (locks[i]) begin
       if (locks[i].deadline >= 0 && now > locks[i].deadline) begin
         fail($sformatf("buffer %0d on ch %0d (slot %0d cycle %0d) not released in time",
@@ -935,6 +955,9 @@ module tb_media_access;
     if (!$value$plusargs("resets=%d", resets_left)) resets_left = 0;
     if (!$value$plusargs("fetch=%d", fetch_pct)) fetch_pct = 0;
     if (!$value$plusargs("nit_stops=%d", nit_stop_pct)) nit_stop_pct = 0;
+    if (!$value$plusargs("shadow_stops=%d", shadow_stop_pct)) shadow_stop_pct = 0;
+    shadow_end = $test$plusargs("shadow_end");
+    need_shadow_edges = $test$plusargs("need_shadow_edges");
     need_late  = $test$plusargs("need_late");
     need_null  = $test$plusargs("need_null");
     need_stops = $test$plusargs("need_stops");
@@ -1005,7 +1028,10 @@ module tb_media_access;
           dyn_n_shadow_quiet, dyn_n_mts);
     if ((dyn_noise_pct > 0 || dyn_bad_pct > 0) && dyn_n_muted == 0) fail("no channel was muted");
     if (dyn_mode && dyn_n_go == 0) fail("no dynamic frame was sent");
-    if (dyn_shadow && (dyn_n_shadow_go == 0 || dyn_n_shadow_quiet == 0))
+    if (shadow_stop_pct > 0 || shadow_end)
+      $display("edge summary: %0d takeovers on a slot end or stop", n_shadow_edges);
+    if (need_shadow_edges && n_shadow_edges == 0) fail("no takeover met a slot end or a stop");
+    if (dyn_shadow && !shadow_end && (dyn_n_shadow_go == 0 || dyn_n_shadow_quiet == 0))
       fail("shadow frames sent and held back were not both exercised");
     if (mts_test && dyn_n_mts == 0) fail("no media test symbol was sent");
     if (need_late && n_late == 0) fail("no late lock was exercised");
