@@ -64,6 +64,7 @@ module stg_media_access
     logic             locked;
     logic             discard;
     logic             started;
+    logic             finished;
     logic             armed;
     logic             dynamic;
     logic             shadow;
@@ -437,13 +438,20 @@ module stg_media_access
         own_d[ch]         = 1'b1;
       end
 
-      // Release at encoder done, or once the frame can no longer start
-      if (act_q[ch].valid && act_q[ch].started && enc_done_i[ch]) begin
-        release_d[ch].valid   = act_q[ch].locked;
-        release_d[ch].sent    = 1'b1;
-        release_d[ch].buffer  = act_q[ch].buffer;
-        release_d[ch].dynamic = act_q[ch].dynamic;
-        act_d[ch]             = '0;
+      // Release after encoder done, or once the frame can no longer start
+      // An underrun ends the frame with a payload fetch still in flight, so the release of a
+      // sent frame waits for that fetch to be answered.
+      if (act_q[ch].valid && act_q[ch].started && (enc_done_i[ch] || act_q[ch].finished)) begin
+        if (enc_fetch_i[ch]) begin
+          act_d[ch].finished = 1'b1;
+          act_d[ch].discard  = 1'b1;
+        end else begin
+          release_d[ch].valid   = act_q[ch].locked;
+          release_d[ch].sent    = 1'b1;
+          release_d[ch].buffer  = act_q[ch].buffer;
+          release_d[ch].dynamic = act_q[ch].dynamic;
+          act_d[ch]             = '0;
+        end
       end else if (act_q[ch].valid && !act_q[ch].started &&
                    (act_q[ch].discard || act_ended || stopped)) begin
         // Withdraw the request first and release the buffer only once the encoder has no
@@ -619,6 +627,10 @@ module stg_media_access
   `STG_ASSERT(ShadowAfterDelay, tx_go_o[ChB] && act_q[ChB].shadow |-> act_q[ChB].armed)
   `STG_ASSERT(TakeoverInSlotA, tx_go_o[ChA] && act_q[ChA].armed |-> tb_i.running && !slot_over)
   `STG_ASSERT(TakeoverInSlotB, tx_go_o[ChB] && act_q[ChB].armed |-> tb_i.running && !slot_over)
+  `STG_ASSERT(SentReleaseNoFetchA,
+              release_d[ChA].valid && release_d[ChA].sent |-> !enc_fetch_i[ChA])
+  `STG_ASSERT(SentReleaseNoFetchB,
+              release_d[ChB].valid && release_d[ChB].sent |-> !enc_fetch_i[ChB])
 
   // Count the locks held per channel to check one release per locked buffer
   logic [1:0] locks_q[NumChannels];

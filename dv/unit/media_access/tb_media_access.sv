@@ -106,8 +106,10 @@ module tb_media_access;
   int unsigned fetch_pct;
   int unsigned nit_stop_pct;
   int unsigned shadow_stop_pct;
+  int unsigned underrun_pct;
   bit          shadow_end;
   bit          need_shadow_edges;
+  bit          need_underrun_holds;
   bit          need_late;
   bit          need_null;
   bit          need_stops;
@@ -172,6 +174,8 @@ module tb_media_access;
   int unsigned n_fetches;
   int unsigned n_fetch_holds;
   int unsigned n_shadow_edges;
+  int unsigned n_underruns;
+  int unsigned n_underrun_holds;
   int unsigned n_errors;
 
   initial clk = 1'b0;
@@ -756,6 +760,14 @@ module tb_media_access;
       end
     end
 
+    // A sent frame cut by an underrun waits for the fetch still in flight
+    foreach (locks[i]) begin
+      if (locks[i].deadline >= 0 && locks[i].went && fetch_left[locks[i].ch] > 0 &&
+          fetch_buffer[locks[i].ch] == locks[i].buffer) begin
+        locks[i].deadline++;
+        n_underrun_holds++;
+      end
+    end
     foreach (locks[i]) begin
       if (locks[i].deadline >= 0 && now > locks[i].deadline) begin
         fail($sformatf("buffer %0d on ch %0d (slot %0d cycle %0d) not released in time",
@@ -819,6 +831,14 @@ module tb_media_access;
         fetch_left[ch] = rand_range(1, 12);
         fetch_buffer[ch] = tx_req[ch].buffer;
         n_fetches++;
+      end
+
+      // End a frame now and then by an underrun, its last fetch slow and still in flight
+      if (done[ch] && underrun_pct > 0 && tx_req[ch].valid && !tx_req[ch].dynamic &&
+          ($urandom % 100) < underrun_pct) begin
+        fetch_left[ch] = rand_range(2, 40);
+        fetch_buffer[ch] = tx_req[ch].buffer;
+        n_underruns++;
       end
       fetch[ch] = fetch_left[ch] > 0;
 
@@ -956,8 +976,10 @@ module tb_media_access;
     if (!$value$plusargs("fetch=%d", fetch_pct)) fetch_pct = 0;
     if (!$value$plusargs("nit_stops=%d", nit_stop_pct)) nit_stop_pct = 0;
     if (!$value$plusargs("shadow_stops=%d", shadow_stop_pct)) shadow_stop_pct = 0;
+    if (!$value$plusargs("underrun=%d", underrun_pct)) underrun_pct = 0;
     shadow_end = $test$plusargs("shadow_end");
     need_shadow_edges = $test$plusargs("need_shadow_edges");
+    need_underrun_holds = $test$plusargs("need_underrun_holds");
     need_late  = $test$plusargs("need_late");
     need_null  = $test$plusargs("need_null");
     need_stops = $test$plusargs("need_stops");
@@ -1028,9 +1050,12 @@ module tb_media_access;
           dyn_n_shadow_quiet, dyn_n_mts);
     if ((dyn_noise_pct > 0 || dyn_bad_pct > 0) && dyn_n_muted == 0) fail("no channel was muted");
     if (dyn_mode && dyn_n_go == 0) fail("no dynamic frame was sent");
-    if (shadow_stop_pct > 0 || shadow_end)
-      $display("edge summary: %0d takeovers on a slot end or stop", n_shadow_edges);
+    if (shadow_stop_pct > 0 || shadow_end || underrun_pct > 0)
+      $display("edge summary: %0d takeovers on a slot end or stop, %0d underruns, %0d clocks of sent releases held by a fetch",
+               n_shadow_edges, n_underruns, n_underrun_holds);
     if (need_shadow_edges && n_shadow_edges == 0) fail("no takeover met a slot end or a stop");
+    if (need_underrun_holds && n_underrun_holds == 0)
+      fail("no sent frame's release waited for a fetch");
     if (dyn_shadow && !shadow_end && (dyn_n_shadow_go == 0 || dyn_n_shadow_quiet == 0))
       fail("shadow frames sent and held back were not both exercised");
     if (mts_test && dyn_n_mts == 0) fail("no media test symbol was sent");
