@@ -269,20 +269,23 @@ module stg_chan_enc
       sample_d = sample_q + 3'd1;
     end
 
-    if (frame_go || cas_start || wus_start) begin
-      sample_d     = 3'd0;
-      bit_count_d  = '0;
-      wus_second_d = 1'b0;
-      txd_d        = 1'b0;
-      txen_n_d     = 1'b0;
-      busy_d       = 1'b1;
-      if (frame_go) begin
-        phase_d   = PhTss;
-        dynamic_d = tx_req_i.dynamic;
-      end else if (cas_start) begin
-        phase_d = PhCas;
-      end else begin
-        phase_d = PhWusLow;
+    // Decode a start only while idle, so the running sequencer never depends on the start strobes
+    if (!busy_q) begin
+      if (frame_go || cas_start || wus_start) begin
+        sample_d     = 3'd0;
+        bit_count_d  = '0;
+        wus_second_d = 1'b0;
+        txd_d        = 1'b0;
+        txen_n_d     = 1'b0;
+        busy_d       = 1'b1;
+        if (frame_go) begin
+          phase_d   = PhTss;
+          dynamic_d = tx_req_i.dynamic;
+        end else if (cas_start) begin
+          phase_d = PhCas;
+        end else begin
+          phase_d = PhWusLow;
+        end
       end
     end else if (phase_q == PhStretch) begin
       if (utick_i && minislot_ap_i) begin
@@ -425,23 +428,37 @@ module stg_chan_enc
     staged_crc32_d  = staged_crc32_q;
     staged_last_d   = staged_last_q;
 
+    // Load the header, vector and CRC seeds in every idle clock
+    // The start strobe comes late in the clock from the schedule, so it must not drive the load
+    // enable of these wide registers. The value loaded in the start clock is the one a start
+    // would have loaded, and idle loads are never read.
+    if (!busy_q) begin
+      header_d = tx_req_i.header;
+      vector_d = vector_i;
+      crc16_d  = 16'hFFFF;
+      crc32_d  = 32'hFFFF_FFFF;
+    end
+
+    // Update the CRCs as bytes are loaded
+    if (byte_load && staged_crc16_q) begin
+      crc16_d = crc16_next;
+    end
+    if (byte_load && staged_crc32_q) begin
+      crc32_d = crc32_next;
+    end
+
+    // Shift the vector as it is staged
+    if (stage_take && field_q == FieldVector) begin
+      vector_d = {vector_q[55:0], 8'h00};
+    end
+
     if (frame_go) begin
-      header_d        = tx_req_i.header;
-      vector_d        = vector_i;
-      crc16_d         = 16'hFFFF;
-      crc32_d         = 32'hFFFF_FFFF;
       field_d         = FieldHeader;
       field_count_d   = '0;
       payload_count_d = '0;
       staged_valid_d  = 1'b0;
     end else if (byte_load) begin
       staged_valid_d = 1'b0;
-      if (staged_crc16_q) begin
-        crc16_d = crc16_next;
-      end
-      if (staged_crc32_q) begin
-        crc32_d = crc32_next;
-      end
     end else if (stage_take) begin
       staged_valid_d = 1'b1;
       staged_byte_d  = stage_byte;
@@ -471,7 +488,6 @@ module stg_chan_enc
           end
         end
         FieldVector: begin
-          vector_d = {vector_q[55:0], 8'h00};
           if (field_count_q == 3'(VectorBytes - 1)) begin
             field_count_d = '0;
             field_d = header_q.length != '0 ? FieldPayload : FieldFrameCrc;
@@ -712,5 +728,6 @@ module stg_chan_enc
   `STG_ASSERT(txen_with_busy, !txen_n_q |-> busy_q)
   `STG_ASSERT(stretch_low, phase_q == PhStretch |-> !txd_q && !txen_n_q && dynamic_q)
   `STG_ASSERT(done_ends_busy, done_q |-> !busy_q)
+  `STG_ASSERT(idle_when_free, !busy_q |-> phase_q == PhIdle)
 
 endmodule
