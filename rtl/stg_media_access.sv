@@ -30,7 +30,8 @@ module stg_media_access
     output stg_dyn_slot_t         dyn_slot_o   [NumChannels],
     output stg_dyn_evt_t          dyn_evt_o,
     input  logic            [1:0] mts_pending_i,
-    output logic            [1:0] mts_sent_o
+    output logic            [1:0] mts_sent_o,
+    output logic                  cfg_ready_o
 );
 
   `include "stg_assert.svh"
@@ -151,7 +152,8 @@ module stg_media_access
       .muted_o      (dyn_muted),
       .mute_evt_o   (dyn_mute_evt),
       .room_o       (dyn_room),
-      .segment_end_o(dyn_end)
+      .segment_end_o(dyn_end),
+      .cfg_ready_o  (cfg_ready_o)
   );
 
   // Multiply a macrotick count by the microticks per macrotick, by shift and add

@@ -21,12 +21,15 @@ module stg_media_access_dyn
     output logic                           muted_o    [NumChannels],
     output logic                           mute_evt_o [NumChannels],
     output logic signed      [RoomW-1:0]   room_o,
-    output logic                           segment_end_o
+    output logic                           segment_end_o,
+    output logic                           cfg_ready_o
 );
 
   `include "stg_assert.svh"
 
   localparam logic [SlotW-1:0] LastSlot = '1;
+  localparam int unsigned MinislotsW = 11;
+  localparam int unsigned BitIndexW = $clog2(MinislotsW + 1);
 
   typedef enum logic [2:0] {
     ChOff,
@@ -47,6 +50,12 @@ module stg_media_access_dyn
   logic                            ap_now;
   logic        [             12:0] step_q;
   logic signed [        RoomW-1:0] first_q;
+  logic        [   MinislotsW-1:0] minislots_q;
+  logic        [              5:0] minislot_len_q;
+  stg_rate_e                       rate_q;
+  logic        [    BitIndexW-1:0] bit_index_q;
+  logic                            derive_busy_q;
+  logic                            cfg_changed;
   logic signed [        RoomW-1:0] room_q;
   logic signed [        RoomW-1:0] room_d;
 
@@ -74,14 +83,43 @@ module stg_media_access_dyn
   endfunction
 
   // Derive the minislot length and the room ahead of minislot 0 from the configuration
+  // The room is (minislots - 2) times the minislot length in microticks. Both change only on a
+  // configuration write, so the product is built by shift and add over the minislot count,
+  // most significant bit first, and then the two minislots are taken off. The derivation
+  // restarts on every change and after reset, and the node is held in CONFIG until it ends.
+  assign cfg_changed = cfg_i.minislots != minislots_q || cfg_i.minislot_len != minislot_len_q ||
+      cfg_i.rate != rate_q;
+
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
-      step_q  <= '0;
-      first_q <= '0;
+      step_q         <= '0;
+      first_q        <= '0;
+      minislots_q    <= '0;
+      minislot_len_q <= '0;
+      rate_q         <= RATE_10M;
+      bit_index_q    <= BitIndexW'(MinislotsW);
+      derive_busy_q  <= 1'b1;
     end else begin
-      step_q  <= mt_to_ut(cfg_i.minislot_len, cfg_i.rate);
-      first_q <= (RoomW'(signed'({1'b0, cfg_i.minislots})) - RoomW'(2)) *
-          RoomW'(signed'({1'b0, step_q}));
+      step_q <= mt_to_ut(cfg_i.minislot_len, cfg_i.rate);
+
+      // Restart on a change
+      if (cfg_changed) begin
+        minislots_q    <= cfg_i.minislots;
+        minislot_len_q <= cfg_i.minislot_len;
+        rate_q         <= cfg_i.rate;
+        bit_index_q    <= BitIndexW'(MinislotsW);
+        derive_busy_q  <= 1'b1;
+        first_q        <= '0;
+      end else if (derive_busy_q && bit_index_q != '0) begin
+        // Add the step for each set bit of the count
+        bit_index_q <= bit_index_q - 1'b1;
+        first_q     <= (first_q <<< 1) +
+            (minislots_q[bit_index_q-1'b1] ? RoomW'(signed'({1'b0, step_q})) : RoomW'(0));
+      end else if (derive_busy_q) begin
+        // Take off the two minislots ahead of the first transmit slot
+        first_q       <= first_q - RoomW'(signed'({1'b0, step_q, 1'b0}));
+        derive_busy_q <= 1'b0;
+      end
     end
   end
 
@@ -245,8 +283,10 @@ module stg_media_access_dyn
   assign minislot_ap_o = ap_now;
   assign room_o        = room_d;
   assign segment_end_o = over;
+  assign cfg_ready_o   = !derive_busy_q && !cfg_changed;
 
   `STG_ASSERT(minislot_ap_on_utick, minislot_ap_o |-> tb_i.utick)
+  `STG_ASSERT(room_ready_at_segment, begin_now |-> cfg_ready_o)
   `STG_ASSERT(minislot_count, boundary |-> index_q + 11'd1 < cfg_i.minislots)
 
 endmodule

@@ -38,6 +38,8 @@ module stg_ttcc
   output logic [1:0]  bgen_n_o
 );
 
+  `include "stg_assert.svh"
+
   logic rst_n;
 
   stg_cfg_t         cfg;
@@ -51,6 +53,10 @@ module stg_ttcc
   logic             cmd_valid;
   stg_poc_cmd_e     cmd;
   logic             cmd_refused;
+  logic             poc_cmd_valid;
+  stg_poc_cmd_e     poc_cmd;
+  logic             ready_held_q;
+  logic             dyn_cfg_ready;
   logic             cfg_err;
   logic [3:0]       fail_count;
   stg_dec_evt_t     dec_evt [NumChannels];
@@ -157,13 +163,37 @@ module stg_ttcc
     .irq_o              (irq_o)
   );
 
+  // Hold a READY command until the media access has derived its dynamic segment values
+  always_comb begin
+    poc_cmd_valid = cmd_valid;
+    poc_cmd       = cmd;
+    if (cmd_valid && cmd == CMD_READY && !dyn_cfg_ready) begin
+      poc_cmd_valid = 1'b0;
+    end else if (!cmd_valid && ready_held_q && dyn_cfg_ready) begin
+      poc_cmd_valid = 1'b1;
+      poc_cmd       = CMD_READY;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      ready_held_q <= 1'b0;
+    end else begin
+      ready_held_q <= (ready_held_q || (cmd_valid && cmd == CMD_READY)) &&
+          !(poc_cmd_valid && poc_cmd == CMD_READY);
+    end
+  end
+
+  `STG_ASSERT_CLK(dyn_cfg_ready_outside_config, clk_i, rst_n,
+                  poc.state != POC_CONFIG |-> dyn_cfg_ready)
+
   // Protocol operation control
   stg_poc u_poc (
     .clk_i       (clk_i),
     .rst_n_i     (rst_n),
     .cfg_i       (cfg),
-    .cmd_valid_i (cmd_valid),
-    .cmd_i       (cmd),
+    .cmd_valid_i (poc_cmd_valid),
+    .cmd_i       (poc_cmd),
     .tb_i        (tb),
     .dec_evt_i   (dec_evt),
     .frame_evt_i (frame_evt),
@@ -288,7 +318,8 @@ module stg_ttcc
     .dyn_slot_o  (dyn_slot),
     .dyn_evt_o   (dyn_evt),
     .mts_pending_i(mts_pending),
-    .mts_sent_o  (mts_sent)
+    .mts_sent_o  (mts_sent),
+    .cfg_ready_o (dyn_cfg_ready)
   );
 
   // Message handler

@@ -62,6 +62,7 @@ module tb_media_access;
   stg_dyn_evt_t          dyn_evt;
   logic            [1:0] mts_pending;
   logic            [1:0] mts_sent;
+  logic                  cfg_ready;
 
   stg_media_access dut (
       .clk_i        (clk),
@@ -88,7 +89,8 @@ module tb_media_access;
       .dyn_slot_o   (dyn_slot),
       .dyn_evt_o    (dyn_evt),
       .mts_pending_i(mts_pending),
-      .mts_sent_o   (mts_sent)
+      .mts_sent_o   (mts_sent),
+      .cfg_ready_o  (cfg_ready)
   );
 
   // Test knobs
