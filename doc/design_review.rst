@@ -7,7 +7,8 @@ only the requirements and the plan. They worked concrete cases through it and
 reported each fault with its failing case. Rows DR-01 to DR-10 come from the
 review of the whole plan, rows SR-1 to SR-5 from a second review of the parts
 not built yet, and rows TR-1 to TR-5 from a review of the guardian, membership,
-dynamic segment and shadow takeover rules before they were built. Every fix is
+dynamic segment and shadow takeover rules before they were built. Rows MA-1 and
+MA-2 are defects of the built media access, found by reading its code. Every fix is
 in the plan and in *Stanger-TTCC protocol* or *Stanger-TTCC interface*. The
 last column names the unit and top-level tests that exist, as their test lists
 name them, and says planned where none exists yet. *Stanger-TTCC verification* describes each test.
@@ -317,3 +318,28 @@ name them, and says planned where none exists yet. *Stanger-TTCC verification* d
        master keeps the slot and no two nodes drive at once. Top-level test
        dyn_cfg_check with the delay at the rule 12 limit and one bit short.
        Unit testbench guardian, tests tr5_shadow_faulty and tr5_shadow_healthy.
+   * - MA-1
+     - A shadow's takeover delay ends on the clock of its slot end, or the
+       schedule stops on that microtick. The takeover fires on its delay
+       count alone, starts a frame whose slot is over, and the next slot's
+       prepared frame overwrites the staged one.
+     - High
+     - The takeover also needs the schedule running, its slot not ended and
+       no stop in that clock. An assertion checks that a takeover starts
+       inside its slot. At the top level the POC drops transmit permission
+       before the time base stops, and rule 11 of the configuration check
+       ends the takeover a frame and D before the slot end, so only the
+       unit level reaches the case.
+     - Unit testbench media_access, tests shadow_end and shadow_stops, which
+       fail before the fix.
+   * - MA-2
+     - An encoder underrun ends a frame while the slow fetch that caused it
+       is still in flight. The media access releases the buffer's lock one
+       clock after the encoder reports done, and the host can take the lock
+       and rewrite the buffer under that fetch.
+     - High
+     - A sent frame whose encoder still has a fetch pending withdraws its
+       request and is released in the clock after the fetch is answered. An
+       assertion checks that no sent release is made with a fetch pending.
+     - Unit testbench media_access, test underrun_fetch, which fails before
+       the fix.

@@ -1034,7 +1034,8 @@ microticks (MA_CFG, bit times) from the action-point microtick. If the channel
 has had no filtered 0 since the slot start, and the node is in NORMAL_ACTIVE,
 it then starts the frame, with txen_n_o falling exactly one clk_i cycle after
 that microtick. Otherwise it sends nothing in the slot and releases the lock at
-the slot end.
+the slot end. A takeover microtick that falls on the slot end, or on the clock
+in which the schedule stops, starts nothing.
 
 A shadow frame is a data frame when the buffer is pending and a null frame of
 its length otherwise, like any static frame. It never carries the sync or

@@ -282,6 +282,13 @@ mts                  Media test symbols at the symbol window's action point on t
 fetch_stops          Encoder payload fetches of up to 12 clocks, two words ahead of each
                      prepared frame, with schedule stops in the NIT after slot 1 is prepared, as
                      at a halt: no lock is released while a fetch of its buffer is in flight
+shadow_end           The shadow case with the takeover delay reaching the slot end exactly: the
+                     shadow never starts, and its lock is released unsent after the slot
+shadow_stops         The shadow case with a schedule stop on the takeover microtick in about a
+                     third of the shadow slots: no frame starts on a stop
+underrun_fetch       About a third of the static frames end by an encoder underrun with a fetch
+                     of 2 to 40 clocks still in flight: the sent frame's lock is released only
+                     in the clock after that fetch is answered
 ==================== ==========================================================================
 
 Message handler (msg_handler)

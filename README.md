@@ -210,11 +210,6 @@ Open issues in what is built:
 - A bad byte start followed by 11 high bits lets the decoder see idle inside a
   broken frame and restart on the following bits. This yields a coding error,
   never a good frame.
-- A shadow takeover in stg_media_access does not check that the schedule is
-  still running. A takeover in the same clock as a slot end or a stop would
-  start a frame from a buffer whose lock has just been released. This was
-  found by reading the code and has no test. It needs a takeover delay that
-  reaches the slot end, or a stop on that microtick.
 - The host model's write and read tasks sample ready just after the rising
   clock edge, the pattern that hung one reset test before it was changed to
   sample on the falling edge. No failure has been seen from them.
@@ -228,10 +223,6 @@ Open issues in what is built:
   three others voted, a split of four nodes two against two can leave both
   halves active, where the clique test without the voters of the previous
   cycle sent one half passive.
-- The media access releases a sent frame's lock one clock after the encoder
-  reports done, without checking for a payload fetch in flight. An encoder
-  underrun after a slow fetch could leave a fetch pending after that release.
-  This was found by reasoning and has no test.
 - The membership unit testbench never puts two frame events on one clock, so
   the rule that channel A counts first then is not exercised. The cluster
   replays of the model findings sample every node once per cycle, so a split
