@@ -59,6 +59,11 @@ mutants:
 model:
 	@bash scripts/run_model.sh $(BUILD)/model
 
+# Deliberate test bugs from dv/faults/planted.tsv, each on a copy, outside CI
+.PHONY: planted
+planted:
+	@bash scripts/planted_fault.sh $(FAULT) $(TEST)
+
 clean:
 	rm -rf $(BUILD)
 

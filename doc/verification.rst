@@ -998,6 +998,29 @@ each with its reason. A row leaves the table only when it no longer builds or
 its line is gone, and later draws only add rows. A unit's share of the 30
 mutants joins the table when its own tests first pass.
 
+Deliberate test bugs
+====================
+
+Some assertions guard a limit that no legal configuration reaches, so no
+mutant or regular test shows them firing. The table ``dv/faults/planted.tsv``
+lists deliberate test bugs for them: one-line RTL faults, each with the test
+that must fire a named assertion. They are test bugs on purpose and never
+part of the design. ``make planted FAULT=<id>`` copies the RTL, the
+testbenches and the scripts to ``build/planted/<id>``, applies the fault
+there, builds the testbench of the row's suite and runs its test. It passes
+only when the named assertion fires, and it fails when the fault does not
+apply, the testbench does not build, or the test passes or fails otherwise.
+``TEST=<test>`` runs another line of the suite's list. It is not part of
+``make ci``.
+
+==== ====================================== ================ =======================
+ID   Fault                                  Test             Assertion
+==== ====================================== ================ =======================
+P01  An input transfer writes a data word   lookahead        match_latency_bound
+     only every other clock, so it holds
+     its buffer's lock for twice as long
+==== ====================================== ================ =======================
+
 Model checking
 ==============
 

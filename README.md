@@ -257,6 +257,7 @@ also needs the OpenROAD flow scripts (FLOW_HOME) and the IHP SG13G2 PDK.
 | `make formal` | The SymbiYosys proofs, outside CI |
 | `make model` | The rumur model of startup, integration and membership, outside CI |
 | `make mutants` | The one-line RTL mutants, each run against its test |
+| `make planted FAULT=<id>` | One deliberate test bug on a copy of the tree, expecting its assertion, outside CI |
 | `make synth` | Full-size synthesis and timing after floorplan |
 | `make ci` | lint, elab, test and mutants |
 
