@@ -961,6 +961,10 @@ shadow_takeover       Four nodes, with a master silent by a disabled buffer and 
                       the slot back
 shadow_lag            A master lagging by 0.9 us behind a 0.5 us line, against a shadow with the
                       shortest delay rule 12 allows: the master keeps the slot, no collision
+media_shadow_stop     Four nodes with the master's buffer disabled: the shadow is frozen so
+                      that its schedule stops on its takeover microtick, after one attempt
+                      that measures the command latency, and it never drives a channel after
+                      the stop. It is brought back to normal operation after each attempt
 mts                   Media test symbols requested in MTS_CTRL at the symbol window's action
                       point, flagged at every node, and refused outside normal operation
 mts_short             A symbol window one macrotick too short, which the configuration check
@@ -984,6 +988,12 @@ read and clear it once per checked cycle. A shadow test fails at once when
 node 0 shows no new cycle for three cycle lengths, so a cluster that stops
 ends the run with the state of every node instead of waiting for the cycle
 watchdog.
+
+media_shadow_stop cannot fail through the media access alone, because the POC
+withdraws transmit permission one clock before the time base stops the
+schedule. It guards that order. The takeover at the slot end or on a stop is
+shown failing before its fix only by the media access unit tests shadow_end
+and shadow_stops.
 
 Mutants
 =======

@@ -369,6 +369,7 @@ module tb_top #(
   `include "tb_top_poc.svh"
   `include "tb_top_timers.svh"
   `include "tb_top_guardian.svh"
+  `include "tb_top_media.svh"
 
   // Test selection
   initial begin
