@@ -213,10 +213,10 @@ Open issues in what is built:
 - The host model's write and read tasks sample ready just after the rising
   clock edge, the pattern that hung one reset test before it was changed to
   sample on the falling edge. No failure has been seen from them.
-- The match look-ahead bound is asserted (match_latency_bound) in every
-  top-level run, but no planted fault has been seen to fire it at the top
-  level. dyn_sr4 has no empty dynamic slot, and dyn_noise places only a few
-  bursts.
+- No test runs the dynamic look-ahead near its bound. The deliberate test bug
+  P01 (`make planted FAULT=P01`) fires match_latency_bound in the static test
+  lookahead, but dyn_sr4 has no empty dynamic slot, and dyn_noise places only
+  a few bursts.
 - After the crash of one node of three, the two survivors keep an empty M, so
   clique avoidance cannot separate them if they then lose each other. By
   reasoning only, and not tested: when M(c - 1) holds a single node while
