@@ -363,6 +363,13 @@ mts                  Media test symbols at the symbol window's action point on t
 fetch_stops          Encoder payload fetches of up to 12 clocks, two words ahead of each
                      prepared frame, with schedule stops in the NIT after slot 1 is prepared, as
                      at a halt: no lock is released while a fetch of its buffer is in flight
+shadow_end           The shadow case with the takeover delay reaching the slot end exactly: the
+                     shadow never starts, and its lock is released unsent after the slot
+shadow_stops         The shadow case with a schedule stop on the takeover microtick in about a
+                     third of the shadow slots: no frame starts on a stop
+underrun_fetch       About a third of the static frames end by an encoder underrun with a fetch
+                     of 2 to 40 clocks still in flight: the sent frame's lock is released only
+                     in the clock after that fetch is answered
 ==================== ==========================================================================
 
 Message handler (msg_handler)
@@ -1035,6 +1042,10 @@ shadow_takeover       Four nodes, with a master silent by a disabled buffer and 
                       the slot back
 shadow_lag            A master lagging by 0.9 us behind a 0.5 us line, against a shadow with the
                       shortest delay rule 12 allows: the master keeps the slot, no collision
+media_shadow_stop     Four nodes with the master's buffer disabled: the shadow is frozen so
+                      that its schedule stops on its takeover microtick, after one attempt
+                      that measures the command latency, and it never drives a channel after
+                      the stop. It is brought back to normal operation after each attempt
 mts                   Media test symbols requested in MTS_CTRL at the symbol window's action
                       point, flagged at every node, and refused outside normal operation
 mts_short             A symbol window one macrotick too short, which the configuration check
@@ -1059,6 +1070,12 @@ node 0 shows no new cycle for three cycle lengths, so a cluster that stops
 ends the run with the state of every node instead of waiting for the cycle
 watchdog.
 
+media_shadow_stop cannot fail through the media access alone, because the POC
+withdraws transmit permission one clock before the time base stops the
+schedule. It guards that order. The takeover at the slot end or on a stop is
+shown failing before its fix only by the media access unit tests shadow_end
+and shadow_stops.
+
 Mutants
 =======
 
@@ -1077,6 +1094,29 @@ out without a waiver fails the run, and at most two rows may carry a waiver,
 each with its reason. A row leaves the table only when it no longer builds or
 its line is gone, and later draws only add rows. A unit's share of the 30
 mutants joins the table when its own tests first pass.
+
+Deliberate test bugs
+====================
+
+Some assertions guard a limit that no legal configuration reaches, so no
+mutant or regular test shows them firing. The table ``dv/faults/planted.tsv``
+lists deliberate test bugs for them: one-line RTL faults, each with the test
+that must fire a named assertion. They are test bugs on purpose and never
+part of the design. ``make planted FAULT=<id>`` copies the RTL, the
+testbenches and the scripts to ``build/planted/<id>``, applies the fault
+there, builds the testbench of the row's suite and runs its test. It passes
+only when the named assertion fires, and it fails when the fault does not
+apply, the testbench does not build, or the test passes or fails otherwise.
+``TEST=<test>`` runs another line of the suite's list. It is not part of
+``make ci``.
+
+==== ====================================== ================ =======================
+ID   Fault                                  Test             Assertion
+==== ====================================== ================ =======================
+P01  An input transfer writes a data word   lookahead        match_latency_bound
+     only every other clock, so it holds
+     its buffer's lock for twice as long
+==== ====================================== ================ =======================
 
 Model checking
 ==============

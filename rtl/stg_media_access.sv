@@ -30,7 +30,8 @@ module stg_media_access
     output stg_dyn_slot_t         dyn_slot_o   [NumChannels],
     output stg_dyn_evt_t          dyn_evt_o,
     input  logic            [1:0] mts_pending_i,
-    output logic            [1:0] mts_sent_o
+    output logic            [1:0] mts_sent_o,
+    output logic                  cfg_ready_o
 );
 
   `include "stg_assert.svh"
@@ -64,6 +65,7 @@ module stg_media_access
     logic             locked;
     logic             discard;
     logic             started;
+    logic             finished;
     logic             armed;
     logic             dynamic;
     logic             shadow;
@@ -150,7 +152,8 @@ module stg_media_access
       .muted_o      (dyn_muted),
       .mute_evt_o   (dyn_mute_evt),
       .room_o       (dyn_room),
-      .segment_end_o(dyn_end)
+      .segment_end_o(dyn_end),
+      .cfg_ready_o  (cfg_ready_o)
   );
 
   // Multiply a macrotick count by the microticks per macrotick, by shift and add
@@ -399,9 +402,6 @@ module stg_media_access
       dyn_due = act_q[ch].valid && !act_q[ch].discard && !act_q[ch].started &&
           act_q[ch].dynamic && dyn_tx_ap[ch] && act_q[ch].header.slot_id == dyn_slot[ch].slot_id &&
           act_q[ch].header.cycle == tb_i.cycle;
-      takeover = act_q[ch].valid && act_q[ch].armed && !act_q[ch].started &&
-          !act_q[ch].discard && tb_i.utick &&
-          takeover_q[ch] + TakeoverW'(1) == takeover_at;
       if (act_q[ch].dynamic) begin
         act_ended = (dyn_slot[ch].stop && act_q[ch].header.slot_id == dyn_slot[ch].slot_id) ||
             dyn_end;
@@ -409,6 +409,10 @@ module stg_media_access
         act_ended = slot_over && act_q[ch].header.slot_id == SlotW'(current_q.slot) &&
             act_q[ch].header.cycle == current_q.cycle;
       end
+      // A takeover on the clock of the slot end or a stop would start a frame whose slot is over
+      takeover = act_q[ch].valid && act_q[ch].armed && !act_q[ch].started &&
+          !act_q[ch].discard && tb_i.utick && tb_i.running && !act_ended && !stopped &&
+          takeover_q[ch] + TakeoverW'(1) == takeover_at;
       stage_due = stage_q[ch].valid && tb_i.running && !stage_q[ch].dynamic &&
           tb_i.action_point && stage_q[ch].header.slot_id == SlotW'(tb_i.slot) &&
           stage_q[ch].header.cycle == tb_i.cycle;
@@ -436,13 +440,20 @@ module stg_media_access
         own_d[ch]         = 1'b1;
       end
 
-      // Release at encoder done, or once the frame can no longer start
-      if (act_q[ch].valid && act_q[ch].started && enc_done_i[ch]) begin
-        release_d[ch].valid   = act_q[ch].locked;
-        release_d[ch].sent    = 1'b1;
-        release_d[ch].buffer  = act_q[ch].buffer;
-        release_d[ch].dynamic = act_q[ch].dynamic;
-        act_d[ch]             = '0;
+      // Release after encoder done, or once the frame can no longer start
+      // An underrun ends the frame with a payload fetch still in flight, so the release of a
+      // sent frame waits for that fetch to be answered.
+      if (act_q[ch].valid && act_q[ch].started && (enc_done_i[ch] || act_q[ch].finished)) begin
+        if (enc_fetch_i[ch]) begin
+          act_d[ch].finished = 1'b1;
+          act_d[ch].discard  = 1'b1;
+        end else begin
+          release_d[ch].valid   = act_q[ch].locked;
+          release_d[ch].sent    = 1'b1;
+          release_d[ch].buffer  = act_q[ch].buffer;
+          release_d[ch].dynamic = act_q[ch].dynamic;
+          act_d[ch]             = '0;
+        end
       end else if (act_q[ch].valid && !act_q[ch].started &&
                    (act_q[ch].discard || act_ended || stopped)) begin
         // Withdraw the request first and release the buffer only once the encoder has no
@@ -616,6 +627,12 @@ module stg_media_access
   `STG_ASSERT(GoPreparedB, tx_go_o[ChB] |-> tx_req_o[ChB].valid && tb_i.utick)
   `STG_ASSERT(DynamicFrameSent, tx_go_o[ChA] && act_q[ChA].dynamic |-> act_q[ChA].pending)
   `STG_ASSERT(ShadowAfterDelay, tx_go_o[ChB] && act_q[ChB].shadow |-> act_q[ChB].armed)
+  `STG_ASSERT(TakeoverInSlotA, tx_go_o[ChA] && act_q[ChA].armed |-> tb_i.running && !slot_over)
+  `STG_ASSERT(TakeoverInSlotB, tx_go_o[ChB] && act_q[ChB].armed |-> tb_i.running && !slot_over)
+  `STG_ASSERT(SentReleaseNoFetchA,
+              release_d[ChA].valid && release_d[ChA].sent |-> !enc_fetch_i[ChA])
+  `STG_ASSERT(SentReleaseNoFetchB,
+              release_d[ChB].valid && release_d[ChB].sent |-> !enc_fetch_i[ChB])
 
   // Count the locks held per channel to check one release per locked buffer
   logic [1:0] locks_q[NumChannels];
