@@ -451,6 +451,7 @@ module tb_top #(
       "shadow_takeover": test_shadow_takeover();
       "shadow_lag": test_shadow_lag();
       "mts": test_mts();
+      "media_shadow_stop": test_media_shadow_stop();
       default: fail_now($sformatf("unknown or missing test name \"%s\" (+test=<name>)", test_name));
     endcase
     finish_test();
