@@ -11,6 +11,8 @@ dynamic segment and shadow takeover rules before they were built. Every fix is
 in the plan and in *Stanger-TTCC protocol* or *Stanger-TTCC interface*. The
 last column names the unit and top-level tests that exist, as their test lists
 name them, and says planned where none exists yet. *Stanger-TTCC verification* describes each test.
+Rows BG-1 and later are faults of the built guardian, each shown by a test
+that failed before its fix.
 
 .. list-table::
    :header-rows: 1
@@ -317,3 +319,21 @@ name them, and says planned where none exists yet. *Stanger-TTCC verification* d
        master keeps the slot and no two nodes drive at once. Top-level test
        dyn_cfg_check with the delay at the rule 12 limit and one bit short.
        Unit testbench guardian, tests tr5_shadow_faulty and tr5_shadow_healthy.
+   * - BG-1
+     - A bg_clk_i reset is followed by the table clear of 128 bg_clk_i
+       cycles, in which a guardian register access waits inside the
+       guardian. A clk_i reset asserted then resets the register bridge but
+       not the waiting request, which the guardian answers once the clear
+       ends. That answer reaches the next access, or the next request
+       overwrites the waiting one.
+     - High
+     - The request held by the guardian registers is reset with the bridge,
+       which either domain's reset resets. Each side of the bridge asserts
+       its reset on its own clock edge, so no configuration register is
+       half written, and the handshake data keep no reset, so a response
+       already taken stays whole.
+     - Unit testbench guardian, tests reset_sweep and reset_sweep_ppm, with
+       24 rounds that release clk_i at points from 225 ns before to 63 ns
+       after the end of the clear and access in the first cycle after each
+       release. Cluster test guardian_reset_bg, which holds an access through
+       the clear of one node and resets its clk_i.

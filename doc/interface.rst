@@ -889,7 +889,10 @@ the host port works as usual. The host port learns that the domain has left
 reset through a synchronizer, so these accesses answer SLVERR until about 4
 clk_i cycles after its internal release. After a reset of rst_n_i alone, an
 access waits a few cycles for the handshake to restart and then completes
-normally. Unlisted offsets in the range answer SLVERR, and
+normally. An access in flight when rst_n_i is asserted gets no response, and
+a write then takes effect whole or not at all. Its answer never reaches a
+later access, even when it was waiting through the table clear that follows
+a reset of the bg_clk_i domain. Unlisted offsets in the range answer SLVERR, and
 so does a write to a read-only register. A read of GD_CTRL returns 0. Every
 guardian register resets to 0, and only a reset of the bg_clk_i domain resets
 them. The rules they configure are in *Stanger-TTCC protocol*, section Bus

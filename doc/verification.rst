@@ -419,6 +419,30 @@ halt_freeze          HALT waits for the cycle end, FREEZE does not
 cluster_late_joiner  A joiner that hears only part of the first startup
 ==================== ==========================================================================
 
+Bus guardian (guardian)
+-----------------------
+
+The testbench runs the guardian with its engine side and its oscillator as
+two clocks with their own ppm offsets, drives rxd_i from remote senders and
+the node's own pad, and reaches the registers through the register bus of the
+host interface. The table gives the reset lines of its list.
+
+==================== ==========================================================================
+Test                 Checks
+==================== ==========================================================================
+reset_sweep          24 rounds of a clk_i reset and 24 of a bg_clk_i reset, each 0 to 23
+                     clocks into a read of GD_LINE_CFG and held 2 to 25 clocks, with a write
+                     in the first clk_i cycle after the release that must answer OKAY (after
+                     the bg_clk_i reset once SLVERR has ended) and read back. Then 24 rounds
+                     of a bg_clk_i reset followed by a clk_i reset while a write to
+                     GD_STATUS waits through the table clear. clk_i is released from 225 ns
+                     before to 63 ns after the clear ends, and the write of GD_RATE_CFG in
+                     the first cycle after the release must answer OKAY and read back, with
+                     GD_STATUS 0
+reset_sweep_ppm      The same at 5 Mbit/s with the engine at +1,500 ppm and the guardian at
+                     -1,500 ppm
+==================== ==========================================================================
+
 Time base (time_base)
 ---------------------
 
@@ -736,7 +760,13 @@ guardian_reset_bg        The bg_clk_i domain of one node reset alone in mid-cycl
                          release has passed the synchronizer, and after the host reprograms
                          and re-arms it the guardian returns to SYNC. From the reset until
                          one cycle after that, the receive checks accept any status and only
-                         the driver monitor checks the wire
+                         the driver monitor checks the wire. Then the bg_clk_i domain is reset
+                         again, a write to GD_STATUS presented in the first cycle after the
+                         release is retried until the guardian holds it through its table
+                         clear, and clk_i is reset with it in flight and released 600 ns
+                         before the clear ends. A read of GD_STATUS and a write of GD_RATE_CFG
+                         in the first cycle after that release must answer OKAY with 0 and
+                         read back, and the node must rejoin with its guardian in SYNC
 guardian_sr1             The plain node's clk_i held for 250 MT in normal operation while its
                          bg_clk_i runs on, in cycles of 338 MT, so that its engine withholds
                          one cycle start and then runs its schedule 250 MT late, with its key

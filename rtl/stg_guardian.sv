@@ -39,6 +39,12 @@ module stg_guardian
   );
 
   // Register bridge resets, taken by either domain's reset so that no stale transfer survives
+  // A reset synchronizer catches a pulse of any width, and a bit synchronizer behind it asserts
+  // the bridge reset on a clock edge. The registers behind the bridge hold their request in
+  // flops of this reset, which feed flops that only the domain reset clears, and an
+  // asynchronous assertion could leave one of those half written.
+  logic bridge_rst_async_n;
+  logic bg_bridge_rst_async_n;
   logic bridge_rst_n;
   logic bg_bridge_rst_n;
   logic bridge_up;
@@ -46,13 +52,27 @@ module stg_guardian
   stg_rst_sync u_bridge_rst_sync (
       .clk_i  (clk_i),
       .rst_n_i(rst_n_i && bg_rst_n_i),
-      .rst_n_o(bridge_rst_n)
+      .rst_n_o(bridge_rst_async_n)
+  );
+
+  stg_sync u_sync_bridge_rst (
+      .clk_i  (clk_i),
+      .rst_n_i(rst_n_i),
+      .d_i    (bridge_rst_async_n),
+      .q_o    (bridge_rst_n)
   );
 
   stg_rst_sync u_bg_bridge_rst_sync (
       .clk_i  (bg_clk_i),
       .rst_n_i(bg_rst_n_i && rst_n_i),
-      .rst_n_o(bg_bridge_rst_n)
+      .rst_n_o(bg_bridge_rst_async_n)
+  );
+
+  stg_sync u_sync_bg_bridge_rst (
+      .clk_i  (bg_clk_i),
+      .rst_n_i(bg_rst_n),
+      .d_i    (bg_bridge_rst_async_n),
+      .q_o    (bg_bridge_rst_n)
   );
 
   stg_sync u_sync_bridge_up (
@@ -245,6 +265,7 @@ module stg_guardian
   stg_guardian_regs u_regs (
       .clk_i         (bg_clk_i),
       .rst_n_i       (bg_rst_n),
+      .bridge_rst_n_i(bg_bridge_rst_n),
       .req_valid_i   (bg_req_valid),
       .req_data_i    (bg_req_data),
       .rsp_valid_o   (bg_rsp_valid),

@@ -9,6 +9,7 @@ module stg_guardian_regs
 ) (
     input  logic                                clk_i,
     input  logic                                rst_n_i,
+    input  logic                                bridge_rst_n_i,
     input  logic                                req_valid_i,
     input  logic            [         ReqW-1:0] req_data_i,
     output logic                                rsp_valid_o,
@@ -248,6 +249,8 @@ module stg_guardian_regs
   end
 
   // Serve one access at a time
+  // The request and its answer are reset with the bridge, so a reset of either domain drops an
+  // access in flight. The configuration keeps to the guardian domain reset.
   reg_state_e reg_state_q;
   logic armed_q;
   logic arm_q;
@@ -260,6 +263,11 @@ module stg_guardian_regs
   logic [CfgIndexW-1:0] cfg_index;
   logic [TableAddrW-1:0] table_word;
   logic [31:0] merged;
+  logic serve;
+  logic ctrl_write;
+  logic arm_write;
+  logic clear_write;
+  logic cfg_write;
 
   assign is_table = req_word[RegWordW-1];
   assign is_cfg = (req_word >= GdWordLineCfg) && (req_word <= GdWordRateCfg);
@@ -267,24 +275,20 @@ module stg_guardian_regs
   assign table_word = req_word[TableAddrW-1:0];
   assign merged = (table_rdata_i & ~lane_mask) | (req_wdata & lane_mask);
 
-  always_ff @(posedge clk_i or negedge rst_n_i) begin
-    if (!rst_n_i) begin
-      req_q          <= '0;
-      pending_q      <= 1'b0;
-      reg_state_q    <= RegIdle;
-      cfg_words_q    <= '0;
-      armed_q        <= 1'b0;
-      arm_q          <= 1'b0;
-      clear_stuck_q  <= '0;
-      clear_babble_q <= '0;
-      rsp_err_q      <= 1'b0;
-      rsp_rdata_q    <= '0;
-      shadow_word_q  <= '0;
-    end else begin
-      arm_q          <= 1'b0;
-      clear_stuck_q  <= '0;
-      clear_babble_q <= '0;
+  assign serve = (reg_state_q == RegIdle) && pending_q && !init_q;
+  assign ctrl_write = serve && !is_table && req_write && (req_word == GdWordCtrl);
+  assign arm_write = ctrl_write && req_wstrb[0] && req_wdata[0] && !armed_q;
+  assign clear_write = ctrl_write && req_wstrb[1];
+  assign cfg_write = serve && !is_table && req_write && is_cfg && !armed_q;
 
+  always_ff @(posedge clk_i or negedge bridge_rst_n_i) begin
+    if (!bridge_rst_n_i) begin
+      req_q       <= '0;
+      pending_q   <= 1'b0;
+      reg_state_q <= RegIdle;
+      rsp_err_q   <= 1'b0;
+      rsp_rdata_q <= '0;
+    end else begin
       // Hold the request that crossed over
       if (req_valid_i) begin
         req_q     <= req_data_i;
@@ -293,7 +297,7 @@ module stg_guardian_regs
 
       unique case (reg_state_q)
         RegIdle: begin
-          if (pending_q && !init_q) begin
+          if (serve) begin
             rsp_err_q   <= 1'b0;
             rsp_rdata_q <= '0;
             reg_state_q <= RegRespond;
@@ -306,20 +310,9 @@ module stg_guardian_regs
             end else if (!req_write) begin
               rsp_err_q   <= !read_ok;
               rsp_rdata_q <= read_ok ? read_data : '0;
-            end else if (req_word == GdWordCtrl) begin
-              if (req_wstrb[0] && req_wdata[0] && !armed_q) begin
-                rsp_err_q <= !arm_ok;
-                armed_q   <= arm_ok;
-                arm_q     <= arm_ok;
-              end
-              if (req_wstrb[1]) begin
-                clear_babble_q <= req_wdata[9:8];
-                clear_stuck_q  <= req_wdata[11:10];
-              end
-            end else if (is_cfg && !armed_q) begin
-              cfg_words_q[cfg_index] <= (cfg_words_q[cfg_index] & ~lane_mask) |
-                  (req_wdata & lane_mask & CfgMask[cfg_index]);
-            end else begin
+            end else if (ctrl_write) begin
+              rsp_err_q <= arm_write && !arm_ok;
+            end else if (!cfg_write) begin
               rsp_err_q <= 1'b1;
             end
           end
@@ -331,7 +324,6 @@ module stg_guardian_regs
           end
         end
         RegTableMerge: begin
-          shadow_word_q[table_word] <= has_shadow(merged, table_word == TableLastWord);
           reg_state_q <= RegRespond;
         end
         RegRespond: begin
@@ -342,6 +334,32 @@ module stg_guardian_regs
         end
         default: reg_state_q <= RegIdle;
       endcase
+    end
+  end
+
+  // Apply the configuration writes, arming and flag clears
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      cfg_words_q    <= '0;
+      armed_q        <= 1'b0;
+      arm_q          <= 1'b0;
+      clear_stuck_q  <= '0;
+      clear_babble_q <= '0;
+      shadow_word_q  <= '0;
+    end else begin
+      arm_q          <= arm_write && arm_ok;
+      clear_stuck_q  <= clear_write ? req_wdata[11:10] : '0;
+      clear_babble_q <= clear_write ? req_wdata[9:8] : '0;
+      if (arm_write && arm_ok) begin
+        armed_q <= 1'b1;
+      end
+      if (cfg_write) begin
+        cfg_words_q[cfg_index] <= (cfg_words_q[cfg_index] & ~lane_mask) |
+            (req_wdata & lane_mask & CfgMask[cfg_index]);
+      end
+      if (reg_state_q == RegTableMerge) begin
+        shadow_word_q[table_word] <= has_shadow(merged, table_word == TableLastWord);
+      end
     end
   end
 

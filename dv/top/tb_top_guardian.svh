@@ -89,7 +89,7 @@ task automatic test_guardian_reset_bg();
   set_roles("ccsp");
   spread_oscillators(200, 40);
   setup_cluster(4, 250, 8, 1'b1);
-  watchdog_cycles = longint'(200) * longint'(node_cfg[0].cycle_len) * 80;
+  watchdog_cycles = longint'(360) * longint'(node_cfg[0].cycle_len) * 80;
   start_nodes(1'b1, 1'b1);
   wait_live_normal(40.0 * real'(cycle_ns(0)), all_at);
   check_drivers = 1'b1;
@@ -161,15 +161,138 @@ task automatic test_guardian_reset_bg();
   $display("%t guardian_reset_bg: guardian down %0.3f ms, re-armed after %0.3f ms, SYNC again",
            $realtime, (resync_at - reset_at) / 1.0e6, (rearmed_at - reset_at) / 1.0e6);
 
-  // Check the wire before the reset and after the resynchronization
   #(8.0 * real'(cycle_ns(0)));
   check_guardians("after the reset", 2'b00);
-  stop_services();
   check_wire(all_at + real'(cycle_ns(0)), reset_at - real'(cycle_ns(0)), frames);
   $display("guardian_reset_bg: %0d frames before the reset", frames);
   check_wire(resync_at + 2.0 * real'(cycle_ns(0)), $realtime - real'(cycle_ns(0)), frames);
   $display("guardian_reset_bg: %0d frames after the resynchronization", frames);
+
+  // Reset both domains of the victim, clk_i while the guardian holds an access in its table clear
+  guardian_reset_pair(victim, reset_at);
+  check_guardians("after both resets", 2'b00);
+  stop_services();
+  check_wire(dont_care_to[0][$] + real'(cycle_ns(0)), $realtime - real'(cycle_ns(0)), frames);
+  $display("guardian_reset_bg: %0d frames after the node rejoined", frames);
   report_model(lengths);
+endtask
+
+// Present a write on a node's port and wait for its response, or leave it presented
+task automatic present_write(int n, logic [15:0] addr, logic [31:0] value, int limit,
+                             output bit answered, output logic [1:0] resp);
+  virtual stg_dv_axi_if bus;
+  int waited;
+  bus = axi_vif[n];
+  answered = 1'b0;
+  resp = RespOkay;
+  @(negedge clk[n]);
+  bus.req.awvalid = 1'b1;
+  bus.req.awaddr  = addr;
+  bus.req.wvalid  = 1'b1;
+  bus.req.wdata   = value;
+  bus.req.wstrb   = 4'hF;
+  bus.req.bready  = 1'b1;
+  for (waited = 0; waited < limit; waited++) begin
+    bit aw_take;
+    bit w_take;
+    aw_take = bus.req.awvalid && bus.awready;
+    w_take  = bus.req.wvalid && bus.wready;
+    if (bus.bvalid) begin
+      answered = 1'b1;
+      resp = bus.bresp;
+    end
+    @(posedge clk[n]);
+    #0.001;
+    if (aw_take) bus.req.awvalid = 1'b0;
+    if (w_take) bus.req.wvalid = 1'b0;
+    if (answered) begin
+      bus.req.bready = 1'b0;
+      break;
+    end
+    @(negedge clk[n]);
+  end
+endtask
+
+// Reset a node's bg_clk_i domain, hold a guardian access through the table clear that follows,
+// reset clk_i with it in flight, release clk_i before the clear ends and access at once
+task automatic guardian_reset_pair(int n, output realtime reset_at);
+  logic [31:0] value;
+  logic [31:0] rate_value;
+  logic [1:0] resp;
+  bit answered;
+  bit held;
+  realtime clear_end;
+  realtime all_at;
+  realtime resync_at;
+  stop_services();
+  reset_at = $realtime;
+  normal_since[n] = -1;
+  model.normal[n] = 1'b0;
+  for (int ch = 0; ch < 2; ch++) begin
+    dont_care_from[ch].push_back(reset_at);
+    dont_care_to[ch].push_back(reset_at + 1.0e9);
+  end
+
+  // Reset bg_clk_i, and write in the first clk_i cycle after its release until one is held
+  $display("%t guardian_reset_bg: node %0d bg_clk_i domain in reset again", $realtime, n);
+  bg_rst_n[n] = 1'b0;
+  #(1000.0);
+  @(negedge bg_clk[n]);
+  bg_rst_n[n] = 1'b1;
+  clear_end = $realtime + 130.0 * 12.5;
+  held = 1'b0;
+  for (int i = 0; i < 20 && !held; i++) begin
+    present_write(n, GdStatus, 32'h1, 40, answered, resp);
+    if (!answered) held = 1'b1;
+    else if (resp != RespSlverr) error("GD_STATUS write after the bg_clk_i reset answered OKAY");
+  end
+  if (!held) fail_now("no guardian access was held through the table clear");
+  $display("%t guardian_reset_bg: access held %0.0f ns before the table clear ends", $realtime,
+           clear_end - $realtime);
+
+  // Reset clk_i with the access in flight, and release it well inside the clear
+  rst_n[n] = 1'b0;
+  host[n].reset_signals();
+  if (clear_end - 600.0 > $realtime) #(clear_end - 600.0 - $realtime);
+  rate_value = 32'h0000_0BB8;
+  access_at_release(n, GdStatus, RespOkay, 32'h0, GdRateCfg, rate_value, RespOkay, 1'b0);
+  host[n].reset_signals();
+  host[n].read_ok(GdRateCfg, value);
+  if (value !== rate_value)
+    error($sformatf("GD_RATE_CFG %08h after the write at the clk_i release, expected %08h", value,
+                    rate_value));
+  host[n].read_ok(RegPocStatus, value);
+  if (value[3:0] != 4'(PocConfig)) error($sformatf("POC_STATUS %08h after the clk_i reset", value));
+
+  // Reconfigure the node and its guardian, and let it rejoin
+  service_stop = 1'b0;
+  for (int m = 0; m < nodes; m++) begin
+    if (m == n) continue;
+    fork
+      automatic int node = m;
+      node_service(node);
+    join_none
+  end
+  bring_up(n, node_cfg[n].coldstart);
+  fork
+    node_service(n);
+  join_none
+  model.normal[n] = 1'b1;
+  wait_live_normal(60.0 * real'(cycle_ns(0)), all_at);
+  resync_at = -1;
+  for (int i = 0; i < 400; i++) begin
+    host[n].read_ok(GdStatus, value);
+    if (int'(value[2:0]) == GuardianSync) begin
+      resync_at = $realtime;
+      break;
+    end
+    #(real'(cycle_ns(0)) / 4.0);
+  end
+  if (resync_at < 0) fail_now("the guardian did not return to SYNC after both resets");
+  for (int ch = 0; ch < 2; ch++) dont_care_to[ch][$] = resync_at + real'(cycle_ns(0));
+  $display("%t guardian_reset_bg: node %0d back in normal operation and SYNC %0.3f ms after the resets",
+           $realtime, n, (resync_at - reset_at) / 1.0e6);
+  #(8.0 * real'(cycle_ns(0)));
 endtask
 
 // An engine that holds its transmit enable low is cut off by its own guardian
@@ -647,3 +770,4 @@ task automatic test_guardian_tr2();
                     alone_frames));
   if (model.frames_checked == 0) error("no delivered frame was checked");
 endtask
+

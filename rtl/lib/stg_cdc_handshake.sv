@@ -31,17 +31,24 @@ module stg_cdc_handshake #(
     if (!src_rst_n_i) begin
       req_q  <= 1'b0;
       busy_q <= 1'b0;
-      data_q <= '0;
     end else begin
       if (src_valid_i && !busy_q) begin
         req_q  <= 1'b1;
         busy_q <= 1'b1;
-        data_q <= src_data_i;
       end else if (req_q && ack_src) begin
         req_q <= 1'b0;
       end else if (!req_q && !ack_src) begin
         busy_q <= 1'b0;
       end
+    end
+  end
+
+  // Keep the data out of reset. The destination resets a few clocks after the source when the
+  // source domain alone is reset, and may still take a request raised before; the data must
+  // not change under it.
+  always_ff @(posedge src_clk_i) begin
+    if (src_valid_i && !busy_q) begin
+      data_q <= src_data_i;
     end
   end
 

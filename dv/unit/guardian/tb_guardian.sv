@@ -8,6 +8,7 @@ module tb_guardian;
 
   localparam int OwnNode = 1;
   localparam realtime LineNs = 100.0;
+  localparam int TableClearTicks = 128;
 
   // Run control
   string test_name;
@@ -2032,6 +2033,97 @@ module tb_guardian;
         if (w != 32'h0) fail($sformatf("round %0d: GD_LINE_CFG 0x%08h after the reset", round, w));
         program_cfg();
       end
+    end
+    reset_pair_rounds();
+  endtask
+
+  // Present a write and wait for its answer, and leave it presented when none comes in time
+  task automatic rbus_try_write(logic [15:0] addr, logic [31:0] value, input int limit,
+                                output bit err, output bit answered);
+    @(negedge clk);
+    rbus_req.valid = 1'b1;
+    rbus_req.write = 1'b1;
+    rbus_req.addr  = addr;
+    rbus_req.wdata = value;
+    rbus_req.wstrb = 4'hF;
+    answered = 1'b0;
+    err = 1'b0;
+    for (int waited = 0; waited < limit && !answered; waited++) begin
+      @(negedge clk);
+      if (rbus_rsp.valid) begin
+        answered = 1'b1;
+        err = rbus_rsp.err;
+      end
+    end
+    if (answered) begin
+      @(posedge clk);
+      rbus_req <= '0;
+    end
+  endtask
+
+  // Reset bg_clk_i, hold an access in the guardian while it clears its table, then reset clk_i
+  // and release it at a sweep of points around the end of the clear
+  task automatic reset_pair_rounds();
+    logic [31:0] w;
+    logic [31:0] value;
+    bit err;
+    bit answered;
+    bit held;
+    int tries;
+    realtime clear_end;
+    realtime release_at;
+    for (int round = 0; round < 24; round++) begin
+      value = 32'($urandom) & 32'h0000_FFFF;
+
+      // Reset the guardian domain and access in the first clk_i cycle after its release
+      @(negedge bg_clk);
+      bg_rst_n = 1'b0;
+      repeat (2 + $urandom % 6) @(negedge bg_clk);
+      bg_rst_n = 1'b1;
+      clear_end = $realtime + real'(2 + TableClearTicks) * guardian_period;
+
+      // Retry while the bridge refuses, until the guardian holds the access through the clear
+      held = 1'b0;
+      tries = 0;
+      while (!held && tries < 20) begin
+        rbus_try_write(RegGdStatus, 32'h1, 24, err, answered);
+        tries++;
+        if (!answered) held = 1'b1;
+        else if (!err) fail($sformatf("pair round %0d: write to GD_STATUS answered OKAY", round));
+      end
+      checks++;
+      if (!held) begin
+        fail($sformatf("pair round %0d: no access was held through the table clear", round));
+        continue;
+      end
+
+      // Reset clk_i with the access held, and release it near the end of the clear
+      rst_n = 1'b0;
+      rbus_req = '0;
+      release_at = clear_end + real'(round - 18) * engine_period;
+      if (release_at < $realtime + 2.0 * engine_period)
+        release_at = $realtime + 2.0 * engine_period;
+      wait_until(release_at);
+      @(negedge clk);
+      rst_n = 1'b1;
+      $display("[%0.3f us] pair round %0d: clk_i released %0.1f ns from the end of the clear",
+               now_us(), round, $realtime - clear_end);
+
+      // Write in the first cycle after the release, then read it back
+      rbus_req.valid = 1'b1;
+      rbus_req.write = 1'b1;
+      rbus_req.addr  = RegGdRateCfg;
+      rbus_req.wdata = value;
+      rbus_req.wstrb = 4'hF;
+      rbus_finish(w, err, answered, 400);
+      checks++;
+      if (!answered) fail($sformatf("pair round %0d: no answer to the first write after clk_i", round));
+      else if (err) fail($sformatf("pair round %0d: first write after the clk_i reset answered SLVERR", round));
+      reg_read(RegGdRateCfg, w);
+      if (w != value)
+        fail($sformatf("pair round %0d: GD_RATE_CFG 0x%08h, expected 0x%08h", round, w, value));
+      reg_read(RegGdStatus, w);
+      if (w != 32'h0) fail($sformatf("pair round %0d: GD_STATUS 0x%08h after the resets", round, w));
     end
   endtask
 

@@ -194,10 +194,6 @@ Open issues in what is built:
 - The guardian's listen timeout equals the engine's, and no rule links the
   two. With the guardian's clock slow and the engine's fast, the startup
   window can open up to about 3.3 us after the engine's listen timeout.
-- A clk_i reset asserted while the guardian holds a register request during
-  the table clear that follows a bg_clk_i reset (the first 128 bg_clk_i
-  cycles) can return that request's answer to the next access. This was found
-  by reasoning and has no test.
 - The membership reception set is keyed on the sender node ID in the header,
   which nothing checks against the slot. A node active alone has an empty M
   and never finds itself in a minority.
