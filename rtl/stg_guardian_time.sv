@@ -206,8 +206,38 @@ module stg_guardian_time
   logic [SlotPosW-1:0] load_pos;
 
   assign slot_pos_next = {1'b0, slot_pos_q} + (SlotPosW + 1)'(inc);
-  assign slot_wrap = (slot_pos_next >= {1'b0, derived_i.slot_ticks});
   assign load_pos = derived_i.frame_offset + age_q[load_ch_i] + SlotPosW'(inc);
+
+  // Compare the position with the slot end less 0, 1 and 2 microticks ahead of the increment
+  // The increment comes late from the rate DDA, so it only selects among compares of the
+  // registered position, instead of passing through an adder and a compare on its way to the
+  // slot count. Each threshold is saturated at 0, where the slot is shorter than the step.
+  logic [2:0][SlotPosW-1:0] slot_end_less_q;
+  logic [2:0] slot_end_reached;
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      slot_end_less_q <= '0;
+    end else begin
+      for (int step = 0; step < 3; step++) begin
+        slot_end_less_q[step] <= (derived_i.slot_ticks > SlotPosW'(step)) ?
+            derived_i.slot_ticks - SlotPosW'(step) : '0;
+      end
+    end
+  end
+
+  for (genvar step = 0; step < 3; step++) begin : g_slot_end
+    assign slot_end_reached[step] = (slot_pos_q >= slot_end_less_q[step]);
+  end
+
+  assign slot_wrap = (inc == 2'd0) ? slot_end_reached[0] :
+      (inc == 2'd1) ? slot_end_reached[1] : slot_end_reached[2];
+
+  // Mark the last static slot whenever the slot count is set
+  logic last_slot_q;
+  logic [GdSlotW-1:0] slot_after;
+
+  assign slot_after = slot_q + 1'b1;
 
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
@@ -218,6 +248,7 @@ module stg_guardian_time
       rest_pos_q   <= '0;
       slot_start_q <= 1'b0;
       code_q       <= '0;
+      last_slot_q  <= 1'b0;
     end else begin
       slot_start_q <= 1'b0;
       if (stop_i || !armed_i) begin
@@ -227,11 +258,13 @@ module stg_guardian_time
         slot_pos_q  <= '0;
         rest_pos_q  <= '0;
         code_q      <= '0;
+        last_slot_q <= (cfg_i.static_slots == '0);
       end else if (restart_i) begin
         // Start slot 1 as of the tick the cycle start was taken
         running_q    <= 1'b1;
         in_static_q  <= 1'b1;
         slot_q       <= GdSlotW'(1);
+        last_slot_q  <= (cfg_i.static_slots <= GdSlotW'(1));
         slot_pos_q   <= since_take_q + SlotPosW'(inc);
         rest_pos_q   <= '0;
         slot_start_q <= 1'b1;
@@ -241,6 +274,7 @@ module stg_guardian_time
         running_q    <= 1'b1;
         in_static_q  <= 1'b1;
         slot_q       <= load_slot_i;
+        last_slot_q  <= (load_slot_i >= cfg_i.static_slots);
         slot_pos_q   <= load_pos;
         rest_pos_q   <= '0;
         slot_start_q <= 1'b1;
@@ -248,11 +282,12 @@ module stg_guardian_time
       end else if (running_q && in_static_q) begin
         if (slot_wrap) begin
           slot_pos_q <= SlotPosW'(slot_pos_next - {1'b0, derived_i.slot_ticks});
-          if (slot_q >= cfg_i.static_slots) begin
+          if (last_slot_q) begin
             in_static_q <= 1'b0;
             rest_pos_q  <= PosW'(slot_pos_next - {1'b0, derived_i.slot_ticks});
           end else begin
-            slot_q       <= slot_q + 1'b1;
+            slot_q       <= slot_after;
+            last_slot_q  <= (slot_after >= cfg_i.static_slots);
             slot_start_q <= 1'b1;
             code_q       <= next_code_q;
           end
@@ -433,5 +468,10 @@ module stg_guardian_time
   `STG_ASSERT(slot_in_range, running_q && in_static_q |-> slot_q != '0)
   `STG_ASSERT(one_control, $onehot0({restart_i, load_i}))
   `STG_ASSERT(slip_bounded, slip_q != -2'sd2)
+  `STG_ASSERT(last_slot_marked,
+              running_q && in_static_q |-> last_slot_q == (slot_q >= cfg_i.static_slots))
+  `STG_ASSERT(slot_end_exact,
+              armed_i && $stable(derived_i.slot_ticks) |->
+              slot_wrap == (slot_pos_next >= {1'b0, derived_i.slot_ticks}))
 
 endmodule
