@@ -942,6 +942,13 @@ in ticks (shadow_delay x 8 x 2^rate) is shorter than D x ticks_per_mt plus
 twice the margin, the write answers SLVERR and the guardian stays unarmed. The clear bits of
 the same write act in either case.
 
+The guardian computes its schedule figures from the configuration registers
+with one shared multiplier, one figure after the other, and starts again after
+every write to GD_LINE_CFG through GD_RATE_CFG. This takes 149 bg_clk_i
+cycles (about 1.9 us). An arming write that arrives earlier waits until the
+figures are ready, so its response can come up to 149 bg_clk_i cycles later
+than usual. A write to GD_SLOT_TABLE does not restart the computation.
+
 **GD_STATUS** (0x0804)
 
 ====== ============== ====== ===== ================================================

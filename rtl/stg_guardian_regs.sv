@@ -100,8 +100,83 @@ module stg_guardian_regs
 
   assign cfg_o = cfg;
 
-  // Derive the schedule figures in four registered steps
-  logic [2:0] bit_shift;
+  // Multiply the schedule figures one at a time with a shared shift-and-add unit
+  // The figures change only with a configuration write, so every write starts the sequence
+  // again, and arming waits until it has ended.
+  localparam int unsigned McandW = 16;
+  localparam int unsigned MplierW = 16;
+  localparam int unsigned ProductW = McandW + MplierW;
+  localparam int unsigned StepW = 4;
+  localparam logic [StepW-1:0] StepLast = StepW'(MplierW - 1);
+  localparam logic [1:0] SettleLast = 2'd3;
+
+  typedef enum logic [3:0] {
+    ProdDt,
+    ProdSlot,
+    ProdCycle,
+    ProdStatic,
+    ProdDyn,
+    ProdSymbol,
+    ProdPpm,
+    ProdRest,
+    ProdBound,
+    ProdSettle,
+    ProdDone
+  } product_e;
+
+  product_e product_q;
+  logic [StepW-1:0] step_q;
+  logic [1:0] settle_q;
+  logic [ProductW-1:0] shifted_q;
+  logic [MplierW-1:0] mplier_bits_q;
+  logic [ProductW-1:0] acc_q;
+  logic [McandW-1:0] mcand;
+  logic [MplierW-1:0] mplier;
+  logic [ProductW-1:0] acc_next;
+  logic product_end;
+  logic derive_start;
+  logic derive_ready;
+
+  // Operands of the current product
+  logic [MtCycleW:0] rest_mt_q;
+  logic [TickW-1:0] rate_bound_q;
+
+  always_comb begin
+    mcand  = '0;
+    mplier = MplierW'(cfg.ticks_per_mt);
+    unique case (product_q)
+      ProdDt:     mcand = McandW'(cfg.action_point);
+      ProdSlot:   mcand = McandW'(cfg.slot_len);
+      ProdCycle:  mcand = McandW'(cfg.cycle_len);
+      ProdStatic: begin
+        mcand  = McandW'(cfg.slot_len);
+        mplier = MplierW'(cfg.static_slots);
+      end
+      ProdDyn:    mcand = McandW'(cfg.dyn_len);
+      ProdSymbol: mcand = McandW'(cfg.symbol_len);
+      ProdPpm:    mcand = cfg.rate_bound;
+      ProdRest:   mcand = McandW'(rest_mt_q);
+      ProdBound: begin
+        mcand  = McandW'(cfg.cycle_len);
+        mplier = MplierW'(rate_bound_q[13:0]);
+      end
+      default:    mcand = '0;
+    endcase
+  end
+
+  // Add the multiplicand for each set multiplier bit, the first step from the operands
+  always_comb begin
+    if (step_q == '0) begin
+      acc_next = mplier[0] ? ProductW'(mcand) : '0;
+    end else begin
+      acc_next = acc_q + (mplier_bits_q[0] ? shifted_q : '0);
+    end
+  end
+
+  assign product_end = (product_q < ProdSettle) && (step_q == StepLast);
+  assign derive_ready = (product_q == ProdDone);
+
+  // Products of two fields
   logic [12:0] dt_q;
   logic [SlotPosW-1:0] slot_ticks_q;
   logic [TickW-1:0] cycle_ticks_q;
@@ -109,43 +184,87 @@ module stg_guardian_regs
   logic [TickW-1:0] dyn_ticks_q;
   logic [14:0] symbol_ticks_q;
   logic [22:0] tpm_ppm_q;
+  logic [TickW-1:0] rest_len_q;
+  logic [TickW-1:0] cycle_bound_q;
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      product_q      <= ProdDt;
+      step_q         <= '0;
+      settle_q       <= '0;
+      shifted_q      <= '0;
+      mplier_bits_q  <= '0;
+      acc_q          <= '0;
+      dt_q           <= '0;
+      slot_ticks_q   <= '0;
+      cycle_ticks_q  <= '0;
+      static_mt_q    <= '0;
+      dyn_ticks_q    <= '0;
+      symbol_ticks_q <= '0;
+      tpm_ppm_q      <= '0;
+      rest_len_q     <= '0;
+      cycle_bound_q  <= '0;
+    end else if (derive_start) begin
+      product_q <= ProdDt;
+      step_q    <= '0;
+      settle_q  <= '0;
+    end else if (product_q == ProdSettle) begin
+      // Let the registered steps below take the last product
+      settle_q <= settle_q + 1'b1;
+      if (settle_q == SettleLast) begin
+        product_q <= ProdDone;
+      end
+    end else if (product_q != ProdDone) begin
+      acc_q <= acc_next;
+      if (step_q == '0) begin
+        shifted_q     <= ProductW'(mcand) << 1;
+        mplier_bits_q <= mplier >> 1;
+      end else begin
+        shifted_q     <= shifted_q << 1;
+        mplier_bits_q <= mplier_bits_q >> 1;
+      end
+      step_q <= step_q + 1'b1;
+
+      // Store the finished product
+      if (product_end) begin
+        step_q <= '0;
+        product_q <= product_e'(product_q + 1'b1);
+        unique case (product_q)
+          ProdDt:     dt_q <= 13'(acc_next);
+          ProdSlot:   slot_ticks_q <= SlotPosW'(acc_next);
+          ProdCycle:  cycle_ticks_q <= TickW'(acc_next);
+          ProdStatic: static_mt_q <= TickW'(acc_next);
+          ProdDyn:    dyn_ticks_q <= TickW'(acc_next);
+          ProdSymbol: symbol_ticks_q <= 15'(acc_next);
+          ProdPpm:    tpm_ppm_q <= 23'(acc_next);
+          ProdRest:   rest_len_q <= TickW'(acc_next);
+          ProdBound:  cycle_bound_q <= TickW'(acc_next >> 10);
+          default:    ;
+        endcase
+      end
+    end
+  end
+
+  // Derive the rest of the figures from the products with shifts and adds
+  logic [2:0] bit_shift;
   logic [9:0] tss_ticks_q;
   logic [12:0] shadow_ticks_q;
   logic [4:0] latency_q;
-  logic [MtCycleW:0] rest_mt_q;
   logic [33:0] bound_product_q;
-  logic [TickW-1:0] rest_len_q;
-  logic [TickW-1:0] rate_bound_q;
   stg_gd_derived_t derived_q;
 
   assign bit_shift = 3'd3 + {1'b0, cfg.rate};
 
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
-      dt_q            <= '0;
-      slot_ticks_q    <= '0;
-      cycle_ticks_q   <= '0;
-      static_mt_q     <= '0;
-      dyn_ticks_q     <= '0;
-      symbol_ticks_q  <= '0;
-      tpm_ppm_q       <= '0;
       tss_ticks_q     <= '0;
       shadow_ticks_q  <= '0;
       latency_q       <= '0;
       rest_mt_q       <= '0;
       bound_product_q <= '0;
-      rest_len_q      <= '0;
       rate_bound_q    <= '0;
       derived_q       <= '0;
     end else begin
-      // Products of two fields
-      dt_q           <= 13'(cfg.action_point * cfg.ticks_per_mt);
-      slot_ticks_q   <= SlotPosW'(cfg.slot_len * cfg.ticks_per_mt);
-      cycle_ticks_q  <= TickW'(cfg.cycle_len * cfg.ticks_per_mt);
-      static_mt_q    <= TickW'(cfg.static_slots * cfg.slot_len);
-      dyn_ticks_q    <= TickW'(cfg.dyn_len * cfg.ticks_per_mt);
-      symbol_ticks_q <= 15'(cfg.symbol_len * cfg.ticks_per_mt);
-      tpm_ppm_q      <= 23'(cfg.ticks_per_mt * cfg.rate_bound);
       tss_ticks_q    <= 10'({6'd0, cfg.tss_len} + 10'd3) << bit_shift;
       shadow_ticks_q <= 13'({5'd0, cfg.shadow_delay} << bit_shift);
       unique case (cfg.rate)
@@ -154,7 +273,7 @@ module stg_guardian_regs
         default:  latency_q <= 5'd6;
       endcase
 
-      // Window edges, the rest of the cycle and the rate bound product
+      // Window edges, the rest of the cycle and the rate bound
       derived_q.slot_ticks <= slot_ticks_q;
       derived_q.owner_open   <= (SlotPosW'(dt_q) > SlotPosW'(cfg.margin)) ?
           SlotPosW'(dt_q) - SlotPosW'(cfg.margin) : '0;
@@ -171,16 +290,13 @@ module stg_guardian_regs
       // Multiply by 1,074 / 2^20, which stands for 1,024 / 10^6
       bound_product_q <= ({11'd0, tpm_ppm_q} << 10) + ({11'd0, tpm_ppm_q} << 5) +
           ({11'd0, tpm_ppm_q} << 4) + ({11'd0, tpm_ppm_q} << 1);
-
-      // Rest of the cycle in microticks and the rate bound in ticks
-      rest_len_q <= TickW'(rest_mt_q * cfg.ticks_per_mt);
       rate_bound_q <= TickW'(bound_product_q >> 20);
 
       // Overdue point and cycle bound
       derived_q.rest_len <= PosW'(rest_len_q);
       derived_q.overdue_at <= PosW'(rest_len_q) + PosW'(cfg.tolerance);
       derived_q.rate_bound <= rate_bound_q;
-      derived_q.cycle_bound <= TickW'(({14'd0, cfg.cycle_len} * {14'd0, rate_bound_q[13:0]}) >> 10);
+      derived_q.cycle_bound <= cycle_bound_q;
     end
   end
 
@@ -263,6 +379,7 @@ module stg_guardian_regs
   logic [CfgIndexW-1:0] cfg_index;
   logic [TableAddrW-1:0] table_word;
   logic [31:0] merged;
+  logic arm_request;
   logic serve;
   logic ctrl_write;
   logic arm_write;
@@ -275,11 +392,16 @@ module stg_guardian_regs
   assign table_word = req_word[TableAddrW-1:0];
   assign merged = (table_rdata_i & ~lane_mask) | (req_wdata & lane_mask);
 
-  assign serve = (reg_state_q == RegIdle) && pending_q && !init_q;
+  // Hold an arming write until the schedule figures are ready
+  assign arm_request = !is_table && req_write && (req_word == GdWordCtrl) && req_wstrb[0] &&
+      req_wdata[0] && !armed_q;
+  assign serve = (reg_state_q == RegIdle) && pending_q && !init_q &&
+      (derive_ready || !arm_request);
   assign ctrl_write = serve && !is_table && req_write && (req_word == GdWordCtrl);
-  assign arm_write = ctrl_write && req_wstrb[0] && req_wdata[0] && !armed_q;
+  assign arm_write = serve && arm_request;
   assign clear_write = ctrl_write && req_wstrb[1];
   assign cfg_write = serve && !is_table && req_write && is_cfg && !armed_q;
+  assign derive_start = cfg_write;
 
   always_ff @(posedge clk_i or negedge bridge_rst_n_i) begin
     if (!bridge_rst_n_i) begin
@@ -394,5 +516,6 @@ module stg_guardian_regs
 
   `STG_ASSERT(no_request_while_busy, req_valid_i |-> !pending_q)
   `STG_ASSERT(table_locked, table_we_o |-> !armed_q)
+  `STG_ASSERT(armed_with_figures, armed_q |-> derive_ready)
 
 endmodule
