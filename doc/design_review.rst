@@ -337,3 +337,18 @@ that failed before its fix.
        after the end of the clear and access in the first cycle after each
        release. Cluster test guardian_reset_bg, which holds an access through
        the clear of one node and resets its clk_i.
+   * - BG-2
+     - The guardian's listen timeout equals the engine's, and its idle timer
+       starts 11 bits after a frame end on the guardian's oscillator. With
+       the guardian 1,500 ppm slow and the engine 1,500 ppm fast, a listen
+       timeout of 1,100 MT opens the startup window about 3.3 us after the
+       engine's CAS has started, and the CAS is cut.
+     - High
+     - The guardian opens the window after the listen timeout less its drift
+       at the rate bound, rounded up, and 4, 5 or 7 MT of idle detection.
+       Arming refuses a configuration in which that idle time is shorter than
+       the cycle.
+     - Unit testbench guardian, tests listen_link_10m and listen_link_2m5,
+       with the CAS at the engine's earliest point after a frame end. Cluster
+       tests guardian_listen_bound, at the shortest listen timeout that
+       arming accepts, and guardian_listen_past, one macrotick shorter.

@@ -936,17 +936,24 @@ Bits   Field         Access Description
 
 A bit acts only when its byte lane is enabled, and a write answers OKAY unless
 arming fails. Clearing a flag that is not set does nothing. Arming checks the
-configuration first. When the margin is not smaller than D x ticks_per_mt, or a
-slot from 1 to 1,023 is marked shadow on either channel and the takeover delay
-in ticks (shadow_delay x 8 x 2^rate) is shorter than D x ticks_per_mt plus
-twice the margin, the write answers SLVERR and the guardian stays unarmed. The clear bits of
-the same write act in either case.
+configuration first. The write answers SLVERR and the guardian stays unarmed
+in these cases:
+
+* the margin is not smaller than D x ticks_per_mt,
+* the idle time after which the startup window opens (L_o in *Stanger-TTCC
+  protocol*, section Bus guardian, Startup window) is shorter than
+  cycle_len,
+* a slot from 1 to 1,023 is marked shadow on either channel and the takeover
+  delay in ticks (shadow_delay x 8 x 2^rate) is shorter than D x ticks_per_mt
+  plus twice the margin.
+
+The clear bits of the same write act in either case.
 
 The guardian computes its schedule figures from the configuration registers
 with one shared multiplier, one figure after the other, and starts again after
-every write to GD_LINE_CFG through GD_RATE_CFG. This takes 149 bg_clk_i
-cycles (about 1.9 us). An arming write that arrives earlier waits until the
-figures are ready, so its response can come up to 149 bg_clk_i cycles later
+every write to GD_LINE_CFG through GD_RATE_CFG. This takes 165 bg_clk_i
+cycles (about 2.1 us). An arming write that arrives earlier waits until the
+figures are ready, so its response can come up to 165 bg_clk_i cycles later
 than usual. A write to GD_SLOT_TABLE does not restart the computation.
 
 **GD_STATUS** (0x0804)
@@ -987,7 +994,12 @@ window in 23:16 (macroticks), and the permissions dynamic A (24), dynamic B
 25:16.
 
 **GD_LISTEN_CFG** (0x0824): listen timeout in 15:0 and stuck limit in 31:16,
-both in nominal macroticks.
+both in nominal macroticks. Set the listen timeout to the engine's
+(STARTUP_CFG). The guardian opens its startup window that much earlier than
+the listen timeout as the drift at the rate bound and its idle detection
+need, so that the engine's CAS finds it open with both oscillators at their
+bounds. The rule is in *Stanger-TTCC protocol*, section Bus guardian, Startup
+window.
 
 **GD_LIMIT_CFG** (0x0828): babble limit in 15:0 (nominal macroticks) and cycle
 tolerance in 31:16 (bg_clk_i ticks).

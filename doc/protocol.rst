@@ -1407,9 +1407,13 @@ idle, so a stuck channel does not prevent a coldstart. An idle period lasts
 from the moment both channels are idle until either is active again.
 
 In UNSYNC, once a rate has been learned, the startup window opens when the
-idle timer reaches the listen timeout (GD_LISTEN_CFG), and at most once in an
-idle period. It opens both channels, and GD_STATUS startup_window shows it. It
-closes at the first of these:
+idle timer reaches
+
+    L_o = L - floor(L x rate_bound x 1,074 / 2^30) - 1 - l
+
+and at most once in an idle period. L is the listen timeout (GD_LISTEN_CFG),
+and l is 4, 5 or 7 for rate code 0, 1 or 2. It opens both channels, and
+GD_STATUS startup_window shows it. It closes at the first of these:
 
 * 480 x b ticks after the first tick at which the guardian sees txen_n_o low
   on either channel while it is open, which covers a CAS or a whole wakeup
@@ -1420,6 +1424,25 @@ closes at the first of these:
 
 Traffic keeps the channels busy, so a faulty engine cannot use this window to
 disturb a running cluster.
+
+Set L to the engine's listen timeout (STARTUP_CFG). The engine sends its CAS
+at the earliest L - 1 of its own macroticks after the last frame end, and the
+guardian's idle timer starts 11 bits after that frame end and runs on the
+guardian's oscillator. The second term of L_o, with the 1, is L x rate_bound /
+10^6 rounded up, the drift between the two clocks over the listen timeout when
+rate_bound covers both oscillators. l covers 12 bits of idle detection at rate
+code 0, 1 or 2 and one macrotick of quantization on each side, so the window
+is open when the engine's first CAS starts, and stays open past the cycle start
+that follows it 48 bits later. Both oscillators within 1,500 ppm need a
+rate_bound of at least 3,000. With a cycle of 1,000 MT at 10 Mbit/s, L =
+1,100 and rate_bound 3,200, the window opens after 1,092 MT of idle. The
+engine's CAS comes after at least 1,097.3 us with its clock 1,500 ppm fast, and
+the window opens within 1,095 us of the frame end with the guardian 1,500
+ppm slow.
+
+Arming refuses a configuration in which L_o is smaller than cycle_len, because
+a window that opens after a shorter idle time could open in the quiet part of
+a running cluster's cycle, before its next frame.
 
 Bus evidence
 ------------
@@ -1541,9 +1564,9 @@ is set, and each violation raises bg_violation and counts in GD_STATUS.
 Configuration
 -------------
 
-Arming checks that m < D x T and, when any slot from 1 to 1,023 is marked
-shadow on either channel, that t >= D x T + 2 x m (see *Stanger-TTCC
-interface*, GD_CTRL). The guardian does not check the rules below, and you must
+Arming checks that m < D x T, that L_o >= cycle_len (see `Startup window`_)
+and, when any slot from 1 to 1,023 is marked shadow on either channel, that
+t >= D x T + 2 x m (see *Stanger-TTCC interface*, GD_CTRL). The guardian does not check the rules below, and you must
 keep them, or an armed guardian can cut a correct frame of its own node. All
 figures are in ticks. With U the engine's ut_per_mt, an engine figure of x
 microticks is x x T / U ticks, so let

@@ -425,7 +425,7 @@ Bus guardian (guardian)
 The testbench runs the guardian with its engine side and its oscillator as
 two clocks with their own ppm offsets, drives rxd_i from remote senders and
 the node's own pad, and reaches the registers through the register bus of the
-host interface. The table gives the reset lines of its list.
+host interface. The table gives the reset and listen lines of its list.
 
 ==================== ==========================================================================
 Test                 Checks
@@ -441,6 +441,13 @@ reset_sweep          24 rounds of a clk_i reset and 24 of a bg_clk_i reset, each
                      GD_STATUS 0
 reset_sweep_ppm      The same at 5 Mbit/s with the engine at +1,500 ppm and the guardian at
                      -1,500 ppm
+listen_link_10m      Engine at +1,500 ppm, guardian at -1,500 ppm, the listen timeout at the
+                     shortest that arming accepts. One macrotick shorter, arming answers
+                     SLVERR. After a frame on A the engine sends its CAS listen_timeout - 1
+                     of its macroticks after the frame end, and the startup window must be
+                     open then, opened no earlier than its rule allows, and grant the CAS
+                     whole
+listen_link_2m5      The same at 2.5 Mbit/s with cycles of 3,000 MT
 ==================== ==========================================================================
 
 Time base (time_base)
@@ -776,6 +783,13 @@ guardian_sr1             The plain node's clk_i held for 250 MT in normal operat
                          of the cluster schedule, no frame of it may reach the wire after the
                          hold, no two nodes may drive at once, and every frame of the other
                          nodes is delivered to each of them
+guardian_listen_bound    The leader's engine at +1,500 ppm and its guardian at -1,500 ppm,
+                         every listen timeout at the shortest that the guardians accept. A
+                         3 us pulse on A after RUN restarts every listen and idle timer. The
+                         leader's next CAS must reach the wire with 30 low bits, and the
+                         cluster must reach normal operation with every guardian in SYNC
+guardian_listen_past     The listen timeout one macrotick short of that bound: arming answers
+                         SLVERR and the guardian stays UNARMED. At the bound it arms
 guardian_tr2             The plain node's engine configured as a coldstart node with a listen
                          timeout of 0.3 cycles, its guardian with the cluster's, and started
                          alone 5 cycles before the others. After each of its key slot frames

@@ -339,6 +339,7 @@ module stg_guardian
       .clk_i         (bg_clk_i),
       .rst_n_i       (bg_rst_n),
       .cfg_i         (cfg),
+      .listen_open_i (derived.listen_open),
       .armed_i       (armed),
       .idle_i        (idle),
       .low_i         (low),

@@ -75,6 +75,7 @@ package stg_guardian_pkg;
     logic [TickW-1:0]    rate_bound;
     logic [TickW-1:0]    cycle_bound;
     logic [TimerW-1:0]   startup_ticks;
+    logic [TimerW-1:0]   listen_open;
   } stg_gd_derived_t;
 
   // Header of a frame read by the guardian monitor

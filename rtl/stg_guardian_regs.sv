@@ -120,6 +120,7 @@ module stg_guardian_regs
     ProdPpm,
     ProdRest,
     ProdBound,
+    ProdListen,
     ProdSettle,
     ProdDone
   } product_e;
@@ -160,6 +161,10 @@ module stg_guardian_regs
         mcand  = McandW'(cfg.cycle_len);
         mplier = MplierW'(rate_bound_q[13:0]);
       end
+      ProdListen: begin
+        mcand  = cfg.listen_timeout;
+        mplier = cfg.rate_bound;
+      end
       default:    mcand = '0;
     endcase
   end
@@ -186,6 +191,7 @@ module stg_guardian_regs
   logic [22:0] tpm_ppm_q;
   logic [TickW-1:0] rest_len_q;
   logic [TickW-1:0] cycle_bound_q;
+  logic [31:0] listen_ppm_q;
 
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
@@ -204,6 +210,7 @@ module stg_guardian_regs
       tpm_ppm_q      <= '0;
       rest_len_q     <= '0;
       cycle_bound_q  <= '0;
+      listen_ppm_q   <= '0;
     end else if (derive_start) begin
       product_q <= ProdDt;
       step_q    <= '0;
@@ -239,6 +246,7 @@ module stg_guardian_regs
           ProdPpm:    tpm_ppm_q <= 23'(acc_next);
           ProdRest:   rest_len_q <= TickW'(acc_next);
           ProdBound:  cycle_bound_q <= TickW'(acc_next >> 10);
+          ProdListen: listen_ppm_q <= acc_next;
           default:    ;
         endcase
       end
@@ -251,9 +259,28 @@ module stg_guardian_regs
   logic [12:0] shadow_ticks_q;
   logic [4:0] latency_q;
   logic [33:0] bound_product_q;
+  logic [41:0] listen_scaled_q;
+  logic [15:0] listen_allowance;
+  logic [15:0] listen_lag;
+  logic [16:0] listen_cut;
   stg_gd_derived_t derived_q;
 
   assign bit_shift = 3'd3 + {1'b0, cfg.rate};
+
+  // Open the startup window early by the drift of the listen timeout and the idle detection
+  // The allowance is L x rate_bound x 1,074 / 2^30 plus 1, which rounds L x rate_bound / 10^6
+  // up. The lag covers 12 bits of idle detection and one macrotick of each prescaler.
+  assign listen_allowance = 16'(listen_scaled_q >> 30) + 16'd1;
+
+  always_comb begin
+    unique case (cfg.rate)
+      RATE_5M:  listen_lag = 16'd5;
+      RATE_2M5: listen_lag = 16'd7;
+      default:  listen_lag = 16'd4;
+    endcase
+  end
+
+  assign listen_cut = {1'b0, listen_allowance} + {1'b0, listen_lag};
 
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
@@ -263,6 +290,7 @@ module stg_guardian_regs
       rest_mt_q       <= '0;
       bound_product_q <= '0;
       rate_bound_q    <= '0;
+      listen_scaled_q <= '0;
       derived_q       <= '0;
     end else begin
       tss_ticks_q    <= 10'({6'd0, cfg.tss_len} + 10'd3) << bit_shift;
@@ -291,6 +319,10 @@ module stg_guardian_regs
       bound_product_q <= ({11'd0, tpm_ppm_q} << 10) + ({11'd0, tpm_ppm_q} << 5) +
           ({11'd0, tpm_ppm_q} << 4) + ({11'd0, tpm_ppm_q} << 1);
       rate_bound_q <= TickW'(bound_product_q >> 20);
+      listen_scaled_q <= ({10'd0, listen_ppm_q} << 10) + ({10'd0, listen_ppm_q} << 5) +
+          ({10'd0, listen_ppm_q} << 4) + ({10'd0, listen_ppm_q} << 1);
+      derived_q.listen_open <= ({1'b0, cfg.listen_timeout} > listen_cut) ?
+          TimerW'({1'b0, cfg.listen_timeout} - listen_cut) : '0;
 
       // Overdue point and cycle bound
       derived_q.rest_len <= PosW'(rest_len_q);
@@ -309,6 +341,7 @@ module stg_guardian_regs
 
   assign shadow_any = |shadow_word_q;
   assign arm_ok = ({1'b0, cfg.margin} < {1'b0, dt_q}) &&
+      (derived_q.listen_open >= TimerW'(cfg.cycle_len)) &&
       !(shadow_any && ({1'b0, shadow_ticks_q} < {1'b0, dt_q} + {cfg.margin, 1'b0}));
 
   // Find shadow codes in a table word, the word of slot 1,024 without its last slot

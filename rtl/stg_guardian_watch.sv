@@ -7,6 +7,7 @@ module stg_guardian_watch
     input  logic                          clk_i,
     input  logic                          rst_n_i,
     input  stg_gd_cfg_t                   cfg_i,
+    input  logic        [       TimerW-1:0] listen_open_i,
     input  logic                          armed_i,
     input  logic        [NumChannels-1:0] idle_i,
     input  logic        [NumChannels-1:0] low_i,
@@ -67,7 +68,7 @@ module stg_guardian_watch
   end
 
   assign both_idle_o = both_idle;
-  assign listen_done_o = both_idle && (idle_timer_q >= TimerW'(cfg_i.listen_timeout));
+  assign listen_done_o = both_idle && (idle_timer_q >= listen_open_i);
   assign listen_twice_o = both_idle && (idle_timer_q >= {cfg_i.listen_timeout, 1'b0});
 
   // Count low time per channel, of the line and of the engine's enable

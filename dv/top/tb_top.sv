@@ -417,6 +417,8 @@ module tb_top #(
       "guardian_reset_bg": test_guardian_reset_bg();
       "guardian_sr1": test_guardian_sr1();
       "guardian_tr2": test_guardian_tr2();
+      "guardian_listen_bound": test_guardian_listen_bound();
+      "guardian_listen_past": test_guardian_listen_past();
       "membership_agree": test_membership_agree();
       "membership_crash": test_membership_crash();
       "membership_passive": test_membership_passive();

@@ -771,3 +771,115 @@ task automatic test_guardian_tr2();
   if (model.frames_checked == 0) error("no delivered frame was checked");
 endtask
 
+// Idle time after which a guardian opens its startup window, as its registers give it
+function automatic int guardian_listen_open(int listen_mt, int rate_bound);
+  longint scaled;
+  int cut;
+  scaled = longint'(listen_mt) * longint'(rate_bound) * 64'd1074;
+  cut = int'(scaled >> 30) + 1 + (rate == 1 ? 5 : rate == 2 ? 7 : 4);
+  return listen_mt > cut ? listen_mt - cut : 0;
+endfunction
+
+// Shortest listen timeout that a guardian accepts for the cluster's cycle
+function automatic int guardian_listen_min(int rate_bound);
+  int listen_mt;
+  listen_mt = node_cfg[0].cycle_len;
+  while (guardian_listen_open(listen_mt, rate_bound) < node_cfg[0].cycle_len) listen_mt++;
+  return listen_mt;
+endfunction
+
+// The leader's engine 1,500 ppm fast and its guardian 1,500 ppm slow, every listen timeout at
+// the shortest that arming accepts. A CAS-long pulse after RUN starts the listen of every node
+// and the idle time of every guardian together, and the leader's CAS must pass its guardian
+// whole.
+task automatic test_guardian_listen_bound();
+  int frames;
+  int lengths;
+  int listen_mt;
+  int leader;
+  int cas_symbols;
+  realtime pulse_at;
+  realtime cas_at;
+  realtime all_at;
+  leader = 0;
+  set_roles("ccsp");
+  spread_oscillators(500, 40);
+  clk_ppb[leader] = 1_500_000;
+  bg_ppb[leader] = -1_500_000;
+  setup_cluster(4, 250, 8, 1'b1);
+  listen_mt = guardian_listen_min(guardian_rate_bound());
+  for (int n = 0; n < nodes; n++) node_cfg[n].listen_timeout = listen_mt;
+  $display("%t guardian_listen_bound: listen timeout %0d MT, window after %0d MT idle, cycle %0d MT",
+           $realtime, listen_mt, guardian_listen_open(listen_mt, guardian_rate_bound()),
+           node_cfg[0].cycle_len);
+  watchdog_cycles = longint'(120) * longint'(node_cfg[0].cycle_len) * 80;
+  start_nodes(1'b1, 1'b1);
+
+  // Restart every listen with a CAS-long pulse on channel A
+  #(20_000.0);
+  pulse_at = $realtime;
+  $display("%t guardian_listen_bound: 3 us pulse on channel A", $realtime);
+  stick_channel(0, pulse_at, 3000.0);
+  wait_live_normal(40.0 * real'(cycle_ns(0)), all_at);
+
+  // The leader's first CAS after the pulse must be whole on the wire
+  cas_at = -1.0;
+  foreach (txen_fall[leader][0][i]) begin
+    if (txen_fall[leader][0][i] > pulse_at + 3000.0) begin
+      cas_at = txen_fall[leader][0][i];
+      break;
+    end
+  end
+  if (cas_at < 0.0) fail_now("the leader sent nothing after the pulse");
+  $display("%t guardian_listen_bound: leader's CAS %0.3f us after the pulse ended", $realtime,
+           (cas_at - pulse_at - 3000.0) / 1000.0);
+  cas_symbols = 0;
+  foreach (wire_frames[0][i]) begin
+    wire_frame_t f;
+    f = wire_frames[0][i];
+    if (!f.is_symbol || f.start_ns < cas_at || f.start_ns > cas_at + 2000.0) continue;
+    cas_symbols++;
+    $display("guardian_listen_bound: symbol on A at %0t, %0d bits low", f.start_ns, f.low_bits);
+    if (f.low_bits < 30) error($sformatf("the leader's CAS reached the wire with %0d low bits", f.low_bits));
+  end
+  if (cas_symbols != 1) error($sformatf("%0d symbols on A at the leader's CAS, expected 1", cas_symbols));
+  check_drivers = 1'b1;
+  #(6.0 * real'(cycle_ns(0)));
+  check_guardians("normal operation", 2'b00);
+  stop_services();
+  check_wire(all_at + real'(cycle_ns(0)), $realtime - real'(cycle_ns(0)), frames);
+  report_model(lengths);
+endtask
+
+// Arming refused with the listen timeout one short of the bound, accepted at the bound
+task automatic test_guardian_listen_past();
+  int listen_mt;
+  int rate_bound;
+  int arm_errors;
+  int owner_slots[$];
+  int shadow_slots[$];
+  logic [31:0] status;
+  set_roles("ccsp");
+  spread_oscillators(500, 40);
+  setup_cluster(4, 250, 8, 1'b1);
+  rate_bound = guardian_rate_bound();
+  listen_mt = guardian_listen_min(rate_bound);
+  watchdog_cycles = longint'(40) * longint'(node_cfg[0].cycle_len) * 80;
+  power_up();
+  owner_slots.push_back(node_cfg[0].key_slot);
+  for (int step = 0; step < 2; step++) begin
+    node_cfg[0].listen_timeout = listen_mt - 1 + step;
+    arm_errors = 0;
+    host[0].configure_guardian(node_cfg[0], owner_slots, shadow_slots, 100, 300, rate_bound,
+                               node_cfg[0].slot_len, node_cfg[0].slot_len, 1'b0, arm_errors);
+    host[0].read_ok(GdStatus, status);
+    $display("%t guardian_listen_past: listen timeout %0d MT, window after %0d MT idle, cycle %0d MT, state %0d",
+             $realtime, node_cfg[0].listen_timeout,
+             guardian_listen_open(node_cfg[0].listen_timeout, rate_bound), node_cfg[0].cycle_len,
+             status[2:0]);
+    if (step == 0 && (arm_errors != 1 || status[2:0] != 3'(GuardianUnarmed)))
+      error("arming accepted with the listen timeout one short of the bound");
+    if (step == 1 && (arm_errors != 0 || status[2:0] == 3'(GuardianUnarmed)))
+      error("arming refused with the listen timeout at the bound");
+  end
+endtask

@@ -128,6 +128,29 @@ package grd_model_pkg;
     return low + int'($urandom % (high - low + 1));
   endfunction
 
+  // Idle time in nominal macroticks after which the startup window opens
+  // The guardian cuts the listen timeout by its drift at the rate bound, rounded up, and by
+  // 4, 5 or 7 macroticks of idle detection at rate code 0, 1 or 2.
+  function automatic int listen_open_mt(grd_cfg_t c);
+    longint scaled;
+    int cut;
+    int lag;
+    scaled = longint'(c.listen_timeout) * longint'(c.rate_bound) * 64'd1074;
+    lag = c.rate == 1 ? 5 : c.rate == 2 ? 7 : 4;
+    cut = int'(scaled >> 30) + 1 + lag;
+    return c.listen_timeout > cut ? c.listen_timeout - cut : 0;
+  endfunction
+
+  // Shortest listen timeout that arming accepts, where the window opens a cycle after the bus
+  // went quiet
+  function automatic int listen_min_mt(grd_cfg_t c);
+    grd_cfg_t probe;
+    probe = c;
+    probe.listen_timeout = c.cycle_len;
+    while (listen_open_mt(probe) < c.cycle_len) probe.listen_timeout++;
+    return probe.listen_timeout;
+  endfunction
+
   // Random legal configuration near a target cycle length
   function automatic void random_cfg(output grd_cfg_t c, input int rate, input int target_mt);
     int frame;

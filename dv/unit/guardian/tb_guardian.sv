@@ -575,8 +575,9 @@ module tb_guardian;
     realtime tick;
     realtime need;
     tick = guardian_period;
-    need = real'(cfg.listen_timeout * startup_idle_factor * cfg.ticks_per_mt) * tick -
-        real'(cfg.ticks_per_mt + 30) * tick;
+    if (startup_idle_factor == 1) need = real'(listen_open_mt(cfg) * cfg.ticks_per_mt) * tick;
+    else need = real'(cfg.listen_timeout * startup_idle_factor * cfg.ticks_per_mt) * tick;
+    need -= real'(cfg.ticks_per_mt + 30) * tick;
 
     // After activity the monitor needs 11 idle bits before the idle timer runs
     if (idle_since() > idle_floor) need += real'(11 * 8 * cpu) * tick;
@@ -1469,6 +1470,82 @@ module tb_guardian;
     expect_state(StUnsync, "after the startup windows");
   endtask
 
+  // Listen timeout at the shortest that arming accepts, one shorter refused, then a quiet bus
+  // after a frame and the engine's CAS when its own listen timeout ends on its fast clock
+  task automatic test_listen_link();
+    logic [31:0] w;
+    realtime frame_end;
+    realtime cas_time;
+    realtime opened;
+    int grants;
+    int tries;
+    bit bits[$];
+    random_cfg(cfg, rate_sel, target_mt);
+    cfg.listen_timeout = listen_min_mt(cfg);
+    setup_own(10);
+    start_clocks();
+    $display("[%0.3f us] listen timeout %0d MT, window after %0d MT idle, cycle %0d MT", now_us(),
+             cfg.listen_timeout, listen_open_mt(cfg), cfg.cycle_len);
+
+    configure_and_arm();
+    startup_allowed = 1'b1;
+
+    // A frame ends the idle period once a rate is known
+    wait_until(rate_ready + 20_000.0);
+    grants = startup_grants;
+    frame_bits_of(9, 1, 0, 0, 1'b0, 1'b0, bits);
+    push_item(0, $realtime + 1000.0, cluster_bit_ns, bits, 1'b0, 0);
+    frame_end = $realtime + 1000.0 + real'(bits.size()) * cluster_bit_ns;
+
+    // The engine restarts its listen at the frame end and sends its CAS listen_timeout - 1 MT
+    // later at the earliest
+    cas_time = frame_end + real'((cfg.listen_timeout - 1) * 80) * engine_period;
+    opened = -1.0;
+    fork
+      begin
+        wait_until(frame_end);
+        wait (bgen_n != 2'b11);
+        opened = $realtime;
+      end
+      begin
+        wait_until(cas_time + 1000.0);
+      end
+    join_any
+    disable fork;
+    $display("[%0.3f us] CAS %0.3f us after the frame end, window open since %0.3f us after it",
+             now_us(), (cas_time - frame_end) / 1000.0, opened < 0.0 ? -1.0 : (opened - frame_end) / 1000.0);
+    fork
+      engine_cas(0, cas_time, 1'b1);
+      engine_cas(1, cas_time, 1'b1);
+    join
+    checks++;
+    if (startup_grants != grants + 1)
+      fail($sformatf("%0d startup windows after the frame, expected 1", startup_grants - grants));
+    read_status(w);
+    checks++;
+    if (st_state(w) != StUnsync) fail($sformatf("state %s after the CAS", state_name(st_state(w))));
+
+    // Reset the guardian, and with the listen timeout one macrotick short of the bound arming
+    // is refused
+    startup_allowed = 1'b0;
+    @(negedge bg_clk);
+    bg_rst_n = 1'b0;
+    repeat (4) @(negedge bg_clk);
+    bg_rst_n = 1'b1;
+    tries = 0;
+    do begin
+      bit err;
+      logic [31:0] rdata;
+      reg_access(1'b0, RegGdStatus, '0, rdata, err);
+      tries++;
+      if (!err) break;
+    end while (tries < 20);
+    cfg.listen_timeout--;
+    program_cfg();
+    arm(1'b1);
+    expect_state(StUnarmed, "arm with the listen timeout one short of the bound");
+  endtask
+
   // Channel B stuck low from reset: once flagged it counts as idle, and a CAS on A passes
   task automatic test_stuck_startup();
     logic [31:0] w;
@@ -2194,6 +2271,7 @@ module tb_guardian;
       "registers": test_registers();
       "rate_refused": test_rate_refused();
       "stuck_startup": test_stuck_startup();
+      "listen_link": test_listen_link();
       "reset_access": test_reset_access();
       "reset_sweep": test_reset_sweep();
       default: fail({"unknown test ", test_name});

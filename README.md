@@ -191,9 +191,6 @@ Open issues in what is built:
   250 us, eight static slots then fit only with D = 5 MT, empty payloads and
   an offset correction limit of at most 249 uT, which is how precision_armed
   runs. The unarmed precision test keeps payloads and D = 4 MT.
-- The guardian's listen timeout equals the engine's, and no rule links the
-  two. With the guardian's clock slow and the engine's fast, the startup
-  window can open up to about 3.3 us after the engine's listen timeout.
 - The membership reception set is keyed on the sender node ID in the header,
   which nothing checks against the slot. A node active alone has an empty M
   and never finds itself in a minority.
