@@ -136,7 +136,11 @@ candidate drop and the clique test voters left +0.10 ns (clk_i) and +0.45 ns
 (bg_clk_i) of setup slack after clock tree synthesis. The worst paths after
 clock tree synthesis run from the time base's running flag to an encoder's
 vector register (clk_i) and from the guardian time base's slot count to its
-slot register (bg_clk_i). `make pnr`
+slot register (bg_clk_i). The guardian time base has since been changed to
+take its slot end from registered thresholds that the rate increment only
+selects, which takes an adder and a compare off that path, and the guardian
+registers to compute their schedule figures with one shared multiplier.
+Neither `make synth` nor the flow has been run on those changes. `make pnr`
 does not exist yet.
 
 ## Known issues
@@ -180,6 +184,16 @@ Open issues in what is built:
   sync frame on the bus only the prediction is checked, so a faulty engine can
   walk the windows by just under the tolerance every cycle, and a two-faced
   sync node can drag them by twice the tolerance (tr3_two_faced_follow).
+- A guardian started inside a static slot shorter than its start decision
+  plus its two-tick table read (up to 22 bg_clk_i ticks) opens the next slot
+  with the previous slot's permission. The guardian window proof found it
+  with slots of 8 ticks. No schedule with 80 ticks per macrotick that fits a
+  frame reaches it, but no rule states the limit yet.
+- The guardian checks the slot ID of the node's own frames but not their
+  cycle count, so an engine that runs the cluster's schedule can send its
+  startup frames with a wrong cycle count through a synchronized guardian,
+  which delays an aborted leader's integration as forged_startup shows
+  without guardians. This was found by reasoning and has no test.
 - The time base unit test offset_bound_rate_10m is marked known. Rule 3 of the
   configuration check takes the NIT at its nominal length, so an offset limit
   of 520 uT with a rate limit of 6,000 uT passes the check, but a rate
