@@ -125,7 +125,8 @@ data. Keep in mind the following rules.
   registers, because the buffer range is checked first.
 * Registers from 0x0800 to 0x0BFC sit in the guardian, in the bg_clk_i
   domain. The response comes about 12 clk_i plus 6 bg_clk_i cycles after the
-  handshake, and an arming write takes a few bg_clk_i cycles more.
+  handshake. An arming write takes a few bg_clk_i cycles more, and up to 165
+  more when it closely follows a configuration write (see GD_CTRL).
 * While rst_n_i is in reset, AWREADY, WREADY and ARREADY are low.
 
 The port answers SLVERR, and nothing changes, in these cases:

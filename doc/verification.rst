@@ -442,11 +442,11 @@ reset_sweep          24 rounds of a clk_i reset and 24 of a bg_clk_i reset, each
 reset_sweep_ppm      The same at 5 Mbit/s with the engine at +1,500 ppm and the guardian at
                      -1,500 ppm
 listen_link_10m      Engine at +1,500 ppm, guardian at -1,500 ppm, the listen timeout at the
-                     shortest that arming accepts. One macrotick shorter, arming answers
-                     SLVERR. After a frame on A the engine sends its CAS listen_timeout - 1
-                     of its macroticks after the frame end, and the startup window must be
-                     open then, opened no earlier than its rule allows, and grant the CAS
-                     whole
+                     shortest that arming accepts. After a frame on A the engine sends its
+                     CAS listen_timeout - 1 of its macroticks after the frame end, and the
+                     startup window must be open then, opened no earlier than its rule
+                     allows, and grant the CAS whole. After a bg_clk_i reset, arming with
+                     the listen timeout one macrotick shorter must answer SLVERR
 listen_link_2m5      The same at 2.5 Mbit/s with cycles of 3,000 MT
 ==================== ==========================================================================
 
