@@ -184,6 +184,10 @@ Open issues in what is built:
   sync frame on the bus only the prediction is checked, so a faulty engine can
   walk the windows by just under the tolerance every cycle, and a two-faced
   sync node can drag them by twice the tolerance (tr3_two_faced_follow).
+- The cluster tests guardian_listen_bound and guardian_listen_past, and the
+  bg_clk_i and clk_i reset pair added to guardian_reset_bg, have been built
+  through a Verilator lint only and not run yet. The unit tests of the same
+  cases pass.
 - A guardian started inside a static slot shorter than its start decision
   plus its two-tick table read (up to 22 bg_clk_i ticks) opens the next slot
   with the previous slot's permission. The guardian window proof found it
