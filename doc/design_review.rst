@@ -12,6 +12,8 @@ MA-2 are defects of the built media access, found by reading its code. Every fix
 in the plan and in *Stanger-TTCC protocol* or *Stanger-TTCC interface*. The
 last column names the unit and top-level tests that exist, as their test lists
 name them, and says planned where none exists yet. *Stanger-TTCC verification* describes each test.
+Rows BG-1 and later are faults of the built guardian, each shown by a test
+that failed before its fix.
 
 .. list-table::
    :header-rows: 1
@@ -343,3 +345,36 @@ name them, and says planned where none exists yet. *Stanger-TTCC verification* d
        assertion checks that no sent release is made with a fetch pending.
      - Unit testbench media_access, test underrun_fetch, which fails before
        the fix.
+   * - BG-1
+     - A bg_clk_i reset is followed by the table clear of 128 bg_clk_i
+       cycles, in which a guardian register access waits inside the
+       guardian. A clk_i reset asserted then resets the register bridge but
+       not the waiting request, which the guardian answers once the clear
+       ends. That answer reaches the next access, or the next request
+       overwrites the waiting one.
+     - High
+     - The request held by the guardian registers is reset with the bridge,
+       which either domain's reset resets. Each side of the bridge asserts
+       its reset on its own clock edge, so no configuration register is
+       half written, and the handshake data keep no reset, so a response
+       already taken stays whole.
+     - Unit testbench guardian, tests reset_sweep and reset_sweep_ppm, with
+       24 rounds that release clk_i at points from 225 ns before to 63 ns
+       after the end of the clear and access in the first cycle after each
+       release. Cluster test guardian_reset_bg, which holds an access through
+       the clear of one node and resets its clk_i.
+   * - BG-2
+     - The guardian's listen timeout equals the engine's, and its idle timer
+       starts 11 bits after a frame end on the guardian's oscillator. With
+       the guardian 1,500 ppm slow and the engine 1,500 ppm fast, a listen
+       timeout of 1,100 MT opens the startup window about 3.3 us after the
+       engine's CAS has started, and the CAS is cut.
+     - High
+     - The guardian opens the window after the listen timeout less its drift
+       at the rate bound, rounded up, and 4, 5 or 7 MT of idle detection.
+       Arming refuses a configuration in which that idle time is shorter than
+       the cycle.
+     - Unit testbench guardian, tests listen_link_10m and listen_link_2m5,
+       with the CAS at the engine's earliest point after a frame end. Cluster
+       tests guardian_listen_bound, at the shortest listen timeout that
+       arming accepts, and guardian_listen_past, one macrotick shorter.

@@ -125,7 +125,8 @@ data. Keep in mind the following rules.
   registers, because the buffer range is checked first.
 * Registers from 0x0800 to 0x0BFC sit in the guardian, in the bg_clk_i
   domain. The response comes about 12 clk_i plus 6 bg_clk_i cycles after the
-  handshake, and an arming write takes a few bg_clk_i cycles more.
+  handshake. An arming write takes a few bg_clk_i cycles more, and up to 165
+  more when it closely follows a configuration write (see GD_CTRL).
 * While rst_n_i is in reset, AWREADY, WREADY and ARREADY are low.
 
 The port answers SLVERR, and nothing changes, in these cases:
@@ -893,7 +894,10 @@ the host port works as usual. The host port learns that the domain has left
 reset through a synchronizer, so these accesses answer SLVERR until about 4
 clk_i cycles after its internal release. After a reset of rst_n_i alone, an
 access waits a few cycles for the handshake to restart and then completes
-normally. Unlisted offsets in the range answer SLVERR, and
+normally. An access in flight when rst_n_i is asserted gets no response, and
+a write then takes effect whole or not at all. Its answer never reaches a
+later access, even when it was waiting through the table clear that follows
+a reset of the bg_clk_i domain. Unlisted offsets in the range answer SLVERR, and
 so does a write to a read-only register. A read of GD_CTRL returns 0. Every
 guardian register resets to 0, and only a reset of the bg_clk_i domain resets
 them. The rules they configure are in *Stanger-TTCC protocol*, section Bus
@@ -937,11 +941,25 @@ Bits   Field         Access Description
 
 A bit acts only when its byte lane is enabled, and a write answers OKAY unless
 arming fails. Clearing a flag that is not set does nothing. Arming checks the
-configuration first. When the margin is not smaller than D x ticks_per_mt, or a
-slot from 1 to 1,023 is marked shadow on either channel and the takeover delay
-in ticks (shadow_delay x 8 x 2^rate) is shorter than D x ticks_per_mt plus
-twice the margin, the write answers SLVERR and the guardian stays unarmed. The clear bits of
-the same write act in either case.
+configuration first. The write answers SLVERR and the guardian stays unarmed
+in these cases:
+
+* the margin is not smaller than D x ticks_per_mt,
+* the idle time after which the startup window opens (L_o in *Stanger-TTCC
+  protocol*, section Bus guardian, Startup window) is shorter than
+  cycle_len,
+* a slot from 1 to 1,023 is marked shadow on either channel and the takeover
+  delay in ticks (shadow_delay x 8 x 2^rate) is shorter than D x ticks_per_mt
+  plus twice the margin.
+
+The clear bits of the same write act in either case.
+
+The guardian computes its schedule figures from the configuration registers
+with one shared multiplier, one figure after the other, and starts again after
+every write to GD_LINE_CFG through GD_RATE_CFG. This takes 165 bg_clk_i
+cycles (about 2.1 us). An arming write that arrives earlier waits until the
+figures are ready, so its response can come up to 165 bg_clk_i cycles later
+than usual. A write to GD_SLOT_TABLE does not restart the computation.
 
 **GD_STATUS** (0x0804)
 
@@ -981,7 +999,12 @@ window in 23:16 (macroticks), and the permissions dynamic A (24), dynamic B
 25:16.
 
 **GD_LISTEN_CFG** (0x0824): listen timeout in 15:0 and stuck limit in 31:16,
-both in nominal macroticks.
+both in nominal macroticks. Set the listen timeout to the engine's
+(STARTUP_CFG). The guardian opens its startup window that much earlier than
+the listen timeout as the drift at the rate bound and its idle detection
+need, so that the engine's CAS finds it open with both oscillators at their
+bounds. The rule is in *Stanger-TTCC protocol*, section Bus guardian, Startup
+window.
 
 **GD_LIMIT_CFG** (0x0828): babble limit in 15:0 (nominal macroticks) and cycle
 tolerance in 31:16 (bg_clk_i ticks).

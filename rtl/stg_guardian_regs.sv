@@ -9,6 +9,7 @@ module stg_guardian_regs
 ) (
     input  logic                                clk_i,
     input  logic                                rst_n_i,
+    input  logic                                bridge_rst_n_i,
     input  logic                                req_valid_i,
     input  logic            [         ReqW-1:0] req_data_i,
     output logic                                rsp_valid_o,
@@ -99,8 +100,88 @@ module stg_guardian_regs
 
   assign cfg_o = cfg;
 
-  // Derive the schedule figures in four registered steps
-  logic [2:0] bit_shift;
+  // Multiply the schedule figures one at a time with a shared shift-and-add unit
+  // The figures change only with a configuration write, so every write starts the sequence
+  // again, and arming waits until it has ended.
+  localparam int unsigned McandW = 16;
+  localparam int unsigned MplierW = 16;
+  localparam int unsigned ProductW = McandW + MplierW;
+  localparam int unsigned StepW = 4;
+  localparam logic [StepW-1:0] StepLast = StepW'(MplierW - 1);
+  localparam logic [1:0] SettleLast = 2'd3;
+
+  typedef enum logic [3:0] {
+    ProdDt,
+    ProdSlot,
+    ProdCycle,
+    ProdStatic,
+    ProdDyn,
+    ProdSymbol,
+    ProdPpm,
+    ProdRest,
+    ProdBound,
+    ProdListen,
+    ProdSettle,
+    ProdDone
+  } product_e;
+
+  product_e product_q;
+  logic [StepW-1:0] step_q;
+  logic [1:0] settle_q;
+  logic [ProductW-1:0] shifted_q;
+  logic [MplierW-1:0] mplier_bits_q;
+  logic [ProductW-1:0] acc_q;
+  logic [McandW-1:0] mcand;
+  logic [MplierW-1:0] mplier;
+  logic [ProductW-1:0] acc_next;
+  logic product_end;
+  logic derive_start;
+  logic derive_ready;
+
+  // Operands of the current product
+  logic [MtCycleW:0] rest_mt_q;
+  logic [TickW-1:0] rate_bound_q;
+
+  always_comb begin
+    mcand  = '0;
+    mplier = MplierW'(cfg.ticks_per_mt);
+    unique case (product_q)
+      ProdDt:     mcand = McandW'(cfg.action_point);
+      ProdSlot:   mcand = McandW'(cfg.slot_len);
+      ProdCycle:  mcand = McandW'(cfg.cycle_len);
+      ProdStatic: begin
+        mcand  = McandW'(cfg.slot_len);
+        mplier = MplierW'(cfg.static_slots);
+      end
+      ProdDyn:    mcand = McandW'(cfg.dyn_len);
+      ProdSymbol: mcand = McandW'(cfg.symbol_len);
+      ProdPpm:    mcand = cfg.rate_bound;
+      ProdRest:   mcand = McandW'(rest_mt_q);
+      ProdBound: begin
+        mcand  = McandW'(cfg.cycle_len);
+        mplier = MplierW'(rate_bound_q[13:0]);
+      end
+      ProdListen: begin
+        mcand  = cfg.listen_timeout;
+        mplier = cfg.rate_bound;
+      end
+      default:    mcand = '0;
+    endcase
+  end
+
+  // Add the multiplicand for each set multiplier bit, the first step from the operands
+  always_comb begin
+    if (step_q == '0) begin
+      acc_next = mplier[0] ? ProductW'(mcand) : '0;
+    end else begin
+      acc_next = acc_q + (mplier_bits_q[0] ? shifted_q : '0);
+    end
+  end
+
+  assign product_end = (product_q < ProdSettle) && (step_q == StepLast);
+  assign derive_ready = (product_q == ProdDone);
+
+  // Products of two fields
   logic [12:0] dt_q;
   logic [SlotPosW-1:0] slot_ticks_q;
   logic [TickW-1:0] cycle_ticks_q;
@@ -108,43 +189,110 @@ module stg_guardian_regs
   logic [TickW-1:0] dyn_ticks_q;
   logic [14:0] symbol_ticks_q;
   logic [22:0] tpm_ppm_q;
+  logic [TickW-1:0] rest_len_q;
+  logic [TickW-1:0] cycle_bound_q;
+  logic [31:0] listen_ppm_q;
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      product_q      <= ProdDt;
+      step_q         <= '0;
+      settle_q       <= '0;
+      shifted_q      <= '0;
+      mplier_bits_q  <= '0;
+      acc_q          <= '0;
+      dt_q           <= '0;
+      slot_ticks_q   <= '0;
+      cycle_ticks_q  <= '0;
+      static_mt_q    <= '0;
+      dyn_ticks_q    <= '0;
+      symbol_ticks_q <= '0;
+      tpm_ppm_q      <= '0;
+      rest_len_q     <= '0;
+      cycle_bound_q  <= '0;
+      listen_ppm_q   <= '0;
+    end else if (derive_start) begin
+      product_q <= ProdDt;
+      step_q    <= '0;
+      settle_q  <= '0;
+    end else if (product_q == ProdSettle) begin
+      // Let the registered steps below take the last product
+      settle_q <= settle_q + 1'b1;
+      if (settle_q == SettleLast) begin
+        product_q <= ProdDone;
+      end
+    end else if (product_q != ProdDone) begin
+      acc_q <= acc_next;
+      if (step_q == '0) begin
+        shifted_q     <= ProductW'(mcand) << 1;
+        mplier_bits_q <= mplier >> 1;
+      end else begin
+        shifted_q     <= shifted_q << 1;
+        mplier_bits_q <= mplier_bits_q >> 1;
+      end
+      step_q <= step_q + 1'b1;
+
+      // Store the finished product
+      if (product_end) begin
+        step_q <= '0;
+        product_q <= product_e'(product_q + 1'b1);
+        unique case (product_q)
+          ProdDt:     dt_q <= 13'(acc_next);
+          ProdSlot:   slot_ticks_q <= SlotPosW'(acc_next);
+          ProdCycle:  cycle_ticks_q <= TickW'(acc_next);
+          ProdStatic: static_mt_q <= TickW'(acc_next);
+          ProdDyn:    dyn_ticks_q <= TickW'(acc_next);
+          ProdSymbol: symbol_ticks_q <= 15'(acc_next);
+          ProdPpm:    tpm_ppm_q <= 23'(acc_next);
+          ProdRest:   rest_len_q <= TickW'(acc_next);
+          ProdBound:  cycle_bound_q <= TickW'(acc_next >> 10);
+          ProdListen: listen_ppm_q <= acc_next;
+          default:    ;
+        endcase
+      end
+    end
+  end
+
+  // Derive the rest of the figures from the products with shifts and adds
+  logic [2:0] bit_shift;
   logic [9:0] tss_ticks_q;
   logic [12:0] shadow_ticks_q;
   logic [4:0] latency_q;
-  logic [MtCycleW:0] rest_mt_q;
   logic [33:0] bound_product_q;
-  logic [TickW-1:0] rest_len_q;
-  logic [TickW-1:0] rate_bound_q;
+  logic [41:0] listen_scaled_q;
+  logic [15:0] listen_allowance;
+  logic [15:0] listen_lag;
+  logic [16:0] listen_cut;
   stg_gd_derived_t derived_q;
 
   assign bit_shift = 3'd3 + {1'b0, cfg.rate};
 
+  // Open the startup window early by the drift of the listen timeout and the idle detection
+  // The allowance is L x rate_bound x 1,074 / 2^30 plus 1, which rounds L x rate_bound / 10^6
+  // up. The lag covers 12 bits of idle detection and one macrotick of each prescaler.
+  assign listen_allowance = 16'(listen_scaled_q >> 30) + 16'd1;
+
+  always_comb begin
+    unique case (cfg.rate)
+      RATE_5M:  listen_lag = 16'd5;
+      RATE_2M5: listen_lag = 16'd7;
+      default:  listen_lag = 16'd4;
+    endcase
+  end
+
+  assign listen_cut = {1'b0, listen_allowance} + {1'b0, listen_lag};
+
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
-      dt_q            <= '0;
-      slot_ticks_q    <= '0;
-      cycle_ticks_q   <= '0;
-      static_mt_q     <= '0;
-      dyn_ticks_q     <= '0;
-      symbol_ticks_q  <= '0;
-      tpm_ppm_q       <= '0;
       tss_ticks_q     <= '0;
       shadow_ticks_q  <= '0;
       latency_q       <= '0;
       rest_mt_q       <= '0;
       bound_product_q <= '0;
-      rest_len_q      <= '0;
       rate_bound_q    <= '0;
+      listen_scaled_q <= '0;
       derived_q       <= '0;
     end else begin
-      // Products of two fields
-      dt_q           <= 13'(cfg.action_point * cfg.ticks_per_mt);
-      slot_ticks_q   <= SlotPosW'(cfg.slot_len * cfg.ticks_per_mt);
-      cycle_ticks_q  <= TickW'(cfg.cycle_len * cfg.ticks_per_mt);
-      static_mt_q    <= TickW'(cfg.static_slots * cfg.slot_len);
-      dyn_ticks_q    <= TickW'(cfg.dyn_len * cfg.ticks_per_mt);
-      symbol_ticks_q <= 15'(cfg.symbol_len * cfg.ticks_per_mt);
-      tpm_ppm_q      <= 23'(cfg.ticks_per_mt * cfg.rate_bound);
       tss_ticks_q    <= 10'({6'd0, cfg.tss_len} + 10'd3) << bit_shift;
       shadow_ticks_q <= 13'({5'd0, cfg.shadow_delay} << bit_shift);
       unique case (cfg.rate)
@@ -153,7 +301,7 @@ module stg_guardian_regs
         default:  latency_q <= 5'd6;
       endcase
 
-      // Window edges, the rest of the cycle and the rate bound product
+      // Window edges, the rest of the cycle and the rate bound
       derived_q.slot_ticks <= slot_ticks_q;
       derived_q.owner_open   <= (SlotPosW'(dt_q) > SlotPosW'(cfg.margin)) ?
           SlotPosW'(dt_q) - SlotPosW'(cfg.margin) : '0;
@@ -170,16 +318,17 @@ module stg_guardian_regs
       // Multiply by 1,074 / 2^20, which stands for 1,024 / 10^6
       bound_product_q <= ({11'd0, tpm_ppm_q} << 10) + ({11'd0, tpm_ppm_q} << 5) +
           ({11'd0, tpm_ppm_q} << 4) + ({11'd0, tpm_ppm_q} << 1);
-
-      // Rest of the cycle in microticks and the rate bound in ticks
-      rest_len_q <= TickW'(rest_mt_q * cfg.ticks_per_mt);
       rate_bound_q <= TickW'(bound_product_q >> 20);
+      listen_scaled_q <= ({10'd0, listen_ppm_q} << 10) + ({10'd0, listen_ppm_q} << 5) +
+          ({10'd0, listen_ppm_q} << 4) + ({10'd0, listen_ppm_q} << 1);
+      derived_q.listen_open <= ({1'b0, cfg.listen_timeout} > listen_cut) ?
+          TimerW'({1'b0, cfg.listen_timeout} - listen_cut) : '0;
 
       // Overdue point and cycle bound
       derived_q.rest_len <= PosW'(rest_len_q);
       derived_q.overdue_at <= PosW'(rest_len_q) + PosW'(cfg.tolerance);
       derived_q.rate_bound <= rate_bound_q;
-      derived_q.cycle_bound <= TickW'(({14'd0, cfg.cycle_len} * {14'd0, rate_bound_q[13:0]}) >> 10);
+      derived_q.cycle_bound <= cycle_bound_q;
     end
   end
 
@@ -192,6 +341,7 @@ module stg_guardian_regs
 
   assign shadow_any = |shadow_word_q;
   assign arm_ok = ({1'b0, cfg.margin} < {1'b0, dt_q}) &&
+      (derived_q.listen_open >= TimerW'(cfg.cycle_len)) &&
       !(shadow_any && ({1'b0, shadow_ticks_q} < {1'b0, dt_q} + {cfg.margin, 1'b0}));
 
   // Find shadow codes in a table word, the word of slot 1,024 without its last slot
@@ -248,6 +398,8 @@ module stg_guardian_regs
   end
 
   // Serve one access at a time
+  // The request and its answer are reset with the bridge, so a reset of either domain drops an
+  // access in flight. The configuration keeps to the guardian domain reset.
   reg_state_e reg_state_q;
   logic armed_q;
   logic arm_q;
@@ -260,6 +412,12 @@ module stg_guardian_regs
   logic [CfgIndexW-1:0] cfg_index;
   logic [TableAddrW-1:0] table_word;
   logic [31:0] merged;
+  logic arm_request;
+  logic serve;
+  logic ctrl_write;
+  logic arm_write;
+  logic clear_write;
+  logic cfg_write;
 
   assign is_table = req_word[RegWordW-1];
   assign is_cfg = (req_word >= GdWordLineCfg) && (req_word <= GdWordRateCfg);
@@ -267,24 +425,25 @@ module stg_guardian_regs
   assign table_word = req_word[TableAddrW-1:0];
   assign merged = (table_rdata_i & ~lane_mask) | (req_wdata & lane_mask);
 
-  always_ff @(posedge clk_i or negedge rst_n_i) begin
-    if (!rst_n_i) begin
-      req_q          <= '0;
-      pending_q      <= 1'b0;
-      reg_state_q    <= RegIdle;
-      cfg_words_q    <= '0;
-      armed_q        <= 1'b0;
-      arm_q          <= 1'b0;
-      clear_stuck_q  <= '0;
-      clear_babble_q <= '0;
-      rsp_err_q      <= 1'b0;
-      rsp_rdata_q    <= '0;
-      shadow_word_q  <= '0;
-    end else begin
-      arm_q          <= 1'b0;
-      clear_stuck_q  <= '0;
-      clear_babble_q <= '0;
+  // Hold an arming write until the schedule figures are ready
+  assign arm_request = !is_table && req_write && (req_word == GdWordCtrl) && req_wstrb[0] &&
+      req_wdata[0] && !armed_q;
+  assign serve = (reg_state_q == RegIdle) && pending_q && !init_q &&
+      (derive_ready || !arm_request);
+  assign ctrl_write = serve && !is_table && req_write && (req_word == GdWordCtrl);
+  assign arm_write = serve && arm_request;
+  assign clear_write = ctrl_write && req_wstrb[1];
+  assign cfg_write = serve && !is_table && req_write && is_cfg && !armed_q;
+  assign derive_start = cfg_write;
 
+  always_ff @(posedge clk_i or negedge bridge_rst_n_i) begin
+    if (!bridge_rst_n_i) begin
+      req_q       <= '0;
+      pending_q   <= 1'b0;
+      reg_state_q <= RegIdle;
+      rsp_err_q   <= 1'b0;
+      rsp_rdata_q <= '0;
+    end else begin
       // Hold the request that crossed over
       if (req_valid_i) begin
         req_q     <= req_data_i;
@@ -293,7 +452,7 @@ module stg_guardian_regs
 
       unique case (reg_state_q)
         RegIdle: begin
-          if (pending_q && !init_q) begin
+          if (serve) begin
             rsp_err_q   <= 1'b0;
             rsp_rdata_q <= '0;
             reg_state_q <= RegRespond;
@@ -306,20 +465,9 @@ module stg_guardian_regs
             end else if (!req_write) begin
               rsp_err_q   <= !read_ok;
               rsp_rdata_q <= read_ok ? read_data : '0;
-            end else if (req_word == GdWordCtrl) begin
-              if (req_wstrb[0] && req_wdata[0] && !armed_q) begin
-                rsp_err_q <= !arm_ok;
-                armed_q   <= arm_ok;
-                arm_q     <= arm_ok;
-              end
-              if (req_wstrb[1]) begin
-                clear_babble_q <= req_wdata[9:8];
-                clear_stuck_q  <= req_wdata[11:10];
-              end
-            end else if (is_cfg && !armed_q) begin
-              cfg_words_q[cfg_index] <= (cfg_words_q[cfg_index] & ~lane_mask) |
-                  (req_wdata & lane_mask & CfgMask[cfg_index]);
-            end else begin
+            end else if (ctrl_write) begin
+              rsp_err_q <= arm_write && !arm_ok;
+            end else if (!cfg_write) begin
               rsp_err_q <= 1'b1;
             end
           end
@@ -331,7 +479,6 @@ module stg_guardian_regs
           end
         end
         RegTableMerge: begin
-          shadow_word_q[table_word] <= has_shadow(merged, table_word == TableLastWord);
           reg_state_q <= RegRespond;
         end
         RegRespond: begin
@@ -342,6 +489,32 @@ module stg_guardian_regs
         end
         default: reg_state_q <= RegIdle;
       endcase
+    end
+  end
+
+  // Apply the configuration writes, arming and flag clears
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      cfg_words_q    <= '0;
+      armed_q        <= 1'b0;
+      arm_q          <= 1'b0;
+      clear_stuck_q  <= '0;
+      clear_babble_q <= '0;
+      shadow_word_q  <= '0;
+    end else begin
+      arm_q          <= arm_write && arm_ok;
+      clear_stuck_q  <= clear_write ? req_wdata[11:10] : '0;
+      clear_babble_q <= clear_write ? req_wdata[9:8] : '0;
+      if (arm_write && arm_ok) begin
+        armed_q <= 1'b1;
+      end
+      if (cfg_write) begin
+        cfg_words_q[cfg_index] <= (cfg_words_q[cfg_index] & ~lane_mask) |
+            (req_wdata & lane_mask & CfgMask[cfg_index]);
+      end
+      if (reg_state_q == RegTableMerge) begin
+        shadow_word_q[table_word] <= has_shadow(merged, table_word == TableLastWord);
+      end
     end
   end
 
@@ -376,5 +549,6 @@ module stg_guardian_regs
 
   `STG_ASSERT(no_request_while_busy, req_valid_i |-> !pending_q)
   `STG_ASSERT(table_locked, table_we_o |-> !armed_q)
+  `STG_ASSERT(armed_with_figures, armed_q |-> derive_ready)
 
 endmodule

@@ -140,7 +140,11 @@ candidate drop and the clique test voters left +0.10 ns (clk_i) and +0.45 ns
 (bg_clk_i) of setup slack after clock tree synthesis. The worst paths after
 clock tree synthesis run from the time base's running flag to an encoder's
 vector register (clk_i) and from the guardian time base's slot count to its
-slot register (bg_clk_i). `make pnr`
+slot register (bg_clk_i). The guardian time base has since been changed to
+take its slot end from registered thresholds that the rate increment only
+selects, which takes an adder and a compare off that path, and the guardian
+registers to compute their schedule figures with one shared multiplier.
+Neither `make synth` nor the flow has been run on those changes. `make pnr`
 does not exist yet.
 
 ## Known issues
@@ -184,6 +188,20 @@ Open issues in what is built:
   sync frame on the bus only the prediction is checked, so a faulty engine can
   walk the windows by just under the tolerance every cycle, and a two-faced
   sync node can drag them by twice the tolerance (tr3_two_faced_follow).
+- The cluster tests guardian_listen_bound and guardian_listen_past, and the
+  bg_clk_i and clk_i reset pair added to guardian_reset_bg, have been built
+  through a Verilator lint only and not run yet. The unit tests of the same
+  cases pass.
+- A guardian started inside a static slot shorter than its start decision
+  plus its two-tick table read (up to 22 bg_clk_i ticks) opens the next slot
+  with the previous slot's permission. The guardian window proof found it
+  with slots of 8 ticks. No schedule with 80 ticks per macrotick that fits a
+  frame reaches it, but no rule states the limit yet.
+- The guardian checks the slot ID of the node's own frames but not their
+  cycle count, so an engine that runs the cluster's schedule can send its
+  startup frames with a wrong cycle count through a synchronized guardian,
+  which delays an aborted leader's integration as forged_startup shows
+  without guardians. This was found by reasoning and has no test.
 - The time base unit test offset_bound_rate_10m is marked known. Rule 3 of the
   configuration check takes the NIT at its nominal length, so an offset limit
   of 520 uT with a rate limit of 6,000 uT passes the check, but a rate
@@ -195,13 +213,6 @@ Open issues in what is built:
   250 us, eight static slots then fit only with D = 5 MT, empty payloads and
   an offset correction limit of at most 249 uT, which is how precision_armed
   runs. The unarmed precision test keeps payloads and D = 4 MT.
-- The guardian's listen timeout equals the engine's, and no rule links the
-  two. With the guardian's clock slow and the engine's fast, the startup
-  window can open up to about 3.3 us after the engine's listen timeout.
-- A clk_i reset asserted while the guardian holds a register request during
-  the table clear that follows a bg_clk_i reset (the first 128 bg_clk_i
-  cycles) can return that request's answer to the next access. This was found
-  by reasoning and has no test.
 - The membership reception set is keyed on the sender node ID in the header,
   which nothing checks against the slot. A node active alone has an empty M
   and never finds itself in a minority.
