@@ -703,10 +703,10 @@ Candidate drop
     Over the static segment this is small, but over a whole cycle it exceeds
     half of a short static slot in long cycles (48 us in 16 ms cycles), which
     would drop the pair of a good leader. The drift allowance of the next
-    cycle covers these 3,000 ppm. You must keep the sum of the precision, the
-    offset correction limit and the drift over the static segment (3,000 ppm
-    of static_slots x static_slot_len) below half a static slot. The
-    configuration check does not test this.
+    cycle covers these 3,000 ppm. Rule 14 of `Configuration check`_ keeps the
+    sum of the precision, the offset correction limit and the drift over the
+    static segment (3,000 ppm of static_slots x static_slot_len) below half a
+    static slot.
 
     A frame out of phase by one whole slot misses the kept schedule by twice
     half a slot. When the drift allowance reaches half a static slot
@@ -872,7 +872,8 @@ F the length in bits of a frame of the longest static payload with the vector
 #. static_slots x static_slot_len + minislots x minislot_len + symbol_window
    + nit_len = cycle_len
 #. (static_slot_len - 2 x D) x ut_per_mt >= 8 x F
-#. nit_len >= 2 and 2 x offset_limit <= (nit_len - 2) x ut_per_mt
+#. nit_len >= 2 and 2 x offset_limit x cycle_len <= (nit_len - 2) x (cycle_len
+   x ut_per_mt - rate_limit)
 #. static_slots >= 2
 #. 1 <= key_slot <= static_slots, when the node is a coldstart or a sync node
 #. 3 <= tss_len <= 15
@@ -887,13 +888,17 @@ F the length in bits of a frame of the longest static payload with the vector
    not 0
 #. passive_limit + recovery < halt_limit, when both recovery and halt_limit
    are not 0
+#. 1,000 x ((static_slot_len - 2 x D) x ut_per_mt - 2 x offset_limit) > 6 x
+   static_slots x static_slot_len x ut_per_mt
+#. (static_slot_len - D) x ut_per_mt >= 8 x (F + 11)
 
 Rule 3 follows from `Macrotick generation`_. A negative offset correction
 shortens the NIT by at most one microtick in two, so it needs twice its size,
-and the 2 macroticks cover the time until the correction is ready. The rule
-takes the NIT at its nominal length. A negative rate correction shortens the
-NIT by up to nit_len x rate_limit / cycle_len microticks, which the check does
-not test, so you must keep that amount well below one macrotick. Rule 9 puts
+and the 2 macroticks cover the time until the correction is ready. A rate
+correction of -rate_limit shortens every macrotick of the cycle, and the last
+nit_len - 2 macroticks of such a cycle last floor((nit_len - 2) x (cycle_len x
+ut_per_mt - rate_limit) / cycle_len) microticks. The rule requires exactly
+that these hold twice the offset limit. Rule 9 puts
 every minislot action point D away from both ends of its minislot, so that all
 nodes see the rising edge of a dynamic frame in the same minislot. Rule 10
 lets the channel reach idle (11 bits, 88 microticks) between the end of one
@@ -906,7 +911,23 @@ master that lags by the precision is heard before the shadow decides, and the
 shadow's guardian window, which opens at the takeover delay less the margin,
 never meets the master's frame. Rule 13 makes passive recovery come before the
 halt (see `Error handling`_). A recovery of 0 turns passive recovery off, and
-a halt limit of 0 never halts, so neither needs the rule. The check does not
+a halt limit of 0 never halts, so neither needs the rule.
+
+Rule 14 makes the timed drop of an integration candidate sound (see
+`Startup`_): the precision, the offset correction limit and the drift over the
+static segment together stay below half a static slot. The check takes D for
+the precision, because D = Q + d + 1 bounds Q, and 3,000 ppm (two oscillators
+within 1,500 ppm) of the static segment for the drift, so the rule reads
+D x ut_per_mt + offset_limit + 0.003 x static_slots x static_slot_len x
+ut_per_mt < static_slot_len x ut_per_mt / 2, scaled by 2,000.
+
+Rule 15 keeps 11 bits of channel idle between the frames of two adjacent
+static slots at every receiver. Those frames are at least 2D - Q - d apart,
+which is D + 1 macroticks when D = Q + d + 1. The rule leaves the extra
+macrotick to the sampling across clock domains and asks that the frame and the
+idle fit between the action point and the slot end. At 10 Mbit/s with D of 2
+or more, rule 2 implies it. At 5 and 2.5 Mbit/s a small D needs a longer slot
+than rule 2 gives. The check does not
 test the other ranges of `Time hierarchy`_. Outside them the behaviour is not
 specified.
 

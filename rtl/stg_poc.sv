@@ -456,7 +456,18 @@ module stg_poc
       end
 
       POC_NORMAL_ACTIVE: begin
-        if (minority_i) begin
+        if (cycle_closed) begin
+          silent_d = heard_q ? '0 : silent_next;
+        end
+        if (cycle_closed && recover) begin
+          // Restart a node left alone, so that its frames cannot hold off a coldstart for ever
+          tb_run_d     = 1'b0;
+          startup_tx_d = 1'b0;
+          fail_d       = '0;
+          phase_d      = '0;
+          state_d      = POC_STARTUP;
+          sub_d        = may_coldstart ? SU_LISTEN : SU_INTEGRATION_LISTEN;
+        end else if (minority_i) begin
           startup_tx_d = 1'b0;
           state_d      = POC_NORMAL_PASSIVE;
         end
@@ -594,6 +605,11 @@ module stg_poc
       candidate_clear = 1'b1;
     end
 
+    // Start the silent count on entry into NORMAL_ACTIVE
+    if (state_q != POC_NORMAL_ACTIVE && state_d == POC_NORMAL_ACTIVE) begin
+      silent_d = '0;
+    end
+
     // Start the passive counts on entry
     if (state_q != POC_NORMAL_PASSIVE && state_d == POC_NORMAL_PASSIVE) begin
       silent_d = '0;
@@ -726,6 +742,9 @@ module stg_poc
   `STG_ASSERT(PhaseInRange, phase_q <= LastPlainCheck)
   `STG_ASSERT(ActiveAfterFit,
               state_q == POC_STARTUP && state_d == POC_NORMAL_ACTIVE |-> schedule_fits)
+  `STG_ASSERT(RestartAtClose,
+              state_q inside {POC_NORMAL_ACTIVE, POC_NORMAL_PASSIVE} && state_d == POC_STARTUP |->
+              cycle_closed && recover)
   `STG_ASSERT(ReturnAtClose,
               state_q == POC_NORMAL_PASSIVE && state_d == POC_NORMAL_ACTIVE |-> cycle_closed)
   `STG_ASSERT(SecondAfterFirst, second_q |-> first_q.valid)

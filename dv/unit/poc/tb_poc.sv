@@ -41,6 +41,8 @@ module tb_poc;
   logic                 corr_ok     [Nodes];
   logic                 corr_fail   [Nodes];
   logic                 minority    [Nodes];
+  logic                 majority    [Nodes];
+  bit                   close_cycles[Nodes];
   stg_poc_ctrl_t        poc         [Nodes];
   stg_tb_init_t         tb_init     [Nodes];
   logic                 cmd_refused [Nodes];
@@ -49,6 +51,11 @@ module tb_poc;
   stg_tb_t              tb          [Nodes];
   logic                 tx_start    [Nodes];
   stg_header_t          tx_header   [Nodes];
+
+  // Close every cycle in the majority where the test asks for the clique test
+  for (genvar n = 0; n < Nodes; n++) begin : g_close
+    assign majority[n] = close_cycles[n] && tb[n].cycle_end && !minority[n];
+  end
 
   for (genvar n = 0; n < Nodes; n++) begin : g_node
     tb_poc_node u_node (
@@ -63,6 +70,7 @@ module tb_poc;
         .corr_ok    (corr_ok[n]),
         .corr_fail  (corr_fail[n]),
         .minority   (minority[n]),
+        .majority   (majority[n]),
         .poc        (poc[n]),
         .tb_init    (tb_init[n]),
         .cmd_refused(cmd_refused[n]),
@@ -152,7 +160,8 @@ module tb_poc;
     c.static_slot_len = SlotLenW'(slot_len);
     c.action_point    = 6'(ActionPoint);
     c.nit_len         = 10'(NitLen);
-    c.offset_limit    = 16'd40;
+    // Rule 3 of the configuration check allows at most 39 uT with a 6 MT NIT at 2.5 Mbit/s
+    c.offset_limit    = 16'd39;
     c.rate_limit      = 16'd60;
     c.listen_timeout  = 16'(cycle_len + cycle_len / 10);
     c.noise_timeout   = 16'(3 * cycle_len);
@@ -415,6 +424,7 @@ module tb_poc;
       corr_ok[n] = 1'b0;
       corr_fail[n] = 1'b0;
       minority[n] = 1'b0;
+      close_cycles[n] = 1'b0;
       cas_req_at[n] = -1;
       cas_count[n] = 0;
       init_seen[n] = '0;
@@ -653,15 +663,58 @@ module tb_poc;
     return ut_per_mt(c.rate);
   endfunction
 
-  // Shortest legal static slot
+  // Rule 3: the NIT less 2 MT, shortened by the rate limit, holds twice the offset limit
+  function automatic bit nit_rule_met(input stg_cfg_t c);
+    if (c.nit_len < 2) return 1'b0;
+    return 2 * longint'(c.offset_limit) * c.cycle_len <=
+        longint'(c.nit_len - 2) * (longint'(c.cycle_len) * nominal(c) - c.rate_limit);
+  endfunction
+
+  // Rule 14: D, the offset limit and the drift over the static segment below half a slot
+  function automatic bit window_rule_met(input stg_cfg_t c);
+    longint room;
+    room = longint'(c.static_slot_len) * nominal(c) - 2 * longint'(c.action_point) * nominal(c) -
+        2 * longint'(c.offset_limit);
+    return 1000 * room > 6 * longint'(c.static_slots) * c.static_slot_len * nominal(c);
+  endfunction
+
+  // Rule 15: the frame and 11 idle bits between the action point and the slot end
+  function automatic bit idle_rule_met(input stg_cfg_t c);
+    return (longint'(c.static_slot_len) - c.action_point) * nominal(c) >= frame_ut(c) + 88;
+  endfunction
+
+  // Rule 2 alone
+  function automatic bit frame_rule_met(input stg_cfg_t c);
+    return (longint'(c.static_slot_len) - 2 * c.action_point) * nominal(c) >= frame_ut(c);
+  endfunction
+
+  // Shortest static slot that rules 2, 14 and 15 allow
   function automatic int unsigned min_slot(input stg_cfg_t c);
-    return 2 * c.action_point + (frame_ut(c) + nominal(c) - 1) / nominal(c);
+    c.static_slot_len = SlotLenW'(2 * c.action_point);
+    while (!(frame_rule_met(c) && window_rule_met(c) && idle_rule_met(c))) c.static_slot_len++;
+    return c.static_slot_len;
   endfunction
 
   function automatic stg_cfg_t with_sum(input stg_cfg_t c);
     c.cycle_len = MtCycleW'(c.static_slots * c.static_slot_len + c.minislots * c.minislot_len +
                             c.symbol_window + c.nit_len);
     return c;
+  endfunction
+
+  // Lengthen the NIT until rule 3 holds, keeping the cycle sum
+  function automatic stg_cfg_t fit_nit(input stg_cfg_t c);
+    c = with_sum(c);
+    while (!nit_rule_met(c)) begin
+      c.nit_len++;
+      c = with_sum(c);
+    end
+    return c;
+  endfunction
+
+  // Largest offset limit that rule 3 allows
+  function automatic int unsigned nit_offset_bound(input stg_cfg_t c);
+    return int'(longint'(c.nit_len - 2) * (longint'(c.cycle_len) * nominal(c) - c.rate_limit) /
+                (2 * longint'(c.cycle_len)));
   endfunction
 
   // Random configuration that meets every rule
@@ -676,6 +729,7 @@ module tb_poc;
     c.static_payload = 7'($urandom % 128);
     c.action_point = 6'(1 + $urandom % 63);
     c.static_slots = StaticSlotW'(2 + $urandom % 8);
+    c.offset_limit = 16'($urandom % 2000);
     c.static_slot_len = SlotLenW'(min_slot(c) + $urandom % 20);
     if (c.static_slot_len > 2047) c.static_slot_len = 2047;
     c.key_slot = StaticSlotW'(1 + $urandom % c.static_slots);
@@ -693,9 +747,11 @@ module tb_poc;
       end
     end
     c.symbol_window = 8'($urandom % 100);
-    c.offset_limit = 16'($urandom % 2000);
     c.nit_len = 10'(2 + (2 * c.offset_limit + nominal(c) - 1) / nominal(c) + $urandom % 10);
     c = with_sum(c);
+    // Rate limits of up to 4,000 ppm of the cycle
+    c.rate_limit = 16'($urandom % (c.cycle_len * nominal(c) * 4 / 1000 + 1));
+    c = fit_nit(c);
     return c;
   endfunction
 
@@ -731,6 +787,7 @@ module tb_poc;
   task automatic test_cfg_check();
     stg_cfg_t g;
     stg_cfg_t c;
+    int idle_binds = 0;
     for (int i = 0; i < 12; i++) begin
       g = random_good();
       if (g.cycle_len > 16000) begin
@@ -757,12 +814,33 @@ module tb_poc;
         expect_check(c, 1'b0, $sformatf("slot below limit %0d MT", c.static_slot_len));
       end
 
-      // NIT against the offset limit
+      // NIT against the offset limit, with a slot long enough for rule 14 at either value
       c = g;
-      c.offset_limit = 16'((c.nit_len - 2) * nominal(c) / 2);
-      expect_check(c, 1'b1, "NIT exactly covers the offset limit");
-      c.offset_limit++;
-      expect_check(c, 1'b0, "NIT one microtick short");
+      c.offset_limit = 16'((c.nit_len - 2) * nominal(c) / 2 + 1);
+      c.static_slot_len = SlotLenW'(min_slot(c));
+      c = with_sum(c);
+      c.offset_limit = 16'(nit_offset_bound(c));
+      if (c.cycle_len <= 16000 && c.static_slot_len <= 2047) begin
+        expect_check(c, 1'b1, $sformatf(
+                     "NIT exactly covers the offset limit %0d uT with the rate limit %0d uT",
+                     c.offset_limit,
+                     c.rate_limit
+                     ));
+        c.offset_limit++;
+        expect_check(c, 1'b0, "NIT one microtick short");
+        c.offset_limit--;
+
+        // Rate limit at the NIT rule bound and one microtick past
+        c.rate_limit = 16'(longint'(c.cycle_len) * nominal(c) -
+                           (2 * longint'(c.offset_limit) * c.cycle_len + c.nit_len - 3) /
+                           (c.nit_len - 2));
+        if (c.nit_len > 2 && nit_rule_met(c) && c.rate_limit < 16'hFFFF) begin
+          expect_check(c, 1'b1, $sformatf("rate limit %0d uT at the NIT rule bound", c.rate_limit));
+          c.rate_limit++;
+          check(!nit_rule_met(c), "the rate limit bound of the testbench is not the bound");
+          expect_check(c, 1'b0, "rate limit one microtick past the NIT rule bound");
+        end
+      end
       c = g;
       c.offset_limit = 0;
       c.nit_len = 1;
@@ -805,8 +883,57 @@ module tb_poc;
       c = g;
       c.action_point = 0;
       expect_check(c, 1'b0, "action point 0");
+
+      // Candidate window: the largest offset limit that rule 14 allows, and one more, with a NIT
+      // that covers both
+      c = g;
+      c.offset_limit = 16'((1000 * (longint'(c.static_slot_len) * nominal(c) -
+                                   2 * longint'(c.action_point) * nominal(c)) -
+                            6 * longint'(c.static_slots) * c.static_slot_len * nominal(c) - 1) /
+                           2000);
+      c.offset_limit++;
+      c = fit_nit(c);
+      c.offset_limit--;
+      if (c.cycle_len <= 16000) begin
+        check(window_rule_met(c), "the rule 14 bound of the testbench is not met");
+        expect_check(c, 1'b1, $sformatf("offset limit %0d uT at the rule 14 bound, %0d slots of %0d MT",
+                                        c.offset_limit, c.static_slots, c.static_slot_len));
+        c.offset_limit++;
+        check(!window_rule_met(c), "the rule 14 bound of the testbench is not the bound");
+        expect_check(c, 1'b0, "offset limit one microtick past the rule 14 bound");
+      end
       $display("[%0t] configuration check: %0d configs done, %0d checks", $time, i + 1, n_checks);
     end
+
+    // Static slot against rules 2 and 15 at every rate and small D, where the channel idle
+    // decides at the lower rates
+    for (int rate = 0; rate < 3; rate++) begin
+      for (int ap = 1; ap <= 4; ap++) begin
+        int unsigned idle_min;
+        int unsigned frame_min;
+        c = '0;
+        c.rate = stg_rate_e'(rate);
+        c.tss_len = 4'(3 + 4 * ap);
+        c.static_payload = 7'(ap);
+        c.action_point = 6'(ap);
+        c.static_slots = 3;
+        c.offset_limit = 0;
+        c.nit_len = 4;
+        frame_min = 2 * ap + (frame_ut(c) + nominal(c) - 1) / nominal(c);
+        idle_min = ap + (frame_ut(c) + 88 + nominal(c) - 1) / nominal(c);
+        c.static_slot_len = SlotLenW'(frame_min > idle_min ? frame_min : idle_min);
+        c = with_sum(c);
+        expect_check(c, 1'b1, $sformatf("rate %0d, D %0d: slot of %0d MT, rule 2 needs %0d, rule 15 %0d",
+                                        rate, ap, c.static_slot_len, frame_min, idle_min));
+        c.static_slot_len--;
+        c = with_sum(c);
+        check(!(frame_rule_met(c) && idle_rule_met(c)), "the slot bound of the testbench is not the bound");
+        expect_check(c, 1'b0, $sformatf("rate %0d, D %0d: slot one macrotick short", rate, ap));
+        if (idle_min > frame_min) idle_binds++;
+      end
+    end
+    check(idle_binds > 0, "rule 15 never decided the slot length");
+    $display("[%0t] configuration check: rule 15 decided %0d of 12 slot limits", $time, idle_binds);
 
     // Cycle length limit with every other rule met
     c = '0;
@@ -1601,6 +1728,50 @@ module tb_poc;
     check(poc[0].state == POC_NORMAL_PASSIVE, "minority to passive");
   endtask
 
+  // An active node that hears no other node for recovery cycle ends restarts its startup
+  task automatic test_active_recovery();
+    int silent;
+    for (int limit = 0; limit <= 3; limit += 3) begin
+      goto_state(POC_NORMAL_ACTIVE);
+      cfg[0].recovery_cycles = 4'(limit);
+      close_cycles[0] = 1'b1;
+
+      // Stay active while the phantom senders are heard
+      repeat (4) begin
+        while (!tb[0].cycle_end) tick();
+        tick();
+      end
+      check(poc[0].state == POC_NORMAL_ACTIVE, $sformatf(
+            "recovery %0d: left NORMAL_ACTIVE while hearing others", limit));
+
+      // Silence the others after the static segment, so that this cycle still counts as heard
+      while (!tb[0].nit_start) tick();
+      foreach (phantom_send[s]) phantom_send[s] = 1'b0;
+      while (!tb[0].cycle_end) tick();
+      tick();
+      silent = 0;
+      while (silent < 10 && poc[0].state == POC_NORMAL_ACTIVE) begin
+        while (!tb[0].cycle_end) tick();
+        silent++;
+        repeat (2) tick();
+        if (limit != 0 && silent < limit)
+          check(poc[0].state == POC_NORMAL_ACTIVE, $sformatf(
+                "recovery %0d: left NORMAL_ACTIVE after %0d silent cycles", limit, silent));
+      end
+      if (limit == 0) begin
+        check(poc[0].state == POC_NORMAL_ACTIVE && poc[0].tb_run,
+              "recovery 0: left NORMAL_ACTIVE although the count is off");
+      end else begin
+        check(silent == limit && poc[0].state == POC_STARTUP && !poc[0].tb_run &&
+              poc[0].startup == SU_INTEGRATION_LISTEN, $sformatf(
+              "recovery %0d: %s after %0d silent cycles, running %0b, expected INTEGRATION_LISTEN",
+              limit, state_name(poc[0].state), silent, poc[0].tb_run));
+      end
+      $display("[%0t] active recovery %0d: %s after %0d silent cycles", $time, limit,
+               state_name(poc[0].state), silent);
+    end
+  endtask
+
   // HALT waits for the cycle end, FREEZE does not
   task automatic test_halt_freeze();
     longint at;
@@ -1677,6 +1848,7 @@ module tb_poc;
       "join_misfit": test_join_misfit(2);
       "join_misfit_tie": test_join_misfit(1);
       "corr_fail": test_corr_fail();
+      "active_recovery": test_active_recovery();
       "halt_freeze": test_halt_freeze();
       default: fail($sformatf("unknown test %s", test_name));
     endcase

@@ -472,32 +472,53 @@ module tb_time_base;
   endtask
 
   // Rule results in the order of the protocol specification
-  typedef bit rules_view_t[13];
+  typedef bit rules_view_t[15];
 
   // Longest static frame in bits with the membership vector and no payload, with a 3 bit TSS
   localparam int FrameBits = 3 + 2 + 10 * (5 + 2 + 8 + 4) + 2;
 
-  // Largest offset limit that the NIT rule admits, from the protocol's configuration check
+  // Largest offset limit that the NIT rule admits with the rate limit of the stimulus, from the
+  // protocol's configuration check: 2 x offset x cycle_len <= (nit_len - 2) x (cycle_len x
+  // ut_per_mt - rate_limit)
   function automatic int offset_bound(input int nit_mt);
-    return (nit_mt - 2) * upm / 2;
+    return int'(longint'(nit_mt - 2) * (longint'(cycle_len) * upm - rate_max) /
+                (2 * longint'(cycle_len)));
+  endfunction
+
+  // Rules 14 and 15 of the protocol's configuration check for a static slot of slot_mt
+  function automatic bit slot_rules_met(input int slot_mt, input int slots, input int offset_limit);
+    longint room;
+    room = longint'(slot_mt) * upm - 2 * longint'(ap_mt) * upm - 2 * longint'(offset_limit);
+    if (1000 * room <= 6 * longint'(slots) * slot_mt * upm) return 1'b0;
+    return (slot_mt - ap_mt) * upm >= 8 * (FrameBits + 11);
   endfunction
 
   // Run the configuration check with the NIT, rate and limits of this test. The layouts are time
-  // base layouts whose slots are too short for a frame, so with sized set the check gets static
-  // slots that hold a frame and no dynamic segment instead, which leaves rule 3 unchanged.
+  // base layouts whose slots are too short for a frame, so with sized set the check gets two
+  // static slots that hold a frame, and minislots of 2D with the action point at D in the rest
+  // of the layout's static and dynamic segments. The cycle length, the symbol window start and
+  // the NIT stay those of the layout, which leaves rule 3 unchanged.
   task automatic run_check(input int offset_limit, input bit sized, output bit pass,
                            output string failed, output rules_view_t rules);
     string verdict;
     string variant;
+    int slot_mt;
+    int rest;
     check_cfg = cfg;
     check_cfg.tss_len = 4'd3;
     check_cfg.offset_limit = 16'(offset_limit);
     check_cfg.rate_limit = 16'(rate_max);
     if (sized) begin
-      check_cfg.static_slot_len = SlotLenW'(2 * ap_mt + ceil_div(8 * FrameBits, upm));
-      check_cfg.minislots = '0;
-      check_cfg.cycle_len = MtCycleW'(static_slots * int'(check_cfg.static_slot_len) +
-                                      int'(cfg.symbol_window) + int'(cfg.nit_len));
+      slot_mt = 2 * ap_mt + ceil_div(8 * FrameBits, upm);
+      while (!slot_rules_met(slot_mt, 2, offset_limit)) slot_mt++;
+      rest = symbol_first - 2 * slot_mt;
+      if (rest < 0) fail("the layout has no room for two static slots that hold a frame");
+      check_cfg.static_slots = StaticSlotW'(2);
+      check_cfg.static_slot_len = SlotLenW'(slot_mt);
+      check_cfg.minislot_len = 6'(2 * ap_mt);
+      check_cfg.minislot_ap = 5'(ap_mt);
+      check_cfg.minislots = 11'(rest / (2 * ap_mt));
+      check_cfg.symbol_window = 8'(int'(cfg.symbol_window) + rest % (2 * ap_mt));
     end
     @(negedge clk);
     check_start = 1'b1;
@@ -521,7 +542,9 @@ module tb_time_base;
         u_check.rules.minislot_idle,
         u_check.rules.shadow_slot,
         u_check.rules.shadow_delay,
-        u_check.rules.recovery
+        u_check.rules.recovery,
+        u_check.rules.candidate_window,
+        u_check.rules.static_idle
     };
     failed = "";
     foreach (rules[i]) if (!rules[i]) failed = {failed, $sformatf(" %0d", i + 1)};
@@ -543,6 +566,9 @@ module tb_time_base;
       fail({"the layout fails a time base rule among rules", failed});
     run_check(offset_max, 1'b1, pass, failed, rules);
     if (!pass) fail({"the limits of the stimulus fail rule", failed});
+    if (at_bound && offset_max != offset_bound(int'(cfg.nit_len)))
+      fail($sformatf("+bound with an offset limit of %0d uT, the rule 3 bound is %0d uT", offset_max,
+                     offset_bound(int'(cfg.nit_len))));
   endtask
 
   // An offset limit past the NIT rule is refused by rule 3 alone, and the time base is not started
@@ -552,8 +578,8 @@ module tb_time_base;
     rules_view_t rules;
     int bound;
     bound = offset_bound(int'(cfg.nit_len));
-    $display("[%0t] rule 3 bound for a %0d MT NIT at %0d uT per MT: %0d uT", $time, cfg.nit_len,
-             upm, bound);
+    $display("[%0t] rule 3 bound for a %0d MT NIT at %0d uT per MT, rate limit %0d uT: %0d uT",
+             $time, cfg.nit_len, upm, rate_max, bound);
     if (offset_max <= bound) fail("the refusal test needs an offset limit past the bound");
     run_check(offset_max, 1'b1, pass, failed, rules);
     if (pass || failed != " 3") fail({"expected a refusal by rule 3 alone, got rules", failed});
