@@ -7,7 +7,8 @@ only the requirements and the plan. They worked concrete cases through it and
 reported each fault with its failing case. Rows DR-01 to DR-10 come from the
 review of the whole plan, rows SR-1 to SR-5 from a second review of the parts
 not built yet, and rows TR-1 to TR-5 from a review of the guardian, membership,
-dynamic segment and shadow takeover rules before they were built. Every fix is
+dynamic segment and shadow takeover rules before they were built. Rows CR-1 to
+CR-5 were found later in the configuration check and the POC. Every fix is
 in the plan and in *Stanger-TTCC protocol* or *Stanger-TTCC interface*. The
 last column names the unit and top-level tests that exist, as their test lists
 name them, and says planned where none exists yet. *Stanger-TTCC verification* describes each test.
@@ -317,3 +318,54 @@ name them, and says planned where none exists yet. *Stanger-TTCC verification* d
        master keeps the slot and no two nodes drive at once. Top-level test
        dyn_cfg_check with the delay at the rule 12 limit and one bit short.
        Unit testbench guardian, tests tr5_shadow_faulty and tr5_shadow_healthy.
+   * - CR-1
+     - An offset limit of 520 uT with a rate limit of 6,000 uT and a 15 MT NIT
+       in a 250 MT cycle at 10 Mbit/s passes rule 3, which takes the NIT at its
+       nominal length. A rate correction of -6,000 uT shortens the NIT to about
+       840 uT, less than twice the offset, and the offset correction does not
+       fit.
+     - Medium
+     - Rule 3 takes the last nit_len - 2 macroticks of a cycle shortened by
+       the rate limit: 2 x offset_limit x cycle_len <= (nit_len - 2) x
+       (cycle_len x ut_per_mt - rate_limit).
+     - Unit testbench time_base, tests big_negative_offset_10m and
+       offset_bound_rate_10m. Unit testbench poc, test cfg_check. Top-level
+       test cfg_rules.
+   * - CR-2
+     - The timed candidate drop tolerates half a static slot, but no rule
+       keeps the precision, the offset correction limit and the drift over the
+       static segment below it, so a legal configuration can drop the frames
+       of a good leader.
+     - Medium
+     - Rule 14 of the configuration check, with D standing for the precision
+       and 3,000 ppm of the static segment for the drift.
+     - Unit testbench poc, test cfg_check. Top-level test cfg_rules.
+   * - CR-3
+     - A 16 ms cycle with static slots of 78 MT at 10 Mbit/s: the drift
+       allowance of the next cycle is 5,000 uT against a half slot of
+       3,120 uT, so an odd startup frame one slot early or late completes the
+       pair.
+     - Medium
+     - The allowance stops one microtick short of half a slot. Rule 16 keeps
+       D, the offset limit and 3,000 ppm of a whole cycle below the window of
+       the next cycle, so a good pair still fits in such long cycles.
+     - Unit testbench poc, tests pair_timing (16 ms pair one slot early and
+       late) and cfg_check. Top-level test cfg_rules.
+   * - CR-4
+     - At 2.5 Mbit/s with D of 1 MT and a static slot of 2D plus the frame,
+       two frames of adjacent slots are about 5 bits apart at a receiver, less
+       than the 11 bits of channel idle.
+     - Medium
+     - Rule 15 of the configuration check: the frame and 11 idle bits must fit
+       between the action point and the slot end, at every rate.
+     - Unit testbench poc, test cfg_check. Top-level test cfg_rules.
+   * - CR-5
+     - A plain node becomes active while the coldstart nodes crash, before it
+       has received any vector, so M stays empty and the clique test never
+       sends it passive. With passive and halt limits of 0 it sends for good,
+       and its frames restart the listen timeout of the returning coldstart
+       nodes, so the cluster never forms again.
+     - High
+     - An active node that hears no other node for recovery cycle ends
+       returns to startup, as a passive node does.
+     - Unit testbench poc, test active_recovery. Cluster test lone_active.

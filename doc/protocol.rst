@@ -671,8 +671,9 @@ Candidate drop
 
     The tolerance h is half a static slot, static_slot_len x ut_per_mt / 2
     microticks, for c' = c. For c' = c + 1 it is half a static slot plus the
-    drift allowance floor(cycle_len x ut_per_mt / 256) microticks, which is
-    3,906 ppm of the cycle. An odd frame from the kept sender in slot s that
+    drift allowance min(floor(cycle_len x ut_per_mt / 256), h - 1)
+    microticks, which is 3,906 ppm of the cycle, but at most one microtick
+    less than half a slot. An odd frame from the kept sender in slot s that
     is not on time is thus no pair, and it drops the kept frame like any
     other frame that misses the schedule.
 
@@ -706,15 +707,18 @@ Candidate drop
     cycle covers these 3,000 ppm. Rule 14 of `Configuration check`_ keeps the
     sum of the precision, the offset correction limit and the drift over the
     static segment (3,000 ppm of static_slots x static_slot_len) below half a
-    static slot.
+    static slot, and rule 16 keeps the sum with the drift over a whole cycle
+    below the tolerance of the next cycle.
 
     A frame out of phase by one whole slot misses the kept schedule by twice
-    half a slot. When the drift allowance reaches half a static slot
-    (cycle_len >= 128 x static_slot_len), the timed test no longer tells a
-    schedule shifted by one slot from drift for frames of the next cycle,
-    the pair included. This is a limit of the rule. The schedule fit then
-    catches a node that integrated on such a shifted pair, a coldstart node
-    in JOIN after its first startup frame.
+    half a slot. The drift allowance would reach half a static slot from
+    cycle_len >= 128 x static_slot_len, and the window of the next cycle would
+    then reach the action points of the neighbouring slots. The allowance
+    therefore stops one microtick short of half a slot, so that a pair
+    shifted by exactly one slot is always dropped. A pair shifted by one slot
+    whose sender also drifts toward the kept schedule can still pass in such
+    long cycles, and the schedule fit then catches a node that integrated on
+    it, a coldstart node in JOIN after its first startup frame.
 
     The node judges each frame two clk_i cycles after its frame event, in the
     order of the frame events, so a drop, the keeping of the frame that caused
@@ -856,6 +860,17 @@ Passive recovery
     passive thus restarts once the disturbance ends, instead of waiting
     silently for the halt limit.
 
+Active recovery
+    A node in NORMAL_ACTIVE counts the same silent cycle ends. When the count
+    reaches recovery, the node returns to the start of startup exactly as in
+    passive recovery, and this takes precedence over the clique test of the
+    same cycle end. The count starts at 0 on every entry into NORMAL_ACTIVE.
+    A node that became active alone, with an empty M, is never sent passive
+    by the clique test, and a plain node with passive and halt limits of 0
+    would otherwise keep sending. Its frames restart the listen timeout of
+    every coldstart node, so no cluster could form again. A recovery of 0
+    turns this off too.
+
 A node that hears no other node has no sync reading, so each of its
 corrections fails. If it entered NORMAL_PASSIVE at the passive limit, it
 restarts at the cycle end of its recovery-th silent cycle, after passive_limit
@@ -891,6 +906,8 @@ F the length in bits of a frame of the longest static payload with the vector
 #. 1,000 x ((static_slot_len - 2 x D) x ut_per_mt - 2 x offset_limit) > 6 x
    static_slots x static_slot_len x ut_per_mt
 #. (static_slot_len - D) x ut_per_mt >= 8 x (F + 11)
+#. 1,000 x ((static_slot_len - D) x ut_per_mt - offset_limit - 1) > 3 x
+   cycle_len x ut_per_mt
 
 Rule 3 follows from `Macrotick generation`_. A negative offset correction
 shortens the NIT by at most one microtick in two, so it needs twice its size,
@@ -920,6 +937,15 @@ the precision, because D = Q + d + 1 bounds Q, and 3,000 ppm (two oscillators
 within 1,500 ppm) of the static segment for the drift, so the rule reads
 D x ut_per_mt + offset_limit + 0.003 x static_slots x static_slot_len x
 ut_per_mt < static_slot_len x ut_per_mt / 2, scaled by 2,000.
+
+Rule 16 does the same for the pair of a startup frame and its odd partner
+in the next cycle. The receiver is not synchronized yet, so it drifts by up to
+3,000 ppm of the whole cycle against the sender, and the window of the next
+cycle ends one microtick short of a whole slot from the action point when the
+cycle is 128 static slots long or more (see `Startup`_). The rule reads D x
+ut_per_mt + offset_limit + 0.003 x cycle_len x ut_per_mt < static_slot_len x
+ut_per_mt - 1, scaled by 1,000. Below 128 slots it follows from rule 14. A
+16 ms cycle at 10 Mbit/s with D of 2 MT needs static slots of about 51 MT.
 
 Rule 15 keeps 11 bits of channel idle between the frames of two adjacent
 static slots at every receiver. Those frames are at least 2D - Q - d apart,

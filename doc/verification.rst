@@ -372,7 +372,12 @@ frames.
 Test                 Checks
 ==================== ==========================================================================
 cmd_table            Every command code in every state against the command table
-cfg_check            Each configuration rule at its limit and one step past it
+cfg_check            Each configuration rule at its limit and one step past it, rule 3 with
+                     the offset limit and with the rate limit at the bound, rule 14 with the
+                     offset limit at the bound, rule 15 against rule 2 at every rate with
+                     D of 1 to 4 MT, where rule 15 must decide the slot length at least once,
+                     and rule 16 in 16 ms cycles at every rate, where it must decide the slot
+                     length at least once
 wakeup               A listen of the listen timeout, one pattern of 480 bit times, then READY
 wakeup_2m5           The wakeup case at 2.5 Mbit/s
 listen_timeout       The listen timeout on a silent bus, without and with coldstart allowed
@@ -394,7 +399,9 @@ candidate_timing     A startup frame in the same or the next cycle at the tolera
 candidate_timing_2m5 The timing cases at 2.5 Mbit/s
 pair_timing          The odd frame of the kept sender one slot early or late, and at the
                      limits of the next-cycle tolerance, in short cycles and in 16 ms cycles
-                     with the receiver at the far drift, followed by an odd frame in phase
+                     of slots three times as long (over 128 slots, so the allowance is
+                     capped) with the receiver at the far drift and one slot early or late,
+                     followed by an odd frame in phase
 pair_timing_2m5      The pair timing cases at 2.5 Mbit/s
 steady_third         A third sender in the first plain check cycle, later cycles with the
                      first two pass
@@ -415,6 +422,10 @@ join_misfit          Two frames with a wrong cycle count in the joiner's first J
                      against one fitting startup frame, fail the cycle
 join_misfit_tie      One such frame against one fitting startup frame passes it
 corr_fail            Failed corrections to passive and halt, limits of 0, saturation
+active_recovery      An active node that stops hearing the phantom senders stays active
+                     after 1 and 2 silent cycle ends and restarts to INTEGRATION_LISTEN at
+                     the third with a recovery of 3, and stays active for 10 with a
+                     recovery of 0
 halt_freeze          HALT waits for the cycle end, FREEZE does not
 cluster_late_joiner  A joiner that hears only part of the first startup
 ==================== ==========================================================================
@@ -442,30 +453,26 @@ reset_10m                A reset in mid-cycle, a coldstart and an integration in
                          after it
 reset_2m5                The reset case at 2.5 Mbit/s
 extreme_rate_10m         Rate corrections up to 6,000 uT per cycle
-big_negative_offset_10m  An offset limit of 550 uT with a NIT of 15 MT: the configuration check
-                         refuses it by rule 3 alone, refuses 521 uT the same way and passes
-                         520 uT
-offset_bound_10m         Offsets of -520 uT, the rule 3 bound for a NIT of 15 MT, in two cycles
-                         of three, with rate corrections up to 88 uT
-offset_bound_rate_10m    The bound case with rate corrections up to 6,000 uT (known failure,
-                         see below)
+big_negative_offset_10m  An offset limit of 550 uT with a NIT of 15 MT and a rate limit of
+                         6,000 uT: the configuration check refuses it by rule 3 alone, refuses
+                         365 uT the same way and passes 364 uT, the bound with that rate limit
+offset_bound_10m         Offsets of -517 uT, the rule 3 bound for a NIT of 15 MT and a rate
+                         limit of 88 uT, in two cycles of three, with rate corrections up to
+                         88 uT
+offset_bound_rate_10m    Offsets of -364 uT with rate corrections of -6,000 uT in the same
+                         cycles, the rule 3 bound with that rate limit
 ======================== ======================================================================
 
 Every time base test first runs the configuration check (stg_poc_cfg_check)
 with its offset and rate limits, so that no test drives corrections that a
 legal configuration cannot produce. On the layout itself rules 1, 3, 7 and 8
 must hold, because its slots are too short for a static frame. The check must
-then pass outright with the same rate, NIT and limits, static slots long enough
-for a frame and no dynamic segment. The bound of rule 3 is computed in the
+then pass outright with the same rate, cycle length, NIT and limits, two static
+slots long enough for a frame (and for rules 14 and 15), and minislots of 2D in
+the rest of the layout's static and dynamic segments. Tests marked as at the
+bound must use exactly the rule 3 bound. The bound is computed in the
 testbench from *Stanger-TTCC protocol*, section Configuration check, and the
 failing rules are named by their numbers there.
-
-offset_bound_rate_10m is marked as a known failure. Rule 3 takes the
-NIT at its nominal length, but a rate correction of -6,000 uT per 250 MT cycle
-shortens the 15 MT NIT to about 840 uT, less than twice the 520 uT offset that
-the rule admits, and the assertion that the offset fits the NIT fails. A rate
-limit that shortens the NIT by more than about one macrotick is not caught by
-the configuration check.
 
 Top-level tests
 ===============
@@ -873,6 +880,13 @@ three_node_crash      Three coldstart nodes, one crashed just after its slot. Fo
                       other two must stay in NORMAL_ACTIVE, agree on M in every cycle with each
                       other and with the wire, drop the crashed node from M by the second cycle
                       after the crash, and send valid frames on both channels in every cycle
+lone_active           Two coldstart nodes and a plain node with passive and halt limits of 0
+                      and a recovery of 3. Both coldstart nodes crash in the slot of the plain
+                      node's first frame, when no vector on the wire holds it yet, so its M
+                      stays empty, and they restart two cycles later. The plain node must
+                      leave NORMAL_ACTIVE 3.95 to 4.1 cycles after the start of that cycle,
+                      at the end of its third silent cycle, and all three nodes must be in
+                      NORMAL_ACTIVE again within 30 cycles of the crash
 ===================== =========================================================================
 
 In the four replays of faulty startups (forged_startup and the finding tests)
@@ -888,7 +902,7 @@ CAS. A node that must not hear one of them has both receivers held idle
 around it.
 
 The tests membership_each_cycle, passive_return, recovery_noise,
-deaf_sync_node, passive_halt and three_node_crash read POC_STATUS every 2 us, and once early in the static
+deaf_sync_node, passive_halt, three_node_crash and lone_active read POC_STATUS every 2 us, and once early in the static
 segment of every cycle they read MEMBERSHIP_LO, MEMBERSHIP_HI, IRQ_STATUS,
 ERROR_COUNT and POC_STATUS, then clear the membership and minority interrupt
 bits. A cycle without such a read is an error. M from the wire is resolved by
@@ -907,6 +921,15 @@ three_node_crash checks the fault-tolerance requirement that a cluster of
 three survives one crash. Each survivor has one vote and neither stays in M,
 so the two keep normal operation only because the clique test accepts the
 nodes that voted in the previous cycle.
+
+cfg_rules, in the top-level list, writes configurations through the register
+port and issues READY: rule 3 with a rate limit of 6,000 uT at the offset
+limit that the rule allows and one microtick more (which the nominal NIT would
+still allow), rule 14 at its offset limit bound and one more, rule 15 at 5
+and 2.5 Mbit/s with D of 1 MT at its shortest slot and one macrotick less
+(which rule 2 would still allow), and rule 16 in a 16 ms cycle at 10 Mbit/s at
+its shortest slot and one macrotick less. A refused READY must leave the node in
+CONFIG with ERROR_FLAGS[1] set.
 
 cfg_recovery, in the top-level list, checks rule 13 of the configuration
 check (see *Stanger-TTCC protocol*, section Configuration check) with eleven

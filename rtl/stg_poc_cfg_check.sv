@@ -27,7 +27,8 @@ module stg_poc_cfg_check
   // Channel idle, 11 bits
   localparam int unsigned IdleBits = 11;
   localparam int unsigned IdleUt = 8 * IdleBits;
-  // Drift of two oscillators within 1,500 ppm, as 6 / 1,000 of a time for twice the drift
+  // Drift of two oscillators within 1,500 ppm, as 3 / 1,000 of a time, and twice that
+  localparam int unsigned DriftNum = 3;
   localparam int unsigned DriftTwiceNum = 6;
 
   // Fixed part of a static frame in bits: frame start, frame end and 19 bytes of 10 bits
@@ -50,6 +51,7 @@ module stg_poc_cfg_check
     logic shadow_delay;
     logic candidate_window;
     logic static_idle;
+    logic pair_window;
   } rules_t;
 
   logic   [ProductW-1:0] static_sum_q;
@@ -74,6 +76,10 @@ module stg_poc_cfg_check
   logic   [     UtW-1:0] idle_room_ut_q;
   logic                  idle_room_ok_q;
   logic   [     UtW-1:0] frame_idle_ut_q;
+  logic   [     UtW-1:0] pair_room_ut_q;
+  logic                  pair_room_ok_q;
+  logic   [   WideW-1:0] pair_room_scaled;
+  logic   [   WideW-1:0] cycle_drift;
   logic   [     UtW-1:0] slot_ut;
   logic   [     UtW-1:0] window_need_ut;
   logic   [  SlotLenW:0] twice_ap;
@@ -146,6 +152,8 @@ module stg_poc_cfg_check
       idle_room_ut_q     <= '0;
       idle_room_ok_q     <= 1'b0;
       frame_idle_ut_q    <= '0;
+      pair_room_ut_q     <= '0;
+      pair_room_ok_q     <= 1'b0;
     end else begin
       static_sum_q <= ProductW'(cfg_i.static_slots) * ProductW'(cfg_i.static_slot_len);
       dynamic_sum_q <= ProductW'(cfg_i.minislots) * ProductW'(cfg_i.minislot_len);
@@ -174,6 +182,13 @@ module stg_poc_cfg_check
       idle_room_ut_q <= mt_to_ut(cfg_i.static_slot_len - SlotLenW'(cfg_i.action_point),
                                  cfg_i.rate);
       frame_idle_ut_q <= (frame_bits + UtW'(IdleBits)) << 3;
+
+      // Room of the pair window, a slot less a microtick each side of the action point
+      pair_room_ok_q <= cfg_i.static_slot_len > SlotLenW'(cfg_i.action_point) &&
+          mt_to_ut(cfg_i.static_slot_len - SlotLenW'(cfg_i.action_point), cfg_i.rate) >
+          UtW'(cfg_i.offset_limit);
+      pair_room_ut_q <= mt_to_ut(cfg_i.static_slot_len - SlotLenW'(cfg_i.action_point), cfg_i.rate) -
+          UtW'(cfg_i.offset_limit) - UtW'(1);
 
       simple_q <= '1;
       simple_q.static_slots <= cfg_i.static_slots >= StaticSlotW'(MinStaticSlots);
@@ -209,6 +224,9 @@ module stg_poc_cfg_check
       (WideW'(window_room_ut_q) << 4) - (WideW'(window_room_ut_q) << 3);
   assign static_drift_twice = mt_to_ut_wide(WideW'(static_sum_q), cfg_i.rate) *
       WideW'(DriftTwiceNum);
+  assign pair_room_scaled = (WideW'(pair_room_ut_q) << 10) - (WideW'(pair_room_ut_q) << 4) -
+      (WideW'(pair_room_ut_q) << 3);
+  assign cycle_drift = mt_to_ut_wide(WideW'(cycle_len_q), cfg_i.rate) * WideW'(DriftNum);
 
   // Combine the rules
   always_comb begin
@@ -218,6 +236,7 @@ module stg_poc_cfg_check
     rules.nit_covers_offset = nit_len_ok_q && nit_span_ut >= (offset_span_q << 1) + rate_span_q;
     rules.candidate_window  = window_room_ok_q && window_room_scaled > static_drift_twice;
     rules.static_idle       = idle_room_ok_q && idle_room_ut_q >= frame_idle_ut_q;
+    rules.pair_window       = pair_room_ok_q && pair_room_scaled > cycle_drift;
     rules.minislot_idle     = cfg_i.minislots == '0 ||
         (minislot_gap_ok_q && minislot_gap_ut_q >= UtW'(IdleUt));
     rules.shadow_slot       = cfg_i.shadow_delay == '0 ||

@@ -683,22 +683,33 @@ module tb_poc;
     return (longint'(c.static_slot_len) - c.action_point) * nominal(c) >= frame_ut(c) + 88;
   endfunction
 
+  // Rule 16: D, the offset limit and the drift over a cycle below a slot less a microtick
+  function automatic bit pair_rule_met(input stg_cfg_t c);
+    longint room;
+    room = (longint'(c.static_slot_len) - c.action_point) * nominal(c) - c.offset_limit - 1;
+    return 1000 * room > 3 * longint'(c.cycle_len) * nominal(c);
+  endfunction
+
   // Rule 2 alone
   function automatic bit frame_rule_met(input stg_cfg_t c);
     return (longint'(c.static_slot_len) - 2 * c.action_point) * nominal(c) >= frame_ut(c);
-  endfunction
-
-  // Shortest static slot that rules 2, 14 and 15 allow
-  function automatic int unsigned min_slot(input stg_cfg_t c);
-    c.static_slot_len = SlotLenW'(2 * c.action_point);
-    while (!(frame_rule_met(c) && window_rule_met(c) && idle_rule_met(c))) c.static_slot_len++;
-    return c.static_slot_len;
   endfunction
 
   function automatic stg_cfg_t with_sum(input stg_cfg_t c);
     c.cycle_len = MtCycleW'(c.static_slots * c.static_slot_len + c.minislots * c.minislot_len +
                             c.symbol_window + c.nit_len);
     return c;
+  endfunction
+
+  // Shortest static slot that rules 2, 14, 15 and 16 allow, with the cycle length that follows
+  function automatic int unsigned min_slot(input stg_cfg_t c);
+    c.static_slot_len = SlotLenW'(2 * c.action_point);
+    c = with_sum(c);
+    while (!(frame_rule_met(c) && window_rule_met(c) && idle_rule_met(c) && pair_rule_met(c))) begin
+      c.static_slot_len++;
+      c = with_sum(c);
+    end
+    return c.static_slot_len;
   endfunction
 
   // Lengthen the NIT until rule 3 holds, keeping the cycle sum
@@ -752,6 +763,10 @@ module tb_poc;
     // Rate limits of up to 4,000 ppm of the cycle
     c.rate_limit = 16'($urandom % (c.cycle_len * nominal(c) * 4 / 1000 + 1));
     c = fit_nit(c);
+    while (!pair_rule_met(c)) begin
+      c.static_slot_len++;
+      c = fit_nit(c);
+    end
     return c;
   endfunction
 
@@ -788,6 +803,7 @@ module tb_poc;
     stg_cfg_t g;
     stg_cfg_t c;
     int idle_binds = 0;
+    int pair_binds = 0;
     for (int i = 0; i < 12; i++) begin
       g = random_good();
       if (g.cycle_len > 16000) begin
@@ -820,7 +836,7 @@ module tb_poc;
       c.static_slot_len = SlotLenW'(min_slot(c));
       c = with_sum(c);
       c.offset_limit = 16'(nit_offset_bound(c));
-      if (c.cycle_len <= 16000 && c.static_slot_len <= 2047) begin
+      if (c.cycle_len <= 16000 && c.static_slot_len <= 2047 && pair_rule_met(c)) begin
         expect_check(c, 1'b1, $sformatf(
                      "NIT exactly covers the offset limit %0d uT with the rate limit %0d uT",
                      c.offset_limit,
@@ -894,7 +910,7 @@ module tb_poc;
       c.offset_limit++;
       c = fit_nit(c);
       c.offset_limit--;
-      if (c.cycle_len <= 16000) begin
+      if (c.cycle_len <= 16000 && pair_rule_met(c)) begin
         check(window_rule_met(c), "the rule 14 bound of the testbench is not met");
         expect_check(c, 1'b1, $sformatf("offset limit %0d uT at the rule 14 bound, %0d slots of %0d MT",
                                         c.offset_limit, c.static_slots, c.static_slot_len));
@@ -934,6 +950,47 @@ module tb_poc;
     end
     check(idle_binds > 0, "rule 15 never decided the slot length");
     $display("[%0t] configuration check: rule 15 decided %0d of 12 slot limits", $time, idle_binds);
+
+    // Pair window in 16 ms cycles: the shortest static slot that rule 16 allows and one less,
+    // with the dynamic segment and the symbol window keeping the cycle length
+    for (int rate = 0; rate < 3; rate++) begin
+      int unsigned slot_mt;
+      c = '0;
+      c.rate = stg_rate_e'(rate);
+      c.tss_len = 4'd5;
+      c.action_point = 6'd2;
+      c.static_slots = 4;
+      c.offset_limit = 16'(ut_per_mt(c.rate) / 2);
+      c.nit_len = 4;
+      c.minislot_len = 6'd10;
+      c.minislot_ap = 5'd2;
+      c.cycle_len = MtCycleW'(16000);
+      slot_mt = 2 * c.action_point;
+      c.static_slot_len = SlotLenW'(slot_mt);
+      while (!(pair_rule_met(c) && frame_rule_met(c) && idle_rule_met(c) && window_rule_met(c)))
+        c.static_slot_len++;
+      for (int k = 0; k < 2; k++) begin
+        int unsigned rest;
+        rest = 16000 - c.static_slots * c.static_slot_len - c.nit_len;
+        c.minislots = 11'(rest / 10);
+        c.symbol_window = 8'(rest % 10);
+        check(with_sum(c).cycle_len == 16000, "the rule 16 case lost its cycle length");
+        if (k == 0) begin
+          expect_check(c, 1'b1, $sformatf("rate %0d: 16 ms cycle with slots of %0d MT at rule 16",
+                                          rate, c.static_slot_len));
+          c.static_slot_len--;
+        end else begin
+          if (frame_rule_met(c) && idle_rule_met(c) && window_rule_met(c)) pair_binds++;
+          else $display("[%0t] rate %0d: a frame rule decides the slot before rule 16", $time, rate);
+          check(!(pair_rule_met(c) && frame_rule_met(c) && idle_rule_met(c) && window_rule_met(c)),
+                "the slot bound of the testbench is not the bound");
+          expect_check(c, 1'b0, $sformatf("rate %0d: 16 ms cycle with slots of %0d MT", rate,
+                                          c.static_slot_len));
+        end
+      end
+    end
+
+    check(pair_binds > 0, "rule 16 never decided the slot length");
 
     // Cycle length limit with every other rule met
     c = '0;
@@ -1265,17 +1322,24 @@ module tb_poc;
 
   // Drift allowance of the next cycle, cycle_len / 256 in microticks, rounded down
   function automatic longint drift_allowance(input stg_cfg_t c);
-    return longint'(c.cycle_len) * longint'(ut_per_mt(c.rate)) / 256;
+    longint drift;
+    longint cap;
+    drift = longint'(c.cycle_len) * longint'(ut_per_mt(c.rate)) / 256;
+    cap = longint'(c.static_slot_len) * longint'(ut_per_mt(c.rate)) / 2 - 1;
+    return drift < cap ? drift : cap;
   endfunction
 
-  // Cluster configuration with 16 ms cycles, the static slots unchanged and the rest dynamic
+  // Cluster configuration with 16 ms cycles, static slots three times as long, which rule 16
+  // needs for the drift of a whole cycle at 10 Mbit/s, and the rest dynamic
   function automatic stg_cfg_t long_cycle_cfg();
     stg_cfg_t c;
     c               = cluster_cfg(1, 1'b0, 0);
+    c.static_slot_len = 3 * c.static_slot_len;
     c.cycle_len     = MtCycleW'(16000);
     c.minislot_len  = 6'd10;
     c.minislot_ap   = 5'(ActionPoint);
     c.minislots     = 11'((16000 - SlotCount * c.static_slot_len - NitLen) / 10);
+    c.symbol_window = 8'((16000 - SlotCount * c.static_slot_len - NitLen) % 10);
     c.listen_timeout = 16'(16000 + 1600);
     c.noise_timeout = 16'(3 * 16000);
     return c;
@@ -1452,6 +1516,10 @@ module tb_poc;
     pair_timing_case("16 ms pair late by the tolerance", tolerance, 1'b0, 1'b1);
     pair_timing_case("16 ms pair early by the tolerance", -tolerance, 1'b1, 1'b1);
     pair_timing_case("16 ms pair early beyond the tolerance", -tolerance - 1, 1'b0, 1'b1);
+
+    // The capped allowance of cycles of 128 slots and more still drops a one-slot shift
+    pair_timing_case("16 ms pair one slot early", -slot_ut, 1'b0, 1'b1);
+    pair_timing_case("16 ms pair one slot late", slot_ut, 1'b0, 1'b1);
   endtask
 
   // A startup frame of another node keeps the candidate only at the slot and cycle count that

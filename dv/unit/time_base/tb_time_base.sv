@@ -472,7 +472,7 @@ module tb_time_base;
   endtask
 
   // Rule results in the order of the protocol specification
-  typedef bit rules_view_t[15];
+  typedef bit rules_view_t[16];
 
   // Longest static frame in bits with the membership vector and no payload, with a 3 bit TSS
   localparam int FrameBits = 3 + 2 + 10 * (5 + 2 + 8 + 4) + 2;
@@ -485,11 +485,13 @@ module tb_time_base;
                 (2 * longint'(cycle_len)));
   endfunction
 
-  // Rules 14 and 15 of the protocol's configuration check for a static slot of slot_mt
+  // Rules 14 to 16 of the protocol's configuration check for a static slot of slot_mt
   function automatic bit slot_rules_met(input int slot_mt, input int slots, input int offset_limit);
     longint room;
     room = longint'(slot_mt) * upm - 2 * longint'(ap_mt) * upm - 2 * longint'(offset_limit);
     if (1000 * room <= 6 * longint'(slots) * slot_mt * upm) return 1'b0;
+    room = longint'(slot_mt - ap_mt) * upm - offset_limit - 1;
+    if (1000 * room <= 3 * longint'(cycle_len) * upm) return 1'b0;
     return (slot_mt - ap_mt) * upm >= 8 * (FrameBits + 11);
   endfunction
 
@@ -544,7 +546,8 @@ module tb_time_base;
         u_check.rules.shadow_delay,
         u_check.rules.recovery,
         u_check.rules.candidate_window,
-        u_check.rules.static_idle
+        u_check.rules.static_idle,
+        u_check.rules.pair_window
     };
     failed = "";
     foreach (rules[i]) if (!rules[i]) failed = {failed, $sformatf(" %0d", i + 1)};

@@ -167,25 +167,19 @@ Open issues in what is built:
   sends, because each such frame drops the leader's kept frame
   (forged_startup shows 16 cycles of it). The model limits the faulty node to
   five transmissions and cannot show this.
-- A plain node that is active alone keeps the coldstart nodes listening for as
-  long as it sends, while the passive and halt limits are 0.
-- The timed candidate drop needs the precision, the offset correction limit
-  and the drift over the static segment to stay below half a static slot,
-  which the configuration check does not test. When cycle_len is at least 128
-  static slots long, the drift allowance of the next cycle reaches half a
-  slot, and the timed test no longer tells a pair shifted by one slot from
-  drift. Only the schedule fit then catches a node that integrated on it.
+- A node active alone restarts its startup only after recovery silent cycles.
+  With a recovery of 0, a plain node whose passive and halt limits are 0, or a
+  sync node that is not a coldstart node, keeps the coldstart nodes listening
+  for as long as it sends.
+- In cycles of 128 static slots and more, a pair shifted by one slot whose
+  sender also drifts toward the kept schedule still passes the timed test of
+  the next cycle. Only the schedule fit then catches a node that integrated on
+  it.
 - The guardian unit test sr1_walk_no_sync is marked known, as a limit of the
   specification (*Stanger-TTCC protocol*, Bus guardian, Limits). With no
   sync frame on the bus only the prediction is checked, so a faulty engine can
   walk the windows by just under the tolerance every cycle, and a two-faced
   sync node can drag them by twice the tolerance (tr3_two_faced_follow).
-- The time base unit test offset_bound_rate_10m is marked known. Rule 3 of the
-  configuration check takes the NIT at its nominal length, so an offset limit
-  of 520 uT with a rate limit of 6,000 uT passes the check, but a rate
-  correction of -6,000 uT shortens the 15 MT NIT to about 840 uT, and the
-  assertion offset_fits_nit fails. big_negative_offset_10m shows the check
-  refusing 550 uT with the same NIT.
 - With armed guardians the margin must cover the offset correction limit, the
   drift of a cycle and the precision, and it must stay below D. In cycles of
   250 us, eight static slots then fit only with D = 5 MT, empty payloads and
@@ -201,9 +195,8 @@ Open issues in what is built:
 - The membership reception set is keyed on the sender node ID in the header,
   which nothing checks against the slot. A node active alone has an empty M
   and never finds itself in a minority.
-- The static slot rule does not guarantee 11 idle bits between frames at low
-  rates, and a node that integrates inside the dynamic segment has no dynamic
-  slots in that cycle.
+- A node that integrates inside the dynamic segment has no dynamic slots in
+  that cycle.
 - The time base spreads a negative offset correction over at most half of the
   NIT, so the configuration check demands a NIT of at least twice the offset
   correction limit plus 2 MT.
