@@ -435,6 +435,8 @@ module tb_top #(
       "recovery_noise": test_recovery_noise();
       "wakeup_channel_b": test_wakeup_channel_b();
       "cfg_recovery": test_cfg_recovery();
+      "cfg_rules": test_cfg_rules();
+      "lone_active": test_lone_active();
       "deaf_sync_node": test_deaf_sync_node();
       "passive_halt": test_passive_halt();
       "timer_abs": test_timer_abs();

@@ -1218,3 +1218,250 @@ task automatic test_passive_halt();
   end
   for (int n = 1; n < nodes; n++) require_active(n, all_at + cycle_length_ns(), end_ns);
 endtask
+
+// Rules 3, 14 and 15 of the configuration check
+function automatic bit nit_rule_ok(node_cfg_t c);
+  if (c.nit_len < 2) return 1'b0;
+  return 2 * longint'(c.offset_limit) * c.cycle_len <=
+      longint'(c.nit_len - 2) * (longint'(c.cycle_len) * ut_per_mt(c.rate) - c.rate_limit);
+endfunction
+
+function automatic bit window_rule_ok(node_cfg_t c);
+  longint room;
+  room = longint'(c.slot_len - 2 * c.action_point) * ut_per_mt(c.rate) - 2 * c.offset_limit;
+  return 1000 * room > 6 * longint'(c.static_slots) * c.slot_len * ut_per_mt(c.rate);
+endfunction
+
+function automatic bit idle_rule_ok(node_cfg_t c);
+  return (c.slot_len - c.action_point) * ut_per_mt(c.rate) >=
+      8 * (frame_bits(c.static_payload, 1'b1, c.tss_len) + 11);
+endfunction
+
+function automatic bit pair_rule_ok(node_cfg_t c);
+  longint room;
+  room = longint'(c.slot_len - c.action_point) * ut_per_mt(c.rate) - c.offset_limit - 1;
+  return 1000 * room > 3 * longint'(c.cycle_len) * ut_per_mt(c.rate);
+endfunction
+
+function automatic bit frame_rule_ok(node_cfg_t c);
+  return (c.slot_len - 2 * c.action_point) * ut_per_mt(c.rate) >=
+      8 * frame_bits(c.static_payload, 1'b1, c.tss_len);
+endfunction
+
+// Write one configuration to node 0 and issue READY, which must be taken or refused
+task automatic expect_ready(string name, node_cfg_t c, bit accept);
+  poc_state_e state;
+  bit running;
+  logic [31:0] flags;
+  c.cycle_len = c.static_slots * c.slot_len + c.minislots * c.minislot_len + c.symbol_window +
+      c.nit_len;
+  host[0].configure(c, errors);
+  host[0].write_ok(RegErrorFlags, 32'hFFFF_FFFF);
+  host[0].poc_command(CmdReady);
+  host[0].poc_state(state, running);
+  host[0].read_ok(RegErrorFlags, flags);
+  $display("%t %s: %s, config_check_failed %0d", $realtime, name, state.name(), flags[1]);
+  if (accept && (state != PocReady || flags[1]))
+    error($sformatf("%s: refused, expected taken", name));
+  if (!accept && (state != PocConfig || !flags[1]))
+    error($sformatf("%s: taken, expected refused", name));
+  if (state == PocReady) host[0].poc_command(CmdConfig);
+endtask
+
+// Each of rules 3, 14, 15 and 16 at its bound and one step past it, seen at the register port
+task automatic test_cfg_rules();
+  node_cfg_t base;
+  node_cfg_t c;
+  int bound;
+  int idle_slot;
+  int frame_slot;
+  rate = 0;
+  set_roles("cc");
+  setup_cluster(4, 300, 4, 1'b0);
+  quick_bring_up = 1'b1;
+  power_up();
+  configure_node(0);
+  base = make_cfg(0, 8, 4, 0);
+
+  // Rule 3: a rate limit of 6,000 uT shortens the NIT below the nominal bound of 720 uT
+  c = base;
+  c.rate_limit = 6000;
+  c.cycle_len = c.static_slots * c.slot_len + c.nit_len;
+  bound = int'(longint'(c.nit_len - 2) * (longint'(c.cycle_len) * 80 - c.rate_limit) /
+               (2 * longint'(c.cycle_len)));
+  c.offset_limit = bound;
+  if (!nit_rule_ok(c) || !window_rule_ok(c)) error("rule 3 case: the bound is not legal");
+  expect_ready($sformatf("rule 3, offset limit %0d uT at the bound", bound), c, 1'b1);
+  c.offset_limit = bound + 1;
+  if (nit_rule_ok(c) || 2 * c.offset_limit > (c.nit_len - 2) * 80)
+    error("rule 3 case: one past the bound must fail the rate term alone");
+  expect_ready("rule 3, one microtick past the bound", c, 1'b0);
+
+  // Rule 14: the offset limit against half a slot less D and the drift of the static segment
+  c = base;
+  c.rate_limit = 0;
+  c.offset_limit = int'((1000 * (longint'(c.slot_len - 2 * c.action_point) * 80) -
+                         6 * longint'(c.static_slots) * c.slot_len * 80 - 1) / 2000);
+  c.nit_len = 2 + (2 * (c.offset_limit + 1) + 79) / 80;
+  c.cycle_len = c.static_slots * c.slot_len + c.nit_len;
+  if (!window_rule_ok(c) || !nit_rule_ok(c)) error("rule 14 case: the bound is not legal");
+  expect_ready($sformatf("rule 14, offset limit %0d uT at the bound", c.offset_limit), c, 1'b1);
+  c.offset_limit++;
+  if (window_rule_ok(c) || !nit_rule_ok(c))
+    error("rule 14 case: one past the bound must fail rule 14 alone");
+  expect_ready("rule 14, one microtick past the bound", c, 1'b0);
+
+  // Rule 15 at 5 and 2.5 Mbit/s with D of 1 MT, where the idle needs more than rule 2
+  for (int r = 1; r <= 2; r++) begin
+    c = base;
+    c.rate = r;
+    c.action_point = 1;
+    c.offset_limit = 4 * ut_per_mt(r);
+    c.rate_limit = 0;
+    idle_slot = 1 + (8 * (frame_bits(c.static_payload, 1'b1, c.tss_len) + 11) + ut_per_mt(r) - 1) /
+        ut_per_mt(r);
+    frame_slot = 2 + (8 * frame_bits(c.static_payload, 1'b1, c.tss_len) + ut_per_mt(r) - 1) /
+        ut_per_mt(r);
+    c.slot_len = idle_slot;
+    c.cycle_len = c.static_slots * c.slot_len + c.nit_len;
+    if (frame_slot >= idle_slot) error("rule 15 case: rule 2 decides the slot");
+    if (!idle_rule_ok(c) || !window_rule_ok(c) || !nit_rule_ok(c))
+      error("rule 15 case: the bound is not legal");
+    expect_ready($sformatf("rule 15 at rate %0d, slot of %0d MT", r, c.slot_len), c, 1'b1);
+    c.slot_len--;
+    if (idle_rule_ok(c) || !frame_rule_ok(c))
+      error("rule 15 case: one macrotick short must fail rule 15 alone");
+    expect_ready($sformatf("rule 15 at rate %0d, slot of %0d MT", r, c.slot_len), c, 1'b0);
+  end
+
+  // Rule 16 in a 16 ms cycle with D of 2 MT, the rest of the cycle in the symbol window and
+  // minislots of 10 MT
+  c = base;
+  c.action_point = 2;
+  c.offset_limit = 40;
+  c.rate_limit = 0;
+  c.nit_len = 4;
+  c.minislot_len = 10;
+  c.minislot_ap = 2;
+  c.cycle_len = 16000;
+  c.slot_len = 4;
+  while (!pair_rule_ok(c) || !frame_rule_ok(c) || !idle_rule_ok(c) || !window_rule_ok(c))
+    c.slot_len++;
+  for (int k = 0; k < 2; k++) begin
+    c.minislots = (16000 - c.static_slots * c.slot_len - c.nit_len) / 10;
+    c.symbol_window = (16000 - c.static_slots * c.slot_len - c.nit_len) % 10;
+    if (k == 0) begin
+      expect_ready($sformatf("rule 16, 16 ms cycle with slots of %0d MT", c.slot_len), c, 1'b1);
+      c.slot_len--;
+    end else begin
+      if (pair_rule_ok(c) || !frame_rule_ok(c) || !idle_rule_ok(c) || !window_rule_ok(c))
+        error("rule 16 case: one macrotick short must fail rule 16 alone");
+      expect_ready($sformatf("rule 16, 16 ms cycle with slots of %0d MT", c.slot_len), c, 1'b0);
+    end
+  end
+endtask
+
+// A plain node goes active, and both coldstart nodes crash in the slot of its first frame. Their
+// vectors so far carry the reception sets of the startup cycles, which lack the plain node, so
+// its M stays empty and clique avoidance never sends it passive. The passive and halt limits are
+// 0. The coldstart nodes restart and listen. With a recovery of 3 the plain node must return to
+// startup at the cycle end of its third silent cycle, and the cluster must form again.
+task automatic test_lone_active();
+  realtime crash_ns;
+  realtime first_ns;
+  realtime cycle_start_ns;
+  realtime left_at;
+  realtime again_at;
+  int plain;
+  int recovery;
+  plain = 2;
+  recovery = 3;
+  poc_setup("ccp");
+  power_up();
+  for (int n = 0; n < nodes; n++) begin
+    fork
+      automatic int node = n;
+      begin
+        configure_node(node);
+        set_poc_limits(node, 0, 0, 1, recovery);
+        ready_node(node);
+      end
+    join_none
+  end
+  wait fork;
+  for (int n = 0; n < nodes; n++) begin
+    fork
+      automatic int node = n;
+      run_node(node);
+    join_none
+  end
+  wait fork;
+  start_services();
+  start_views();
+
+  // Crash both coldstart nodes in the slot of the first frame of the plain node
+  first_ns = $realtime;
+  while (txen_fall[plain][0].size() == 0 && $realtime - first_ns < 20.0 * cycle_length_ns())
+    #(real'(poll_ns));
+  if (txen_fall[plain][0].size() == 0) begin
+    end_poc_test();
+    fail_now("the plain node sent nothing within 20 cycles");
+  end
+  first_ns = txen_fall[plain][0][0];
+  crash_ns = $realtime;
+  for (int n = 0; n < plain; n++) begin
+    crash_node(n, CrashReset);
+    model_live(n, 1'b0, crash_ns);
+  end
+  cycle_start_ns = first_ns -
+      real'((node_cfg[plain].key_slot - 1) * node_cfg[plain].slot_len +
+            node_cfg[plain].action_point) * 1000.0;
+  foreach (wire_frames[0][i])
+  if (frame_valid(wire_frames[0][i]) && wire_frames[0][i].header[36] &&
+      frame_vector(wire_frames[0][i])[node_cfg[plain].node_id])
+    error("a vector on the wire before the crash holds the plain node, so its M may not be empty");
+
+  // Restart the coldstart nodes two cycles later, while the plain node still sends
+  #(2.0 * cycle_length_ns());
+  for (int n = 0; n < plain; n++) begin
+    fork
+      automatic int node = n;
+      restart_node(node, 0, 0, 1, recovery);
+    join_none
+  end
+  wait fork;
+
+  // Find the plain node leaving NORMAL_ACTIVE, then every node active again
+  left_at = -1;
+  again_at = -1;
+  while (again_at < 0 && $realtime - crash_ns < 30.0 * cycle_length_ns()) begin
+    bit all;
+    #(real'(poll_ns));
+    if (left_at < 0) begin
+      foreach (state_log[plain][i])
+      if (left_at < 0 && state_log[plain][i].at_ns > crash_ns &&
+          (state_log[plain][i].state != PocNormalActive || !state_log[plain][i].running))
+        left_at = state_log[plain][i].at_ns;
+    end
+    all = left_at >= 0;
+    for (int n = 0; n < nodes; n++) begin
+      bit active;
+      active = 1'b0;
+      foreach (state_log[n][i])
+      if (state_log[n][i].at_ns > crash_ns)
+        active = state_log[n][i].state == PocNormalActive && state_log[n][i].running;
+      if (!active) all = 1'b0;
+    end
+    if (all) again_at = $realtime;
+  end
+  end_poc_test();
+  if (left_at < 0) fail_now("the plain node stayed in NORMAL_ACTIVE alone for 30 cycles");
+  $display("%t plain node left NORMAL_ACTIVE %0.3f cycles after the start of its first sending cycle",
+           $realtime, (left_at - cycle_start_ns) / cycle_length_ns());
+  if (left_at < cycle_start_ns + 3.95 * cycle_length_ns() ||
+      left_at > cycle_start_ns + 4.1 * cycle_length_ns())
+    error("the plain node did not leave NORMAL_ACTIVE at the cycle end of its third silent cycle");
+  if (again_at < 0) fail_now("the cluster was not back in NORMAL_ACTIVE within 30 cycles");
+  $display("lone_active: cluster back in NORMAL_ACTIVE %0.2f cycles after the crash",
+           (again_at - crash_ns) / cycle_length_ns());
+endtask
