@@ -938,8 +938,16 @@ within 1,500 ppm) of the static segment for the drift, so the rule reads
 D x ut_per_mt + offset_limit + 0.003 x static_slots x static_slot_len x
 ut_per_mt < static_slot_len x ut_per_mt / 2, scaled by 2,000.
 
-Rule 16 does the same for the pair of a startup frame and its odd partner
-in the next cycle. The receiver is not synchronized yet, so it drifts by up to
+Rule 15 keeps 11 bits of channel idle between the frames of two adjacent
+static slots at every receiver. Those frames are at least 2D - Q - d apart,
+which is D + 1 macroticks when D = Q + d + 1. The rule leaves the extra
+macrotick to the sampling across clock domains and asks that the frame and the
+idle fit between the action point and the slot end. Rule 2 implies it when D
+x ut_per_mt is at least 88 microticks, that is from D of 2, 3 and 5 MT at 10,
+5 and 2.5 Mbit/s. A smaller D needs a longer slot than rule 2 gives.
+
+Rule 16 does what rule 14 does for the pair of a startup frame and its odd
+partner in the next cycle. The receiver is not synchronized yet, so it drifts by up to
 3,000 ppm of the whole cycle against the sender, and the window of the next
 cycle ends one microtick short of a whole slot from the action point when the
 cycle is 128 static slots long or more (see `Startup`_). The rule reads D x
@@ -947,15 +955,8 @@ ut_per_mt + offset_limit + 0.003 x cycle_len x ut_per_mt < static_slot_len x
 ut_per_mt - 1, scaled by 1,000. Below 128 slots it follows from rule 14. A
 16 ms cycle at 10 Mbit/s with D of 2 MT needs static slots of about 51 MT.
 
-Rule 15 keeps 11 bits of channel idle between the frames of two adjacent
-static slots at every receiver. Those frames are at least 2D - Q - d apart,
-which is D + 1 macroticks when D = Q + d + 1. The rule leaves the extra
-macrotick to the sampling across clock domains and asks that the frame and the
-idle fit between the action point and the slot end. At 10 Mbit/s with D of 2
-or more, rule 2 implies it. At 5 and 2.5 Mbit/s a small D needs a longer slot
-than rule 2 gives. The check does not
-test the other ranges of `Time hierarchy`_. Outside them the behaviour is not
-specified.
+The check does not test the other ranges of `Time hierarchy`_. Outside them
+the behaviour is not specified.
 
 These rules join the check when their parts are built:
 
