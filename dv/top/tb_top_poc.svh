@@ -1423,13 +1423,7 @@ task automatic test_lone_active();
 
   // Restart the coldstart nodes two cycles later, while the plain node still sends
   #(2.0 * cycle_length_ns());
-  for (int n = 0; n < plain; n++) begin
-    fork
-      automatic int node = n;
-      restart_node(node, 0, 0, 1, recovery);
-    join_none
-  end
-  wait fork;
+  for (int n = 0; n < plain; n++) restart_node(n, 0, 0, 1, recovery);
 
   // Find the plain node leaving NORMAL_ACTIVE, then every node active again
   left_at = -1;
