@@ -225,6 +225,10 @@ Open issues in what is built:
   reports done, without checking for a payload fetch in flight. An encoder
   underrun after a slow fetch could leave a fetch pending after that release.
   This was found by reasoning and has no test.
+- The top-level test cfg_rules and the cluster test lone_active were added
+  without a run on this tree, and lone_active was not run on the POC before
+  its active recovery. The unit tests cfg_check and active_recovery cover the
+  same rules and pass.
 - The membership unit testbench never puts two frame events on one clock, so
   the rule that channel A counts first then is not exercised. The cluster
   replays of the model findings sample every node once per cycle, so a split
