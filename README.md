@@ -230,7 +230,8 @@ Open issues in what is built:
   NIT of 3 MT with an offset limit of 40 uT, which rule 3 refuses once the
   rate limit shortens the NIT, and the dyn_cfg_check case "rule 10, 120 uT
   between frames" expects READY with a 2.5 Mbit/s slot that rule 15 refuses.
-  Both tests fail at READY until their configurations are changed.
+  Both tests are expected to fail at READY until their configurations are
+  changed. Neither was run against the new check.
 - The top-level test cfg_rules and the cluster test lone_active were added
   without a run on this tree, and lone_active was not run on the POC before
   its active recovery. The unit tests cfg_check and active_recovery cover the
