@@ -671,8 +671,9 @@ Candidate drop
 
     The tolerance h is half a static slot, static_slot_len x ut_per_mt / 2
     microticks, for c' = c. For c' = c + 1 it is half a static slot plus the
-    drift allowance floor(cycle_len x ut_per_mt / 256) microticks, which is
-    3,906 ppm of the cycle. An odd frame from the kept sender in slot s that
+    drift allowance min(floor(cycle_len x ut_per_mt / 256), h - 1)
+    microticks, which is 3,906 ppm of the cycle, but at most one microtick
+    less than half a slot. An odd frame from the kept sender in slot s that
     is not on time is thus no pair, and it drops the kept frame like any
     other frame that misses the schedule.
 
@@ -703,18 +704,21 @@ Candidate drop
     Over the static segment this is small, but over a whole cycle it exceeds
     half of a short static slot in long cycles (48 us in 16 ms cycles), which
     would drop the pair of a good leader. The drift allowance of the next
-    cycle covers these 3,000 ppm. You must keep the sum of the precision, the
-    offset correction limit and the drift over the static segment (3,000 ppm
-    of static_slots x static_slot_len) below half a static slot. The
-    configuration check does not test this.
+    cycle covers these 3,000 ppm. Rule 14 of `Configuration check`_ keeps the
+    sum of the precision, the offset correction limit and the drift over the
+    static segment (3,000 ppm of static_slots x static_slot_len) below half a
+    static slot, and rule 16 keeps the sum with the drift over a whole cycle
+    below the tolerance of the next cycle.
 
     A frame out of phase by one whole slot misses the kept schedule by twice
-    half a slot. When the drift allowance reaches half a static slot
-    (cycle_len >= 128 x static_slot_len), the timed test no longer tells a
-    schedule shifted by one slot from drift for frames of the next cycle,
-    the pair included. This is a limit of the rule. The schedule fit then
-    catches a node that integrated on such a shifted pair, a coldstart node
-    in JOIN after its first startup frame.
+    half a slot. The drift allowance would reach half a static slot from
+    cycle_len >= 128 x static_slot_len, and the window of the next cycle would
+    then reach the action points of the neighbouring slots. The allowance
+    therefore stops one microtick short of half a slot, so that a pair
+    shifted by exactly one slot is always dropped. A pair shifted by one slot
+    whose sender also drifts toward the kept schedule can still pass in such
+    long cycles, and the schedule fit then catches a node that integrated on
+    it, a coldstart node in JOIN after its first startup frame.
 
     The node judges each frame two clk_i cycles after its frame event, in the
     order of the frame events, so a drop, the keeping of the frame that caused
@@ -856,6 +860,17 @@ Passive recovery
     passive thus restarts once the disturbance ends, instead of waiting
     silently for the halt limit.
 
+Active recovery
+    A node in NORMAL_ACTIVE counts the same silent cycle ends. When the count
+    reaches recovery, the node returns to the start of startup exactly as in
+    passive recovery, and this takes precedence over the clique test of the
+    same cycle end. The count starts at 0 on every entry into NORMAL_ACTIVE.
+    A node that became active alone, with an empty M, is never sent passive
+    by the clique test, and a plain node with passive and halt limits of 0
+    would otherwise keep sending. Its frames restart the listen timeout of
+    every coldstart node, so no cluster could form again. A recovery of 0
+    turns this off too.
+
 A node that hears no other node has no sync reading, so each of its
 corrections fails. If it entered NORMAL_PASSIVE at the passive limit, it
 restarts at the cycle end of its recovery-th silent cycle, after passive_limit
@@ -872,7 +887,8 @@ F the length in bits of a frame of the longest static payload with the vector
 #. static_slots x static_slot_len + minislots x minislot_len + symbol_window
    + nit_len = cycle_len
 #. (static_slot_len - 2 x D) x ut_per_mt >= 8 x F
-#. nit_len >= 2 and 2 x offset_limit <= (nit_len - 2) x ut_per_mt
+#. nit_len >= 2 and 2 x offset_limit x cycle_len <= (nit_len - 2) x (cycle_len
+   x ut_per_mt - rate_limit)
 #. static_slots >= 2
 #. 1 <= key_slot <= static_slots, when the node is a coldstart or a sync node
 #. 3 <= tss_len <= 15
@@ -887,13 +903,19 @@ F the length in bits of a frame of the longest static payload with the vector
    not 0
 #. passive_limit + recovery < halt_limit, when both recovery and halt_limit
    are not 0
+#. 1,000 x ((static_slot_len - 2 x D) x ut_per_mt - 2 x offset_limit) > 6 x
+   static_slots x static_slot_len x ut_per_mt
+#. (static_slot_len - D) x ut_per_mt >= 8 x (F + 11)
+#. 1,000 x ((static_slot_len - D) x ut_per_mt - offset_limit - 1) > 3 x
+   cycle_len x ut_per_mt
 
 Rule 3 follows from `Macrotick generation`_. A negative offset correction
 shortens the NIT by at most one microtick in two, so it needs twice its size,
-and the 2 macroticks cover the time until the correction is ready. The rule
-takes the NIT at its nominal length. A negative rate correction shortens the
-NIT by up to nit_len x rate_limit / cycle_len microticks, which the check does
-not test, so you must keep that amount well below one macrotick. Rule 9 puts
+and the 2 macroticks cover the time until the correction is ready. A rate
+correction of -rate_limit shortens every macrotick of the cycle, and the last
+nit_len - 2 macroticks of such a cycle last floor((nit_len - 2) x (cycle_len x
+ut_per_mt - rate_limit) / cycle_len) microticks. The rule requires exactly
+that these hold twice the offset limit. Rule 9 puts
 every minislot action point D away from both ends of its minislot, so that all
 nodes see the rising edge of a dynamic frame in the same minislot. Rule 10
 lets the channel reach idle (11 bits, 88 microticks) between the end of one
@@ -906,9 +928,35 @@ master that lags by the precision is heard before the shadow decides, and the
 shadow's guardian window, which opens at the takeover delay less the margin,
 never meets the master's frame. Rule 13 makes passive recovery come before the
 halt (see `Error handling`_). A recovery of 0 turns passive recovery off, and
-a halt limit of 0 never halts, so neither needs the rule. The check does not
-test the other ranges of `Time hierarchy`_. Outside them the behaviour is not
-specified.
+a halt limit of 0 never halts, so neither needs the rule.
+
+Rule 14 makes the timed drop of an integration candidate sound (see
+`Startup`_): the precision, the offset correction limit and the drift over the
+static segment together stay below half a static slot. The check takes D for
+the precision, because D = Q + d + 1 bounds Q, and 3,000 ppm (two oscillators
+within 1,500 ppm) of the static segment for the drift, so the rule reads
+D x ut_per_mt + offset_limit + 0.003 x static_slots x static_slot_len x
+ut_per_mt < static_slot_len x ut_per_mt / 2, scaled by 2,000.
+
+Rule 15 keeps 11 bits of channel idle between the frames of two adjacent
+static slots at every receiver. Those frames are at least 2D - Q - d apart,
+which is D + 1 macroticks when D = Q + d + 1. The rule leaves the extra
+macrotick to the sampling across clock domains and asks that the frame and the
+idle fit between the action point and the slot end. Rule 2 implies it when D
+x ut_per_mt is at least 88 microticks, that is from D of 2, 3 and 5 MT at 10,
+5 and 2.5 Mbit/s. A smaller D needs a longer slot than rule 2 gives.
+
+Rule 16 does what rule 14 does for the pair of a startup frame and its odd
+partner in the next cycle. The receiver is not synchronized yet, so it drifts by up to
+3,000 ppm of the whole cycle against the sender, and the window of the next
+cycle ends one microtick short of a whole slot from the action point when the
+cycle is 128 static slots long or more (see `Startup`_). The rule reads D x
+ut_per_mt + offset_limit + 0.003 x cycle_len x ut_per_mt < static_slot_len x
+ut_per_mt - 1, scaled by 1,000. Below 128 slots it follows from rule 14. A
+16 ms cycle at 10 Mbit/s with D of 2 MT needs static slots of about 51 MT.
+
+The check does not test the other ranges of `Time hierarchy`_. Outside them
+the behaviour is not specified.
 
 These rules join the check when their parts are built:
 
