@@ -40,16 +40,9 @@ test-top:
 test-cluster:
 	@bash scripts/run_tests.sh dv/cluster tb_top $(BUILD)/cluster $(TEST)
 
-# SymbiYosys proofs: decoder single flipped sample, guardian windows
+# SymbiYosys proofs of dv/formal/proofs.txt, in parallel, with one summary line
 formal:
-	@mkdir -p $(BUILD)/formal
-	@echo "== formal chan_dec_flip"
-	@cd dv/unit/chan_dec/formal && sby -f --prefix $(BUILD)/formal/chan_dec_flip chan_dec_flip.sby >$(BUILD)/formal/chan_dec_flip.log 2>&1 || { tail -20 $(BUILD)/formal/chan_dec_flip.log; exit 1; }
-	@grep -h "DONE" $(BUILD)/formal/chan_dec_flip.log
-	@echo "== formal guardian_window"
-	@cd dv/formal/guardian && sby -f --prefix $(BUILD)/formal/guardian_window guardian_window.sby >$(BUILD)/formal/guardian_window.log 2>&1 || { tail -20 $(BUILD)/formal/guardian_window.log; exit 1; }
-	@grep -h "DONE" $(BUILD)/formal/guardian_window.log
-	@echo "formal passed"
+	@BUILD=$(BUILD) bash scripts/formal.sh $(PROOF)
 
 mutants:
 	@python3 scripts/mutants.py run

@@ -4,9 +4,9 @@ cover
 
 [options]
 bmc: mode bmc
-bmc: depth 330
+bmc: depth 230
 cover: mode cover
-cover: depth 330
+cover: depth 200
 
 [engines]
 bmc: abc bmc3

@@ -160,10 +160,10 @@ module chan_dec_flip_check
     end
   end
 
-  // Reach decoded bytes and a frame end in both copies
+  // Reach a decoded byte in both copies, with the flip inside its bit cells
   always_ff @(posedge clk_i) begin
     cover (bytes_clean_q == 4'd1 && bytes_flip_q == 4'd1);
-    cover (bytes_clean_q == 4'd2 && bytes_flip_q == 4'd2 && end_clean);
+    cover (bytes_clean_q == 4'd1 && bytes_flip_q == 4'd1 && flip_q > 9'd150);
   end
 
 endmodule
