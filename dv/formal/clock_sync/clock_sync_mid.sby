@@ -1,0 +1,30 @@
+[tasks]
+bmc
+limits
+cover
+
+[options]
+bmc: mode bmc
+bmc: depth 40
+limits: mode prove
+limits: depth 4
+cover: mode cover
+cover: depth 80
+
+[engines]
+bmc: abc bmc3
+limits: smtbmc yices
+cover: smtbmc yices
+
+[script]
+bmc: read_slang -D STG_NO_ASSERT -I . stg_pkg.sv stg_clock_sync_sort.sv stg_clock_sync.sv clock_sync_mid_check.sv --top clock_sync_mid_check
+cover: read_slang -D STG_NO_ASSERT -I . stg_pkg.sv stg_clock_sync_sort.sv stg_clock_sync.sv clock_sync_mid_check.sv --top clock_sync_mid_check
+limits: read_slang -D STG_NO_ASSERT -D CHECK_LIMITS -I . stg_pkg.sv stg_clock_sync_sort.sv stg_clock_sync.sv clock_sync_mid_check.sv --top clock_sync_mid_check
+prep -top clock_sync_mid_check
+
+[files]
+../../../rtl/stg_assert.svh
+../../../rtl/stg_pkg.sv
+../../../rtl/stg_clock_sync_sort.sv
+../../../rtl/stg_clock_sync.sv
+clock_sync_mid_check.sv
