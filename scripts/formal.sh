@@ -57,8 +57,7 @@ export -f run_one
 export build root
 
 # Read the list: [known:]name sby-file limit-in-seconds
-runs=$build/runs.txt
-: >"$runs"
+runs=$(mktemp "$build/runs.XXXXXX")
 while read -r name file limit rest; do
   case "$name" in '' | '#'*) continue ;; esac
   known=
@@ -82,7 +81,7 @@ fi
 
 # Start every proof, the given number at a time
 echo "formal: $(wc -l <"$runs") proofs, $jobs at a time"
-results=$build/results.txt
+results=${runs/runs./results.}
 xargs -P "$jobs" -d '\n' -n 1 bash -c \
   'IFS=$'"'"'\t'"'"' read -r known name file limit <<<"$0"; [ "$known" = - ] && known=; run_one "$known" "$name" "$file" "$limit"' \
   <"$runs" | tee "$results"
@@ -90,5 +89,6 @@ pass=$(grep -c '^PASS' "$results")
 fail=$(grep -c '^FAIL' "$results")
 known=$(grep -c '^KNOWN-FAIL' "$results")
 [ "$known" -gt 0 ] && echo "formal: $known known failures"
+rm -f "$runs" "$results"
 echo "formal: $pass passed, $fail failed"
 [ "$fail" -eq 0 ]

@@ -12,3 +12,5 @@ ${STG_ROOT}/dv/common/stg_dv_star.sv
 ${STG_ROOT}/dv/common/stg_dv_wire_mon.sv
 ${STG_ROOT}/dv/common/stg_dv_axi_mem.sv
 ${STG_ROOT}/dv/top/tb_top.sv
+${STG_ROOT}/dv/formal/clock_sync/stg_clock_sync_check.sv
+${STG_ROOT}/dv/formal/guardian/stg_guardian_enable_check.sv

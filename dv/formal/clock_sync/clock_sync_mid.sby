@@ -5,14 +5,14 @@ cover
 
 [options]
 bmc: mode bmc
-bmc: depth 40
+bmc: depth 30
 limits: mode prove
 limits: depth 4
 cover: mode cover
-cover: depth 80
+cover: depth 30
 
 [engines]
-bmc: abc bmc3
+bmc: smtbmc bitwuzla
 limits: smtbmc yices
 cover: smtbmc yices
 

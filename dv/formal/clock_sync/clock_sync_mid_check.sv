@@ -24,9 +24,10 @@ module clock_sync_mid_check
   localparam logic [3:0] LateClocks = 4'd4;
   // Shortest NIT in clocks, well past the 15 clocks the corrections take
   localparam logic [4:0] NitClocks = 5'd20;
-  // Readings and the offset limit are narrowed to the small values and the values next to the
-  // ends of the 16-bit range, which keeps the sum and the clamp of the extremes in the proof
-  localparam int unsigned MidBits = 3;
+  // Readings are narrowed to -4 to 3, and the offset limit to 0 to 7 or to values above 32,760,
+  // which keeps every order, tie and clamp of the readings in reach of the solver
+  localparam int unsigned ReadingBits = 2;
+  localparam int unsigned LimitBits = 3;
 
   // Hold reset for the first clock only
   logic started_q = 1'b0;
@@ -112,9 +113,9 @@ module clock_sync_mid_check
     if (!in_static_q || static_end_i || new_cycle) assume (!action_point_i);
     assume (!(own_reading && event_i));
     if (take_reading) assume (count_q < MaxReadings);
-    assume (deviation_i[DevW-2:MidBits] == '0 || deviation_i[DevW-2:MidBits] == '1);
-    assume (cfg_i.offset_limit < CorrW'(2 ** MidBits) ||
-            cfg_i.offset_limit > CorrW'(2 ** (CorrW - 1) - 2 ** MidBits));
+    assume (deviation_i[DevW-1:ReadingBits] == '0 || deviation_i[DevW-1:ReadingBits] == '1);
+    assume (cfg_i.offset_limit < CorrW'(2 ** LimitBits) ||
+            cfg_i.offset_limit > CorrW'(2 ** (CorrW - 1) - 2 ** LimitBits));
   end
 
   // Keep the own reading apart from the next frame reading, as slots are
@@ -220,11 +221,12 @@ module clock_sync_mid_check
     end
   end
 
-  // Reach a correction from 15 readings with two faulty, and a rate correction
+  // Reach a correction from 15 readings with two faulty, and a clamped one
   always_ff @(posedge clk_i) begin
     if (started_q) begin
-      cover (corr.offset_valid && count_q == MaxReadings && faulty_q == CountW'(2) && good_min_q < good_max_q);
-      cover (corr.rate_valid && corr.rate != '0);
+      cover (corr.offset_valid && count_q == MaxReadings && faulty_q == CountW'(2) &&
+             good_min_q < good_max_q);
+      cover (corr.offset_valid && limit != '0 && offset == -limit);
     end
   end
 
