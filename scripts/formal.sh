@@ -9,6 +9,8 @@ build=${BUILD:-$root/build}/formal
 filter=${1:-}
 jobs=${STG_JOBS:-$(nproc)}
 export TMPDIR=${TMPDIR:-/tmp}
+# shellcheck source=scripts/child_cpu.sh
+source "$root/scripts/child_cpu.sh"
 
 if ! command -v sby >/dev/null 2>&1; then
   echo "formal: sby not found"
@@ -27,6 +29,7 @@ run_one() {
     "$(basename "$file")") >"$log" 2>&1
   rc=$?
   seconds=$(($(date +%s) - start))
+  child_cpu
   tasks=$(grep -c 'DONE (' "$log")
   passed=$(grep -c 'DONE (PASS, rc=0)' "$log")
   if [ "$rc" -eq 124 ] || [ "$rc" -eq 137 ]; then
@@ -46,18 +49,21 @@ run_one() {
   fi
   detail=
   [ "$status" != "${status#* }" ] && detail=${status#* }
-  printf '%-10s %-24s %5d s  %s\n' "${status%% *}" "$name" "$seconds" "$detail"
+  printf '%-10s %-24s %5d s %6d s CPU  %s\n' "${status%% *}" "$name" "$seconds" "$child_cpu_s" \
+    "$detail"
   if [ "${status%% *}" != "PASS" ]; then
     grep -h 'DONE (\|ERROR\|Assert failed\|failed assertion' "$log" | head -n 5 | sed 's/^/    /'
     echo "    log: $log"
   fi
   return 0
 }
-export -f run_one
+export -f run_one child_cpu
 export build root
 
 # Read the list: [known:]name sby-file limit-in-seconds
 runs=$(mktemp "$build/runs.XXXXXX")
+results=${runs/runs./results.}
+trap 'rm -f "$runs" "$results"' EXIT
 while read -r name file limit rest; do
   case "$name" in '' | '#'*) continue ;; esac
   known=
@@ -81,14 +87,14 @@ fi
 
 # Start every proof, the given number at a time
 echo "formal: $(wc -l <"$runs") proofs, $jobs at a time"
-results=${runs/runs./results.}
 xargs -P "$jobs" -d '\n' -n 1 bash -c \
   'IFS=$'"'"'\t'"'"' read -r known name file limit <<<"$0"; [ "$known" = - ] && known=; run_one "$known" "$name" "$file" "$limit"' \
   <"$runs" | tee "$results"
 pass=$(grep -c '^PASS' "$results")
 fail=$(grep -c '^FAIL' "$results")
 known=$(grep -c '^KNOWN-FAIL' "$results")
+cpu=$(awk '$4 == "s" && $7 == "CPU" { sum += $5 } END { printf "%d", sum }' "$results")
+echo "formal: $cpu s of processor time"
 [ "$known" -gt 0 ] && echo "formal: $known known failures"
-rm -f "$runs" "$results"
 echo "formal: $pass passed, $fail failed"
 [ "$fail" -eq 0 ]
