@@ -12,8 +12,9 @@ models are written from *Stanger-TTCC protocol* and *Stanger-TTCC interface*,
 never from the RTL. Where a model and the RTL disagree, the specification
 decides which one is fixed.
 
-Lint, elaboration and one-line RTL mutants complete the flow. Proofs, model
-checking and coverage are listed under `Planned`_.
+Lint, elaboration and one-line RTL mutants complete the flow, with the
+SymbiYosys proofs of `Proofs`_ and the model check of `Model checking`_.
+Coverage is listed under `Planned`_.
 
 Running the tests
 =================
@@ -1349,6 +1350,134 @@ loaded with four simulation builds took 202 s for faulty node 0 and did not
 complete the run of faulty node 3 within 300 s, so the limit leaves little
 room on a loaded machine.
 
+Proofs
+======
+
+``make formal`` runs the SymbiYosys proofs listed in ``dv/formal/proofs.txt``,
+each under its own wall-clock limit, as many at a time as ``STG_JOBS`` gives
+(all cores when it is unset). A line of the list gives the proof name, its
+``.sby`` file and the limit in seconds, and a name prefixed ``known:`` marks a
+known failure as in the test lists. Each proof prints one line with its result
+and wall time, and the run ends with ``formal: N passed, M failed``. A proof
+passes only when every task of its file ends in PASS, so a counterexample, an
+induction that does not close, an unreached cover statement, an error or the
+time limit fails it. ``make formal PROOF=<name>`` runs one proof.
+
+Yosys reads the RTL with read_slang and without the RTL's own assertions. The
+proofs take immediate assertions only, so each property is stated once in the
+formal harness as a plain Boolean and once more as a concurrent assertion
+that runs in the Verilator tests, either in the RTL or in a checker that is
+bound into the unit and listed in the file lists of the unit and top-level
+testbenches. Every harness starts from reset and keeps the inputs that the
+property is about free, and it states each assumption it makes about the
+other inputs.
+
+@@TABLE@@
+
+Single flipped sample (chan_dec_flip)
+    Two copies of the decoder bit layer (stg_chan_dec_bit, with the input
+    synchronizer) see the same clean line, and one of them sees one sample
+    inverted at a free position. The line is idle for 12 bits after reset and
+    changes only at bit boundaries, and high runs of exactly 11 bits are
+    excluded, because a flip there decides whether the channel went idle. The
+    proof shows that both copies decode the same bytes, may shift a byte by
+    at most one sample, and report the same number of errors, end sequences
+    and symbols. The depth of 230 clocks holds the idle prefix, a 3-bit TSS,
+    the frame start and one whole byte, so it does not reach a second byte or
+    the end sequence. The CRC and frame layers above the bit layer are left
+    out. No concurrent form of this property is written yet. The decoder unit
+    tests flip_bit_10m, flip_bit_5m and flip_bit_2m5 check the same rule in
+    simulation against the decoder model.
+
+Guardian windows (guardian_window)
+    The window unit alone, with every input free, the time base position,
+    state, slot codes, permissions and flags. bgen_n_o is low exactly two
+    ticks after the window condition of *Stanger-TTCC protocol*, section
+    Windows, holds, and high otherwise. The concurrent form is the assertion
+    bgen_in_window in stg_guardian_window.
+
+Guardian enables in the configured windows (guardian_enable)
+    The guardian's watch, time base, synchronization and window units
+    (stg_guardian_watch, _time, _sync and _window) run on a small schedule of
+    2 static slots of 24 ticks with the owner window from tick 2 to 22 and the
+    shadow window from tick 4, 2 ticks each of dynamic segment, symbol window
+    and NIT, 2 ticks to the macrotick, a rate interval of 4 ticks and a
+    tolerance of 1 tick. The slot table, the key slot and the dynamic and
+    symbol permissions are chosen freely once. The engine's inputs (cycle
+    start, rate mark and txen_n, as they arrive in the bg_clk_i domain), the
+    arm command, the flag clears and the outputs of both bus monitors (idle,
+    low, frame edge and header) are free, except that a header is decoded at
+    most 2 ticks after its frame's first byte-start edge, as a whole frame
+    always lies inside its slot in a real schedule. The proof shows that
+    bgen_n_o of a channel is low only two ticks after a tick at which the
+    guardian was in UNSYNC (the startup window), in SYNC inside an owner or
+    shadow window that the slot table gives to its own slot count and
+    position, or inside a permitted dynamic segment or symbol window, or in
+    PROVISIONAL inside the owner window of the key slot. It is bounded at 64
+    ticks. @@GCOVER@@ It leaves out that the guardian's slot
+    and macrotick counts follow the cluster, the register interface, the
+    derivation of the window edges from the configuration, the clock domain
+    crossings and the bus monitors, the idle condition of a shadow window
+    (shown by guardian_window) and the length and timing of the startup
+    window. The guardian unit and top-level tests cover those. The concurrent
+    form is the checker stg_guardian_enable_check, bound into stg_guardian,
+    which keeps its own copy of the slot table from the table's write port.
+
+    guardian_enable_short runs the same harness with static slots of 8 ticks
+    (4 MT of 2 ticks) and fails, so it is marked known. An accepted cycle
+    start restarts slot 1 as of the tick at which the start was taken, up to
+    20 ticks earlier, so slot 1 can end a few ticks after the restart. The
+    slot table read for slot 2, issued at the start of slot 1, then arrives
+    after slot 2 has begun, and slot 2 opens with the code of slot 1 (in the
+    trace, channel A's owner window in slot 2, the key slot, which the table
+    closes, at tick 32 in PROVISIONAL). A static slot that holds a frame is
+    far longer than this, but no rule states the minimum.
+
+Clock correction limits and midpoint (clock_sync_mid)
+    The clock sync unit (stg_clock_sync with stg_clock_sync_sort) runs from
+    a free schedule that starts once, has a static segment with its end, a
+    NIT of at least 20 clocks and cycle starts, and takes up to 15 readings a
+    cycle, one a clock, from frame events and the node's own reading of 0 at
+    its key slot's action point. The configuration is free and fixed. The
+    harness keeps its own record of the readings and marks each as faulty by
+    a free choice. The limits task shows by induction, unbounded, that every
+    offset correction lies within plus or minus the offset limit and every
+    rate correction within plus or minus the rate limit, capped at 32,767.
+    The midpoint task shows, bounded at 20 clocks, that when at most k
+    readings are faulty (k from the table of *Stanger-TTCC protocol*, section
+    Offset correction) the offset correction lies between the smallest and
+    the largest good reading, each clamped to the offset limit, and is 0
+    without readings. Within 20 clocks the first cycle takes up to 7
+    readings, so the proof reaches k = 2 (a cover trace ends with 7
+    readings, 2 of them faulty), but not 8 to 15 readings, which need 30
+    clocks. A run at 30 clocks did not finish within 15 minutes on a loaded
+    machine. Readings are narrowed to -4 to 3, and the offset limit
+    to 0 to 7 or to values above 32,760, because the same check over every
+    16-bit reading did not finish in the time that ``make formal`` allows.
+    Overflow of the sum of two extreme readings is therefore not covered.
+    The proof leaves out the rate midpoint against the rate readings, later
+    cycles, which start from cleared lists, and the clear on entry to STARTUP
+    and on a stop of the schedule. The concurrent form is the checker
+    stg_clock_sync_check, bound into stg_clock_sync, which keeps every
+    reading of the cycle and counts, for the offset, at least k + 1 clamped
+    readings on each side of it. The RTL also asserts offset_within_limit and
+    rate_within_limit.
+
+Buffer locks (msg_lock)
+    The buffer lock unit (stg_msg_locks) with the host, commit and transmit
+    requests and releases free, narrowed to 4 buffers. The requests follow
+    the unit's rules: a request is held until it is granted, only a held lock
+    is released, and a channel holds at most two transmit locks. The harness
+    keeps its own record of the locks each transaction holds from the grants
+    and releases, and the proof (abc pdr, unbounded) shows that no buffer is
+    ever held by two of the host, the commit and a transmitter. This is the
+    rule that *Stanger-TTCC interface* builds the atomic handoff on, but the
+    proof leaves out that every transaction keeps its RAM accesses inside its
+    lock, so it is not yet the proof of atomic handoff itself (see
+    `Planned`_). The concurrent forms are the assertions
+    host_commit_exclusive, host_transmit_exclusive and
+    commit_transmit_exclusive in stg_msg_locks.
+
 Planned
 =======
 
@@ -1366,18 +1495,12 @@ Membership
     fault.
 
 
-Formal proofs
-    SymbiYosys proofs that a single flipped sample never changes a decoded
-    bit, that the guardian stays within its windows, that the midpoint lies
-    within the non-faulty readings and its bounds, and that buffer handoff is
-    atomic, each also written as a concurrent assertion for Verilator.
-    ``make formal`` runs two of them outside CI. The decoder check is bounded
-    at 330 steps on the bit layer. The guardian window proof (abc pdr,
-    unbounded) takes the window unit with every input free, the time base
-    position, state, slot codes, permissions and flags, and shows that
-    bgen_n_o is low exactly two ticks after the window condition of
-    *Stanger-TTCC protocol*, section Windows, holds, and high otherwise. It
-    does not cover the time base or the state machine that feed that unit.
+Atomic buffer handoff
+    The proof that the host never reads a half-updated buffer and that a
+    sent frame never mixes two host writes, on the whole message handler with
+    a generation tag on every host write. It needs the message handler at a
+    small size (2 buffers, payloads of 2 words), which its parameters do not
+    offer yet. `Proofs`_ covers the lock unit alone.
 
 Coverage
     Line, branch and cover-point coverage with every exclusion given a reason.

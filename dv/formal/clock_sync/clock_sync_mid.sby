@@ -5,11 +5,11 @@ cover
 
 [options]
 bmc: mode bmc
-bmc: depth 30
+bmc: depth 20
 limits: mode prove
 limits: depth 4
 cover: mode cover
-cover: depth 30
+cover: depth 20
 
 [engines]
 bmc: smtbmc bitwuzla

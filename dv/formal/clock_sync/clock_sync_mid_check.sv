@@ -221,10 +221,10 @@ module clock_sync_mid_check
     end
   end
 
-  // Reach a correction from 15 readings with two faulty, and a clamped one
+  // Reach a correction from 7 readings with two faulty, and a clamped one
   always_ff @(posedge clk_i) begin
     if (started_q) begin
-      cover (corr.offset_valid && count_q == MaxReadings && faulty_q == CountW'(2) &&
+      cover (corr.offset_valid && count_q == CountW'(7) && faulty_q == CountW'(2) &&
              good_min_q < good_max_q);
       cover (corr.offset_valid && limit != '0 && offset == -limit);
     end

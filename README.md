@@ -95,6 +95,13 @@ These features are shown by the unit and top-level tests described in
 - Message buffers with a parallel match table, a receive FIFO with an
   acceptance filter, double-buffered host transfers and buffer locks, and a
   match look-ahead bounded at 128 clk_i cycles.
+- `make formal`: SymbiYosys proofs, run in parallel, that a single flipped
+  sample never changes a decoded byte, that the guardian enables only inside
+  the windows of its own slot table and schedule, that every clock
+  correction lies within its limit and the offset midpoint between the good
+  readings with up to k faulty, and that no buffer lock is held by two
+  transactions. Their sizes and results are in *Stanger-TTCC verification*,
+  section Proofs.
 - AXI4-Lite register access with full backpressure, SLVERR rules, the
   configuration lock, two absolute timers and one relative timer, interrupt
   bits 0 to 20 on two lines, status vectors, and per-channel error counters.
@@ -143,12 +150,10 @@ does not exist yet.
 
 Not built or not tested yet:
 
-- The SymbiYosys proofs of the midpoint bounds and of buffer handoff, and
-  coverage. `make formal` runs the decoder's single-flip check (bounded, 330
-  steps) and the guardian window proof (unbounded, the window unit alone),
-  outside CI. Both passed on this RTL before the guardian's bus cycle
-  measurement was registered, and `make formal` was not run again after
-  that change.
+- Coverage, and the SymbiYosys proof of atomic buffer handoff on the whole
+  message handler, which needs the handler at a small size that its
+  parameters do not offer. `make formal` proves only the lock exclusion
+  that the handoff rests on.
 - The full layout flow (`make pnr`). The power grid of the SRAM macros is not
   connected by the flow's default grid.
 - Shadow takeover and the media test symbol are tested with the guardians
@@ -175,6 +180,16 @@ Open issues in what is built:
   static slots long, the drift allowance of the next cycle reaches half a
   slot, and the timed test no longer tells a pair shifted by one slot from
   drift. Only the schedule fit then catches a node that integrated on it.
+- The proof guardian_enable_short is marked known. With static slots of 8
+  guardian ticks, an accepted cycle start that restarts slot 1 late leaves
+  slot 1 shorter than the slot table read, and slot 2 opens with the code of
+  slot 1. A slot that holds a frame is far longer, but no rule states the
+  minimum. guardian_enable proves the same property with 24-tick slots.
+- The proofs are bounded and narrowed: the decoder's single-flip check at
+  230 steps, one byte, the guardian enable proof at 64 ticks of a two-slot
+  schedule, and the midpoint proof at 20 clocks, which holds up to 7 of the
+  15 readings, with readings of -4 to 3. The single-flip property has no
+  concurrent assertion in the simulations.
 - The guardian unit test sr1_walk_no_sync is marked known, as a limit of the
   specification (*Stanger-TTCC protocol*, Bus guardian, Limits). With no
   sync frame on the bus only the prediction is checked, so a faulty engine can
@@ -263,7 +278,7 @@ also needs the OpenROAD flow scripts (FLOW_HOME) and the IHP SG13G2 PDK.
 | `make test-unit UNIT=<name>` | One unit testbench, for example `UNIT=msg_handler`, and `TEST=<test>` for one test |
 | `make test-top` | The two-node top-level tests, and `TEST=<test>` for one test |
 | `make test-cluster` | The cluster tests of up to eight nodes, and `TEST=<test>` for one test |
-| `make formal` | The SymbiYosys proofs, outside CI |
+| `make formal` | The SymbiYosys proofs of `dv/formal/proofs.txt` in parallel, with one summary line, and `PROOF=<name>` for one proof |
 | `make model` | The rumur model of startup, integration and membership, outside CI |
 | `make mutants` | The one-line RTL mutants, each run against its test |
 | `make synth` | Full-size synthesis and timing after floorplan |
