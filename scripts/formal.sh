@@ -22,7 +22,7 @@ mkdir -p "$build"
 # Run one proof under its wall-clock limit and print its result line
 run_one() {
   local known=$1 name=$2 file=$3 limit=$4
-  local log=$build/$name.log start rc status detail seconds tasks passed
+  local log=$build/$name.log start rc status detail seconds tasks passed results_seen
   start=$(date +%s)
   rm -rf "$build/$name" "$build/${name}"_*
   (cd "$root/$(dirname "$file")" && timeout -k 10 "$limit" sby -f --prefix "$build/$name" \
@@ -35,8 +35,9 @@ run_one() {
   if [ "$rc" -eq 124 ] || [ "$rc" -eq 137 ]; then
     status="FAIL (timed out after $limit s)"
   elif [ "$rc" -ne 0 ] || [ "$tasks" -eq 0 ] || [ "$passed" -ne "$tasks" ]; then
-    status="FAIL ($(grep -o 'DONE ([A-Z]*' "$log" | sed 's/DONE (//' | sort -u | tr '\n' ' ' |
-      sed 's/ $//')${tasks:+, }rc=$rc)"
+    results_seen=$(grep -o 'DONE ([A-Z]*' "$log" | sed 's/DONE (//' | sort -u | tr '\n' ' ' |
+      sed 's/ $//')
+    status="FAIL (${results_seen:+$results_seen, }rc=$rc)"
   else
     status="PASS"
   fi

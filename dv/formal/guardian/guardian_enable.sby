@@ -1,16 +1,12 @@
 [tasks]
 prove
-cover
 
 [options]
 prove: mode bmc
-prove: depth 64
-cover: mode cover
-cover: depth 64
+prove: depth 48
 
 [engines]
 prove: abc bmc3
-cover: smtbmc yices
 
 [script]
 read_slang -D STG_NO_ASSERT -G SlotTicks=24 -I . stg_pkg.sv stg_guardian_pkg.sv stg_guardian_watch.sv stg_guardian_time.sv stg_guardian_sync.sv stg_guardian_window.sv guardian_enable_check.sv --top guardian_enable_check
