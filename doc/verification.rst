@@ -1372,7 +1372,24 @@ testbenches. Every harness starts from reset and keeps the inputs that the
 property is about free, and it states each assumption it makes about the
 other inputs.
 
-@@TABLE@@
+The results below come from ``make formal PROOF=<name>``, one proof at a
+time, on an eight-core machine that other jobs loaded about five times over,
+so the wall times are several times the processor times. The processor time
+covers the solvers.
+
+===================== ================================ ========================== ======== ======== ============
+Proof                 Unit and size                    Kind                       Wall (s) CPU (s)  Result
+===================== ================================ ========================== ======== ======== ============
+chan_dec_flip         Decoder bit layer, two copies    Bounded, 230 clocks        @@CDW@@  @@CDC@@  @@CDR@@
+guardian_window       Guardian window unit             Unbounded (abc pdr)        10       2        Passes
+guardian_enable       Guardian, 2 slots of 24 ticks    Bounded, 48 ticks          367      43       Passes
+guardian_enable_short Guardian, 2 slots of 8 ticks     Bounded, 36 ticks          556      108      Fails at tick
+                                                                                                    32 (known)
+clock_sync_mid        Clock sync, readings -4 to 3     Limits unbounded           657      105      Passes
+                                                       (k-induction), midpoint
+                                                       bounded, 21 clocks
+msg_lock              Buffer locks, 4 buffers          Unbounded (abc pdr)        35       4        Passes
+===================== ================================ ========================== ======== ======== ============
 
 Single flipped sample (chan_dec_flip)
     Two copies of the decoder bit layer (stg_chan_dec_bit, with the input
@@ -1413,8 +1430,13 @@ Guardian enables in the configured windows (guardian_enable)
     guardian was in UNSYNC (the startup window), in SYNC inside an owner or
     shadow window that the slot table gives to its own slot count and
     position, or inside a permitted dynamic segment or symbol window, or in
-    PROVISIONAL inside the owner window of the key slot. It is bounded at 64
-    ticks. @@GCOVER@@ It leaves out that the guardian's slot
+    PROVISIONAL inside the owner window of the key slot. It is bounded at 48
+    ticks. Cover traces on the 8-tick slots of guardian_enable_short (below)
+    reach an enable in PROVISIONAL at tick 9, in a static slot in SYNC at
+    tick 13 and in the dynamic segment in SYNC at tick 23. No cover trace is
+    run on the 24-tick slots, where SYNC comes later, so how much of SYNC
+    the 48 ticks hold there is not shown. An earlier run of the same harness
+    at 64 ticks passed 56 of them before it was stopped. It leaves out that the guardian's slot
     and macrotick counts follow the cluster, the register interface, the
     derivation of the window edges from the configuration, the clock domain
     crossings and the bus monitors, the idle condition of a shadow window
@@ -1443,13 +1465,13 @@ Clock correction limits and midpoint (clock_sync_mid)
     a free choice. The limits task shows by induction, unbounded, that every
     offset correction lies within plus or minus the offset limit and every
     rate correction within plus or minus the rate limit, capped at 32,767.
-    The midpoint task shows, bounded at 20 clocks, that when at most k
+    The midpoint task shows, bounded at 21 clocks, that when at most k
     readings are faulty (k from the table of *Stanger-TTCC protocol*, section
     Offset correction) the offset correction lies between the smallest and
     the largest good reading, each clamped to the offset limit, and is 0
-    without readings. Within 20 clocks the first cycle takes up to 7
-    readings, so the proof reaches k = 2 (a cover trace ends with 7
-    readings, 2 of them faulty), but not 8 to 15 readings, which need 30
+    without readings. Within 21 clocks the first cycle takes up to 7
+    readings, so the proof reaches k = 2 (a cover trace ends at clock 20 with
+    7 readings, 2 of them faulty), but not 8 to 15 readings, which need 30
     clocks. A run at 30 clocks did not finish within 15 minutes on a loaded
     machine. Readings are narrowed to -4 to 3, and the offset limit
     to 0 to 7 or to values above 32,760, because the same check over every

@@ -5,11 +5,11 @@ cover
 
 [options]
 bmc: mode bmc
-bmc: depth 20
+bmc: depth 21
 limits: mode prove
 limits: depth 4
 cover: mode cover
-cover: depth 20
+cover: depth 21
 
 [engines]
 bmc: smtbmc bitwuzla

@@ -186,8 +186,8 @@ Open issues in what is built:
   slot 1. A slot that holds a frame is far longer, but no rule states the
   minimum. guardian_enable proves the same property with 24-tick slots.
 - The proofs are bounded and narrowed: the decoder's single-flip check at
-  230 steps, one byte, the guardian enable proof at 64 ticks of a two-slot
-  schedule, and the midpoint proof at 20 clocks, which holds up to 7 of the
+  230 steps, one byte, the guardian enable proof at 48 ticks of a two-slot
+  schedule, and the midpoint proof at 21 clocks, which holds up to 7 of the
   15 readings, with readings of -4 to 3. The single-flip property has no
   concurrent assertion in the simulations.
 - The guardian unit test sr1_walk_no_sync is marked known, as a limit of the
