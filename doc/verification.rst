@@ -1380,7 +1380,7 @@ covers the solvers.
 ===================== ================================ ========================== ======== ======== ============
 Proof                 Unit and size                    Kind                       Wall (s) CPU (s)  Result
 ===================== ================================ ========================== ======== ======== ============
-chan_dec_flip         Decoder bit layer, two copies    Bounded, 230 clocks        @@CDW@@  @@CDC@@  @@CDR@@
+chan_dec_flip         Decoder bit layer, two copies    Bounded, 230 clocks        914      208      Passes
 guardian_window       Guardian window unit             Unbounded (abc pdr)        10       2        Passes
 guardian_enable       Guardian, 2 slots of 24 ticks    Bounded, 48 ticks          367      43       Passes
 guardian_enable_short Guardian, 2 slots of 8 ticks     Bounded, 36 ticks          556      108      Fails at tick
@@ -1390,6 +1390,10 @@ clock_sync_mid        Clock sync, readings -4 to 3     Limits unbounded         
                                                        bounded, 21 clocks
 msg_lock              Buffer locks, 4 buffers          Unbounded (abc pdr)        35       4        Passes
 ===================== ================================ ========================== ======== ======== ============
+
+The six proofs took 470 s of processor time together. The whole of ``make
+formal`` was not run in one go, and the clock_sync_mid figures come from a
+run of the same files with sby directly.
 
 Single flipped sample (chan_dec_flip)
     Two copies of the decoder bit layer (stg_chan_dec_bit, with the input
