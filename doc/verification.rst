@@ -1357,8 +1357,9 @@ Proofs
 each under its own wall-clock limit, as many at a time as ``STG_JOBS`` gives
 (all cores when it is unset). A line of the list gives the proof name, its
 ``.sby`` file and the limit in seconds, and a name prefixed ``known:`` marks a
-known failure as in the test lists. Each proof prints one line with its result
-and wall time, and the run ends with ``formal: N passed, M failed``. A proof
+known failure as in the test lists. Each proof prints one line with its result,
+wall time and processor time, and the run ends with the processor time of all
+proofs and ``formal: N passed, M failed``. A proof
 passes only when every task of its file ends in PASS, so a counterexample, an
 induction that does not close, an unreached cover statement, an error or the
 time limit fails it. ``make formal PROOF=<name>`` runs one proof.
@@ -1404,8 +1405,9 @@ Single flipped sample (chan_dec_flip)
     proof shows that both copies decode the same bytes, may shift a byte by
     at most one sample, and report the same number of errors, end sequences
     and symbols. The depth of 230 clocks holds the idle prefix, a 3-bit TSS,
-    the frame start and one whole byte, so it does not reach a second byte or
-    the end sequence. The CRC and frame layers above the bit layer are left
+    the frame start and one whole byte, and a cover trace decodes that byte
+    in both copies at clock 195, also with the flip after clock 150. The
+    proof does not reach a second byte or the end sequence. The CRC and frame layers above the bit layer are left
     out. No concurrent form of this property is written yet. The decoder unit
     tests flip_bit_10m, flip_bit_5m and flip_bit_2m5 check the same rule in
     simulation against the decoder model.
