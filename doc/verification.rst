@@ -1386,15 +1386,14 @@ guardian_window       Guardian window unit             Unbounded (abc pdr)      
 guardian_enable       Guardian, 2 slots of 24 ticks    Bounded, 48 ticks          367      43       Passes
 guardian_enable_short Guardian, 2 slots of 8 ticks     Bounded, 36 ticks          556      108      Fails at tick
                                                                                                     32 (known)
-clock_sync_mid        Clock sync, readings -4 to 3     Limits unbounded           657      105      Passes
+clock_sync_mid        Clock sync, readings -4 to 3     Limits unbounded           420      88       Passes
                                                        (k-induction), midpoint
                                                        bounded, 21 clocks
 msg_lock              Buffer locks, 4 buffers          Unbounded (abc pdr)        35       4        Passes
 ===================== ================================ ========================== ======== ======== ============
 
-The six proofs took 470 s of processor time together. The whole of ``make
-formal`` was not run in one go, and the clock_sync_mid figures come from a
-run of the same files with sby directly.
+The six proofs took 453 s of processor time together. The whole of ``make
+formal`` was not run in one go.
 
 Single flipped sample (chan_dec_flip)
     Two copies of the decoder bit layer (stg_chan_dec_bit, with the input
