@@ -7,7 +7,7 @@ BUILD := $(CURDIR)/build
 UNITS := $(sort $(notdir $(wildcard dv/unit/*)))
 FILELISTS := rtl/stg_ttcc.f
 
-.PHONY: all lint elab test test-unit test-top test-cluster formal mutants synth clean ci
+.PHONY: all lint elab test test-unit test-top test-cluster formal mutants synth pnr gls clean ci
 
 all: lint elab test
 
@@ -72,3 +72,22 @@ synth:
 	@test -f "$(FLOW_HOME)/Makefile" || { echo "synth: FLOW_HOME does not point to the OpenROAD flow scripts"; exit 1; }
 	TMPDIR=/tmp TERM=$${TERM:-dumb} $(MAKE) --no-print-directory $(ORFS_ARGS) floorplan
 	TMPDIR=/tmp bash scripts/timing_report.sh $(ORFS_ARGS)
+
+# Layout of the blocks at 80 MHz, checked at both corners, outside CI
+PNR_BLOCKS ?= guardian reduced
+PNR_CORES ?= 3
+pnr:
+	@test -f "$(FLOW_HOME)/Makefile" || { echo "pnr: FLOW_HOME does not point to the OpenROAD flow scripts"; exit 1; }
+	@failed=""; \
+	for block in $(PNR_BLOCKS); do \
+	  args="-C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(BUILD)/syn FLOW_VARIANT=$$block STG_BLOCK=$$block"; \
+	  echo "== layout of block $$block"; \
+	  TMPDIR=/tmp TERM=$${TERM:-dumb} $(MAKE) --no-print-directory $$args NUM_CORES=$(PNR_CORES) || failed="$$failed $$block"; \
+	  TMPDIR=/tmp bash scripts/timing_report.sh --signoff $$args || failed="$$failed $$block"; \
+	done; \
+	if [ -n "$$failed" ]; then echo "pnr FAILED:$$failed"; exit 1; fi; \
+	echo "pnr passed"
+
+# Gate-level simulation of the full-size synthesized netlist, outside CI
+gls:
+	@BUILD=$(BUILD) bash scripts/gls.sh

@@ -1,34 +1,129 @@
 #!/usr/bin/env bash
-# Timing check of one stage report of the OpenROAD flow
+# Timing and routing check of the OpenROAD flow's reports
 #   timing_report.sh [-r <report stem>] <flow make arguments>
-# The stem defaults to 2_floorplan_final. The script fails on a missing report, a missing or
-# unparsed path group and on negative setup slack.
+#   timing_report.sh --signoff <flow make arguments>
+# The first form checks the setup slack of one stage report (2_floorplan_final by default).
+# The second checks a finished layout: every net routed, no router DRC violation, and no
+# negative setup or hold slack at each corner and clock.
 
 set -u -o pipefail
 
+mode=stage
 stem=2_floorplan_final
 if [ "${1:-}" = "-r" ]; then
   stem=$2
   shift 2
+elif [ "${1:-}" = "--signoff" ]; then
+  mode=signoff
+  shift
 fi
 if [ $# -eq 0 ]; then
-  echo "usage: $0 [-r <report stem>] -C <flow home> DESIGN_CONFIG=<config.mk> WORK_HOME=<dir> FLOW_VARIANT=<name>" >&2
+  echo "usage: $0 [-r <report stem> | --signoff] -C <flow home> DESIGN_CONFIG=<config.mk> WORK_HOME=<dir> FLOW_VARIANT=<name>" >&2
   exit 2
 fi
 
-# Ask the flow where its reports are
+# Ask the flow where its reports and logs are
 reports_dir=$(make --no-print-directory "$@" print-REPORTS_DIR 2>/dev/null | sed -n 's/^REPORTS_DIR: //p')
-if [ -z "$reports_dir" ]; then
-  echo "FAIL: the flow did not report its reports folder"
+log_dir=$(make --no-print-directory "$@" print-LOG_DIR 2>/dev/null | sed -n 's/^LOG_DIR: //p')
+if [ -z "$reports_dir" ] || [ -z "$log_dir" ]; then
+  echo "FAIL: the flow did not report its reports and logs folders"
   exit 1
 fi
+
+is_negative() {
+  awk -v s="$1" 'BEGIN { exit !(s < 0) }'
+}
+
+# Check a finished layout
+if [ "$mode" = signoff ]; then
+  report=$reports_dir/6_signoff.rpt
+  route_metrics=$log_dir/5_2_route.json
+  echo "== sign-off figures of $report"
+  failed=0
+  for file in "$report" "$route_metrics"; do
+    if [ ! -s "$file" ]; then
+      echo "FAIL: $file missing"
+      exit 1
+    fi
+  done
+  for section in routing slack; do
+    if ! grep -q "^== $section$" "$report"; then
+      echo "FAIL: section $section missing"
+      exit 1
+    fi
+  done
+
+  # Routed nets
+  nets=$(sed -n 's/^signal_nets \([0-9][0-9]*\)$/\1/p' "$report")
+  unrouted=$(sed -n 's/^unrouted_nets \([0-9][0-9]*\)$/\1/p' "$report")
+  if [ -z "$nets" ] || [ -z "$unrouted" ]; then
+    echo "FAIL: net counts unparsed"
+    exit 1
+  fi
+  echo "signal nets $nets, unrouted $unrouted"
+  if [ "$unrouted" -ne 0 ]; then
+    grep '^unrouted ' "$report"
+    echo "FAIL: $unrouted nets without wires"
+    failed=1
+  fi
+
+  # Router DRC count
+  drc=$(python3 -c 'import json, sys; print(json.load(open(sys.argv[1]))["detailedroute__route__drc_errors"])' \
+    "$route_metrics" 2>/dev/null)
+  if [[ ! $drc =~ ^[0-9]+$ ]]; then
+    echo "FAIL: router DRC count unparsed"
+    exit 1
+  fi
+  echo "router DRC violations $drc"
+  if [ "$drc" -ne 0 ]; then
+    echo "FAIL: $drc DRC violations after detailed routing"
+    failed=1
+  fi
+
+  # Worst slack per check, corner and clock
+  slacks=$(sed -n '/^== slack$/,/^== /p' "$report" | grep -E '^(setup|hold) ')
+  echo "check  corner clock    slack (ns)  startpoint -> endpoint"
+  while read -r check corner clock slack startpoint endpoint; do
+    [ -z "$check" ] && continue
+    printf '%-6s %-6s %-8s %9s   %s -> %s\n' "$check" "$corner" "$clock" "$slack" "$startpoint" "$endpoint"
+    if [[ ! $slack =~ ^-?[0-9]+\.[0-9]+$ ]]; then
+      echo "FAIL: slack unparsed: $slack"
+      failed=1
+    elif is_negative "$slack"; then
+      echo "FAIL: negative $check slack on $clock at the $corner corner"
+      failed=1
+    fi
+  done <<<"$slacks"
+  clocks=$(awk '{ print $3 }' <<<"$slacks" | sort -u)
+  for corner in slow fast; do
+    for clock in $clocks; do
+      for check in setup hold; do
+        if ! grep -q "^$check $corner $clock " <<<"$slacks"; then
+          echo "FAIL: no $check figure of $clock at the $corner corner"
+          failed=1
+        fi
+      done
+    done
+  done
+  if [ -z "$clocks" ]; then
+    echo "FAIL: no slack figures"
+    failed=1
+  fi
+
+  if [ $failed -ne 0 ]; then
+    echo "sign-off check FAILED"
+    exit 1
+  fi
+  echo "sign-off check passed"
+  exit 0
+fi
+
 report=$reports_dir/$stem.rpt
 echo "== timing of $report"
 if [ ! -s "$report" ]; then
   echo "FAIL: report missing"
   exit 1
 fi
-
 # List the worst path of each path group as: check group corner slack
 paths=$(awk '
   /report_checks -path_delay max$/ { check = "setup"; next }

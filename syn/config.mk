@@ -1,14 +1,28 @@
-# OpenROAD flow configuration, full-size synthesis and timing
+# OpenROAD flow configuration
 
-export DESIGN_NAME = stg_ttcc
+# Block to build
+# full is the whole controller, synthesized and timed after floorplan (make synth). The
+# layout (make pnr) is run on smaller blocks, see the README.
+export STG_BLOCK ?= full
+
 export DESIGN_NICKNAME = stg_ttcc
 export PLATFORM = ihp-sg13g2
+
+STG_LAYOUT_DEFINES =
+ifeq ($(STG_BLOCK),guardian)
+  export DESIGN_NAME = stg_guardian
+else
+  export DESIGN_NAME = stg_ttcc
+endif
+ifeq ($(STG_BLOCK),reduced)
+  STG_LAYOUT_DEFINES = -D STG_LAYOUT_BUFFERS=32
+endif
 
 # Sources
 export SYNTH_HDL_FRONTEND = slang
 export VERILOG_FILES = $(shell sed -e '/^+incdir/d' -e 's#$${STG_ROOT}#$(STG_ROOT)#' $(STG_ROOT)/rtl/stg_ttcc.f)
 export VERILOG_INCLUDE_DIRS = $(STG_ROOT)/rtl
-export VERILOG_DEFINES = -D SYNTHESIS -D STG_SRAM_MACRO
+export VERILOG_DEFINES = -D SYNTHESIS -D STG_SRAM_MACRO $(STG_LAYOUT_DEFINES)
 export SDC_FILE = $(STG_ROOT)/syn/constraints.sdc
 
 # Synthesis
@@ -32,3 +46,9 @@ export ADDITIONAL_TYP_LIBS = $(foreach m,$(SRAM_MACROS),$(SRAM_DIR)/lib/$(m)_typ
 # Keep the utilization low because placement must leave a halo around each SRAM macro.
 export CORE_UTILIZATION = 35
 export CORE_ASPECT_RATIO = 1
+
+# Power grid
+export PDN_TCL = $(STG_ROOT)/syn/pdn.tcl
+
+# Sign-off figures per corner and clock, read by scripts/timing_report.sh
+export POST_FINAL_REPORT_TCL = $(STG_ROOT)/syn/signoff_report.tcl

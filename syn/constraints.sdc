@@ -18,10 +18,21 @@ set_clock_uncertainty -setup 0.25 [all_clocks]
 set_clock_groups -asynchronous -group {clk} -group {bg_clk}
 
 # Group the ports by domain
-set clk_inputs [get_ports -filter "direction == input" {rst_n_i s_axi_* rxd_i*}]
-set clk_outputs [get_ports -filter "direction == output" {s_axi_* irq_o* txd_o* txen_n_o*}]
-set bg_clk_inputs [get_ports bg_rst_n_i]
-set bg_clk_outputs [get_ports bgen_n_o*]
+# The same file constrains the whole controller and the guardian laid out alone, whose
+# engine side ports (register bus, cycle start, transmit enables, events) belong to clk_i.
+proc stg_ports {direction patterns} {
+  set found {}
+  foreach pattern $patterns {
+    foreach port [get_ports -quiet -filter "direction == $direction" $pattern] {
+      lappend found $port
+    }
+  }
+  return $found
+}
+set clk_inputs [stg_ports input {rst_n_i s_axi_* rxd_i* rbus_req_i* cycle_start_i txen_n_i*}]
+set clk_outputs [stg_ports output {s_axi_* irq_o* txd_o* txen_n_o* rbus_rsp_o* evt_o*}]
+set bg_clk_inputs [stg_ports input {bg_rst_n_i}]
+set bg_clk_outputs [stg_ports output {bgen_n_o*}]
 
 # Port drive and load
 set_driving_cell -lib_cell sg13g2_buf_4 -pin X [concat $clk_inputs $bg_clk_inputs]
