@@ -74,7 +74,7 @@ synth:
 	TMPDIR=/tmp bash scripts/timing_report.sh $(ORFS_ARGS)
 
 # Layout of the blocks at 80 MHz, checked at both corners, outside CI
-PNR_BLOCKS ?= guardian reduced
+PNR_BLOCKS ?= guardian msg_handler
 PNR_CORES ?= 3
 pnr:
 	@test -f "$(FLOW_HOME)/Makefile" || { echo "pnr: FLOW_HOME does not point to the OpenROAD flow scripts"; exit 1; }

@@ -69,11 +69,16 @@ Command                         What it runs
                                 design and run against its test
 ``make synth``                  Full-size synthesis with the SRAM macros in the OpenROAD flow,
                                 timed after floorplan at the slow and fast corners
+``make pnr``                    Layout of the guardian and of the message handler with 32
+                                buffers in the OpenROAD flow, checked by
+                                ``scripts/timing_report.sh --signoff``
+``make gls``                    Reset check of the synthesized netlist in Icarus and
+                                two_nodes_static on the netlist in Verilator
 ``make ci``                     lint, elab, test and mutants, with one summary line
 =============================== ================================================================
 
-``make synth`` needs the OpenROAD flow scripts and the IHP SG13G2 PDK, and is
-not part of ``make ci``.
+``make synth``, ``make pnr`` and ``make gls`` need the OpenROAD flow scripts
+and the IHP SG13G2 PDK, and are not part of ``make ci``.
 
 Unit tests
 ==========
@@ -1348,6 +1353,51 @@ times vary with its load. An earlier run of the same model on a machine
 loaded with four simulation builds took 202 s for faulty node 0 and did not
 complete the run of faulty node 3 within 300 s, so the limit leaves little
 room on a loaded machine.
+
+Layout and gate-level checks
+============================
+
+The layout is checked block by block, because the full controller is past the
+size at which the flow lays out a block whole. ``make pnr`` takes the guardian
+at full size and the message handler with 32 message buffers through the
+flow, at 80 MHz on clk_i and bg_clk_i, with the slow and fast corners. After
+the final report it writes one sign-off report per block, and
+``scripts/timing_report.sh --signoff`` fails the block on any of the
+following:
+
+- a missing report, a missing section or a line it cannot parse,
+- a signal net without wires,
+- a DRC violation left by the detailed router,
+- negative setup or hold slack at either corner on either clock, or a corner
+  and clock without a figure.
+
+The gate-level checks run on the synthesized netlist. The reset check
+(``dv/gls/tb_gls_reset.sv``) runs in Icarus with the PDK's cell models and
+``-gno-specify``, so every register starts unknown. It holds both resets for
+16 clk_i cycles, releases bg_rst_n_i three bg_clk_i cycles after rst_n_i, and
+checks on every falling clk_i edge for 400 cycles that the following outputs
+are 0 or 1: txd_o, txen_n_o, bgen_n_o, irq_o, s_axi_awready, s_axi_wready,
+s_axi_bvalid, s_axi_arready and s_axi_rvalid. It also checks them once while
+the resets are held. The same run with ``+no_reset`` leaves the resets
+released and must fail, which shows that the check sees unknown outputs. The
+top-level test two_nodes_static, shortened to two cycles in normal
+operation, then runs on the netlist in Verilator, flattened by Yosys over the
+cells' Liberty functions and started from random register contents. The SRAM
+macros use the PDK's functional models in both runs, which are not used
+anywhere else.
+
+==================================== ============================================================
+Check                                Result
+==================================== ============================================================
+Reset check, 32-buffer controller    Passed, 401 samples, none unknown
+Reset check, full size               Not run (the full-size synthesis did not finish in the
+                                     measurement)
+two_nodes_static on the netlist      Not run
+Guardian layout after clock tree     Setup +0.35 ns on bg_clk_i and +6.17 ns on clk_i at the
+synthesis                            slow corner, hold +0.20 ns on both at the fast corner
+Guardian and message handler         Not reached (global routing and global placement)
+routing and sign-off
+==================================== ============================================================
 
 Planned
 =======

@@ -3,6 +3,7 @@
 #   gls.sh [<top-level test> [<plusargs>]]
 # Synthesizes the design as make synth does (or reuses its netlist), then runs the reset check
 # in Icarus with the PDK's cell models and one top-level test in Verilator on the netlist.
+# The reset check must also fail once with the resets left released (+no_reset).
 
 set -u -o pipefail
 
@@ -26,9 +27,18 @@ done
 [ -f "${FLOW_HOME:-}/Makefile" ] || fail "FLOW_HOME does not point to the OpenROAD flow scripts"
 [ -d "${PDK_ROOT:-}/ihp-sg13g2" ] || fail "PDK_ROOT does not hold ihp-sg13g2"
 
-flow_args=(-C "$FLOW_HOME" DESIGN_CONFIG="$root/syn/config.mk" WORK_HOME="$build/syn" FLOW_VARIANT=base)
+# GLS_BLOCK=reduced takes the controller with 32 message buffers instead of the full size
+variant=base
+block=full
+if [ "${GLS_BLOCK:-full}" = reduced ]; then
+  variant=reduced
+  block=reduced
+fi
+flow_args=(-C "$FLOW_HOME" DESIGN_CONFIG="$root/syn/config.mk" WORK_HOME="$build/syn"
+  FLOW_VARIANT=$variant STG_BLOCK=$block)
 cell_lib=$FLOW_HOME/platforms/ihp-sg13g2/lib/sg13g2_stdcell_typ_1p20V_25C.lib
-cell_models=$PDK_ROOT/ihp-sg13g2/libs.ref/sg13g2_stdcell/verilog/sg13g2_stdcell.v
+cell_dir=$PDK_ROOT/ihp-sg13g2/libs.ref/sg13g2_stdcell/verilog
+cell_models=("$cell_dir/sg13g2_stdcell.v" "$cell_dir/sg13g2_udp.v")
 sram_dir=$PDK_ROOT/ihp-sg13g2/libs.ref/sg13g2_sram
 sram_macros="RM_IHPSG13_1P_1024x32_c2_bm_bist RM_IHPSG13_2P_64x32_c2 RM_IHPSG13_2P_256x32_c2_bm_bist"
 
@@ -44,7 +54,7 @@ sram_models+=("$sram_dir/verilog/RM_IHPSG13_1P_core_behavioral_bm_bist.v"
   "$sram_dir/verilog/RM_IHPSG13_2P_core_behavioral_bm_bist_ideal.v")
 
 # Synthesize the full design
-echo "== synthesis (netlist of make synth)"
+echo "== synthesis of block $block"
 if ! TMPDIR=/tmp TERM=${TERM:-dumb} make --no-print-directory "${flow_args[@]}" synth \
     >"$out/synth.log" 2>&1; then
   tail -20 "$out/synth.log"
@@ -59,13 +69,19 @@ echo "netlist $netlist"
 # Check the reset from unknown state in Icarus
 echo "== gls_reset in Icarus"
 if ! iverilog -g2012 -gno-specify -DFUNCTIONAL -o "$out/reset.vvp" -s tb_gls_reset \
-    "$root/dv/gls/tb_gls_reset.sv" "$netlist" "$cell_models" "${sram_models[@]}" \
+    "$root/dv/gls/tb_gls_reset.sv" "$netlist" "${cell_models[@]}" "${sram_models[@]}" \
     >"$out/reset_build.log" 2>&1; then
   tail -20 "$out/reset_build.log"
   fail "Icarus build"
 fi
 vvp -n "$out/reset.vvp" | tee "$out/reset.log"
 grep -q '^PASS gls_reset' "$out/reset.log" || fail "gls_reset"
+
+# Check that the same run without a reset is caught
+echo "== gls_reset with the resets left released, must fail"
+vvp -n "$out/reset.vvp" +no_reset >"$out/no_reset.log" 2>&1
+grep -E "^(PASS|FAIL) gls_reset" "$out/no_reset.log"
+grep -q '^FAIL gls_reset' "$out/no_reset.log" || fail "gls_reset did not catch unknown outputs"
 
 # Flatten the netlist over the cells' Liberty functions for Verilator
 echo "== flatten the netlist for Verilator"

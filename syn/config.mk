@@ -2,7 +2,8 @@
 
 # Block to build
 # full is the whole controller, synthesized and timed after floorplan (make synth). The
-# layout (make pnr) is run on smaller blocks, see the README.
+# layout (make pnr) runs on the guardian and on the message handler with 32 buffers, and
+# reduced is the whole controller with 32 buffers, see the README.
 export STG_BLOCK ?= full
 
 export DESIGN_NICKNAME = stg_ttcc
@@ -11,11 +12,14 @@ export PLATFORM = ihp-sg13g2
 STG_LAYOUT_DEFINES =
 ifeq ($(STG_BLOCK),guardian)
   export DESIGN_NAME = stg_guardian
+else ifeq ($(STG_BLOCK),msg_handler)
+  export DESIGN_NAME = stg_msg_handler
+  STG_LAYOUT_DEFINES = -D STG_LAYOUT_BUFFERS=32
+else ifeq ($(STG_BLOCK),reduced)
+  export DESIGN_NAME = stg_ttcc
+  STG_LAYOUT_DEFINES = -D STG_LAYOUT_BUFFERS=32
 else
   export DESIGN_NAME = stg_ttcc
-endif
-ifeq ($(STG_BLOCK),reduced)
-  STG_LAYOUT_DEFINES = -D STG_LAYOUT_BUFFERS=32
 endif
 
 # Sources

@@ -92,8 +92,9 @@ module tb_gls_reset;
     checked = 0;
 
     // Hold both resets from time zero, with every register unknown
-    rst_n    = 1'b0;
-    bg_rst_n = 1'b0;
+    // +no_reset leaves them released, which must fail the check.
+    rst_n    = $test$plusargs("no_reset") ? 1'b1 : 1'b0;
+    bg_rst_n = rst_n;
     $display("%t reset asserted, %0d cycles", $realtime, ResetCycles);
     repeat (ResetCycles) @(posedge clk);
 

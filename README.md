@@ -116,6 +116,10 @@ These features are shown by the unit and top-level tests described in
 | Setup slack at 80 MHz after floorplan, slow corner | no negative slack | +4.02 ns on clk_i, +2.61 ns on bg_clk_i | `make synth` |
 | Setup slack at 80 MHz after detailed placement, slow corner | no negative slack | -0.13 ns on clk_i, -0.87 ns on bg_clk_i, before the repair of the next stage | the flow's `place` target, then `scripts/timing_report.sh -r 3_detailed_place` |
 | Slack at 80 MHz after clock tree synthesis and the flow's timing repair, setup at the slow corner, hold at the fast corner | no negative slack | setup +0.20 ns on clk_i, +0.05 ns on bg_clk_i, hold +0.20 ns on both | the flow's `cts` target, then `scripts/timing_report.sh -r 4_cts_final` |
+| Layout of the guardian alone (24,608 cells after synthesis, one 256 x 32 two-port SRAM), slack after clock tree synthesis and the flow's repair, setup at the slow corner, hold at the fast corner | no negative slack | setup +0.35 ns on bg_clk_i, +6.17 ns on clk_i, hold +0.20 ns on both | `make pnr`, block guardian, then `scripts/timing_report.sh -r 4_cts_final` |
+| Power grid of the guardian layout with its SRAM macro, after clock tree synthesis | every VDD and VSS shape connected | connected (check_power_grid on VDD and VSS) | `make pnr`, block guardian, then the flow's check_power_grid on 4_cts.odb |
+| Routed nets, router DRC violations and slack after routing, per corner and clock | every net routed, no violation, no negative slack | not reached, see Known issues | `make pnr` |
+| Control outputs after reset from unknown state, Icarus with the PDK's cell models, netlist of the controller with 32 message buffers | every control output known | 401 samples after reset, none unknown | the reset check of `GLS_BLOCK=reduced make gls` (`dv/gls/tb_gls_reset.sv`), its Icarus steps run by hand |
 | `make test` on 8 cores | about 10 minutes | 48.1 minutes with 8 jobs, 16,946 s of processor time summed over the tests. Missed | `make test` |
 
 The precision figure fell from 649.4 ns in the previous measurement of the
@@ -136,8 +140,32 @@ candidate drop and the clique test voters left +0.10 ns (clk_i) and +0.45 ns
 (bg_clk_i) of setup slack after clock tree synthesis. The worst paths after
 clock tree synthesis run from the time base's running flag to an encoder's
 vector register (clk_i) and from the guardian time base's slot count to its
-slot register (bg_clk_i). `make pnr`
-does not exist yet.
+slot register (bg_clk_i).
+
+The full controller synthesizes to about 136,000 cells, past the 40,000 at
+which a block is laid out whole, so `make pnr` lays out two blocks from the
+one configuration (`syn/config.mk`, selected by STG_BLOCK) and SDC
+(`syn/constraints.sdc`). The guardian is laid out alone at full size
+(24,608 cells). The message handler is laid out alone with 32 of its 128
+message buffers (19,365 cells), which keeps every SRAM macro type and every
+path shape of the buffer logic (match, commit, FIFO, host transfer) at a
+quarter of the table. The 32 buffers are set by the define
+STG_LAYOUT_BUFFERS, which `syn/config.mk` passes to synthesis and which the
+package reads in place of 128. The SRAM macros get a Metal5 grid over their
+Metal4 supply bars, with VDD! and VDDARRAY! on VDD and VSS! on VSS
+(`syn/pdn.tcl`). After the flow's final report, `syn/signoff_report.tcl`
+writes the nets left without wires and the worst setup and hold path of each
+corner and clock, and `scripts/timing_report.sh --signoff` checks them
+together with the router's DRC count.
+
+`make gls` takes the full-size netlist of `make synth` and runs two checks.
+The reset check (`dv/gls/tb_gls_reset.sv`) starts the netlist in Icarus with
+the PDK's cell models (`-gno-specify`) and every register unknown, holds both
+resets, releases them and checks for 400 cycles that txd_o, txen_n_o,
+bgen_n_o, irq_o and the AXI valid and ready outputs are known. The top-level
+test two_nodes_static, shortened to two cycles, then runs in Verilator on the
+netlist flattened over the cells' Liberty functions. Both use the PDK's
+functional SRAM models, for the gate-level runs only.
 
 ## Known issues
 
@@ -149,8 +177,27 @@ Not built or not tested yet:
   outside CI. Both passed on this RTL before the guardian's bus cycle
   measurement was registered, and `make formal` was not run again after
   that change.
-- The full layout flow (`make pnr`). The power grid of the SRAM macros is not
-  connected by the flow's default grid.
+- `make pnr` was started on this tree but did not finish within the
+  measurement, on a machine shared with many other jobs. The guardian block
+  reached global routing and the message handler block global placement, so
+  there is no routed-net, DRC or post-route slack figure yet. The best
+  figure is the guardian's after clock tree synthesis (Measured results).
+- The protocol engine outside the message handler (time base, clock sync,
+  POC, membership, media access, frame processing, encoders, decoders and host
+  interface, about 82,000 cells with 32 buffers) is not laid out. The worst
+  clk_i path after clock tree synthesis of the full design, from the time
+  base to an encoder, runs between these units, so no layout block contains
+  it, and the encoder's pipelined registers were not timed.
+- The buffer count of the layout is a define read by the package
+  (STG_LAYOUT_BUFFERS), not a top-level parameter, because NumBuffers is a
+  package constant used by every message handler unit.
+- The top-level test of `make gls` on the netlist in Verilator was not run,
+  and the reset check was run on the netlist of the 32-buffer controller
+  (GLS_BLOCK=reduced), not on the full-size netlist that `make gls` takes
+  by default.
+- A unit laid out alone is timed at its own ports with the input and output
+  delays of the controller's pins (30% of the period), and its reset input
+  is not timed.
 - Shadow takeover and the media test symbol are tested with the guardians
   unarmed. The guardian's shadow window (TR-5) is tested in the guardian unit
   testbench only.
@@ -253,7 +300,8 @@ protocol engine are later work.
 
 You need Verilator 5.052, slang, and Yosys 0.69 with read_slang built in, on
 the PATH, together with GNU make, gcc, g++, python3 and shuf. `make synth`
-also needs the OpenROAD flow scripts (FLOW_HOME) and the IHP SG13G2 PDK.
+also needs the OpenROAD flow scripts (FLOW_HOME) and the IHP SG13G2 PDK,
+as do `make pnr` and `make gls`, which also needs Icarus Verilog 13.
 
 | Command | What it does |
 |---|---|
@@ -267,6 +315,8 @@ also needs the OpenROAD flow scripts (FLOW_HOME) and the IHP SG13G2 PDK.
 | `make model` | The rumur model of startup, integration and membership, outside CI |
 | `make mutants` | The one-line RTL mutants, each run against its test |
 | `make synth` | Full-size synthesis and timing after floorplan |
+| `make pnr` | Layout of the guardian and of the 32-buffer message handler at 80 MHz, checked at both corners, outside CI (PNR_CORES sets the cores, 3 by default) |
+| `make gls` | Reset check of the synthesized netlist in Icarus and one top-level test on it in Verilator, outside CI |
 | `make ci` | lint, elab, test and mutants |
 
 The test command is:
