@@ -1389,7 +1389,8 @@ anywhere else.
 ==================================== ============================================================
 Check                                Result
 ==================================== ============================================================
-Reset check, 32-buffer controller    Passed, 401 samples, none unknown
+Reset check, 32-buffer controller    Passed, 401 samples, none unknown. With ``+no_reset`` it
+                                     failed as it must, all 401 samples unknown
 Reset check, full size               Not run (the full-size synthesis did not finish in the
                                      measurement)
 two_nodes_static on the netlist      Not run

@@ -119,7 +119,7 @@ These features are shown by the unit and top-level tests described in
 | Layout of the guardian alone (24,608 cells after synthesis, one 256 x 32 two-port SRAM), slack after clock tree synthesis and the flow's repair, setup at the slow corner, hold at the fast corner | no negative slack | setup +0.35 ns on bg_clk_i, +6.17 ns on clk_i, hold +0.20 ns on both | `make pnr`, block guardian, then `scripts/timing_report.sh -r 4_cts_final` |
 | Power grid of the guardian layout with its SRAM macro, after clock tree synthesis | every VDD and VSS shape connected | connected (check_power_grid on VDD and VSS) | `make pnr`, block guardian, then the flow's check_power_grid on 4_cts.odb |
 | Routed nets, router DRC violations and slack after routing, per corner and clock | every net routed, no violation, no negative slack | not reached, see Known issues | `make pnr` |
-| Control outputs after reset from unknown state, Icarus with the PDK's cell models, netlist of the controller with 32 message buffers | every control output known | 401 samples after reset, none unknown | the reset check of `GLS_BLOCK=reduced make gls` (`dv/gls/tb_gls_reset.sv`), its Icarus steps run by hand |
+| Control outputs after reset from unknown state, Icarus with the PDK's cell models, netlist of the controller with 32 message buffers | every control output known | 401 samples after reset, none unknown (with the resets left released, all 401 unknown, as the check requires) | the reset check of `GLS_BLOCK=reduced make gls` (`dv/gls/tb_gls_reset.sv`), its Icarus steps run by hand |
 | `make test` on 8 cores | about 10 minutes | 48.1 minutes with 8 jobs, 16,946 s of processor time summed over the tests. Missed | `make test` |
 
 The precision figure fell from 649.4 ns in the previous measurement of the
