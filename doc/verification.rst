@@ -1394,8 +1394,9 @@ Reset check, 32-buffer controller    Passed, 401 samples, none unknown. With ``+
 Reset check, full size               Not run (the full-size synthesis did not finish in the
                                      measurement)
 two_nodes_static on the netlist      Not run
-Guardian layout after clock tree     Setup +0.35 ns on bg_clk_i and +6.17 ns on clk_i at the
-synthesis                            slow corner, hold +0.20 ns on both at the fast corner
+Guardian layout after clock tree     Worst setup +0.35 ns (bg_clk_i, slow corner, from the
+synthesis                            sync unit's scan index to the time base's measured
+                                     length), worst hold +0.20 ns (both clocks, fast corner)
 Guardian and message handler         Not reached (global routing and global placement)
 routing and sign-off
 ==================================== ============================================================

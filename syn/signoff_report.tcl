@@ -40,7 +40,7 @@ foreach corner $::env(CORNERS) {
       foreach path $paths {
         set slack [format %.3f [expr { [$path slack] * 1e9 }]]
         set endpoint [get_full_name [$path pin]]
-        set startpoint [get_full_name [lindex [[$path path] pins] end]]
+        set startpoint [get_full_name [[[$path path] start_path] pin]]
         puts $out "$check $corner $clock_name $slack $startpoint $endpoint"
       }
     }
