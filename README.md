@@ -116,7 +116,7 @@ These features are shown by the unit and top-level tests described in
 | Setup slack at 80 MHz after floorplan, slow corner | no negative slack | +4.02 ns on clk_i, +2.61 ns on bg_clk_i | `make synth` |
 | Setup slack at 80 MHz after detailed placement, slow corner | no negative slack | -0.13 ns on clk_i, -0.87 ns on bg_clk_i, before the repair of the next stage | the flow's `place` target, then `scripts/timing_report.sh -r 3_detailed_place` |
 | Slack at 80 MHz after clock tree synthesis and the flow's timing repair, setup at the slow corner, hold at the fast corner | no negative slack | setup +0.20 ns on clk_i, +0.05 ns on bg_clk_i, hold +0.20 ns on both | the flow's `cts` target, then `scripts/timing_report.sh -r 4_cts_final` |
-| Layout of the guardian alone (24,608 cells after synthesis, one 256 x 32 two-port SRAM), worst slack after clock tree synthesis and the flow's repair, placement parasitics | no negative slack | setup: slow +0.35 ns (bg_clk_i), +6.12 ns (clk_i), fast +7.29 ns (bg_clk_i), +7.58 ns (clk_i). Hold: slow +0.31 ns (bg_clk_i), +0.41 ns (clk_i), fast +0.20 ns on both | `make pnr`, block guardian, stopped after its `cts` stage, then `syn/signoff_report.tcl` on 4_cts.odb |
+| Layout of the guardian alone (24,608 cells after synthesis, one 256 x 32 two-port SRAM), worst slack after clock tree synthesis and the flow's repair, placement parasitics | no negative slack | setup: slow +0.35 ns (bg_clk_i), +6.12 ns (clk_i), fast +7.29 ns (bg_clk_i), +7.58 ns (clk_i). Hold: slow +0.31 ns (bg_clk_i), +0.41 ns (clk_i), fast +0.20 ns on both | `make pnr`, block guardian, its `cts` stage read by `syn/signoff_report.tcl` |
 | Power grid of the guardian layout with its SRAM macro, after clock tree synthesis | every VDD and VSS shape connected | connected (check_power_grid on VDD and VSS) | `make pnr`, block guardian, then the flow's check_power_grid on 4_cts.odb |
 | Routed nets, router DRC violations and slack after routing, per corner and clock | every net routed, no violation, no negative slack | not reached, see Known issues | `make pnr` |
 | Control outputs after reset from unknown state, Icarus with the PDK's cell models, netlist of the controller with 32 message buffers | every control output known | 401 samples after reset, none unknown (with the resets left released, all 401 unknown, as the check requires) | the reset check of `GLS_BLOCK=reduced make gls` (`dv/gls/tb_gls_reset.sv`), its Icarus steps run by hand |
@@ -187,7 +187,9 @@ Not built or not tested yet:
   interface, about 82,000 cells with 32 buffers) is not laid out. The worst
   clk_i path after clock tree synthesis of the full design, from the time
   base to an encoder, runs between these units, so no layout block contains
-  it, and the encoder's pipelined registers were not timed.
+  it. The pipelined encoder registers and the guardian's shared multiplier
+  sequence, which are to remove the two worst paths, were not timed in a
+  layout.
 - The buffer count of the layout is a define read by the package
   (STG_LAYOUT_BUFFERS), not a top-level parameter, because NumBuffers is a
   package constant used by every message handler unit.
