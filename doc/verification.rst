@@ -1397,7 +1397,10 @@ two_nodes_static on the netlist      Not run
 Guardian layout after clock tree     Worst setup +0.35 ns (bg_clk_i, slow corner, from the
 synthesis                            sync unit's scan index to the time base's measured
                                      length), worst hold +0.20 ns (both clocks, fast corner)
-Guardian and message handler         Not reached (global routing and global placement)
+Message handler layout after clock   Worst setup -1.47 ns (slow corner, message RAM read data
+tree synthesis                       to fetch_rsp_o), missed. Worst hold +0.20 ns (fast
+                                     corner)
+Guardian and message handler         Not reached (both were in global routing)
 routing and sign-off
 ==================================== ============================================================
 

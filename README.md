@@ -117,6 +117,7 @@ These features are shown by the unit and top-level tests described in
 | Setup slack at 80 MHz after detailed placement, slow corner | no negative slack | -0.13 ns on clk_i, -0.87 ns on bg_clk_i, before the repair of the next stage | the flow's `place` target, then `scripts/timing_report.sh -r 3_detailed_place` |
 | Slack at 80 MHz after clock tree synthesis and the flow's timing repair, setup at the slow corner, hold at the fast corner | no negative slack | setup +0.20 ns on clk_i, +0.05 ns on bg_clk_i, hold +0.20 ns on both | the flow's `cts` target, then `scripts/timing_report.sh -r 4_cts_final` |
 | Layout of the guardian alone (24,608 cells after synthesis, one 256 x 32 two-port SRAM), worst slack after clock tree synthesis and the flow's repair, placement parasitics | no negative slack | setup: slow +0.35 ns (bg_clk_i), +6.12 ns (clk_i), fast +7.29 ns (bg_clk_i), +7.58 ns (clk_i). Hold: slow +0.31 ns (bg_clk_i), +0.41 ns (clk_i), fast +0.20 ns on both | `make pnr`, block guardian, its `cts` stage read by `syn/signoff_report.tcl` |
+| Layout of the message handler alone with 32 buffers (19,365 cells, five SRAM macros), worst slack after clock tree synthesis and the flow's repair, placement parasitics | no negative slack | setup: slow -1.47 ns, fast +2.72 ns. Hold: slow +0.21 ns, fast +0.20 ns (clk_i only). Missed | `make pnr`, block msg_handler, its `cts` stage read by `syn/signoff_report.tcl` |
 | Power grid of the guardian layout with its SRAM macro, after clock tree synthesis | every VDD and VSS shape connected | connected (check_power_grid on VDD and VSS) | `make pnr`, block guardian, then the flow's check_power_grid on 4_cts.odb |
 | Routed nets, router DRC violations and slack after routing, per corner and clock | every net routed, no violation, no negative slack | not reached, see Known issues | `make pnr` |
 | Control outputs after reset from unknown state, Icarus with the PDK's cell models, netlist of the controller with 32 message buffers | every control output known | 401 samples after reset, none unknown (with the resets left released, all 401 unknown, as the check requires) | the reset check of `GLS_BLOCK=reduced make gls` (`dv/gls/tb_gls_reset.sv`), its Icarus steps run by hand |
@@ -179,9 +180,15 @@ Not built or not tested yet:
   that change.
 - `make pnr` was started on this tree but did not finish within the
   measurement, on a machine shared with many other jobs. The guardian block
-  reached global routing and the message handler block global placement, so
+  reached global routing and the message handler block clock tree synthesis, so
   there is no routed-net, DRC or post-route slack figure yet. The best
   figure is the guardian's after clock tree synthesis (Measured results).
+- The message handler block misses setup by 1.47 ns at the slow corner after
+  clock tree synthesis, from a message RAM bank (read access 7.37 ns at the
+  slow corner) through the bank read mux to the fetch response port
+  fetch_rsp_o. Part of the miss is the block's own port budget (3.75 ns of
+  output delay and a receiver without clock insertion delay), but the read
+  data has no register between the macro and the encoder.
 - The protocol engine outside the message handler (time base, clock sync,
   POC, membership, media access, frame processing, encoders, decoders and host
   interface, about 82,000 cells with 32 buffers) is not laid out. The worst
