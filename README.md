@@ -166,7 +166,9 @@ resets, releases them and checks for 400 cycles that txd_o, txen_n_o,
 bgen_n_o, irq_o and the AXI valid and ready outputs are known. The top-level
 test two_nodes_static, shortened to two cycles, then runs in Verilator on the
 netlist flattened over the cells' Liberty functions. Both use the PDK's
-functional SRAM models, for the gate-level runs only.
+functional SRAM models, for the gate-level runs only. The layout and
+gate-level figures in the table were measured on this tree, before the
+pipelined encoder registers and the guardian's shared multiplier sequence.
 
 ## Known issues
 
@@ -179,9 +181,9 @@ Not built or not tested yet:
   measurement was registered, and `make formal` was not run again after
   that change.
 - `make pnr` was started on this tree but did not finish within the
-  measurement, on a machine shared with many other jobs. The guardian block
-  reached global routing and the message handler block clock tree synthesis, so
-  there is no routed-net, DRC or post-route slack figure yet. The best
+  measurement, on a machine shared with many other jobs. Both blocks reached
+  global routing, so there is no routed-net, DRC or post-route slack figure
+  yet. The best
   figure is the guardian's after clock tree synthesis (Measured results).
 - The message handler block misses setup by 1.47 ns at the slow corner after
   clock tree synthesis, from a message RAM bank (read access 7.37 ns at the
