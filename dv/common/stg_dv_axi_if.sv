@@ -41,6 +41,11 @@ interface stg_dv_axi_if (
   assign arprot  = req.arprot;
   assign rready  = req.rready;
 
+  // Sample the subordinate's outputs as they stood at the rising edge
+  clocking cb @(posedge clk);
+    input awready, wready, bvalid, bresp, arready, rvalid, rdata, rresp;
+  endclocking
+
   // Check the subordinate side of every handshake
   logic               bvalid_q;
   logic               bready_q;

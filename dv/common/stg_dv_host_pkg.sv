@@ -54,7 +54,7 @@ package stg_dv_host_pkg;
     endtask
 
     task automatic clocks(int n);
-      repeat (n) @(posedge vif.clk);
+      repeat (n) @(vif.cb);
     endtask
 
     task automatic timed_out(string what);
@@ -66,32 +66,32 @@ package stg_dv_host_pkg;
                          input logic [3:0] strb = 4'hF);
       int unsigned count;
       bit ready_q;
-      while (write_busy) @(posedge vif.clk);
+      while (write_busy) @(vif.cb);
       write_busy = 1'b1;
-      @(posedge vif.clk);
+      @(vif.cb);
       fork
         begin
-          repeat (random_delay()) @(posedge vif.clk);
+          repeat (random_delay()) @(vif.cb);
           vif.req.awvalid <= 1'b1;
           vif.req.awaddr  <= addr;
           vif.req.awprot  <= 3'(random_below(8));
           count = 0;
           do begin
-            @(posedge vif.clk);
+            @(vif.cb);
             if (++count > timeout) timed_out("write address");
-          end while (!vif.awready);
+          end while (!vif.cb.awready);
           vif.req.awvalid <= 1'b0;
         end
         begin
-          repeat (random_delay()) @(posedge vif.clk);
+          repeat (random_delay()) @(vif.cb);
           vif.req.wvalid <= 1'b1;
           vif.req.wdata  <= data;
           vif.req.wstrb  <= strb;
           count = 0;
           do begin
-            @(posedge vif.clk);
+            @(vif.cb);
             if (++count > timeout) timed_out("write data");
-          end while (!vif.wready);
+          end while (!vif.cb.wready);
           vif.req.wvalid <= 1'b0;
         end
       join
@@ -100,13 +100,13 @@ package stg_dv_host_pkg;
       ready_q = 1'b0;
       count   = 0;
       forever begin
-        if (ready_q && vif.bvalid) break;
+        if (ready_q && vif.cb.bvalid) break;
         ready_q = (random_delay() == 0);
         vif.req.bready <= ready_q;
-        @(posedge vif.clk);
+        @(vif.cb);
         if (++count > timeout) timed_out("write response");
       end
-      resp = vif.bresp;
+      resp = vif.cb.bresp;
       vif.req.bready <= 1'b0;
       writes++;
       if (resp != RespOkay) slverrs++;
@@ -117,32 +117,32 @@ package stg_dv_host_pkg;
     task automatic read(input logic [15:0] addr, output logic [31:0] data, output logic [1:0] resp);
       int unsigned count;
       bit ready_q;
-      while (read_busy) @(posedge vif.clk);
+      while (read_busy) @(vif.cb);
       read_busy = 1'b1;
-      @(posedge vif.clk);
-      repeat (random_delay()) @(posedge vif.clk);
+      @(vif.cb);
+      repeat (random_delay()) @(vif.cb);
       vif.req.arvalid <= 1'b1;
       vif.req.araddr  <= addr;
       vif.req.arprot  <= 3'(random_below(8));
       count = 0;
       do begin
-        @(posedge vif.clk);
+        @(vif.cb);
         if (++count > timeout) timed_out("read address");
-      end while (!vif.arready);
+      end while (!vif.cb.arready);
       vif.req.arvalid <= 1'b0;
 
       // Accept the data with random backpressure
       ready_q = 1'b0;
       count   = 0;
       forever begin
-        if (ready_q && vif.rvalid) break;
+        if (ready_q && vif.cb.rvalid) break;
         ready_q = (random_delay() == 0);
         vif.req.rready <= ready_q;
-        @(posedge vif.clk);
+        @(vif.cb);
         if (++count > timeout) timed_out("read data");
       end
-      data = vif.rdata;
-      resp = vif.rresp;
+      data = vif.cb.rdata;
+      resp = vif.cb.rresp;
       vif.req.rready <= 1'b0;
       reads++;
       if (resp != RespOkay) slverrs++;
