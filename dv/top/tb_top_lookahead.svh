@@ -1,6 +1,7 @@
 // Static look-ahead at its worst case
 
-// Tightest legal timing: D of 1 MT and the shortest NIT that the offset limit allows
+// Tightest legal timing: D of 1 MT and a NIT of 3 MT with the largest offset limit that rule 3
+// allows once the rate limit has shortened the NIT
 // With +nit_min the NIT is the 2 MT minimum, which leaves no room for an offset correction. Every
 // nonzero offset is then clamped and counts as a failed correction, so the error limits are off.
 task automatic setup_lookahead(int payload_words);
@@ -10,8 +11,7 @@ task automatic setup_lookahead(int payload_words);
     node_cfg_t c;
     c = make_cfg(n, payload_words, 2 * nodes, 2);
     c.action_point = 1;
-    c.offset_limit = nit_min ? 0 : ut_per_mt(rate) / 2;
-    c.nit_len = 2 + (2 * c.offset_limit + ut_per_mt(rate) - 1) / ut_per_mt(rate);
+    c.nit_len = nit_min ? 2 : 3;
     if (nit_min) begin
       c.passive_limit = 0;
       c.halt_limit = 0;
@@ -19,6 +19,8 @@ task automatic setup_lookahead(int payload_words);
     c.slot_len = 2 * c.action_point + frame_mt(payload_words, 1'b1, c.tss_len, rate) + 2;
     c.cycle_len = c.static_slots * c.slot_len + c.nit_len;
     c.rate_limit = c.cycle_len * ut_per_mt(rate) * 4 / 1000 + 8;
+    c.offset_limit = (c.nit_len - 2) * (c.cycle_len * ut_per_mt(rate) - c.rate_limit) /
+        (2 * c.cycle_len);
     c.listen_timeout = c.cycle_len * 11 / 10;
     c.noise_timeout = c.cycle_len * 2;
     node_cfg[n] = c;
@@ -222,3 +224,4 @@ task automatic test_lookahead();
   if (model.frames_checked < (nodes - 1) * cycles / 2)
     error($sformatf("only %0d delivered frames checked", model.frames_checked));
 endtask
+

@@ -418,7 +418,7 @@ task automatic test_dyn_cfg_check();
   c.action_point = 1;
   c.offset_limit = 4 * ut_per_mt(2);
   c.shadow_delay = 0;
-  c.slot_len = 2 + (8 * frame_bits(127, 1'b1, c.tss_len) + 19) / 20;
+  c.slot_len = 1 + (8 * (frame_bits(127, 1'b1, c.tss_len) + 11) + 19) / 20;
   c.minislot_len = 4;
   c.minislot_ap = 1;
   check_case("rule 10, 120 uT between frames", c, margin, 1'b1);
