@@ -264,7 +264,8 @@ package stg_dv_host_pkg;
     // 80 ticks per macrotick, a babble limit of one static slot and a stuck limit of one cycle.
     task automatic configure_guardian(node_cfg_t cfg, int owner_slots[$], int shadow_slots[$],
                                       int margin, int tolerance, int rate_bound, int stuck_limit,
-                                      int babble_limit, bit dynamic_permit, ref int errors);
+                                      int babble_limit, bit dynamic_permit, bit symbol_permit,
+                                      ref int errors);
       logic [31:0] table_word[128];
       logic [31:0] segment_word;
       logic [3:0] owner_code;
@@ -292,6 +293,7 @@ package stg_dv_host_pkg;
       segment_word = 32'((cfg.minislots * cfg.minislot_len) & 'h3fff) |
           (32'(cfg.symbol_window & 'hff) << 16);
       if (dynamic_permit) segment_word |= 32'(cfg.channels & 3) << 24;
+      if (symbol_permit) segment_word |= 32'(cfg.channels & 3) << 26;
       write_check(GdLineCfg, 32'(cfg.rate & 3) | (32'(cfg.tss_len & 'hf) << 4) | (32'd80 << 8),
                   errors);
       write_check(GdCycleCfg, cycle_cfg_word(cfg), errors);

@@ -441,6 +441,7 @@ module tb_top #(
       "timer_rel": test_timer_rel();
       "reset_regs": test_reset_regs();
       "lookahead": test_lookahead();
+      "dyn_lookahead": test_dyn_lookahead();
       "dyn_random": test_dyn_random();
       "dyn_sr4": test_dyn_sr4();
       "dyn_noise": test_dyn_noise();

@@ -26,6 +26,24 @@ function automatic int shadow_min_delay(node_cfg_t c, int margin_ut);
   return (ut + 7) / 8;
 endfunction
 
+// Schedule of one node: the shortest shadow slot for D and the margin
+function automatic node_cfg_t shadow_cfg(int n, int action_point, int margin_ut);
+  node_cfg_t c;
+  c = make_cfg(n, 127, 4, 0);
+  c.action_point = action_point;
+  c.shadow_delay = shadow_min_delay(c, margin_ut);
+  c.slot_len = shadow_slot_len(c);
+  c.cycle_len = c.static_slots * c.slot_len + c.nit_len;
+  c.rate_limit = c.cycle_len * ut_per_mt(rate) * 4 / 1000 + 8;
+  c.listen_timeout = c.cycle_len * 11 / 10;
+  c.noise_timeout = c.cycle_len * 2;
+  if (n >= 2) begin
+    c.coldstart = 1'b0;
+    c.sync_node = 1'b0;
+  end
+  return c;
+endfunction
+
 // Two coldstart nodes and plain nodes. Node 2 owns slot 3 with node 1 as its shadow, and a
 // fourth node sends in slot 4. Clique avoidance needs three correct senders to keep normal
 // operation while the master is silent, so a takeover test runs four nodes.
@@ -33,22 +51,29 @@ task automatic setup_shadow(int action_point, int margin_ut, int min_nodes);
   dyn_nodes = nodes;
   if (nodes < min_nodes || nodes > 4)
     fail_now($sformatf("this test needs +nodes=%0d to 4", min_nodes));
-  for (int n = 0; n < nodes; n++) begin
+
+  // Widen the takeover delay until it covers the armed guardian's margin, which grows with the
+  // cycle that the delay lengthens
+  if (arm_guardians) begin
     node_cfg_t c;
-    c = make_cfg(n, 127, 4, 0);
-    c.action_point = action_point;
-    c.shadow_delay = shadow_min_delay(c, margin_ut);
-    c.slot_len = shadow_slot_len(c);
-    c.cycle_len = c.static_slots * c.slot_len + c.nit_len;
-    c.rate_limit = c.cycle_len * ut_per_mt(rate) * 4 / 1000 + 8;
-    c.listen_timeout = c.cycle_len * 11 / 10;
-    c.noise_timeout = c.cycle_len * 2;
-    if (n >= 2) begin
-      c.coldstart = 1'b0;
-      c.sync_node = 1'b0;
+    int need;
+    guardian_precision_ticks = 80;
+    void'($value$plusargs("action_point=%d", action_point));
+    guardian_shadow[1][ShadowSlot] = 1'b1;
+    for (int pass = 0; pass < 8; pass++) begin
+      c = shadow_cfg(0, action_point, margin_ut);
+      need = (guardian_margin_ticks(c) + clocks_per_ut(rate) - 1) / clocks_per_ut(rate);
+      if (need <= margin_ut) break;
+      margin_ut = need;
     end
-    node_cfg[n] = c;
-    model.add_node(c);
+    c = shadow_cfg(0, action_point, margin_ut);
+    if (guardian_margin_ticks(c) >= action_point * 80)
+      fail_now($sformatf("guardian margin %0d ticks does not fit D = %0d MT, raise +action_point",
+                         guardian_margin_ticks(c), action_point));
+  end
+  for (int n = 0; n < nodes; n++) begin
+    node_cfg[n] = shadow_cfg(n, action_point, margin_ut);
+    model.add_node(node_cfg[n]);
   end
   for (int n = 0; n < dyn_nodes; n++) begin
     buffer_t b;
@@ -61,9 +86,9 @@ task automatic setup_shadow(int action_point, int margin_ut, int min_nodes);
     model.add_buffer(n, b);
   end
   $display(
-      "shadow: %0d nodes, D %0d MT, takeover delay %0d bits, margin %0d uT, slot %0d MT (the shortest rule 11 allows), cycle %0d MT",
+      "shadow: %0d nodes, D %0d MT, takeover delay %0d bits, margin %0d uT, slot %0d MT (the shortest rule 11 allows), cycle %0d MT, guardians %s",
       nodes, node_cfg[0].action_point, node_cfg[0].shadow_delay, margin_ut, node_cfg[0].slot_len,
-      node_cfg[0].cycle_len);
+      node_cfg[0].cycle_len, arm_guardians ? "armed" : "unarmed");
 endtask
 
 // Load node 1's shadow buffer for slot 3 with the shadow bit, after its other buffers
@@ -542,8 +567,19 @@ task automatic test_mts();
   logic [31:0] errors_b;
   bit short_window;
   bit ok;
+  int action_point;
   short_window = $test$plusargs("short_window");
-  setup_dynamic(3, 4, 8, 4, 10, 40, 5);
+
+  // Open the symbol window in every armed guardian, with D widened to hold its margin and the
+  // minislots widened to keep their action point D from both ends (rule 9)
+  action_point = 4;
+  if (arm_guardians) begin
+    guardian_symbol_permit = 1'b1;
+    guardian_precision_ticks = 80;
+    void'($value$plusargs("action_point=%d", action_point));
+  end
+  setup_dynamic(3, action_point, action_point > 4 ? 2 * action_point : 8,
+                action_point > 4 ? action_point : 4, 10, 40, 5);
   dyn = new(dyn_timing_of(node_cfg[0]), dyn_nodes);
   for (int n = 0; n < nodes; n++) begin
     node_cfg[n].symbol_window = 2 * node_cfg[n].action_point + (240 + ut_per_mt(rate) - 1) /

@@ -39,6 +39,7 @@ bit checked_apart[MaxNodes];
 
 // Static slots that a node's guardian opens as shadow
 bit guardian_shadow[MaxNodes][int];
+bit guardian_symbol_permit;
 int stuck_reads;
 
 // Per-channel windows around line faults, in which the receive checks accept any status
@@ -108,6 +109,7 @@ task automatic set_defaults();
   quick_bring_up = 1'b0;
   stuck_reads = 0;
   guardian_precision_ticks = 0;
+  guardian_symbol_permit = 1'b0;
   // The engine never uses bg_clk_i while the guardian is not built, and every oscillator edge
   // costs a full simulation step, so long runs may hold the guardian clocks
   if ($test$plusargs("bg_clk_idle")) bg_clk_hold = '1;
@@ -296,11 +298,19 @@ function automatic int guardian_rate_bound();
   return 2 * worst_ppb / 1000 + 100;
 endfunction
 
+// Guardian margin in bg_clk_i ticks: CDC latency, offset limit, drift of a cycle, precision
+function automatic int guardian_margin_ticks(node_cfg_t c);
+  int drift;
+  drift = int'(longint'(c.cycle_len) * 80 * guardian_rate_bound() / 1_000_000) + 1;
+  return 5 + c.offset_limit * clocks_per_ut(c.rate) + drift + guardian_precision_ticks + 2;
+endfunction
+
 // Program and arm a node's guardian from its own configuration
 task automatic arm_guardian(int n);
   node_cfg_t c;
   int owner_slots[$];
   int shadow_slots[$];
+  bit shadows[int];
   int ticks_per_ut;
   int rate_bound;
   int drift;
@@ -326,6 +336,13 @@ task automatic arm_guardian(int n);
     else owner_slots.push_back(b.slot_id);
   end
 
+  // Add shadow slots whose buffer is loaded after arming
+  shadows = guardian_shadow[n];
+  foreach (shadows[slot]) begin
+    if (slot inside {shadow_slots}) continue;
+    shadow_slots.push_back(slot);
+  end
+
   // Derive the margin and tolerance from the offset limit, drift and line delay
   rate_bound = guardian_rate_bound();
   drift = int'(longint'(c.cycle_len) * 80 * rate_bound / 1_000_000) + 1;
@@ -336,7 +353,7 @@ task automatic arm_guardian(int n);
         line_ticks = int'(line_delay_ns(m, n, ch) / 12.5) + 1;
     end
   end
-  margin = 5 + c.offset_limit * ticks_per_ut + drift + guardian_precision_ticks + 2;
+  margin = guardian_margin_ticks(c);
   tolerance = 5 + c.offset_limit * ticks_per_ut + drift + 80 + line_ticks;
   if (margin >= c.action_point * 80)
     fail_now($sformatf("node %0d: guardian margin %0d ticks does not fit D x T = %0d ticks", n,
@@ -358,7 +375,8 @@ task automatic arm_guardian(int n);
     return;
   end
   host[n].configure_guardian(c, owner_slots, shadow_slots, margin, tolerance, rate_bound,
-                             stuck_limit, babble_limit, dynamic_permit, errors);
+                             stuck_limit, babble_limit, dynamic_permit, guardian_symbol_permit,
+                             errors);
   host[n].read_ok(GdStatus, status);
   if (status[2:0] == 3'd0) error($sformatf("node %0d: guardian still UNARMED after arming", n));
   $display("%t node %0d: guardian armed, margin %0d, tolerance %0d, rate bound %0d ppm", $realtime,
