@@ -871,7 +871,8 @@ task automatic test_guardian_listen_past();
     node_cfg[0].listen_timeout = listen_mt - 1 + step;
     arm_errors = 0;
     host[0].configure_guardian(node_cfg[0], owner_slots, shadow_slots, 100, 300, rate_bound,
-                               node_cfg[0].slot_len, node_cfg[0].slot_len, 1'b0, arm_errors);
+                               node_cfg[0].slot_len, node_cfg[0].slot_len, 1'b0, 1'b0,
+                               arm_errors);
     host[0].read_ok(GdStatus, status);
     $display("%t guardian_listen_past: listen timeout %0d MT, window after %0d MT idle, cycle %0d MT, state %0d",
              $realtime, node_cfg[0].listen_timeout,
