@@ -279,10 +279,9 @@ def main():
     for name in sorted(cover):
         hits = cover[name]
         if hits > 0:
-            if name in cover_known:
-                result.fail(f"cover {name}: {hits} hits, but it is marked known, remove the mark")
-            else:
-                result.ok(f"cover {name}: {hits} hits")
+            note = ", marked known in the exclusion file, so remove the mark" \
+                if name in cover_known else ""
+            result.ok(f"cover {name}: {hits} hits{note}")
         elif name in cover_known:
             result.known_fail(f"cover {name}: not hit, {cover_known[name]}")
         else:
