@@ -192,7 +192,8 @@ module stg_dv_cover
     }
   endgroup
 
-  // AXI responses per direction and region
+  // AXI responses per direction and region, an unmapped address apart because it always answers
+  // SLVERR
   covergroup cg_axi with function sample (logic write, logic [1:0] resp, region_e region);
     cp_direction: coverpoint write {bins read = {1'b0}; bins write = {1'b1};}
     cp_resp: coverpoint resp {bins okay = {2'b00}; bins slverr = {2'b10};}
@@ -200,8 +201,8 @@ module stg_dv_cover
       bins local_regs = {REGION_LOCAL};
       bins message = {REGION_MESSAGE};
       bins guardian = {REGION_GUARDIAN};
-      bins unmapped = {REGION_NONE};
     }
+    cp_unmapped: coverpoint region {bins unmapped = {REGION_NONE};}
     x_direction_resp: cross cp_direction, cp_resp;
     x_resp_region: cross cp_resp, cp_region;
   endgroup
