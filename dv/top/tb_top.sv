@@ -369,6 +369,7 @@ module tb_top #(
   `include "tb_top_poc.svh"
   `include "tb_top_timers.svh"
   `include "tb_top_guardian.svh"
+  `include "tb_top_cover.svh"
 
   // Test selection
   initial begin
@@ -450,6 +451,8 @@ module tb_top #(
       "shadow_takeover": test_shadow_takeover();
       "shadow_lag": test_shadow_lag();
       "mts": test_mts();
+      "cover_sync": test_cover_sync();
+      "cover_host": test_cover_host();
       default: fail_now($sformatf("unknown or missing test name \"%s\" (+test=<name>)", test_name));
     endcase
     finish_test();
