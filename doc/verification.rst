@@ -12,8 +12,8 @@ models are written from *Stanger-TTCC protocol* and *Stanger-TTCC interface*,
 never from the RTL. Where a model and the RTL disagree, the specification
 decides which one is fixed.
 
-Lint, elaboration and one-line RTL mutants complete the flow. Proofs, model
-checking and coverage are listed under `Planned`_.
+Lint, elaboration, coverage and one-line RTL mutants complete the flow.
+Proofs and model checking are listed under `Planned`_.
 
 Running the tests
 =================
@@ -67,6 +67,8 @@ Command                         What it runs
                                 runs one line of it
 ``make mutants``                Every row of the mutant table, each applied to a copy of the
                                 design and run against its test
+``make coverage``               Line, branch and cover point coverage from the data of the last
+                                ``make test``, see `Coverage`_
 ``make synth``                  Full-size synthesis with the SRAM macros in the OpenROAD flow,
                                 timed after floorplan at the slow and fast corners
 ``make ci``                     lint, elab, test and mutants, with one summary line
@@ -566,6 +568,9 @@ reset_regs            A clk_i reset of one node for every new register and for S
                       SYNC_STATUS, SYNC_FLAGS and all 16 sync frame ID words, the register read
                       at its reset value and another one written in the first cycle after the
                       release, then read back
+cover_host            SLVERR for unmapped, unaligned and read-only addresses, for configuration
+                      writes outside CONFIG and for guardian registers while the bg_clk_i domain
+                      is in reset, OKAY for DYN_STATUS reads and W1C writes in every lane
 ===================== =========================================================================
 
 The noise target with long payloads simulates about 0.75 s of two nodes for
@@ -978,6 +983,188 @@ node 0 shows no new cycle for three cycle lengths, so a cluster that stops
 ends the run with the state of every node instead of waiting for the cycle
 watchdog.
 
+The test cover_sync (``+test=cover_sync``) is written but has no line in the
+test list yet, because its first run on the coverage build had not ended when
+this tree was measured. In it the testbench sends, in each cycle, sync frames from node IDs
+that no node has, in slots 3 to 9 at the action point of node 0's schedule,
+either on time or 64 uT late, with an offset correction limit of 16 uT and a
+rate correction limit of 8 uT. While both nodes send, every node must count
+itself, the other node and each sender, and an on-time cycle must give an
+offset within 8 uT and no flag. In a late cycle the late readings hold the
+(k+1)-th smallest and largest reading of every class, so the offset must read
++16 uT with the clamp flag, the correction-failed counter must count up by
+one a cycle, and the node must be in NORMAL_PASSIVE from the second failure
+and in HALT at the sixth.
+
+Coverage
+========
+
+``make test`` builds every testbench with ``STG_COVERAGE=1``, that is with
+Verilator's line and user coverage of the RTL files and with the testbench
+files left out, and every run writes its own data file
+(``build/<testbench>/cov/<test>.dat``). ``make coverage`` merges the data of
+the last ``make test`` with ``verilator_coverage`` and reports, per RTL file
+and for the whole design, the share of source lines in the blocks that
+Verilator instruments and the share of branch arms (each arm of an if, a case
+and a conditional operator) that were reached in at least one instance. The
+target is 90% of lines and of branches in every unit. A unit short of it is
+printed as a known failure and does not fail the run. The run fails when
+there is no data, when ``verilator_coverage`` is missing or fails, when a line
+of the merged data cannot be read, when an exclusion matches no coverage
+point, and when a cover point bin has no hit, with the reason from the exclusion file. It ends
+with ``coverage: N passed, M failed``. Run alone without data, it says so and
+fails. ``python3 scripts/coverage.py --unhit`` also lists every line and
+branch not reached, and ``build/coverage/unhit.txt`` keeps that list.
+
+Exclusions
+----------
+
+Every exclusion is a line of ``dv/coverage_exclusions.txt`` with the RTL
+file, the text of the source line and the reason. It removes every point on
+the lines of that file that hold the text. Only code that the product cannot
+reach is excluded: functions that only build parameters or feed an assertion,
+functions folded during elaboration because they are called with constants,
+and the default of a case that lists every legal value. The rate scaling
+functions of media access and the configuration check are reached, but
+Verilator 5.052 never counts a case item that returns from a function, as a
+small test of a function with three such items showed, so their items are
+listed with that reason.
+
+Cover points
+------------
+
+The cover points are covergroups in ``dv/common/stg_dv_cover*.sv``, bound
+into every stg_ttcc of the two-node and cluster builds and into the
+guardian's synchronization unit, the lock unit of the message handler and
+the timer and status units of the host interface. Each group samples when its
+event occurs, from unit ports and the event structs of stg_pkg, never on
+every clock. Verilator returns 0 from ``get_coverage()`` and ignores
+``binsof``, so the crosses are plain and the hits are read from the data
+files.
+
+=============== ============================================================= =======================
+Group           Bins                                                          Sampled at
+=============== ============================================================= =======================
+cg_poc          The 7 POC states, and the 15 transitions that *Stanger-TTCC   A change of POC state
+                protocol* gives under States and commands, Startup and Error
+                handling
+cg_startup      The 8 startup sub-states                                      A change of sub-state
+cg_frame_err    Coding, header CRC, frame CRC and length errors of the        Decoder frame end and
+                decoder, and syntax, content, boundary and transmit conflict  slot result
+                bits of the slot status, each crossed with the channel
+cg_sync         No reading, and 1 to 3, 4 to 6 and 7 or more readings, each   Each clock correction
+                class crossed with an offset clamp and with a rate clamp
+cg_wrap         The wrap from cycle 63 to 0 with a rate correction computed   A change of cycle count
+                in cycle 63, and with that correction not 0
+cg_irq,         The 21 interrupt sources of IRQ_STATUS                        Each source event
+cg_timers,
+cg_chan_err
+cg_axi          Read and write crossed with OKAY and SLVERR, the response     Each B and R handshake
+                crossed with the local, message handler and guardian
+                regions, and an unmapped address
+cg_guardian     The states UNSYNC, PROVISIONAL, SYNC and BLOCKED and the 8    A change of guardian
+                transitions of *Stanger-TTCC protocol*, Bus guardian, States  state
+cg_violation    A violation at a refused cycle start, and one of a frame      Each violation
+                whose slot ID differs from the guardian's slot
+cg_buffer       The buffer free, held by a transmission, or asked for by a    A host transfer asking
+                receive commit, when a host transfer asks for its lock        for a buffer lock
+=============== ============================================================= =======================
+
+A violation within 24 bg_clk_i ticks of a cycle start counts as a refused
+start, because the guardian decides on a start within 20 ticks, and any other
+as a frame violation.
+
+Measured coverage
+-----------------
+
+``make coverage`` gave the figures below on this tree. The data came from
+every unit test list (all passed, besides the known failures of the time base and the guardian)
+and from cover_host on the two-node build. The other two-node tests,
+cover_sync among them, and the whole cluster build were not run with coverage
+for this measurement, because a coverage build of the test bench took more
+than an hour on the shared machine. The two-node build used for cover_host
+was compiled with ``-O0`` for the same reason. A full ``make test`` adds the
+data of those tests, so the figures of the units that they reach can only
+rise.
+
+==================== ================== ================== ========
+Unit                 Lines              Branches           Excluded
+==================== ================== ================== ========
+stg_cdc_handshake    100.0% (8/8)       100.0% (6/6)       0
+stg_ram_1p           100.0% (1/1)       100.0% (4/4)       0
+stg_ram_2p           100.0% (1/1)       100.0% (8/8)       0
+stg_rst_sync         100.0% (1/1)       100.0% (2/2)       0
+stg_sync             100.0% (1/1)       100.0% (2/2)       0
+stg_chan_dec         100.0% (28/28)     100.0% (38/38)     0
+stg_chan_dec_bit     100.0% (57/57)     97.5% (39/40)      0
+stg_chan_enc         99.2% (130/131)    96.3% (79/82)      0
+stg_clock_sync       97.4% (76/78)      96.3% (52/54)      0
+stg_clock_sync_sort  100.0% (21/21)     100.0% (12/12)     0
+stg_crc16            100.0% (3/3)       100.0% (2/2)       0
+stg_crc32c           100.0% (3/3)       100.0% (2/2)       0
+stg_frame_proc       100.0% (68/68)     100.0% (38/38)     0
+stg_frame_proc_chan  100.0% (55/55)     100.0% (48/48)     0
+stg_guardian         94.7% (18/19)      100.0% (8/8)       0
+stg_guardian_mon     100.0% (21/21)     100.0% (14/14)     0
+stg_guardian_pulse   100.0% (8/8)       100.0% (2/2)       0
+stg_guardian_regs    98.7% (78/79)      97.2% (35/36)      0
+stg_guardian_sync    96.7% (89/92)      96.6% (56/58)      0
+stg_guardian_time    100.0% (104/104)   94.6% (53/56)      0
+stg_guardian_watch   100.0% (26/26)     100.0% (12/12)     0
+stg_guardian_window  100.0% (18/18)     100.0% (4/4)       0
+stg_host_if_axi      100.0% (47/47)     100.0% (38/38)     0
+stg_host_if_regs     100.0% (143/143)   100.0% (50/50)     58
+stg_host_if_status   100.0% (33/33)     100.0% (24/24)     0
+stg_host_if_timers   100.0% (20/20)     100.0% (12/12)     0
+stg_media_access     100.0% (171/171)   98.7% (77/78)      3
+stg_media_access_dyn 100.0% (53/53)     93.3% (28/30)      3
+stg_membership       100.0% (34/34)     100.0% (34/34)     0
+stg_msg_arbiter      100.0% (7/7)       100.0% (4/4)       0
+stg_msg_commit       100.0% (72/72)     100.0% (46/46)     0
+stg_msg_fetch        100.0% (15/15)     100.0% (10/10)     0
+stg_msg_fifo         100.0% (22/22)     100.0% (20/20)     0
+stg_msg_handler      100.0% (11/11)     100.0% (0/0)       0
+stg_msg_host         100.0% (116/116)   93.5% (43/46)      0
+stg_msg_locks        100.0% (42/42)     94.4% (17/18)      0
+stg_msg_match        100.0% (47/47)     100.0% (38/38)     0
+stg_msg_prio_enc     100.0% (13/13)     100.0% (8/8)       0
+stg_msg_table        100.0% (26/26)     100.0% (26/26)     0
+stg_msg_xfer         100.0% (82/82)     100.0% (54/54)     0
+stg_poc              87.6% (113/129)    91.1% (102/112)    1
+stg_poc_candidate    100.0% (18/18)     100.0% (20/20)     0
+stg_poc_cfg_check    100.0% (14/14)     100.0% (6/6)       3
+stg_poc_wakeup       84.0% (21/25)      88.5% (23/26)      0
+stg_time_base        100.0% (135/135)   100.0% (46/46)     0
+stg_time_base_init   100.0% (47/47)     100.0% (24/24)     0
+design               98.7% (2117/2145)  97.5% (1266/1298)
+==================== ================== ================== ========
+
+Lines count the source lines of the blocks that Verilator instruments, and
+the excluded column counts the points removed by the exclusion file. The
+design reaches 98.7% of lines and 97.5% of branches. Three figures stay below
+the 90% target:
+
+=============== ====== ======== ===================================================
+Unit            Lines  Branches Not reached
+=============== ====== ======== ===================================================
+stg_poc         87.6%  91.1%    The return from NORMAL_PASSIVE after good double
+                                cycles and passive recovery, which the cluster
+                                tests passive_return, recovery_noise and
+                                membership_recovery are written to drive
+stg_poc_wakeup  84.0%  88.5%    Traffic during a wakeup and wakeup on channel B,
+                                which the cluster tests wakeup_traffic and
+                                wakeup_channel_b are written to drive
+=============== ====== ======== ===================================================
+
+Of the 128 cover point bins in the measured data, 21 were hit: the AXI
+responses, the READY state, the CONFIG to READY transition and the POC state
+interrupt source. The other
+bins need the top-level and cluster tests that were not measured, and each is
+listed in the exclusion file with that reason, so ``make coverage`` fails on
+them until a run with those tests hits them. The bin of an OKAY from an
+unmapped address in the measured data belongs to a cross that was changed
+after the measurement, because such an access always answers SLVERR.
+
 Mutants
 =======
 
@@ -1378,9 +1565,6 @@ Formal proofs
     bgen_n_o is low exactly two ticks after the window condition of
     *Stanger-TTCC protocol*, section Windows, holds, and high otherwise. It
     does not cover the time base or the state machine that feed that unit.
-
-Coverage
-    Line, branch and cover-point coverage with every exclusion given a reason.
 
 Transmit lock
     An assertion that no transmit lock is late in a legal configuration.

@@ -283,9 +283,9 @@ def main():
                 if name in cover_known else ""
             result.ok(f"cover {name}: {hits} hits{note}")
         elif name in cover_known:
-            result.known_fail(f"cover {name}: not hit, {cover_known[name]}")
+            result.fail(f"cover {name}: not hit, {cover_known[name]}")
         else:
-            result.fail(f"cover {name}: not hit")
+            result.fail(f"cover {name}: not hit, and the exclusion file gives no reason")
     for name in sorted(set(cover_known) - set(cover)):
         result.fail(f"exclusion names cover bin {name}, which the data does not hold")
     return finish(result)
