@@ -1011,7 +1011,8 @@ target is 90% of lines and of branches in every unit. A unit short of it is
 printed as a known failure and does not fail the run. The run fails when
 there is no data, when ``verilator_coverage`` is missing or fails, when a line
 of the merged data cannot be read, when an exclusion matches no coverage
-point, and when a cover point bin has no hit, with the reason from the exclusion file. It ends
+point, and when a cover point bin has no hit, with the reason from the
+exclusion file. It ends
 with ``coverage: N passed, M failed``. Run alone without data, it says so and
 fails. ``python3 scripts/coverage.py --unhit`` also lists every line and
 branch not reached, and ``build/coverage/unhit.txt`` keeps that list.
@@ -1078,14 +1079,14 @@ Measured coverage
 -----------------
 
 ``make coverage`` gave the figures below on this tree. The data came from
-every unit test list (all passed, besides the known failures of the time base and the guardian)
-and from cover_host on the two-node build. The other two-node tests,
-cover_sync among them, and the whole cluster build were not run with coverage
-for this measurement, because a coverage build of the test bench took more
-than an hour on the shared machine. The two-node build used for cover_host
-was compiled with ``-O0`` for the same reason. A full ``make test`` adds the
-data of those tests, so the figures of the units that they reach can only
-rise.
+every unit test list (all passed, besides the known failures of the time
+base and the guardian) and from cover_host on the two-node build. The other
+two-node tests, cover_sync among them, and the whole cluster build were not
+run with coverage for this measurement, because a coverage build of the
+testbench took more than an hour on the shared machine. The two-node build
+used for cover_host was compiled with ``-O0`` for the same reason. A full
+``make test`` adds the data of those tests, so the figures of the units that
+they reach can only rise.
 
 ==================== ================== ================== ========
 Unit                 Lines              Branches           Excluded
