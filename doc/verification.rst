@@ -1011,9 +1011,8 @@ target is 90% of lines and of branches in every unit. A unit short of it is
 printed as a known failure and does not fail the run. The run fails when
 there is no data, when ``verilator_coverage`` is missing or fails, when a line
 of the merged data cannot be read, when an exclusion matches no coverage
-point, and when a cover point bin has no hit, with the reason from the
-exclusion file. It ends
-with ``coverage: N passed, M failed``. Run alone without data, it says so and
+point, and when a cover point bin has no hit, which it prints with the reason
+from the exclusion file. It ends with ``coverage: N passed, M failed``. Run alone without data, it says so and
 fails. ``python3 scripts/coverage.py --unhit`` also lists every line and
 branch not reached, and ``build/coverage/unhit.txt`` keeps that list.
 
