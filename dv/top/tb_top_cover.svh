@@ -34,20 +34,22 @@ task automatic cover_cycle_start(output realtime at, output int cycle);
 endtask
 
 // Send sync frames from the testbench in the first count sender slots of one cycle, each late by
-// late_ut microticks against the action point of node 0's schedule
+// late_ut microticks against the action point of node 0's schedule. The other sender slots get
+// frames without the sync flag on time, so that every sender stays in the membership and a
+// change of the reading count never makes the nodes a minority clique.
 task automatic cover_send_cycle(int count, int late_ut, realtime cycle_at, int cycle);
   real ut_ns;
   ut_ns = 1000.0 / real'(ut_per_mt(rate));
-  for (int i = 0; i < count; i++) begin
+  for (int i = 0; i < CoverSenders; i++) begin
     header_t h;
     byte unsigned payload[$];
     realtime at;
     int slot;
     slot = CoverFirstSlot + i;
-    at = cycle_at + real'((slot - 1) * node_cfg[0].slot_len + node_cfg[0].action_point) * 1000.0 +
-        real'(late_ut) * ut_ns;
+    at = cycle_at + real'((slot - 1) * node_cfg[0].slot_len + node_cfg[0].action_point) * 1000.0;
+    if (i < count) at += real'(late_ut) * ut_ns;
     if (at > $realtime) #(at - $realtime);
-    h.sync = 1'b1;
+    h.sync = i < count;
     h.startup = 1'b0;
     h.null_frame = 1'b0;
     h.membership = 1'b0;
