@@ -983,9 +983,15 @@ node 0 shows no new cycle for three cycle lengths, so a cluster that stops
 ends the run with the state of every node instead of waiting for the cycle
 watchdog.
 
-The test cover_sync (``+test=cover_sync``) is written but has no line in the
-test list yet, because its first run on the coverage build had not ended when
-this tree was measured. In it the testbench sends, in each cycle, sync frames from node IDs
+The test cover_sync (``+test=cover_sync``) has no line in the test list yet.
+Its first run passed every check of the readings, the clamped offset and the
+failed-correction count, up to HALT at the sixth failure, but both nodes were
+in NORMAL_PASSIVE after the first failure instead of the second. By the
+clique avoidance rules this follows from four testbench senders of M(c - 1)
+falling silent in that cycle, so the test now keeps all seven senders on the
+bus and sends frames without the sync flag where a cycle needs fewer
+readings. That version has not been run. In it the testbench sends, in each
+cycle, sync frames from node IDs
 that no node has, in slots 3 to 9 at the action point of node 0's schedule,
 either on time or 64 uT late, with an offset correction limit of 16 uT and a
 rate correction limit of 8 uT. While both nodes send, every node must count
@@ -1079,13 +1085,13 @@ Measured coverage
 
 ``make coverage`` gave the figures below on this tree. The data came from
 every unit test list (all passed, besides the known failures of the time
-base and the guardian) and from cover_host on the two-node build. The other
-two-node tests, cover_sync among them, and the whole cluster build were not
-run with coverage for this measurement, because a coverage build of the
-testbench took more than an hour on the shared machine. The two-node build
-used for cover_host was compiled with ``-O0`` for the same reason. A full
-``make test`` adds the data of those tests, so the figures of the units that
-they reach can only rise.
+base and the guardian) and from cover_host, selftest, cut_frame, reset_regs,
+dyn_cfg_check and cfg_recovery on the two-node build. The other two-node
+tests and the whole cluster build were not run with coverage for this
+measurement, because a coverage build of the testbench took more than an
+hour on the shared machine. The two-node build was compiled with ``-O0`` for
+the same reason. A full ``make test`` adds the data of those tests, so the
+figures of the units that they reach can only rise.
 
 ==================== ================== ================== ========
 Unit                 Lines              Branches           Excluded
@@ -1130,24 +1136,24 @@ stg_msg_match        100.0% (47/47)     100.0% (38/38)     0
 stg_msg_prio_enc     100.0% (13/13)     100.0% (8/8)       0
 stg_msg_table        100.0% (26/26)     100.0% (26/26)     0
 stg_msg_xfer         100.0% (82/82)     100.0% (54/54)     0
-stg_poc              87.6% (113/129)    91.1% (102/112)    1
+stg_poc              87.6% (113/129)    92.0% (103/112)    1
 stg_poc_candidate    100.0% (18/18)     100.0% (20/20)     0
 stg_poc_cfg_check    100.0% (14/14)     100.0% (6/6)       3
 stg_poc_wakeup       84.0% (21/25)      88.5% (23/26)      0
 stg_time_base        100.0% (135/135)   100.0% (46/46)     0
 stg_time_base_init   100.0% (47/47)     100.0% (24/24)     0
-design               98.7% (2117/2145)  97.5% (1266/1298)
+design               98.7% (2117/2145)  97.6% (1267/1298)
 ==================== ================== ================== ========
 
 Lines count the source lines of the blocks that Verilator instruments, and
 the excluded column counts the points removed by the exclusion file. The
-design reaches 98.7% of lines and 97.5% of branches. Three figures stay below
+design reaches 98.7% of lines and 97.6% of branches. Three figures stay below
 the 90% target:
 
 =============== ====== ======== ===================================================
 Unit            Lines  Branches Not reached
 =============== ====== ======== ===================================================
-stg_poc         87.6%  91.1%    The return from NORMAL_PASSIVE after good double
+stg_poc         87.6%  92.0%    The return from NORMAL_PASSIVE after good double
                                 cycles and passive recovery, which the cluster
                                 tests passive_return, recovery_noise and
                                 membership_recovery are written to drive
@@ -1156,14 +1162,16 @@ stg_poc_wakeup  84.0%  88.5%    Traffic during a wakeup and wakeup on channel B,
                                 wakeup_channel_b are written to drive
 =============== ====== ======== ===================================================
 
-Of the 128 cover point bins in the measured data, 21 were hit: the AXI
-responses, the READY state, the CONFIG to READY transition and the POC state
-interrupt source. The other
-bins need the top-level and cluster tests that were not measured, and each is
-listed in the exclusion file with that reason, so ``make coverage`` fails on
-them until a run with those tests hits them. The bin of an OKAY from an
-unmapped address in the measured data belongs to a cross that was changed
-after the measurement, because such an access always answers SLVERR.
+Of the 128 cover point bins in the measured data, 60 were hit: the AXI
+responses, the POC states and transitions of a normal startup, six startup
+sub-states, the frame error kinds that cut_frame produces, the buffer found
+free by a host transfer, fewer than 4 readings and no reading, and 8 of the
+21 interrupt sources. The other bins need the top-level and cluster tests that
+were not measured, and each is listed in the exclusion file with that reason,
+so ``make coverage`` fails on them until a run with those tests hits them.
+The bin of an OKAY from an unmapped address in the measured data belongs to a
+cross that was changed after the measurement, because such an access always
+answers SLVERR.
 
 Mutants
 =======
