@@ -1086,7 +1086,7 @@ Measured coverage
 ``make coverage`` gave the figures below on this tree. The data came from
 every unit test list (all passed, besides the known failures of the time
 base and the guardian) and from cover_host, selftest, cut_frame, reset_regs,
-dyn_cfg_check and cfg_recovery on the two-node build. The other two-node
+dyn_cfg_check, cfg_recovery, timer_rel and timer_abs on the two-node build. The other two-node
 tests and the whole cluster build were not run with coverage for this
 measurement, because a coverage build of the testbench took more than an
 hour on the shared machine. The two-node build was compiled with ``-O0`` for
@@ -1162,10 +1162,11 @@ stg_poc_wakeup  84.0%  88.5%    Traffic during a wakeup and wakeup on channel B,
                                 wakeup_channel_b are written to drive
 =============== ====== ======== ===================================================
 
-Of the 128 cover point bins in the measured data, 60 were hit: the AXI
-responses, the POC states and transitions of a normal startup, six startup
+Of the 128 cover point bins in the measured data, 65 were hit: the AXI
+responses, the POC states and transitions of a normal startup and of a HALT
+command, six startup
 sub-states, the frame error kinds that cut_frame produces, the buffer found
-free by a host transfer, fewer than 4 readings and no reading, and 8 of the
+free by a host transfer, fewer than 4 readings and no reading, and 11 of the
 21 interrupt sources. The other bins need the top-level and cluster tests that
 were not measured, and each is listed in the exclusion file with that reason,
 so ``make coverage`` fails on them until a run with those tests hits them.

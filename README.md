@@ -116,7 +116,7 @@ These features are shown by the unit and top-level tests described in
 | Setup slack at 80 MHz after floorplan, slow corner | no negative slack | +4.02 ns on clk_i, +2.61 ns on bg_clk_i | `make synth` |
 | Setup slack at 80 MHz after detailed placement, slow corner | no negative slack | -0.13 ns on clk_i, -0.87 ns on bg_clk_i, before the repair of the next stage | the flow's `place` target, then `scripts/timing_report.sh -r 3_detailed_place` |
 | Slack at 80 MHz after clock tree synthesis and the flow's timing repair, setup at the slow corner, hold at the fast corner | no negative slack | setup +0.20 ns on clk_i, +0.05 ns on bg_clk_i, hold +0.20 ns on both | the flow's `cts` target, then `scripts/timing_report.sh -r 4_cts_final` |
-| Line and branch coverage of the RTL, from every unit test list and six two-node tests | 90% in every unit | 98.7% of lines and 97.6% of branches over the design, two units short (see the known issues) | `make coverage` |
+| Line and branch coverage of the RTL, from every unit test list and eight two-node tests | 90% in every unit | 98.7% of lines and 97.6% of branches over the design, two units short (see the known issues) | `make coverage` |
 | `make test` on 8 cores | about 10 minutes | 48.1 minutes with 8 jobs, 16,946 s of processor time summed over the tests. Missed | `make test` |
 
 The precision figure fell from 649.4 ns in the previous measurement of the
@@ -247,12 +247,12 @@ Open issues in what is built:
   limit of CI.
 
 - Coverage was measured on the unit test lists and the two-node tests
-  cover_host, selftest, cut_frame, reset_regs, dyn_cfg_check and
-  cfg_recovery only, because a coverage build of the top-level testbench took
+  cover_host, selftest, cut_frame, reset_regs, dyn_cfg_check, cfg_recovery,
+  timer_rel and timer_abs only, because a coverage build of the top-level testbench took
   over an hour on the shared machine. In that data stg_poc reaches 87.6% of
   lines (the return to active and passive recovery) and stg_poc_wakeup 84.0%
   of lines and 88.5% of branches (traffic during a wakeup, wakeup on channel
-  B), below the 90% target, and 60 of the 128 cover point bins are hit.
+  B), below the 90% target, and 65 of the 128 cover point bins are hit.
   Every other bin is listed with that reason in the exclusion file, and
   `make coverage` fails on them until a full `make test` hits them. The
   cluster tests that should reach most of them were not run with coverage.
