@@ -279,14 +279,13 @@ def main():
     for name in sorted(cover):
         hits = cover[name]
         if hits > 0:
-            if name in cover_known:
-                result.fail(f"cover {name}: {hits} hits, but it is marked known, remove the mark")
-            else:
-                result.ok(f"cover {name}: {hits} hits")
+            note = ", marked known in the exclusion file, so remove the mark" \
+                if name in cover_known else ""
+            result.ok(f"cover {name}: {hits} hits{note}")
         elif name in cover_known:
-            result.known_fail(f"cover {name}: not hit, {cover_known[name]}")
+            result.fail(f"cover {name}: not hit, {cover_known[name]}")
         else:
-            result.fail(f"cover {name}: not hit")
+            result.fail(f"cover {name}: not hit, and the exclusion file gives no reason")
     for name in sorted(set(cover_known) - set(cover)):
         result.fail(f"exclusion names cover bin {name}, which the data does not hold")
     return finish(result)

@@ -128,6 +128,7 @@ These features are shown by the unit and top-level tests described in
 | Power grid of the guardian layout with its SRAM macro, after clock tree synthesis | every VDD and VSS shape connected | connected (check_power_grid on VDD and VSS) | `make pnr`, block guardian, then the flow's check_power_grid on 4_cts.odb |
 | Routed nets, router DRC violations and slack after routing, per corner and clock | every net routed, no violation, no negative slack | not reached, see Known issues | `make pnr` |
 | Control outputs after reset from unknown state, Icarus with the PDK's cell models, netlist of the controller with 32 message buffers | every control output known | 401 samples after reset, none unknown (with the resets left released, all 401 unknown, as the check requires) | the reset check of `GLS_BLOCK=reduced make gls` (`dv/gls/tb_gls_reset.sv`), its Icarus steps run by hand |
+| Line and branch coverage of the RTL, from every unit test list and eight two-node tests | 90% in every unit | 98.7% of lines and 97.6% of branches over the design, two units short (see the known issues) | `make coverage` |
 | `make test` on 8 cores | about 10 minutes | 48.1 minutes with 8 jobs, 16,946 s of processor time summed over the tests. Missed | `make test` |
 | `make ci` on 8 cores, with the armed runs and the 16-byte noise run moved to `make test-extra` | at most 30 minutes | Not measured on an idle machine. Estimated at about 40 minutes from the expected run times of the lists (11,545 s for the cluster and top-level lists) and the build and mutant times below. Missed | `make ci` |
 | `make ci` held to two cores (`taskset -c 0,1`, STG_JOBS=2) | at most 100 minutes | Not measured. Estimated at about 150 minutes from the same figures. Missed | `make ci` |
@@ -189,8 +190,8 @@ pipelined encoder registers and the guardian's shared multiplier sequence.
 
 Not built or not tested yet:
 
-- Coverage, and the SymbiYosys proof of atomic buffer handoff on the whole
-  message handler, which needs the handler at a small size that its
+- The SymbiYosys proof of atomic buffer handoff on the whole message
+  handler, which needs the handler at a small size that its
   parameters do not offer. `make formal` proves only the lock exclusion
   that the handoff rests on.
 - `make pnr` was started on this tree but did not finish within the
@@ -320,6 +321,26 @@ Open issues in what is built:
   assertions. On 2 cores `make ci` would need about three hours (16,946 s
   of test processor time plus the builds and the mutants), which is over the
   limit of CI.
+
+- Coverage was measured on the unit test lists and the two-node tests
+  cover_host, selftest, cut_frame, reset_regs, dyn_cfg_check, cfg_recovery,
+  timer_rel and timer_abs only, because a coverage build of the top-level testbench took
+  over an hour on the shared machine. In that data stg_poc reaches 87.6% of
+  lines (the return to active and passive recovery) and stg_poc_wakeup 84.0%
+  of lines and 88.5% of branches (traffic during a wakeup, wakeup on channel
+  B), below the 90% target, and 65 of the 128 cover point bins are hit.
+  Every other bin is listed with that reason in the exclusion file, and
+  `make coverage` fails on them until a full `make test` hits them. The
+  cluster tests that should reach most of them were not run with coverage.
+- The top-level test cover_sync (sync reading classes with clamps, the
+  passive and halt limits) has no test list line. Its first run failed on
+  its own expectation, the nodes going passive one failed correction early,
+  which by reasoning comes from clique avoidance when four testbench senders
+  fell silent. The changed test, with every sender kept on the bus, has not
+  been run.
+- Verilator 5.052 never counts a case item that returns from a function, so
+  the rate scaling items of media access and the configuration check are
+  excluded from the figures although they are reached.
 
 SECDED on the message RAM, a second schedule table, selective wakeup, a
 global-time export with a pulse-per-second output and a lockstep copy of the
