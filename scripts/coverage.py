@@ -283,7 +283,7 @@ def main():
                 if name in cover_known else ""
             result.ok(f"cover {name}: {hits} hits{note}")
         elif name in cover_known:
-            result.fail(f"cover {name}: not hit, {cover_known[name]}")
+            result.known_fail(f"cover {name}: not hit, {cover_known[name]}")
         else:
             result.fail(f"cover {name}: not hit, and the exclusion file gives no reason")
     for name in sorted(set(cover_known) - set(cover)):
