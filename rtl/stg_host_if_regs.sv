@@ -19,6 +19,7 @@ module stg_host_if_regs
     output logic                    wr_err_o,
     // engine side
     output stg_cfg_t                cfg_o,
+    output stg_member_slot_t [NumNodes-1:0] member_slots_o,
     output logic                    cmd_valid_o,
     output stg_poc_cmd_e            cmd_o,
     input  stg_poc_ctrl_t           poc_i,
@@ -77,6 +78,7 @@ module stg_host_if_regs
     IdxStartupCfg,
     IdxPocCfg,
     IdxMaCfg,
+    IdxMemberSlot,
     IdxIrqStatus,
     IdxIrqEnable,
     IdxIrqLine,
@@ -152,6 +154,7 @@ module stg_host_if_regs
       int'(IdxStartupCfg):    return RegStartupCfg;
       int'(IdxPocCfg):        return RegPocCfg;
       int'(IdxMaCfg):         return RegMaCfg;
+      int'(IdxMemberSlot):    return RegMemberSlot;
       int'(IdxIrqStatus):     return RegIrqStatus;
       int'(IdxIrqEnable):     return RegIrqEnable;
       int'(IdxIrqLine):       return RegIrqLine;
@@ -314,6 +317,12 @@ module stg_host_if_regs
   logic [31:0] read_value[NumRegs];
   logic unused_inputs;
 
+  // Membership slot table, written one entry at a time through MEMBER_SLOT
+  stg_member_slot_t [NumNodes-1:0] member_slots_q;
+  logic [NodeW-1:0] member_index_q;
+  logic [31:0] member_word;
+  logic [31:0] member_word_new;
+
   // Holding registers for reads in two parts
   logic [31:0] member_hi_q;
   logic [31:0] time_hi_q;
@@ -365,7 +374,7 @@ module stg_host_if_regs
   // Check write access
   assign wr_mask = byte_mask(wr_strb_i);
   assign wr_read_only = |(aw_select_q & ReadOnly);
-  assign wr_locked = |aw_select_q[IdxMaCfg:IdxNodeCfg] && poc_i.state != POC_CONFIG;
+  assign wr_locked = |aw_select_q[IdxMemberSlot:IdxNodeCfg] && poc_i.state != POC_CONFIG;
   assign wr_err_o = !(|aw_select_q) || wr_read_only || wr_locked;
   assign wr_commit = wr_valid_i && !wr_err_o;
   assign wr_select = wr_commit ? aw_select_q : '0;
@@ -379,6 +388,31 @@ module stg_host_if_regs
       end
     end
   end
+
+  // Merge a MEMBER_SLOT write into the entry it names
+  assign member_word = {
+    10'b0,
+    member_index_q,
+    member_slots_q[member_index_q].checked,
+    5'b0,
+    member_slots_q[member_index_q].slot
+  };
+  assign member_word_new = member_word & ~wr_mask | wr_data_i & wr_mask;
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      member_slots_q <= '0;
+      member_index_q <= '0;
+    end else if (wr_select[IdxMemberSlot]) begin
+      member_index_q <= member_word_new[21:16];
+      member_slots_q[member_word_new[21:16]] <= '{
+          checked: member_word_new[15],
+          slot: member_word_new[StaticSlotW-1:0]
+      };
+    end
+  end
+
+  assign member_slots_o = member_slots_q;
 
   // Issue commands from byte lane 0
   assign cmd_valid_d = wr_select[IdxPocCmd] && wr_strb_i[0];
@@ -615,6 +649,7 @@ module stg_host_if_regs
     for (int index = 0; index < NumCfgRegs; index++) begin
       read_value[int'(IdxNodeCfg)+index] = cfg_q[index];
     end
+    read_value[IdxMemberSlot] = member_word;
     read_value[IdxIrqStatus] = 32'(irq_status_q);
     read_value[IdxIrqEnable] = 32'(irq_enable_q);
     read_value[IdxIrqLine] = 32'(irq_line_q);
@@ -701,6 +736,7 @@ module stg_host_if_regs
   `STG_ASSERT(AwSelectOneHot, $onehot0(aw_select_q))
   `STG_ASSERT(CmdStrobeOneClock, cmd_valid_q |=> !cmd_valid_q)
   `STG_ASSERT(CfgLockedOutsideConfig, poc_i.state != POC_CONFIG |=> $stable(cfg_o))
+  `STG_ASSERT(MemberSlotsLocked, poc_i.state != POC_CONFIG |=> $stable(member_slots_o))
   `STG_ASSERT(MtsOnlyWhenActive, |mts_request_q |-> poc_state_q == POC_NORMAL_ACTIVE)
   `STG_ASSERT(
       IrqLinesFollowStatus,

@@ -8,6 +8,7 @@ module stg_membership
     // Only some fields of the shared structs are used here
     /* verilator lint_off UNUSEDSIGNAL */
     input  stg_cfg_t               cfg_i,
+    input  stg_member_slot_t [NumNodes-1:0] member_slots_i,
     input  stg_tb_t                tb_i,
     input  stg_poc_ctrl_t          poc_i,
     input  stg_frame_evt_t         frame_evt_i,
@@ -74,6 +75,8 @@ module stg_membership
   logic            [   NodeW-1:0] sender;
   logic            [MaxNodes-1:0] sender_bit;
   logic            [MaxNodes-1:0] self_bit;
+  stg_member_slot_t               sender_slot;
+  logic                           owner;
   logic            [MaxNodes-1:0] others;
   logic            [MaxNodes-1:0] outside_voters;
   logic            [MaxNodes-1:0] resolved;
@@ -87,9 +90,15 @@ module stg_membership
   assign sender = frame_evt_i.header.node_id;
   assign sender_bit = MaxNodes'(1) << sender;
   assign self_bit = MaxNodes'(1) << cfg_i.node_id;
+
+  // Count a checked node ID only in the slot that the table gives it, so that a faulty sender
+  // cannot set the bit of another node
+  assign sender_slot = member_slots_i[sender];
+  assign owner = !sender_slot.checked || frame_evt_i.header.slot_id == SlotW'(sender_slot.slot);
+
   assign counted = tb_i.running && frame_evt_i.valid && frame_evt_i.scheduled &&
       frame_evt_i.header.slot_id != '0 &&
-      frame_evt_i.header.slot_id <= SlotW'(cfg_i.static_slots);
+      frame_evt_i.header.slot_id <= SlotW'(cfg_i.static_slots) && owner;
   assign vote = counted && frame_evt_i.header.membership && !voted_q[sender];
 
   // Close the cycle a fixed delay after the NIT starts, once the last static frame is counted

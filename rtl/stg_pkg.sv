@@ -7,6 +7,7 @@ package stg_pkg;
   localparam int unsigned NumBuffers = 128;
   localparam int unsigned BufW = 7;
   localparam int unsigned NodeW = 6;
+  localparam int unsigned NumNodes = 64;
   localparam int unsigned SlotW = 11;
   localparam int unsigned StaticSlotW = 10;
   localparam int unsigned SlotLenW = 11;
@@ -442,6 +443,12 @@ package stg_pkg;
     logic [63:0] members;
   } stg_mem_status_t;
 
+  // Static slot in which a node ID counts for membership
+  typedef struct packed {
+    logic                   checked;
+    logic [StaticSlotW-1:0] slot;
+  } stg_member_slot_t;
+
   // Guardian events, strobes on clk_i
   typedef struct packed {
     logic       violation;
@@ -491,6 +498,7 @@ package stg_pkg;
   localparam logic [15:0] RegStartupCfg   = 16'h0120;
   localparam logic [15:0] RegPocCfg       = 16'h0124;
   localparam logic [15:0] RegMaCfg        = 16'h0128;
+  localparam logic [15:0] RegMemberSlot   = 16'h012C;
   localparam logic [15:0] RegIrqStatus    = 16'h0200;
   localparam logic [15:0] RegIrqEnable    = 16'h0204;
   localparam logic [15:0] RegIrqLine      = 16'h0208;

@@ -41,6 +41,7 @@ module stg_ttcc
   logic rst_n;
 
   stg_cfg_t         cfg;
+  stg_member_slot_t [NumNodes-1:0] member_slots;
   stg_tb_t          tb;
   stg_tb_init_t     tb_init;
   stg_corr_t        corr;
@@ -128,6 +129,7 @@ module stg_ttcc
     .s_axi_rdata        (s_axi_rdata),
     .s_axi_rresp        (s_axi_rresp),
     .cfg_o              (cfg),
+    .member_slots_o     (member_slots),
     .cmd_valid_o        (cmd_valid),
     .cmd_o              (cmd),
     .poc_i              (poc),
@@ -316,10 +318,11 @@ module stg_ttcc
   stg_membership u_membership (
     .clk_i      (clk_i),
     .rst_n_i    (rst_n),
-    .cfg_i      (cfg),
-    .tb_i       (tb),
-    .poc_i      (poc),
-    .frame_evt_i(frame_evt),
+    .cfg_i         (cfg),
+    .member_slots_i(member_slots),
+    .tb_i          (tb),
+    .poc_i         (poc),
+    .frame_evt_i   (frame_evt),
     .tx_vector_o(tx_vector),
     .mem_flag_o (mem_flag),
     .minority_o (minority),

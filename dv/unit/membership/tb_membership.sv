@@ -47,6 +47,7 @@ module tb_membership;
 
   // DUT ports
   stg_cfg_t cfg;
+  stg_member_slot_t [NumNodes-1:0] member_slots;
   stg_tb_t tb;
   stg_poc_ctrl_t poc;
   stg_frame_evt_t frame_evt;
@@ -60,6 +61,7 @@ module tb_membership;
       .clk_i        (clk),
       .rst_n_i      (rst_n),
       .cfg_i        (cfg),
+      .member_slots_i(member_slots),
       .tb_i         (tb),
       .poc_i        (poc),
       .frame_evt_i  (frame_evt),
@@ -154,6 +156,11 @@ module tb_membership;
                e.channel, e.header.membership, e.vector);
     end
     if (!e.valid || !e.scheduled || !m_running) return;
+    if (member_slots[id].checked && int'(member_slots[id].slot) != int'(e.header.slot_id)) begin
+      seen["foreign ID refused"]++;
+      return;
+    end
+    if (slot_owner[int'(e.header.slot_id)] != id) seen["foreign ID counted unchecked"]++;
     m_rx[id] = 1'b1;
     if (e.header.membership) begin
       if (m_voted[id]) begin
@@ -357,6 +364,39 @@ module tb_membership;
     return e;
   endfunction
 
+  // Pick a node of the cluster
+  function automatic int pick_member();
+    int id;
+    do id = $urandom % 64; while (!cluster[id]);
+    return id;
+  endfunction
+
+  // Fill the membership slot table. Every node of the cluster is checked in its own slot, and
+  // every other ID is either checked in no slot, checked in a random slot or left unchecked.
+  function automatic void fill_member_slots(input bit checked);
+    member_slots = '0;
+    if (!checked) begin
+      seen["table unchecked"]++;
+      return;
+    end
+    seen["table checked"]++;
+    for (int id = 0; id < 64; id++) begin
+      if (cluster[id]) continue;
+      if (chance(60)) begin
+        member_slots[id].checked = 1'b1;
+      end else if (chance(50)) begin
+        member_slots[id].checked = 1'b1;
+        member_slots[id].slot = StaticSlotW'(1 + $urandom % slots);
+      end
+    end
+    for (int s = 1; s <= slots; s++) begin
+      if (slot_owner[s] >= 0) begin
+        member_slots[slot_owner[s]].checked = 1'b1;
+        member_slots[slot_owner[s]].slot = StaticSlotW'(s);
+      end
+    end
+  endfunction
+
   // Vector a sender puts in its frames this cycle
   function automatic vec_t sender_vector(input int id);
     vec_t v = sent_last;
@@ -374,6 +414,7 @@ module tb_membership;
     stg_frame_evt_t plan[$];
     int at[$];
     int next;
+    bit adjacent = 0;
     int id = slot_owner[slot];
     tb.slot = StaticSlotW'(slot);
     tb.slot_start = 1'b1;
@@ -405,10 +446,11 @@ module tb_membership;
           end
           plan.push_back(make_event(id, slot, 1'b1, vb, with_vector));
         end
+        adjacent = pattern >= 2 && chance(30);
       end
     end
     if (!clean && chance(4)) begin
-      int other = $urandom % 64;
+      int other = chance(50) ? pick_member() : $urandom % 64;
       plan.push_back(make_event(other, slot, 1'b0, {$urandom, $urandom}, chance(70)));
       seen["stray sender"]++;
     end
@@ -417,6 +459,16 @@ module tb_membership;
     // the slot end when the NIT follows at once
     for (int k = 0; k < plan.size(); k++) at.push_back(2 + $urandom % (slot_len - 4));
     at.sort();
+
+    // Put the A and B frames of the owner on adjacent clocks, as frame processing passes two
+    // frames that end on one clock, A first, and let B carry another vector
+    if (adjacent && plan.size() >= 2) begin
+      at[1] = at[0] + 1;
+      plan[1].vector = {$urandom, $urandom};
+      if (plan[0].scheduled && plan[1].scheduled && plan[0].header.membership) begin
+        seen["A and B on adjacent clocks"]++;
+      end
+    end
     for (int k = 1; k < at.size(); k++) if (at[k] <= at[k-1]) at[k] = at[k-1] + 1;
     if (late_events > 0 && at.size() > 0) begin
       at[at.size()-1] = slot_len + late_events - 1;
@@ -575,6 +627,7 @@ module tb_membership;
     end
     alive = cluster;
     sent_last = cluster;
+    fill_member_slots(chance(60));
     nit_len = CycleEndDelay + 8 + $urandom % 40;
     dyn_len = chance(50) ? 0 : 10 + $urandom % 30;
   endtask
@@ -645,6 +698,7 @@ module tb_membership;
     cfg.node_id = NodeW'(own_id);
     cfg.static_slots = StaticSlotW'(slots);
     cfg.static_slot_len = SlotLenW'(slot_len);
+    fill_member_slots(1'b1);
 
     // Start every node in normal operation, the others already sending vectors, and hold back the
     // two nodes that join5 brings in at the fault
@@ -786,6 +840,7 @@ module tb_membership;
     poc = '0;
     poc.state = POC_CONFIG;
     frame_evt = '0;
+    member_slots = '0;
     to_passive = 0;
     model_clear();
     repeat (5) @(negedge clk);
@@ -815,7 +870,9 @@ module tb_membership;
                          "stop update", "unscheduled event", "late event of last slot",
                          "channels differ", "passive on minority", "integration start",
                          "edge node member", "deaf cycle", "stray sender",
-                         "single vote left out", "voter outside M accepted"};
+                         "single vote left out", "voter outside M accepted",
+                         "foreign ID refused", "foreign ID counted unchecked",
+                         "A and B on adjacent clocks"};
       if (test_name == "reset") need.push_back("reset");
       if (clean) begin
         need = '{"majority"};
