@@ -52,6 +52,8 @@ module stg_poc_candidate
   logic       [ SlotUtW-1:0] slot_ut_q;
   logic       [ SlotUtW-1:0] half_slot_ut_q;
   logic       [CycleUtW-1:0] cycle_ut_q;
+  logic       [CycleUtW-1:0] drift_ut;
+  logic       [CycleUtW-1:0] allowance_cap_ut;
   logic       [CycleUtW-1:0] allowance_ut_q;
   logic       [CycleUtW-1:0] next_width_ut_q;
   logic       [         2:0] rate_shift;
@@ -94,13 +96,17 @@ module stg_poc_candidate
 
   // Widen the window of the next cycle by cycle_len / 256 on each side for the drift
   // The allowance is 3,906 ppm of the cycle, above the 3,000 ppm that two oscillators within
-  // 1,500 ppm drift apart while the receiver is not yet synchronized.
+  // 1,500 ppm drift apart while the receiver is not yet synchronized. It stops one microtick
+  // short of half a slot, so that a pair shifted by one whole slot never lies on the schedule.
+  assign drift_ut = cycle_ut_q >> 8;
+  assign allowance_cap_ut = CycleUtW'(half_slot_ut_q) - CycleUtW'(1);
+
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
       allowance_ut_q  <= '0;
       next_width_ut_q <= '0;
     end else begin
-      allowance_ut_q  <= cycle_ut_q >> 8;
+      allowance_ut_q  <= drift_ut < allowance_cap_ut ? drift_ut : allowance_cap_ut;
       next_width_ut_q <= CycleUtW'(slot_ut_q) + (allowance_ut_q << 1);
     end
   end
@@ -224,6 +230,7 @@ module stg_poc_candidate
   `STG_ASSERT(HalfSlotExact, slot_ut_q == {half_slot_ut_q[SlotUtW-2:0], 1'b0})
   `STG_ASSERT(NextWindowWidth,
               judged |-> next_width_ut_q == CycleUtW'(slot_ut_q) + (allowance_ut_q << 1))
+  `STG_ASSERT(AllowanceBelowHalfSlot, judged |-> allowance_ut_q < CycleUtW'(half_slot_ut_q))
   `STG_ASSERT(PairOnTime, pair_o.valid |-> on_time && next_cycle)
   `STG_ASSERT(
       ErrorInRange,
