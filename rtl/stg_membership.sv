@@ -53,14 +53,12 @@ module stg_membership
   logic            [    YesW-1:0] yes_d          [  MaxNodes];
   logic            [  CountW-1:0] heard_q;
   logic            [  CountW-1:0] heard_d;
-  logic            [  CountW-1:0] heard_voters_q;
-  logic            [  CountW-1:0] heard_voters_d;
   logic            [MaxNodes-1:0] members_q;
   logic            [MaxNodes-1:0] members_d;
   logic            [MaxNodes-1:0] tx_vector_q;
   logic            [MaxNodes-1:0] tx_vector_d;
   logic            [         3:0] byte_count_q   [MaxNodes/8];
-  logic            [  CountW-1:0] member_count_q;
+  logic            [  CountW-1:0] reference_count_q;
   logic                           minority_q;
   logic                           minority_d;
   logic                           majority_q;
@@ -77,8 +75,7 @@ module stg_membership
   logic            [MaxNodes-1:0] self_bit;
   stg_member_slot_t               sender_slot;
   logic                           owner;
-  logic            [MaxNodes-1:0] others;
-  logic            [MaxNodes-1:0] outside_voters;
+  logic            [MaxNodes-1:0] reference;
   logic            [MaxNodes-1:0] resolved;
   logic                           tested;
   logic                           in_minority;
@@ -128,14 +125,15 @@ module stg_membership
     end
   end
 
-  // Test the clique: accepted 1 + heard + heard voters against rejected members - heard
+  // Test the clique against the other nodes of M(c - 1) and V(c - 1): accepted 1 + heard
+  // against rejected reference - heard
   assign twice_heard = {heard_q, 1'b0};
   assign tested = close && full_q && normal_now;
-  assign in_minority = twice_heard + (CountW + 1)'(heard_voters_q) + (CountW + 1)'(1) <=
-      (CountW + 1)'(member_count_q);
+  assign in_minority = twice_heard + (CountW + 1)'(1) <= (CountW + 1)'(reference_count_q);
 
-  // Mark the other voters of cycle c - 1 outside M(c - 1)
-  assign outside_voters = last_voted_q & ~members_q & ~self_bit;
+  // Take the voters of cycle c - 1 into the reference. The quorum can leave a live node out of
+  // M, and a reference of M alone lets two halves of a split cluster both stay active.
+  assign reference = (members_q | last_voted_q) & ~self_bit;
 
   // Track cycles, reception, votes and the vector to send
   always_comb begin
@@ -148,7 +146,6 @@ module stg_membership
     balance_d        = balance_q;
     yes_d            = yes_q;
     heard_d          = heard_q;
-    heard_voters_d   = heard_voters_q;
     members_d        = members_q;
     tx_vector_d      = tx_vector_q;
     minority_d       = 1'b0;
@@ -178,7 +175,6 @@ module stg_membership
       voted_d           = '0;
       last_voted_d      = voted_q;
       heard_d           = '0;
-      heard_voters_d    = '0;
       balance_d         = '{default: '0};
       yes_d             = '{default: '0};
       minority_d        = tested && in_minority;
@@ -189,18 +185,12 @@ module stg_membership
       status_d.members  = resolved;
     end
 
-    // Count reception, and the other members of M(c - 1) heard for the first time
+    // Count reception, and the other nodes of the reference heard for the first time
     if (counted) begin
       rx_d = rx_d | sender_bit;
-      if (members_q[sender] && !rx_q[sender] && sender != cfg_i.node_id) begin
+      if (reference[sender] && !rx_q[sender]) begin
         heard_d = heard_d + CountW'(1);
       end
-    end
-
-    // Accept a node outside M(c - 1) that voted in cycle c - 1. The quorum can leave a live node
-    // out of M, and rejecting on M alone sends both survivors of a three-node cluster passive.
-    if (counted && outside_voters[sender] && !rx_q[sender]) begin
-      heard_voters_d = heard_voters_d + CountW'(1);
     end
 
     // Add one vote on every node but the sender
@@ -229,7 +219,6 @@ module stg_membership
       voted_d        = '0;
       last_voted_d   = '0;
       heard_d        = '0;
-      heard_voters_d = '0;
       balance_d      = '{default: '0};
       yes_d          = '{default: '0};
       members_d      = '0;
@@ -242,17 +231,16 @@ module stg_membership
     end
   end
 
-  // Count the other members of M in two stages, settled long before the next cycle end
-  assign others = members_q & ~self_bit;
+  // Count the reference in two stages, settled long before the next cycle end
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
-      byte_count_q   <= '{default: '0};
-      member_count_q <= '0;
+      byte_count_q      <= '{default: '0};
+      reference_count_q <= '0;
     end else begin
       for (int unsigned b = 0; b < MaxNodes / 8; b++) begin
-        byte_count_q[b] <= 4'($countones(others[8*b+:8]));
+        byte_count_q[b] <= 4'($countones(reference[8*b+:8]));
       end
-      member_count_q <= CountW'(byte_count_q[0]) + CountW'(byte_count_q[1]) +
+      reference_count_q <= CountW'(byte_count_q[0]) + CountW'(byte_count_q[1]) +
           CountW'(byte_count_q[2]) + CountW'(byte_count_q[3]) + CountW'(byte_count_q[4]) +
           CountW'(byte_count_q[5]) + CountW'(byte_count_q[6]) + CountW'(byte_count_q[7]);
     end
@@ -273,7 +261,6 @@ module stg_membership
       balance_q      <= '{default: '0};
       yes_q          <= '{default: '0};
       heard_q        <= '0;
-      heard_voters_q <= '0;
       members_q      <= '0;
       tx_vector_q    <= '0;
       minority_q     <= 1'b0;
@@ -292,7 +279,6 @@ module stg_membership
       balance_q      <= balance_d;
       yes_q          <= yes_d;
       heard_q        <= heard_d;
-      heard_voters_q <= heard_voters_d;
       members_q      <= members_d;
       tx_vector_q    <= tx_vector_d;
       minority_q     <= minority_d;
@@ -312,9 +298,8 @@ module stg_membership
   // Check the cycle end against the frame events and the counts
   `STG_ASSERT(NoFrameAtClose, !(close && counted))
   `STG_ASSERT(OneCliqueResult, !(minority_o && majority_o))
-  `STG_ASSERT(HeardWithinMembers, heard_q <= member_count_q)
-  `STG_ASSERT(HeardMembersMatch, heard_q == CountW'($countones(rx_q & others)))
-  `STG_ASSERT(HeardVotersMatch, heard_voters_q == CountW'($countones(rx_q & outside_voters)))
+  `STG_ASSERT(HeardWithinReference, heard_q <= reference_count_q)
+  `STG_ASSERT(HeardReferenceMatch, heard_q == CountW'($countones(rx_q & reference)))
   `STG_ASSERT(VotersOnlyWhenRunning, !running_q |-> last_voted_q == '0)
   `STG_ASSERT(FlagWhileRunning, !tb_i.running |=> !mem_flag_o)
   `STG_ASSERT(MembersOnlyWhenRunning, !running_q |-> members_q == '0)

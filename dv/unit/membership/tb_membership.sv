@@ -199,14 +199,11 @@ module tb_membership;
     x.tested = m_full && is_normal(state);
     if (x.tested) begin
       for (int j = 0; j < 64; j++) begin
-        if (j == own_id) continue;
-        if (m_prev_members[j]) begin
-          if (m_rx[j]) accepted++;
-          else rejected++;
-        end else if (m_prev_voted[j] && m_rx[j]) begin
-          accepted++;
-          seen["voter outside M accepted"]++;
-        end
+        if (j == own_id || !(m_prev_members[j] || m_prev_voted[j])) continue;
+        if (m_rx[j]) accepted++;
+        else rejected++;
+        if (!m_prev_members[j]) seen[m_rx[j] ? "voter outside M accepted" :
+                                     "voter outside M rejected"]++;
       end
       x.minority = accepted <= rejected;
       if (x.minority) seen[state == POC_NORMAL_ACTIVE ? "minority active" : "minority passive"]++;
@@ -671,7 +668,8 @@ module tb_membership;
     int run_cycles = 12;
     bit running;
     vec_t formed;
-    size = test_name == "crash3" ? 3 : test_name == "split4" || test_name == "first" ? 4 : 5;
+    size = test_name inside {"crash3", "crash3lost"} ? 3 :
+        test_name inside {"split4", "first", "split4single"} ? 4 : 5;
 
     // Place the nodes, every one of them in its own slot
     slots = size;
@@ -760,6 +758,38 @@ module tb_membership;
         endcase
       end
 
+      // Let the two survivors of crash3lost lose each other once M is empty
+      if (test_name == "crash3lost" && c == fault_at + 4) begin
+        own_hears = vec_t'(1) << own_id;
+        hears[own_id] = own_hears;
+        hears[ids[1]] = vec_t'(1) << ids[1];
+      end
+
+      // Leave M(c - 1) with node ids[2] alone while three nodes vote, then split two against two.
+      // In cycle c - 2 each of the other three misses one of them in a ring, and in cycle c - 1
+      // nobody hears ids[2].
+      if (test_name == "split4single") begin
+        vec_t a = vec_t'(1) << own_id;
+        vec_t b = vec_t'(1) << ids[0];
+        vec_t d = vec_t'(1) << ids[1];
+        vec_t x = vec_t'(1) << ids[2];
+        if (c == fault_at - 2) begin
+          own_hears = cluster & ~d;
+          hears[ids[0]] = cluster & ~a;
+          hears[ids[1]] = cluster & ~b;
+        end else if (c == fault_at - 1) begin
+          own_hears = cluster & ~x;
+          hears[ids[0]] = cluster & ~x;
+          hears[ids[1]] = cluster & ~x;
+        end else if (c == fault_at) begin
+          own_hears = a | b;
+          hears[ids[0]] = a | b;
+          hears[ids[1]] = d | x;
+          hears[ids[2]] = d | x;
+        end
+        hears[own_id] = own_hears;
+      end
+
       // Silence the deaf node of lone5 after its minority
       if (test_name == "lone5" && c == fault_at + 1) alive[ids[0]] = 1'b0;
 
@@ -773,7 +803,12 @@ module tb_membership;
     stop_schedule();
 
     // Check the outcome that the scenario requires
-    if (test_name != "first" && members_at[fault_cycle - 1] != formed) begin
+    if (test_name == "split4single") begin
+      if (members_at[fault_cycle - 1] != vec_t'(1) << ids[2]) begin
+        fail($sformatf("members %h before the split, expected node %0d alone",
+                       members_at[fault_cycle - 1], ids[2]));
+      end
+    end else if (test_name != "first" && members_at[fault_cycle - 1] != formed) begin
       fail($sformatf("members %h before the fault, expected the formed cluster %h",
                      members_at[fault_cycle - 1], formed));
     end
@@ -786,7 +821,15 @@ module tb_membership;
           seen["active after the fault"]++;
         end
       end
-      "split4", "deaf5", "join5": begin
+      "crash3lost": begin
+        if (passive_at != fault_cycle + 4) begin
+          fail($sformatf("crash3lost: node went passive at cycle %0d, expected %0d", passive_at,
+                         fault_cycle + 4));
+        end else begin
+          seen["passive at the fault"]++;
+        end
+      end
+      "split4", "deaf5", "join5", "split4single": begin
         if (passive_at != fault_cycle) begin
           fail($sformatf("%s: node went passive at cycle %0d, expected %0d", test_name,
                          passive_at, fault_cycle));
@@ -847,7 +890,8 @@ module tb_membership;
     rst_n = 1'b1;
     repeat (3) @(negedge clk);
 
-    clean = test_name inside {"crash3", "split4", "deaf5", "lone5", "join5", "first"};
+    clean = test_name inside {"crash3", "split4", "deaf5", "lone5", "join5", "first",
+                              "crash3lost", "split4single"};
     while (clean && cycle_no < int'(cycles)) begin
       runs++;
       run_directed(runs % 2);
@@ -871,14 +915,16 @@ module tb_membership;
                          "channels differ", "passive on minority", "integration start",
                          "edge node member", "deaf cycle", "stray sender",
                          "single vote left out", "voter outside M accepted",
-                         "foreign ID refused", "foreign ID counted unchecked",
+                         "foreign ID refused", "foreign ID counted unchecked", "voter outside M rejected",
                          "A and B on adjacent clocks"};
       if (test_name == "reset") need.push_back("reset");
       if (clean) begin
         need = '{"majority"};
         if (test_name == "crash3" || test_name == "lone5") need.push_back("active after the fault");
         if (test_name == "crash3") need.push_back("voter outside M accepted");
-        if (test_name inside {"split4", "deaf5", "join5"}) need.push_back("passive at the fault");
+        if (test_name inside {"split4", "deaf5", "join5", "crash3lost", "split4single"}) begin
+          need.push_back("passive at the fault");
+        end
         if (test_name == "first") need = '{"first vector lost", "first vector received"};
       end
       if (test_name == "coldstart" || test_name == "integrate") begin
