@@ -422,6 +422,9 @@ module tb_top #(
       "membership_passive": test_membership_passive();
       "membership_recovery": test_membership_recovery();
       "forged_startup": test_forged_startup();
+      "member_foreign_id": test_member_foreign_id();
+      "member_three_lost": test_member_three_lost();
+      "member_split_single": test_member_split_single();
       "lone_plain": test_lone_plain();
       "finding6_phase": test_finding6_phase();
       "finding7_senders": test_finding7_senders();

@@ -897,3 +897,328 @@ task automatic test_lone_plain();
   if (!all_active)
     error("the good nodes did not all reach normal operation within 30 cycles of the fault");
 endtask
+
+localparam logic [15:0] RegMemberSlot = 16'h012C;
+
+// Give every node ID of the cluster its key slot in the membership slot table and check every
+// other ID in no slot, then read one entry back. A refused write is an error, and the test goes
+// on so that a design without the table also shows the membership it computes.
+task automatic write_member_slots(int n);
+  logic [31:0] word;
+  logic [31:0] back;
+  logic [1:0] resp;
+  int refused;
+  refused = 0;
+  for (int id = 0; id < 64; id++) begin
+    int slot;
+    slot = 0;
+    for (int m = 0; m < nodes; m++) if (node_cfg[m].node_id == id) slot = node_cfg[m].key_slot;
+    word = (32'(id) << 16) | (32'h1 << 15) | 32'(slot);
+    host[n].write(RegMemberSlot, word, resp);
+    if (resp != 2'b00) refused++;
+  end
+  word = (32'(node_cfg[0].node_id) << 16) | (32'h1 << 15) | 32'(node_cfg[0].key_slot);
+  host[n].write(RegMemberSlot, word, resp);
+  host[n].read(RegMemberSlot, back, resp);
+  if (refused != 0 || resp != 2'b00 || back !== word)
+    error($sformatf("node %0d: MEMBER_SLOT refused %0d writes, reads %08h, expected %08h", n,
+                    refused, back, word));
+endtask
+
+// Drive one frame with a membership vector onto one channel of the star
+task automatic inject_vector_frame(int ch, header_t h, logic [63:0] vector,
+                                   byte unsigned payload[$]);
+  byte unsigned bytes[$];
+  bit bits[$];
+  realtime start;
+  frame_byte_list(h, vector, payload, bytes);
+  frame_wire_bits(bytes, node_cfg[0].tss_len, bits);
+  start = $realtime;
+  inject_from[ch].push_back(start);
+  inject_to[ch].push_back(start + real'(bits.size() + 2) * bit_ns(rate) + 1000.0);
+  foreach (bits[i]) begin
+    inject[ch] = bits[i];
+    #(start + real'(i + 1) * bit_ns(rate) - $realtime);
+  end
+  inject[ch] = 1'b1;
+endtask
+
+// Bring up a cluster at nominal rates, with the membership slot table in every node when asked,
+// all but the node held in reset. Node n sends in slot n + 1.
+task automatic member_table_cluster(string roles, int held, int recovery, bit with_table);
+  set_roles(roles);
+  for (int n = 0; n < nodes; n++) clk_ppb[n] = 0;
+  setup_cluster(4, 300, 4, 1'b0);
+  foreach (model.buffers[n]) foreach (model.buffers[n][i]) model.buffers[n][i].continuous = 1'b1;
+  watchdog_cycles = longint'(200) * longint'(node_cfg[0].cycle_len) * 80;
+  quick_bring_up = 1'b1;
+  power_up();
+  if (held >= 0) crash_node(held, CrashReset);
+  for (int n = 0; n < nodes; n++) begin
+    if (n == held) continue;
+    fork
+      automatic int node = n;
+      begin
+        configure_node(node);
+        if (with_table) write_member_slots(node);
+        set_poc_limits(node, 3, 0, 2, recovery);
+        ready_node(node);
+      end
+    join_none
+  end
+  wait fork;
+  for (int n = 0; n < nodes; n++) begin
+    if (n == held) continue;
+    fork
+      automatic int node = n;
+      run_node(node);
+    join_none
+  end
+  wait fork;
+  start_services();
+  start_member_watch();
+  if (held >= 0) member_watch_hold[held] = 1'b1;
+endtask
+
+// Hold the receivers of node n idle over one static slot, with slot 1 of that cycle sending at
+// ap_ns. The edges keep 1 us from the slot boundaries, inside the precision.
+task automatic deafen_slot(int n, int slot, realtime ap_ns);
+  realtime from;
+  from = ap_ns + real'((slot - 1) * node_cfg[0].slot_len - node_cfg[0].action_point) * 1000.0 +
+      1000.0;
+  fork
+    begin
+      #(from - $realtime);
+      rx_force[n][0] = 2'd2;
+      rx_force[n][1] = 2'd2;
+      #(real'(node_cfg[0].slot_len) * 1000.0 - 2000.0);
+      rx_force[n][0] = 2'd0;
+      rx_force[n][1] = 2'd0;
+    end
+  join_none
+endtask
+
+// Read the POC state of every live node and return the nodes in NORMAL_ACTIVE
+task automatic active_nodes(output bit [MaxNodes-1:0] active);
+  active = '0;
+  for (int n = 0; n < nodes; n++) begin
+    poc_state_e state;
+    bit running;
+    if (crashed[n]) continue;
+    host[n].poc_state(state, running);
+    active[n] = state == PocNormalActive;
+  end
+endtask
+
+// A faulty node in slot 1 sends valid frames under a foreign node ID: in odd cycles an ID that
+// no node has, with a vector that holds it, and in even cycles the ID of node 1, with a vector
+// that leaves out node 2. Node 1 sends later in the cycle, so without the table the faulty
+// vector would be node 1's vote and M would lose node 2, and the absent ID would enter M.
+// With the table neither frame counts, and every good node holds M = {nodes 1, 2, 3}.
+task automatic test_member_foreign_id();
+  localparam int ForeignId = 9;
+  localparam int FirstForged = 12;
+  localparam int LastForged = 23;
+  realtime cycle0;
+  realtime t0;
+  realtime end_ns;
+  logic [63:0] want;
+  int checked;
+  int forged;
+  forged = 0;
+  member_table_cluster("cccc", forged, 0, 1'b1);
+  replay_cycle0(1, cycle0);
+  t0 = cycle0 + real'(node_cfg[0].action_point) * 1000.0;
+  want = '0;
+  for (int n = 1; n < nodes; n++) want[node_cfg[n].node_id] = 1'b1;
+
+  // Send the faulty frames at the action point of slot 1
+  for (int k = FirstForged; k <= LastForged; k++) begin
+    header_t h;
+    logic [63:0] vector;
+    byte unsigned payload[$];
+    realtime at;
+    at = t0 + real'(k) * real'(cycle_ns(0));
+    h.sync = 1'b0;
+    h.startup = 1'b0;
+    h.null_frame = 1'b0;
+    h.membership = 1'b1;
+    h.slot_id = 11'd1;
+    h.cycle = 6'(k % 64);
+    h.length = 4;
+    vector = want;
+    if (k % 2 == 1) begin
+      h.node_id = 6'(ForeignId);
+      vector[ForeignId] = 1'b1;
+    end else begin
+      h.node_id = 6'(node_cfg[1].node_id);
+      vector[node_cfg[2].node_id] = 1'b0;
+    end
+    payload = {};
+    for (int i = 0; i < 8; i++) payload.push_back(8'(16 * k + i));
+    #(at - $realtime);
+    $display("%t faulty node %0d: slot 1 cycle %0d with node ID %0d, vector %h", $realtime,
+             forged, k, h.node_id, vector);
+    fork
+      inject_vector_frame(0, h, vector, payload);
+      inject_vector_frame(1, h, vector, payload);
+    join
+  end
+  #(3.0 * real'(cycle_ns(0)));
+  end_ns = $realtime;
+  end_membership_test();
+
+  // Every read of an active good node from cycle 10 on holds the good nodes and nothing else
+  checked = 0;
+  for (int n = 1; n < nodes; n++) begin
+    foreach (member_reads[n][i]) begin
+      member_read_t r;
+      r = member_reads[n][i];
+      if (!r.has_members || r.state != PocNormalActive) continue;
+      if (r.at_ns < t0 + real'(FirstForged - 2) * real'(cycle_ns(0)) || r.at_ns > end_ns) continue;
+      checked++;
+      if (r.members !== want)
+        error($sformatf("node %0d: M of cycle %0d is %h, expected %h", n, r.cycle, r.members,
+                        want));
+    end
+  end
+  $display("member_foreign_id: %0d reads of M checked", checked);
+  require_member_registers();
+  if (!members_unreadable && checked < 3 * (LastForged - FirstForged + 2))
+    error("too few reads of M in NORMAL_ACTIVE");
+endtask
+
+// Three nodes, one crashes, and M of the survivors becomes empty. When the two then lose
+// each other for one cycle, neither may stay active alone: accepted 1 against rejected 1
+// sends both passive. Passive recovery then restarts them, and they form one cluster again.
+task automatic test_member_three_lost();
+  realtime all_at;
+  realtime ap;
+  bit [MaxNodes-1:0] active;
+  int cycle;
+  int victim;
+  victim = 2;
+  member_table_cluster("ccc", -1, 2, 1'b0);
+  wait_live_normal(40.0 * real'(cycle_ns(0)), all_at);
+  #(4.0 * real'(cycle_ns(0)));
+
+  // Crash the victim after its own slot
+  next_slot1(ap, cycle);
+  #(ap + real'(3 * node_cfg[0].slot_len) * 1000.0 - $realtime);
+  member_watch_hold[victim] = 1'b1;
+  crash_node(victim, CrashReset);
+  #(6.0 * real'(cycle_ns(0)));
+
+  // Let nodes 0 and 1 miss each other's frame in one cycle, once M is empty
+  next_slot1(ap, cycle);
+  $display("%t M of node 0 before the loss: %h", $realtime,
+           member_reads[0].size() ? member_reads[0][member_reads[0].size()-1].members : '0);
+  ap += real'(cycle_ns(0));
+  $display("%t nodes 0 and 1 miss each other in cycle %0d", $realtime, (cycle + 1) % 64);
+  deafen_slot(0, 2, ap);
+  deafen_slot(1, 1, ap);
+
+  // Neither may be active alone after that cycle end
+  #(ap + 1.5 * real'(cycle_ns(0)) - $realtime);
+  active_nodes(active);
+  $display("%t after the loss: node 0 %s, node 1 %s", $realtime, active[0] ? "active" : "not active",
+           active[1] ? "active" : "not active");
+  if (active[0] && active[1]) error("both survivors stay active after losing each other");
+  #(real'(cycle_ns(0)));
+  active_nodes(active);
+  if (active[0] && active[1]) error("both survivors active again while silent to each other");
+
+  // Passive recovery brings both back into one cluster
+  begin
+    realtime start;
+    start = $realtime;
+    do begin
+      #(real'(cycle_ns(0)));
+      active_nodes(active);
+    end while (!(active[0] && active[1]) && $realtime - start < 40.0 * real'(cycle_ns(0)));
+    if (!(active[0] && active[1])) error("the survivors did not return to NORMAL_ACTIVE");
+  end
+  #(3.0 * real'(cycle_ns(0)));
+  end_membership_test();
+  for (int n = 0; n < 2; n++)
+    $display("member_three_lost: node %0d entered NORMAL_PASSIVE %0d times", n, passive_entries[n]);
+  if (passive_entries[0] == 0 || passive_entries[1] == 0)
+    error("a survivor never went passive after the loss");
+  require_member_registers();
+endtask
+
+// Four nodes 0 to 3, node 3 standing for x. In cycle k - 2 nodes 0, 1 and 2 each miss one of
+// the others in a ring (0 misses 2, 1 misses 0, 2 misses 1), and in cycle k - 1 nobody hears
+// node 3, itself included. The votes of cycle k - 1 then leave M(k - 1) = {3} while nodes 0,
+// 1 and 2 voted. In cycles k and k + 1 the cluster splits into {0, 1} and {2, 3}. Accepted 2
+// against rejected 2 must send every node passive, so that no two halves stay active.
+task automatic test_member_split_single();
+  realtime all_at;
+  realtime ap;
+  bit [MaxNodes-1:0] active;
+  logic [63:0] single;
+  int cycle;
+  int single_reads;
+  member_table_cluster("cccc", -1, 2, 1'b0);
+  wait_live_normal(40.0 * real'(cycle_ns(0)), all_at);
+  #(6.0 * real'(cycle_ns(0)));
+  next_slot1(ap, cycle);
+  ap += real'(cycle_ns(0));
+  $display("%t ring of misses in cycle %0d, node 3 unheard in %0d, split in %0d and %0d",
+           $realtime, (cycle + 1) % 64, (cycle + 2) % 64, (cycle + 3) % 64, (cycle + 4) % 64);
+
+  // Cycle k - 2: the ring
+  deafen_slot(0, 3, ap);
+  deafen_slot(1, 1, ap);
+  deafen_slot(2, 2, ap);
+
+  // Cycle k - 1: node 3 unheard
+  ap += real'(cycle_ns(0));
+  for (int n = 0; n < nodes; n++) deafen_slot(n, 4, ap);
+
+  // Cycles k and k + 1: the split
+  for (int c = 0; c < 2; c++) begin
+    ap += real'(cycle_ns(0));
+    for (int n = 0; n < 2; n++) begin
+      deafen_slot(n, 3, ap);
+      deafen_slot(n, 4, ap);
+    end
+    for (int n = 2; n < 4; n++) begin
+      deafen_slot(n, 1, ap);
+      deafen_slot(n, 2, ap);
+    end
+  end
+
+  // After the cycle ends of k and k + 1, no half may be active beside the other
+  for (int c = 0; c < 2; c++) begin
+    #(ap + (real'(c) + 0.5) * real'(cycle_ns(0)) - $realtime);
+    active_nodes(active);
+    $display("%t active nodes %b", $realtime, active[3:0]);
+    if ((active[0] || active[1]) && (active[2] || active[3]))
+      error($sformatf("both halves of the split stay active, active nodes %b", active[3:0]));
+  end
+  #(3.0 * real'(cycle_ns(0)));
+  end_membership_test();
+
+  // M(k - 1) must have been node 3 alone at every node, read early in cycle k
+  single = '0;
+  single[node_cfg[3].node_id] = 1'b1;
+  single_reads = 0;
+  for (int n = 0; n < nodes; n++) begin
+    foreach (member_reads[n][i]) begin
+      if (member_reads[n][i].cycle == (cycle + 2) % 64 && member_reads[n][i].has_members &&
+          member_reads[n][i].at_ns > all_at) begin
+        single_reads++;
+        if (member_reads[n][i].members !== single)
+          error($sformatf("node %0d: M(k - 1) is %h, the case needs %h", n,
+                          member_reads[n][i].members, single));
+      end
+    end
+  end
+  $display("member_split_single: %0d reads of M(k - 1)", single_reads);
+  require_member_registers();
+  if (!members_unreadable && single_reads < 4) error("M(k - 1) was not read at every node");
+  for (int n = 0; n < nodes; n++)
+    $display("member_split_single: node %0d entered NORMAL_PASSIVE %0d times", n,
+             passive_entries[n]);
+endtask
