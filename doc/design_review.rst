@@ -7,7 +7,9 @@ only the requirements and the plan. They worked concrete cases through it and
 reported each fault with its failing case. Rows DR-01 to DR-10 come from the
 review of the whole plan, rows SR-1 to SR-5 from a second review of the parts
 not built yet, and rows TR-1 to TR-5 from a review of the guardian, membership,
-dynamic segment and shadow takeover rules before they were built. Every fix is
+dynamic segment and shadow takeover rules before they were built. Rows MF-1
+to MF-5 are faults found later in the membership and startup rules, by the
+model check and by reasoning, with their failing case. Every fix is
 in the plan and in *Stanger-TTCC protocol* or *Stanger-TTCC interface*. The
 last column names the unit and top-level tests that exist, as their test lists
 name them, and says planned where none exists yet. *Stanger-TTCC verification* describes each test.
@@ -317,3 +319,54 @@ name them, and says planned where none exists yet. *Stanger-TTCC verification* d
        master keeps the slot and no two nodes drive at once. Top-level test
        dyn_cfg_check with the delay at the rule 12 limit and one bit short.
        Unit testbench guardian, tests tr5_shadow_faulty and tr5_shadow_healthy.
+   * - MF-1
+     - The reception set is keyed on the sender node ID in the header, which
+       nothing checks against the slot. A faulty node in slot 1 that sends
+       under the ID of node 1 (slot 2) with a vector that leaves out node 2
+       casts node 1's vote and takes node 2 out of M, and one that sends under
+       an absent ID puts that ID into M.
+     - High
+     - A configured table (MEMBER_SLOT) gives the membership slot of every
+       node ID. A frame with a checked ID counts for R, the votes and the
+       clique test only in that slot, and a checked ID with slot 0 never
+       counts.
+     - Cluster test member_foreign_id. Unit testbench membership, tests
+       random_a to random_c with the table checked or unchecked, stray frames
+       under member IDs and the A and B frames of one sender on adjacent
+       clocks.
+   * - MF-2
+     - After the crash of one node of three, the survivors keep an empty M,
+       and with V(c - 1) on the accepted side only they never find a
+       rejection, so two survivors that lose each other both stay active.
+     - High
+     - The clique test counts accepted and rejected over M(c - 1) and
+       V(c - 1) alike.
+     - Cluster test member_three_lost. Unit testbench membership, test
+       crash3lost.
+   * - MF-3
+     - M(c - 1) holds one node while three others voted (after a cycle in
+       which three nodes missed one another in a ring and one in which nobody
+       heard the fourth). A split of the four nodes two against two leaves
+       both halves active.
+     - High
+     - As MF-2. Every node then accepts 2 and rejects 2 and goes passive.
+     - Cluster test member_split_single. Unit testbench membership, test
+       split4single. ``make model`` with VOTERS_REJECTED.
+   * - MF-4
+     - While exactly two correct nodes vote (a third has just joined), one
+       vector of the faulty node that only one of them receives gives the two
+       different M (model finding 11).
+     - Medium
+     - None by a rule of resolution, which cannot exist for two correct
+       voters (*Stanger-TTCC protocol*, section Fault hypothesis). The
+       invariant is specified for cycles with at least three correct voters.
+     - ``make model``, scenarios 0 and 1 with any vector of the faulty node
+       and GOOD_VOTERS = 3. Cluster test finding11_two_voters.
+   * - MF-5
+     - With cycle_len of 128 static slots or more the drift allowance of the
+       next cycle reaches half a slot, so the window of the pair is two slots
+       wide and a pair shifted by one slot integrates a node one slot off.
+     - Medium
+     - The allowance is capped one microtick below half a slot.
+     - Assertion AllowanceBelowHalfSlot in every run that uses the candidate.
+       A POC unit case of the one-slot shift at 130 slots: planned.

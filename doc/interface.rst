@@ -181,6 +181,7 @@ Offset          Name             Access       Content
 0x0120          STARTUP_CFG      RW, CONFIG   Listen and noise timeouts
 0x0124          POC_CFG          RW, CONFIG   Error limits
 0x0128          MA_CFG           RW, CONFIG   Shadow delay
+0x012C          MEMBER_SLOT      RW, CONFIG   Membership slot of one node ID
 0x0200          IRQ_STATUS       W1C          Interrupt status
 0x0204          IRQ_ENABLE       RW           Interrupt enables
 0x0208          IRQ_LINE         RW           Interrupt line select
@@ -537,6 +538,27 @@ Bits   Field        Reset Description
                           point, 0 disables shadow takeover
 20:8   bg_margin    0     Guardian window margin in microticks, used only
                           by the configuration check (rule 12)
+====== ============ ===== ===================================================
+
+**MEMBER_SLOT** (0x012C)
+
+The node keeps a table of 64 entries, one per node ID, that gives the static
+slot in which a frame with that sender node ID counts for membership (see
+*Stanger-TTCC protocol*, section Reception set). A write sets the entry named
+by node_id to the checked and slot fields and makes that entry the one that
+reads return. Byte lanes that a write leaves out keep the bits that a read
+would return, so a write of byte lane 2 alone selects an entry for reading
+but also copies the previously selected entry into it. Write all four lanes
+to change an entry. Every entry is 0 after reset.
+
+====== ============ ===== ===================================================
+Bits   Field        Reset Description
+====== ============ ===== ===================================================
+9:0    slot         0     Static slot of the node ID. With checked set and
+                          slot 0 the ID never counts
+15     checked      0     The ID counts only in its slot. When 0 the ID
+                          counts in every static slot
+21:16  node_id      0     Entry written, and entry that reads return
 ====== ============ ===== ===================================================
 
 Interrupts

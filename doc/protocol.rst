@@ -671,10 +671,11 @@ Candidate drop
 
     The tolerance h is half a static slot, static_slot_len x ut_per_mt / 2
     microticks, for c' = c. For c' = c + 1 it is half a static slot plus the
-    drift allowance floor(cycle_len x ut_per_mt / 256) microticks, which is
-    3,906 ppm of the cycle. An odd frame from the kept sender in slot s that
-    is not on time is thus no pair, and it drops the kept frame like any
-    other frame that misses the schedule.
+    drift allowance a = min(floor(cycle_len x ut_per_mt / 256), h - 1)
+    microticks, which is 3,906 ppm of the cycle as long as that stays below
+    half a slot. An odd frame from the kept sender in slot s that is not on
+    time is thus no pair, and it drops the kept frame like any other frame
+    that misses the schedule.
 
     The kept frame defines a schedule at the nominal rate. Its slot s begins
     D macroticks before its sender action point, slots follow every
@@ -709,12 +710,12 @@ Candidate drop
     configuration check does not test this.
 
     A frame out of phase by one whole slot misses the kept schedule by twice
-    half a slot. When the drift allowance reaches half a static slot
-    (cycle_len >= 128 x static_slot_len), the timed test no longer tells a
-    schedule shifted by one slot from drift for frames of the next cycle,
-    the pair included. This is a limit of the rule. The schedule fit then
-    catches a node that integrated on such a shifted pair, a coldstart node
-    in JOIN after its first startup frame.
+    half a slot, 2h. The allowance stops one microtick short of h, so the
+    window of the next cycle, -h - a <= e < h + a, never holds a frame
+    shifted by one slot, and such a pair is always dropped. When cycle_len is
+    128 static slots or more, the cap is below the 3,906 ppm, and a correct
+    pair whose receiver drifted by more than h - 1 microticks over the cycle
+    is dropped. The node then waits for the next pair of its leader.
 
     The node judges each frame two clk_i cycles after its frame event, in the
     order of the frame events, so a drop, the keeping of the frame that caused
@@ -1096,9 +1097,24 @@ During cycle c a node accumulates R(c), the set of sender node IDs (header
 bits 11:6) of the valid frames it received in the static slots of cycle c on
 either channel. A frame counts when it is the valid frame of its slot as
 described in `Frame validity`_, so its slot ID and cycle count match the local
-ones. Null frames count. The node's own frame counts when it is read back
-valid, which sets the node's own bit. Frames in the dynamic segment, the
-symbol window and the NIT never count.
+ones, and when its sender node ID may send in that slot. Null frames count.
+The node's own frame counts when it is read back valid, which sets the node's
+own bit. Frames in the dynamic segment, the symbol window and the NIT never
+count.
+
+The header carries the sender node ID, but a faulty node can put any ID in
+it. Each node therefore holds a configured table of the membership slot of
+every node ID (MEMBER_SLOT, see *Stanger-TTCC interface*). A frame with a
+checked ID counts for R(c), for the votes and for the clique test only in
+the static slot that the table gives that ID, and a checked ID with slot 0
+never counts. A faulty node can then set or clear no bit but its own, and
+its guardian keeps it in its own slots. An unchecked ID counts in every
+static slot, which is the reset value, so you must write the table in
+CONFIG, with every node of the cluster in its slot and every other ID checked
+with slot 0, for the membership rules below to hold against a faulty node.
+A node that sends in several static slots counts for membership only in the
+one its entry gives. The table is keyed on the node ID rather than on the
+slot because 64 node IDs need 64 entries, while the slot numbers go to 1,023.
 
 Cycle end
 ---------
@@ -1172,27 +1188,51 @@ vectors, as when a third correct node has just integrated and sends none yet.
 Each of the two then has one yes vote on the other, and one vector of a
 faulty node that only one of them receives adds the second yes vote there
 alone, so the two resolve different M. The model check found this case
-(finding 11 of *Stanger-TTCC verification*, section Model checking). The
-membership invariant is therefore kept against a faulty sender only in
-cycles in which at least three correct nodes vote.
+(finding 11 of *Stanger-TTCC verification*, section Model checking).
+
+Fault hypothesis
+----------------
+
+The membership invariant holds against one faulty node in every cycle in
+which at least three correct nodes send their vectors and receive each
+other. In a cycle with fewer correct voters the nodes still resolve M by the
+rules above, but a single faulty vector that some correct nodes receive and
+others do not can give them different M for that cycle. The next cycle in
+which three correct nodes vote gives every correct node the same M again,
+because resolution uses the vectors of one cycle only.
+
+No rule of resolution that reads the vectors of one cycle can do better. A
+correct node cannot tell the faulty node's vector from a correct one, so its
+decision on node i must be the same whether the faulty vector, yes or no on
+i, is received or not. Take two correct voters A and B. The only other vote
+on A is B's yes, so the decision with one yes must equal the decision with
+two yes and with one yes and one no. With three correct voters the decision
+with two yes must equal the decision with three yes and with two yes and
+one no. Together these make the decision the same for every set of votes,
+which would leave M constant. A rule that is correct with three correct
+voters (the quorum of two and the majority) therefore cannot be correct with
+two. A node also cannot see how many of its voters are correct, so it has no
+condition on which to go passive instead. Three correct voters are reached
+in a cluster of four nodes from the second full normal cycle of the third
+correct node on, and a cluster of three nodes survives the crash of one
+only with this weaker agreement for its two survivors.
 
 Clique avoidance
 ----------------
 
 At the cycle end of every full cycle that finds the node in NORMAL_ACTIVE or
-NORMAL_PASSIVE it counts
+NORMAL_PASSIVE it counts, over the reference set M(c - 1) and V(c - 1),
 
     accepted = 1 + number of nodes j in M(c - 1) or in V(c - 1) with j in R(c)
 
-    rejected = number of nodes j in M(c - 1) with j not in R(c)
+    rejected = number of nodes j in M(c - 1) or in V(c - 1) with j not in R(c)
 
 where j runs over the other nodes only, never the node itself. M(c - 1) is the
 M of the previous cycle end. It is empty at the first cycle end after the
-schedule starts and after a partial cycle. With
-M(c - 1) empty the node is therefore always in the majority. V(c - 1) holds
-the senders whose vectors voted at this node in cycle c - 1 (see
-`Resolution`_), whatever those vectors held. The counts use reception and
-not the content of the vectors.
+schedule starts and after a partial cycle. V(c - 1) holds the senders whose
+vectors voted at this node in cycle c - 1 (see `Resolution`_), whatever those
+vectors held, and is cleared with M. With both empty the node is always in
+the majority. The counts use reception and not the content of the vectors.
 
 =================================== ==========================================
 Result                              Consequence
@@ -1212,9 +1252,10 @@ the same M at every cycle end) is checked among the nodes in NORMAL_ACTIVE.
 
 A node heard in cycle c that voted in cycle c - 1 is accepted even when it is
 not in M(c - 1), because the quorum can keep a live node out of M while a
-silent node is still in it. V(c - 1) never adds to rejected. A node sends a
-vector only from its second full cycle in normal operation, so a node that
-has just integrated is not accepted this way.
+silent node is still in it. Such a node that is not heard in cycle c is
+rejected, so that the reference set does not shrink to M alone while the
+quorum keeps M small. A node sends a vector only from its second full cycle
+in normal operation, so a node that has just integrated is not in V.
 
 Take a cluster of nodes 1, 2 and 3 in which node 3 crashes at the start of
 cycle c. Every vector of cycle c - 1 held all three nodes. At node 1, and in
@@ -1236,18 +1277,28 @@ In cycle c each of nodes 1 and 2 has a single yes vote, from the other, so
 the quorum leaves both out of M(c), while the lagging vectors keep node 3 in
 it. Without V, the test at cycle end c + 1 would count accepted 1 against
 rejected 1, and both nodes would go passive. From cycle c + 1 on M stays
-empty, as in a cluster of two nodes, until node 3 sends a vector again.
-Until then clique avoidance does not separate nodes 1 and 2 if they lose
-each other.
+empty, as in a cluster of two nodes, until node 3 sends a vector again, but
+V holds the other survivor. If nodes 1 and 2 then lose each other for a
+cycle, each counts accepted 1 against rejected 1 and goes passive, so
+neither carries on alone.
+
+The voters also count as rejected because of splits such as this one. Four
+nodes 1 to 4 vote in cycle c - 1, but in cycle c - 2 nodes 1, 2 and 3 each
+missed one of the others (1 missed 3, 2 missed 1, 3 missed 2) and in cycle
+c - 1 nobody heard node 4. Each of nodes 1 to 3 then has one yes and one no
+vote, and node 4 three yes votes, so M(c - 1) = {4} at every node, while V(c
+- 1) = {1, 2, 3}. In cycle c the cluster splits into {1, 2} and {3, 4}.
+Counted over the reference set, every node accepts 2 and rejects 2 and goes
+passive. With V on the accepted side only, node 1 would accept 2 (itself
+and node 2) against 1 (node 4) and node 3 would accept 2 (itself and node
+4) against 0, so both halves would stay active.
 
 The model check of these rules (see *Stanger-TTCC verification*, section
-Model checking) found two limits that these rules do not remove. A node
-that is active alone, with an empty M, never finds a rejection, so clique
-avoidance cannot stop it. It leaves normal operation only through failed
-clock corrections, and a lone sync node has its own reading, so its
-corrections do not fail. R(c) is also keyed on the node ID in the header,
-which nothing checks against the slot, so a faulty node can make the others
-count another node as received.
+Model checking) found a limit that these rules do not remove. A node that is
+active alone, with an empty M and an empty V, never finds a rejection, so
+clique avoidance cannot stop it. It leaves normal operation only through
+failed clock corrections, and a lone sync node has its own reading, so its
+corrections do not fail.
 
 Note that the vectors lag reception by one cycle. A node that goes passive at
 the cycle end of cycle c is still in M(c) and M(c + 1), so the others count it

@@ -19,6 +19,8 @@ const
   -- with an error flag when 3
   OUTCOMES: 2;
   OUTCOME_CODES: OUTCOMES * OUTCOMES * OUTCOMES - 1;
+  -- Vectors of the faulty node, one bit per node
+  VECTOR_CODES: 16;
   -- Keep the first even startup frame until its pair arrives, as first written
   KEEP_FIRST_FOREVER: false;
   -- Count the own vector, read back valid, in the resolution
@@ -47,9 +49,18 @@ const
   -- Proposed: the membership invariant holds among active nodes that sent
   -- their own vector in the cycle
   SENDERS_AGREE: false;
+  -- Fault hypothesis: the membership invariant is required only after a cycle
+  -- in which at least this many good nodes sent their vector, 3 as specified
+  GOOD_VOTERS: 3;
+  -- The faulty node may put a vector in its frames in every scenario, with
+  -- any set of nodes, its own included
+  FAULTY_VECTORS: true;
   -- The clique test also accepts a node heard in cycle c that is outside
   -- M(c - 1) but sent a vector in cycle c - 1, as specified
   VOTERS_ACCEPTED: true;
+  -- Such a voter that is not heard in cycle c is also rejected, so that the
+  -- voters of c - 1 count on both sides, as specified
+  VOTERS_REJECTED: true;
   -- Alternative to VOTERS_ACCEPTED, not specified: a node that is not in its
   -- own M(c - 1) runs no clique test
   TEST_IN_M: false;
@@ -196,6 +207,7 @@ begin
   for i: node_t do
     n.last_rx[i] := false;
     n.members[i] := false;
+    n.last_voters[i] := false;
   end;
   undefine n.normal_cycles;
   undefine n.even_majority;
@@ -523,12 +535,16 @@ begin
       end;
     end;
   end;
-  -- With no rejection the voters do not matter, and they are undefined
+  -- With neither rule the voters do not matter, and they are undefined
   -- before the first cycle end
-  if VOTERS_ACCEPTED & rejected > 0 then
+  if VOTERS_ACCEPTED & (VOTERS_REJECTED | rejected > 0) then
     for j: node_t do
-      if j != self & !n.members[j] & n.rx[j] & n.last_voters[j] then
-        accepted := accepted + 1;
+      if j != self & !n.members[j] & n.last_voters[j] then
+        if n.rx[j] then
+          accepted := accepted + 1;
+        elsif VOTERS_REJECTED then
+          rejected := rejected + 1;
+        end;
       end;
     end;
   end;
@@ -822,6 +838,7 @@ begin
       for i: node_t do
         nodes[n].last_rx[i] := good(i) & coldstart(i);
         nodes[n].members[i] := false;
+        nodes[n].last_voters[i] := false;
       end;
     end;
   end;
@@ -896,22 +913,18 @@ ruleset c: cycle_t; s: boolean do
   end;
 end;
 
-ruleset v: 0..8 do
+ruleset v: 0..VECTOR_CODES do
   rule "faulty node picks a vector"
-    stage = 1 & (v = 0 | SCENARIO = 1)
+    stage = 1 & (v = 0 | FAULTY_VECTORS | SCENARIO = 1)
   ==>
-  var bits: 0..7;
+  var bits: 0..VECTOR_CODES - 1;
   begin
     fault_msg.has_vector := v != 0;
     if v != 0 then
       bits := v - 1;
       for i: node_t do
-        if good(i) then
-          fault_msg.vector[i] := bits % 2 = 1;
-          bits := bits / 2;
-        else
-          fault_msg.vector[i] := false;
-        end;
+        fault_msg.vector[i] := bits % 2 = 1;
+        bits := bits / 2;
       end;
     end;
     stage := 2;
@@ -944,6 +957,19 @@ end;
 
 -- Properties
 
+-- Good nodes whose own vector voted in the cycle that the last cycle end closed
+function good_voters(): 0..NODES;
+var c: 0..NODES;
+begin
+  c := 0;
+  for n: node_t do
+    if good(n) & nodes[n].voted then
+      c := c + 1;
+    end;
+  end;
+  return c;
+end;
+
 invariant "at most one cluster"
   forall a: node_t do forall b: node_t do
     (good(a) & good(b) &
@@ -956,7 +982,8 @@ invariant "active nodes hold the same membership"
   forall a: node_t do forall b: node_t do
     (good(a) & good(b) & nodes[a].poc = NORMAL_ACTIVE &
      nodes[b].poc = NORMAL_ACTIVE &
-     (!SENDERS_AGREE | (nodes[a].voted & nodes[b].voted))) ->
+     (!SENDERS_AGREE | (nodes[a].voted & nodes[b].voted)) &
+     good_voters() >= GOOD_VOTERS) ->
     forall i: node_t do nodes[a].members[i] = nodes[b].members[i] end
   end end;
 

@@ -541,22 +541,34 @@ endfunction
 // frame of cycle 18 (the first even cycle without a faulty frame), pairs it in cycle 19, ends
 // the integration check at that NIT, and joins in cycles 20 and 21, entering NORMAL_ACTIVE at
 // the start of the NIT of cycle 21.
+//
+// With +arm_guardians the faulty node is configured and its guardian armed like the others,
+// then its engine is held in reset, and the testbench drives the faulty frames on its pads, so
+// that its guardian decides what reaches the bus. The guardian sees no cycle start, opens no
+// slot window and grants its startup window only after the listen timeout of idle bus, which
+// the running cluster never leaves. No faulty frame may then reach the bus, and every good
+// node must be in NORMAL_ACTIVE by the end of cycle 5, as without a fault.
 task automatic test_forged_startup();
   localparam int LastForged = 16;
   realtime t0;
   realtime cycle0;
+  realtime bound;
   int forged;
   int compared;
+  int action_point;
+  int on_bus;
   forged = 3;
+  if (!$value$plusargs("action_point=%d", action_point)) action_point = 4;
   set_roles("cccc");
   for (int n = 0; n < nodes; n++) clk_ppb[n] = 0;
-  setup_cluster(4, 300, 4, 1'b0);
+  setup_cluster(4, 300, action_point, 1'b0);
   foreach (model.buffers[n]) foreach (model.buffers[n][i]) model.buffers[n][i].continuous = 1'b1;
   watchdog_cycles = longint'(200) * longint'(node_cfg[0].cycle_len) * 80;
   quick_bring_up = 1'b1;
   power_up();
-  crash_node(forged, CrashReset);
-  for (int n = 0; n < 3; n++) begin
+  if (!arm_guardians) crash_node(forged, CrashReset);
+  for (int n = 0; n < nodes; n++) begin
+    if (n == forged && !arm_guardians) continue;
     fork
       automatic int node = n;
       begin
@@ -567,6 +579,15 @@ task automatic test_forged_startup();
     join_none
   end
   wait fork;
+
+  // Hold the faulty node's engine in reset behind its armed guardian
+  if (arm_guardians) begin
+    faulty[forged] = 1'b1;
+    crashed[forged] = 1'b1;
+    tx_block[forged] = 1'b1;
+    rst_n[forged] = 1'b0;
+    $display("%t node %0d: engine held in reset, its guardian armed", $realtime, forged);
+  end
   for (int n = 0; n < 3; n++) begin
     fork
       automatic int node = n;
@@ -581,7 +602,9 @@ task automatic test_forged_startup();
   // Node 0 leads with its startup frame of cycle 0 in slot 1
   replay_cycle0(0, cycle0);
   t0 = cycle0 + real'(node_cfg[0].action_point) * 1000.0;
-  start_replay_checks(cycle0 + real'(LastForged + 6) * real'(cycle_ns(0)));
+  bound = arm_guardians ? cycle0 + 6.0 * real'(cycle_ns(0)) :
+      cycle0 + real'(LastForged + 6) * real'(cycle_ns(0));
+  start_replay_checks(bound);
   $display("forged_startup: faulty node %0d sends up to cycle %0d, bound %0.1f us", forged,
            LastForged, replay_bound_ns / 1000.0);
 
@@ -589,14 +612,67 @@ task automatic test_forged_startup();
   for (int k = 1; k <= LastForged; k++) begin
     realtime at;
     at = t0 + real'(k) * real'(cycle_ns(0)) + real'(3 * node_cfg[0].slot_len) * 1000.0;
-    replay_frame(forged, 1'b1, 4, k - 1, at, 4'b0111);
+    if (arm_guardians) pad_startup_frame(forged, 4, k - 1, at);
+    else replay_frame(forged, 1'b1, 4, k - 1, at, 4'b0111);
   end
   #(replay_bound_ns + 3.0 * real'(cycle_ns(0)) - $realtime);
 
   // Only one cluster may run, whatever the faulty node sends
   compared = check_one_cluster(t0, $realtime);
   $display("forged_startup: %0d pairs of cycle counts compared in the reads of M", compared);
+  on_bus = 0;
+  foreach (wire_frames[0][i]) begin
+    wire_frame_t f;
+    f = wire_frames[0][i];
+    if (f.is_symbol || !f.header_crc_ok || f.start_ns < t0) continue;
+    if (int'(f.header[11:6]) == node_cfg[forged].node_id) on_bus++;
+  end
+  $display("forged_startup: %0d faulty frames reached channel A", on_bus);
+  if (arm_guardians && on_bus != 0) error("a faulty frame passed the armed guardian");
+  if (replay_active_from[0].size() > 0)
+    $display("forged_startup: node 0 in NORMAL_ACTIVE %0.2f cycles after its cycle 0 began",
+             (replay_active_from[0][0] - cycle0) / real'(cycle_ns(0)));
   end_replay_checks("forged_startup", t0);
+endtask
+
+// Drive a startup frame of node n on its own pads at an action point, so that its guardian
+// passes it or not
+task automatic pad_startup_frame(int n, int slot, int count, realtime at_ns);
+  header_t h;
+  byte unsigned payload[$];
+  byte unsigned bytes[$];
+  bit bits[$];
+  realtime start;
+  if (at_ns < $realtime)
+    fail_now($sformatf("the faulty frame of slot %0d count %0d is due in the past", slot, count));
+  #(at_ns - $realtime);
+  h.sync = 1'b1;
+  h.startup = 1'b1;
+  h.null_frame = 1'b0;
+  h.membership = 1'b0;
+  h.slot_id = 11'(slot);
+  h.cycle = 6'(count);
+  h.length = 4;
+  h.node_id = 6'(node_cfg[n].node_id);
+  payload = {};
+  for (int i = 0; i < 8; i++) payload.push_back(8'(16 * count + i));
+  frame_byte_list(h, 64'h0, payload, bytes);
+  frame_wire_bits(bytes, node_cfg[n].tss_len, bits);
+  $display("%t faulty node %0d: startup frame slot %0d count %0d on its pads", $realtime, n, slot,
+           count);
+  start = $realtime;
+  for (int ch = 0; ch < 2; ch++) begin
+    inject_from[ch].push_back(start);
+    inject_to[ch].push_back(start + real'(bits.size() + 2) * bit_ns(rate) + 1000.0);
+  end
+  babble_txd[n] = 2'b11;
+  babble[n] = 1'b1;
+  foreach (bits[i]) begin
+    babble_txd[n] = {bits[i], bits[i]};
+    #(start + real'(i + 1) * bit_ns(rate) - $realtime);
+  end
+  babble[n] = 1'b0;
+  babble_txd[n] = 2'b11;
 endtask
 
 // Set the wakeup channel and a listen timeout, in CONFIG

@@ -511,3 +511,115 @@ task automatic test_finding8_passive();
       error($sformatf("node %0d went passive after the faulty node fell silent", n));
   end
 endtask
+
+// Model finding 11 under the fault hypothesis. Leader node 1 and node 2 form the cluster, and
+// node 0 runs in cycle 5 and joins later, so in cycles 5 to 10 only nodes 1 and 2 vote. The
+// faulty plain node sends one frame in cycle 6 with a vector that holds node 1 alone, and only
+// node 1 receives it. Node 1 then counts two yes votes on itself and node 2 one, so M(6) is
+// {node 1} at node 1 and empty at node 2, as *Stanger-TTCC protocol*, section Fault
+// hypothesis, allows with two correct voters. From the second full normal cycle of node 0 on,
+// three correct nodes vote, and every active node must hold the same M in every cycle. No node
+// may go passive, and every good node must be active by cycle 12.
+task automatic test_finding11_two_voters();
+  localparam int Forged = 3;
+  localparam int Late = 0;
+  localparam int Leader = 1;
+  localparam int Recovery = 3;
+  localparam int FaultCycle = 6;
+  realtime cycle0;
+  realtime slot_ns;
+  realtime ap_ns;
+  realtime at;
+  realtime agree_from;
+  header_t h;
+  logic [63:0] vector;
+  byte unsigned payload[$];
+  logic [63:0] seen_at[3];
+  int compared;
+  replay_cluster("cccp", Forged, Recovery);
+  $display("finding11_two_voters: faulty plain node %0d, leader node %0d, node %0d run in cycle 5",
+           Forged, Leader, Late);
+  run_node(Leader);
+  start_services();
+  start_member_watch();
+  member_watch_hold[Forged] = 1'b1;
+  #(50_000.0);
+  run_node(2);
+  replay_cycle0(Leader, cycle0);
+  slot_ns = real'(node_cfg[0].slot_len) * 1000.0;
+  ap_ns = real'(node_cfg[0].action_point) * 1000.0;
+  start_replay_checks(cycle0 + 12.5 * real'(cycle_ns(0)));
+
+  // Run node 0 in cycle 5
+  #(cycle0 + 5.0 * real'(cycle_ns(0)) + 5.0 * slot_ns - $realtime);
+  run_node(Late);
+
+  // One frame of the faulty node in cycle 6 with the vector {node 1}, to node 1 only
+  at = cycle0 + real'(FaultCycle) * real'(cycle_ns(0)) + 3.0 * slot_ns + ap_ns;
+  #(at - 2000.0 - $realtime);
+  for (int n = 0; n < nodes; n++) begin
+    if (n == Leader) continue;
+    rx_force[n][0] = 2'd2;
+    rx_force[n][1] = 2'd2;
+  end
+  #(at - $realtime);
+  h.sync = 1'b0;
+  h.startup = 1'b0;
+  h.null_frame = 1'b0;
+  h.membership = 1'b1;
+  h.slot_id = 11'd4;
+  h.cycle = 6'(FaultCycle);
+  h.length = 4;
+  h.node_id = 6'(node_cfg[Forged].node_id);
+  vector = '0;
+  vector[node_cfg[Leader].node_id] = 1'b1;
+  payload = {};
+  for (int i = 0; i < 8; i++) payload.push_back(8'(16 * FaultCycle + i));
+  $display("%t faulty node %0d: frame slot 4 count %0d with vector %h, heard by node %0d",
+           $realtime, Forged, FaultCycle, vector, Leader);
+  fork
+    inject_vector_frame(0, h, vector, payload);
+    inject_vector_frame(1, h, vector, payload);
+  join
+  #(3000.0);
+  for (int n = 0; n < nodes; n++) begin
+    rx_force[n][0] = 2'd0;
+    rx_force[n][1] = 2'd0;
+  end
+  #(replay_bound_ns + 4.0 * real'(cycle_ns(0)) - $realtime);
+  replay_stop = 1'b1;
+  #(real'(3 * poll_ns));
+  end_membership_test();
+
+  // M(6) differs between nodes 1 and 2 as the rules give it
+  for (int n = 0; n < 3; n++) begin
+    seen_at[n] = 'x;
+    foreach (member_reads[n][i])
+      if (member_reads[n][i].has_members && member_reads[n][i].cycle == FaultCycle &&
+          member_reads[n][i].at_ns > cycle0)
+        seen_at[n] = member_reads[n][i].members;
+  end
+  $display("finding11_two_voters: M(%0d) is %h at node 1 and %h at node 2", FaultCycle,
+           seen_at[1], seen_at[2]);
+  if (!members_unreadable) begin
+    if (seen_at[1] !== vector)
+      error($sformatf("node 1: M(%0d) is %h, the rules give %h", FaultCycle, seen_at[1], vector));
+    if (seen_at[2] !== 64'h0)
+      error($sformatf("node 2: M(%0d) is %h, the rules give an empty M", FaultCycle, seen_at[2]));
+  end
+
+  // With three correct voters every active node holds the same M
+  agree_from = cycle0 + 11.2 * real'(cycle_ns(0));
+  compared = check_member_agreement(agree_from, $realtime, 1.0e18);
+  $display("finding11_two_voters: %0d pairs of M compared from cycle 11 on", compared);
+  if (!members_unreadable && compared < 6) error("too few pairs of M compared with three voters");
+  for (int n = 0; n < 3; n++) begin
+    $display("finding11_two_voters: node %0d entered NORMAL_PASSIVE %0d times", n,
+             passive_entries[n]);
+    if (passive_entries[n] != 0) error($sformatf("node %0d went passive", n));
+  end
+  $display("finding11_two_voters: %0d samples, %0d pairs compared, %0d splits, %0d nodes late",
+           replay_samples, replay_pairs, replay_splits, replay_late);
+  if (replay_pairs == 0) error("no two good nodes were ever compared in normal operation");
+  require_member_registers();
+endtask

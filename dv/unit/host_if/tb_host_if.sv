@@ -84,6 +84,7 @@ module tb_host_if;
   logic [31:0] rdata;
   logic [1:0] rresp;
   stg_cfg_t cfg;
+  stg_member_slot_t [NumNodes-1:0] member_slots;
   logic cmd_valid;
   stg_poc_cmd_e cmd;
   stg_poc_ctrl_t poc = '0;
@@ -137,6 +138,7 @@ module tb_host_if;
       .s_axi_rdata        (rdata),
       .s_axi_rresp        (rresp),
       .cfg_o              (cfg),
+      .member_slots_o     (member_slots),
       .cmd_valid_o        (cmd_valid),
       .cmd_o              (cmd),
       .poc_i              (poc),
@@ -1683,7 +1685,7 @@ module tb_host_if;
       expect_read(reg_map[index].offset ^ 16'h2000, '0, SlvErr);
     end
     expect_read(16'h0040, '0, SlvErr);
-    expect_read(16'h012C, '0, SlvErr);
+    expect_read(16'h0130, '0, SlvErr);
     expect_read(16'h020C, '0, SlvErr);
     expect_read(16'h0220, '0, SlvErr);
     expect_read(16'h0318, '0, SlvErr);
