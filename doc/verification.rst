@@ -315,11 +315,18 @@ hot_c                The hot case with another seed
 Membership (membership)
 -----------------------
 
-The testbench drives the time base strobes, the POC state and the frame
-events as those units would, for clusters of 2 to 16 slots with node IDs
-anywhere from 0 to 63. Senders send on A, B or both, with faulty vectors,
-vectors that differ between the channels, stray node IDs, unscheduled
-events and cycles in which this node hears almost nothing. Its own model
+The testbench drives the time base strobes, the POC state, the membership
+slot table and the frame events as those units would, for clusters of 2 to
+16 slots with node IDs anywhere from 0 to 63. Senders send on A, B or both,
+with faulty vectors, vectors that differ between the channels, stray frames
+under member and other node IDs, unscheduled events and cycles in which this
+node hears almost nothing. In 60% of the random runs the table checks every
+member in its slot and every other ID in no slot or in a random slot, and in
+the rest it is left unchecked. Frame processing passes two frames that end
+on one clock as two events on adjacent clocks, A first, so in 30% of the
+slots in which a sender uses both channels the testbench puts its B event on
+the clock after its A event with another vector, and only the A vector may
+vote. Its own model
 computes R(c), the votes, M(c) with the two-vote quorum, the clique test, the
 vector and the flag, and checks every update at exactly 32 clocks after the
 NIT starts. The testbench plays the POC, so a minority sends it to
@@ -359,6 +366,13 @@ join5                Three nodes formed, two more send their first frames, witho
 first                Four nodes, only one vector in the first full normal cycle, received in
                      every other run and lost in the rest: M of that cycle is empty, and holds
                      the whole cluster two cycles later
+crash3lost           crash3, then four cycles later, with M empty, this node and the other
+                     survivor miss each other for one cycle: this node goes passive at the
+                     cycle end of that cycle
+split4single         Four nodes. A ring of missed frames among three nodes in cycle k - 2 and
+                     the fourth node unheard in k - 1 leave M(k - 1) with the fourth node alone
+                     while three nodes voted. The cluster splits two against two in k: this
+                     node goes passive at the cycle end of k
 ==================== ==========================================================================
 
 Protocol operation control (poc)
@@ -873,6 +887,36 @@ three_node_crash      Three coldstart nodes, one crashed just after its slot. Fo
                       other two must stay in NORMAL_ACTIVE, agree on M in every cycle with each
                       other and with the wire, drop the crashed node from M by the second cycle
                       after the crash, and send valid frames on both channels in every cycle
+member_foreign_id     Nodes 1 to 3 and the membership slot table in every node. The testbench
+                      plays node 0 in slot 1 from cycle 12 to 23: in odd cycles under node ID
+                      9, which no node has, with a vector that holds it, and in even cycles
+                      under node 1's ID with a vector that leaves out node 2. Every read of M
+                      at an active node from cycle 10 on must hold nodes 1 to 3 and nothing
+                      else. Without the table M holds ID 9 and loses node 2
+member_three_lost     Three coldstart nodes, recovery 2. One crashes after its slot, and six
+                      cycles later, with M empty, the two survivors each miss the other's slot
+                      for one cycle. Neither may be active 1.5 and 2.5 cycles after the start
+                      of that cycle, both must have gone passive, and passive recovery must
+                      bring both back to NORMAL_ACTIVE within 40 cycles
+member_split_single   Four coldstart nodes, recovery 2, receivers held idle over chosen slots:
+                      in cycle k - 2 node 0 misses node 2, node 1 misses node 0 and node 2
+                      misses node 1, in k - 1 every node misses node 3, in k and k + 1 nodes
+                      0 and 1 miss slots 3 and 4 and nodes 2 and 3 miss slots 1 and 2. Every
+                      node must read M(k - 1) = {node 3}, and half a cycle after each of the
+                      cycle ends of k and k + 1 no node of {0, 1} may be active beside a node
+                      of {2, 3}
+forged_startup_armed  forged_startup with every guardian armed and D = 9 MT. The faulty node is
+                      configured and its guardian armed, then its engine is held in reset and
+                      the testbench drives the faulty frames on its pads. No faulty frame may
+                      reach channel A, and every good node must be in NORMAL_ACTIVE by the end
+                      of cycle 5
+finding11_two_voters  The replay of model finding 11 under the fault hypothesis of
+                      *Stanger-TTCC protocol*, section Fault hypothesis. Leader node 1 and node
+                      2 form the cluster and node 0 runs in cycle 5. In cycle 6 the faulty plain
+                      node sends a vector that holds node 1 alone, and only node 1 receives
+                      it. M(6) must be {node 1} at node 1 and empty at node 2. From cycle 11 on,
+                      with three correct voters, every pair of active nodes must hold the same
+                      M, no node may go passive, and every good node must be active by cycle 12
 ===================== =========================================================================
 
 In the four replays of faulty startups (forged_startup and the finding tests)
@@ -1013,9 +1057,11 @@ The two channels are merged into one, because every startup and membership
 rule reads a frame valid on either channel. Fields that a state does not use
 are left undefined, so that states differing only in them are one state.
 
-The faulty node sends any header (cycle count and startup flag), in scenario
-1 with or without any vector, and each good node independently receives it
-as sent or not at all. Its guardian lets it send only in its own slot of a
+The faulty node sends any header (cycle count and startup flag), with or
+without a vector that holds any set of the good nodes, in every scenario,
+and each good node independently receives it as sent or not at all. Its own
+bit in the vector is left 0, because nobody votes on itself and no rule
+reads it. Its guardian lets it send only in its own slot of a
 schedule that a good node runs, or one CAS after the listen timeout of idle
 bus followed by its key slot for four cycles, which the guardian keeps only
 when a good node runs in step with it. It sends at most five times (frames
@@ -1039,7 +1085,9 @@ Property                         Holds when
 At most one cluster              Every good node in NORMAL_ACTIVE or
                                  NORMAL_PASSIVE is at the same slot and cycle
 Same membership                  Every good node in NORMAL_ACTIVE holds the same
-                                 M after every step
+                                 M after every step that follows a cycle end at
+                                 which at least three good nodes had sent their
+                                 vector (GOOD_VOTERS, the fault hypothesis)
 Normal operation                 From every reachable state some continuation
                                  brings every good node to NORMAL_ACTIVE (rumur
                                  liveness)
@@ -1079,9 +1127,9 @@ leaves open:
 It leaves out clock synchronization (no correction ever fails, so the passive
 and halt limits never act), noise, stuck channels and the noise timeout, the
 dynamic segment, the symbol window, wakeup, a fault on one channel only, a
-faulty frame received with an error flag, a vector from the faulty node in
-scenarios 0 and 2 (which finding 11 needs), a faulty node that sends more than five times or sends
-another node's ID, good nodes started more than 3 steps apart, more than one
+faulty frame received with an error flag, a faulty node in scenario 2, a
+faulty node that sends more than five times or sends another node's ID (the
+membership slot table keeps such a frame from counting), good nodes started more than 3 steps apart, more than one
 reset, cycle counts beyond 4, and the times of frames within a slot. The
 error outcome is left out because it made the check run past its time limit.
 Its effects on a good node are an abort of collision resolution and a restart
@@ -1103,11 +1151,14 @@ candidate drop, 1 for the untimed form), STEADY_SENDERS (two senders
 of the first check cycle in every later one of a non-coldstart node), JOIN_OTHERS (other
 nodes that CONSISTENCY_CHECK and JOIN need in each cycle), QUORUM,
 SENDERS_AGREE (the membership invariant only among the active nodes that
-sent their own vector), VOTERS_ACCEPTED (the clique test also accepts the
-nodes that voted in the previous cycle) and TEST_IN_M (a clique test only for
-a node in its own M(c - 1), which is not specified). The committed model has
-the values of the specification. With VOTERS_ACCEPTED and TEST_IN_M both
-false, scenario 0 fails at finding 9, and either of them removes it.
+sent their own vector), GOOD_VOTERS (good voters that the membership
+invariant needs), FAULTY_VECTORS (a vector from the faulty node in every
+scenario), VOTERS_ACCEPTED (the clique test also accepts the nodes that voted
+in the previous cycle), VOTERS_REJECTED (and rejects those of them not heard)
+and TEST_IN_M (a clique test only for a node in its own M(c - 1), which is
+not specified). The committed model has the values of the specification.
+With VOTERS_ACCEPTED and TEST_IN_M both false, scenario 0 fails at finding 9,
+and either of them removes it.
 
 Findings
 --------
@@ -1116,7 +1167,9 @@ Findings 1 to 7 are counterexamples of earlier sets of rules, and each rule
 that removes one is now in the specification. Finding 8 was a wrong check of
 the model, finding 9 is removed by the voters of the previous cycle in the
 clique test (*Stanger-TTCC protocol*, section Clique avoidance), and finding
-10 fixed the reading of the timed candidate drop. Finding 11 is open. Findings 6 to 11 are
+10 fixed the reading of the timed candidate drop. Finding 11 cannot be
+removed by a rule of resolution and is stated as the fault hypothesis of
+*Stanger-TTCC protocol*, section Fault hypothesis. Findings 6 to 11 are
 written as cases for the cluster testbench under `Replay cases`_.
 
 #. Scenario 0, faulty coldstart node 3 in slot 4. Nodes 0 to 2 coldstart
@@ -1233,9 +1286,13 @@ written as cases for the cluster testbench under `Replay cases`_.
    with the vector {0} that only node 0 receives. Node 0 counts two yes
    votes on itself and resolves M = {0, 2}, and node 1 counts one and
    resolves M = {2}, so the active nodes hold different memberships. While
-   exactly two good nodes vote, a single faulty vote decides the quorum. No
-   rule removes this finding yet, and ``make model`` does not cover it, because
-   scenario 0 leaves out the vector of the faulty node.
+   exactly two good nodes vote, a single faulty vote decides the quorum. The
+   specification shows that no rule that resolves M from the vectors of one
+   cycle can keep two correct voters equal, and requires the invariant only
+   after cycles with three correct voters. ``make model`` now lets the faulty
+   node send any vector in every scenario and checks the invariant under
+   that hypothesis (GOOD_VOTERS = 3). With GOOD_VOTERS = 0 the finding
+   returns.
 
 Reading the rules for the model also showed that frame processing keys R(c)
 on the node ID in the header, which nothing checks against the slot, so a

@@ -724,7 +724,14 @@ module stg_host_if_regs
   // Leave out fields the registers do not show
   // The message handler fetch underrun carries no channel, and the encoders report each
   // underrun with its channel, so ERROR_FLAGS takes the encoder strobes alone.
-  assign unused_inputs = ^{poc_i, tb_i, slot_result_i.header, mh_evt_i.fetch_underrun};
+  assign unused_inputs = ^{
+    poc_i,
+    tb_i,
+    slot_result_i.header,
+    mh_evt_i.fetch_underrun,
+    member_word_new[31:22],
+    member_word_new[14:10]
+  };
 
   assign cmd_valid_o = cmd_valid_q;
   assign cmd_o = cmd_q;

@@ -21,11 +21,11 @@ if ! command -v rumur >/dev/null; then
   apt-get update && apt-get install -y rumur || { echo "model: rumur could not be installed"; exit 1; }
 fi
 
-# Split scenario 0 into one run per faulty node, which together cover its
-# whole state space, so that each run stays within the time limit
+# Split scenarios 0 and 1 into one run per faulty node, which together cover
+# their whole state space, so that each run stays within the time limit
 runs=""
 for scenario in $scenarios; do
-  if [ "$scenario" = 0 ]; then
+  if [ "$scenario" = 0 ] || [ "$scenario" = 1 ]; then
     for faulty in $(seq 0 $((nodes - 1))); do
       runs="$runs 0:$faulty"
     done

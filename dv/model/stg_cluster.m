@@ -19,8 +19,8 @@ const
   -- with an error flag when 3
   OUTCOMES: 2;
   OUTCOME_CODES: OUTCOMES * OUTCOMES * OUTCOMES - 1;
-  -- Vectors of the faulty node, one bit per node
-  VECTOR_CODES: 16;
+  -- Vectors of the faulty node, one bit per good node
+  VECTOR_CODES: 8;
   -- Keep the first even startup frame until its pair arrives, as first written
   KEEP_FIRST_FOREVER: false;
   -- Count the own vector, read back valid, in the resolution
@@ -53,7 +53,8 @@ const
   -- in which at least this many good nodes sent their vector, 3 as specified
   GOOD_VOTERS: 3;
   -- The faulty node may put a vector in its frames in every scenario, with
-  -- any set of nodes, its own included
+  -- any set of good nodes. Its own bit is left 0, because nobody votes on
+  -- itself and no rule reads it.
   FAULTY_VECTORS: true;
   -- The clique test also accepts a node heard in cycle c that is outside
   -- M(c - 1) but sent a vector in cycle c - 1, as specified
@@ -923,8 +924,12 @@ ruleset v: 0..VECTOR_CODES do
     if v != 0 then
       bits := v - 1;
       for i: node_t do
-        fault_msg.vector[i] := bits % 2 = 1;
-        bits := bits / 2;
+        if good(i) then
+          fault_msg.vector[i] := bits % 2 = 1;
+          bits := bits / 2;
+        else
+          fault_msg.vector[i] := false;
+        end;
       end;
     end;
     stage := 2;

@@ -68,11 +68,12 @@ These features are shown by the unit and top-level tests described in
 - Clock synchronization with the fault-tolerant midpoint, offset correction
   every cycle and rate correction every double cycle, in an eight-node cluster
   with one two-faced sync node.
-- Membership and clique avoidance: the reception set, per-node votes with a
-  quorum of two, the vector sent from the second full cycle in normal
-  operation, clique avoidance at every cycle end that also accepts the nodes
-  that voted in the previous cycle, and the membership vector and error
-  counters in host registers, in clusters of four and five nodes with
+- Membership and clique avoidance: the reception set with a configured
+  membership slot per node ID, per-node votes with a quorum of two, the
+  vector sent from the second full cycle in normal operation, clique
+  avoidance at every cycle end over the members and the voters of the
+  previous cycle, and the membership vector and error counters in host
+  registers, in clusters of four and five nodes with
   crashed, cut-off, deaf and returning nodes, and in a cluster of three that
   survives the crash of one node.
 - Startup checks against a faulty coldstart node: an integration candidate
@@ -159,9 +160,9 @@ Open issues in what is built:
 
 - While exactly two good nodes send vectors, as when a third node joins late,
   one vector of a faulty node that only one of them receives gives the two
-  different memberships (finding 11 of the model check). No rule removes this
-  yet, and `make model` leaves out the vector of the faulty node in the cold
-  start scenario, so it passes without covering the case.
+  different memberships (finding 11 of the model check). No rule of
+  resolution can remove this, so the specification states it as the fault
+  hypothesis (three correct voters), and finding11_two_voters shows the case.
 - A faulty coldstart node that keeps sending startup frames out of phase with
   the cluster keeps an aborted leader from integrating for as long as it
   sends, because each such frame drops the leader's kept frame
@@ -171,10 +172,11 @@ Open issues in what is built:
   long as it sends, while the passive and halt limits are 0.
 - The timed candidate drop needs the precision, the offset correction limit
   and the drift over the static segment to stay below half a static slot,
-  which the configuration check does not test. When cycle_len is at least 128
-  static slots long, the drift allowance of the next cycle reaches half a
-  slot, and the timed test no longer tells a pair shifted by one slot from
-  drift. Only the schedule fit then catches a node that integrated on it.
+  which the configuration check does not test. The drift allowance of the
+  next cycle is capped below half a slot, so from cycle_len of 128 static
+  slots on a correct pair whose receiver drifts by more than that over one
+  cycle is dropped and waits for the next pair. No unit test covers the cap
+  yet.
 - The guardian unit test sr1_walk_no_sync is marked known, as a limit of the
   specification (*Stanger-TTCC protocol*, Bus guardian, Limits). With no
   sync frame on the bus only the prediction is checked, so a faulty engine can
@@ -198,9 +200,10 @@ Open issues in what is built:
   the table clear that follows a bg_clk_i reset (the first 128 bg_clk_i
   cycles) can return that request's answer to the next access. This was found
   by reasoning and has no test.
-- The membership reception set is keyed on the sender node ID in the header,
-  which nothing checks against the slot. A node active alone has an empty M
-  and never finds itself in a minority.
+- The membership slot table (MEMBER_SLOT) is unchecked after reset, and the
+  configuration check does not test it, so a node ID counts in any slot until
+  the host writes the table. A node active alone has an empty M and never
+  finds itself in a minority.
 - The static slot rule does not guarantee 11 idle bits between frames at low
   rates, and a node that integrates inside the dynamic segment has no dynamic
   slots in that cycle.
@@ -222,20 +225,12 @@ Open issues in what is built:
   top-level run, but no planted fault has been seen to fire it at the top
   level. dyn_sr4 has no empty dynamic slot, and dyn_noise places only a few
   bursts.
-- After the crash of one node of three, the two survivors keep an empty M, so
-  clique avoidance cannot separate them if they then lose each other. By
-  reasoning only, and not tested: when M(c - 1) holds a single node while
-  three others voted, a split of four nodes two against two can leave both
-  halves active, where the clique test without the voters of the previous
-  cycle sent one half passive.
 - The media access releases a sent frame's lock one clock after the encoder
   reports done, without checking for a payload fetch in flight. An encoder
   underrun after a slow fetch could leave a fetch pending after that release.
   This was found by reasoning and has no test.
-- The membership unit testbench never puts two frame events on one clock, so
-  the rule that channel A counts first then is not exercised. The cluster
-  replays of the model findings sample every node once per cycle, so a split
-  shorter than a cycle can be missed.
+- The cluster replays of the model findings sample every node once per
+  cycle, so a split shorter than a cycle can be missed.
 - `make ci` is far over the ten minutes aimed at. `make test` took 48.1
   minutes on 8 cores. Its critical path is the cluster build (about 13
   minutes) followed by precision_armed (about 30 minutes of one core). The
