@@ -27,7 +27,7 @@ runs=""
 for scenario in $scenarios; do
   if [ "$scenario" = 0 ] || [ "$scenario" = 1 ]; then
     for faulty in $(seq 0 $((nodes - 1))); do
-      runs="$runs 0:$faulty"
+      runs="$runs $scenario:$faulty"
     done
   else
     runs="$runs $scenario"
