@@ -1379,9 +1379,13 @@ Finding Outcome
         and never integrates on the faulty node. Every good node reaches
         NORMAL_ACTIVE on node 2's schedule
 11      Nodes 0 and 1 enter NORMAL_ACTIVE at the NIT of cycle 3 and node 2 at
-        the NIT of cycle 5. The membership invariant requires one M(5) at
-        every node, but the rules give {0, 2} at node 0 and {2} at nodes 1
-        and 2, so this case fails until a rule removes finding 11
+        the NIT of cycle 5. The rules give M(5) = {0, 2} at node 0 and {2} at
+        nodes 1 and 2, which the fault hypothesis allows, because only nodes
+        0 and 1 voted in cycle 5. The cluster test finding11_two_voters plays
+        the same case from a formed pair (leader node 1 with node 2, node 0
+        run in cycle 5, the faulty vector {node 1} in cycle 6 to node 1
+        alone) and checks both M(6) and the agreement from the cycle in which
+        three correct nodes vote
 ======= =======================================================================
 
 Results
