@@ -8,7 +8,7 @@ reported each fault with its failing case. Rows DR-01 to DR-10 come from the
 review of the whole plan, rows SR-1 to SR-5 from a second review of the parts
 not built yet, and rows TR-1 to TR-5 from a review of the guardian, membership,
 dynamic segment and shadow takeover rules before they were built. Rows MF-1
-to MF-5 are faults found later in the membership and startup rules, by the
+to MF-6 are faults found later in the membership and startup rules, by the
 model check and by reasoning, with their failing case. Every fix is
 in the plan and in *Stanger-TTCC protocol* or *Stanger-TTCC interface*. The
 last column names the unit and top-level tests that exist, as their test lists
@@ -339,8 +339,9 @@ name them, and says planned where none exists yet. *Stanger-TTCC verification* d
        and with V(c - 1) on the accepted side only they never find a
        rejection, so two survivors that lose each other both stay active.
      - High
-     - The clique test counts accepted and rejected over M(c - 1) and
-       V(c - 1) alike.
+     - The clique test accepts the heard nodes of M(c - 1) and V(c - 1), and
+       rejects the unheard ones of M(c - 1) and, when the node's own vector
+       voted in c - 1, of V(c - 1).
      - Cluster test member_three_lost. Unit testbench membership, test
        crash3lost.
    * - MF-3
@@ -349,7 +350,9 @@ name them, and says planned where none exists yet. *Stanger-TTCC verification* d
        heard the fourth). A split of the four nodes two against two leaves
        both halves active.
      - High
-     - As MF-2. Every node then accepts 2 and rejects 2 and goes passive.
+     - As MF-2. The three voters then accept 2 and reject 2 and go passive,
+       and the fourth node, which did not vote, is active alone for one
+       cycle.
      - Cluster test member_split_single. Unit testbench membership, test
        split4single. ``make model`` with VOTERS_REJECTED.
    * - MF-4
@@ -370,3 +373,15 @@ name them, and says planned where none exists yet. *Stanger-TTCC verification* d
      - The allowance is capped one microtick below half a slot.
      - Assertion AllowanceBelowHalfSlot in every run that uses the candidate.
        A POC unit case of the one-slot shift at 130 slots: planned.
+   * - MF-6
+     - With every voter of c - 1 counted as rejected, a node in its first
+       full normal cycle, which does not vote yet, receives one vector of the
+       faulty node alone, so V(c - 1) holds only the faulty node. The faulty
+       node's silence in cycle c sends it passive, and the good nodes then
+       follow one another into passive and back to startup (model finding
+       12).
+     - High
+     - A voter of c - 1 that is not in M(c - 1) counts as rejected only at a
+       node whose own vector voted in c - 1.
+     - ``make model``, scenario 1 with faulty node 0. Cluster test
+       finding12_lone_voter.

@@ -1221,13 +1221,16 @@ Clique avoidance
 ----------------
 
 At the cycle end of every full cycle that finds the node in NORMAL_ACTIVE or
-NORMAL_PASSIVE it counts, over the reference set M(c - 1) and V(c - 1),
+NORMAL_PASSIVE it counts
 
     accepted = 1 + number of nodes j in M(c - 1) or in V(c - 1) with j in R(c)
 
-    rejected = number of nodes j in M(c - 1) or in V(c - 1) with j not in R(c)
+    rejected = number of nodes j in M(c - 1) or in W(c - 1) with j not in R(c)
 
-where j runs over the other nodes only, never the node itself. M(c - 1) is the
+where W(c - 1) is V(c - 1) when the node's own vector voted in cycle c - 1,
+and empty otherwise,
+
+and j runs over the other nodes only, never the node itself. M(c - 1) is the
 M of the previous cycle end. It is empty at the first cycle end after the
 schedule starts and after a partial cycle. V(c - 1) holds the senders whose
 vectors voted at this node in cycle c - 1 (see `Resolution`_), whatever those
@@ -1253,9 +1256,14 @@ the same M at every cycle end) is checked among the nodes in NORMAL_ACTIVE.
 A node heard in cycle c that voted in cycle c - 1 is accepted even when it is
 not in M(c - 1), because the quorum can keep a live node out of M while a
 silent node is still in it. Such a node that is not heard in cycle c is
-rejected, so that the reference set does not shrink to M alone while the
-quorum keeps M small. A node sends a vector only from its second full cycle
-in normal operation, so a node that has just integrated is not in V.
+rejected, so that the reference does not shrink to M alone while the quorum
+keeps M small, but only by a node that voted itself in cycle c - 1. A node
+that did not vote, because it is in its first full normal cycle or its own
+frame was lost, can hold the faulty node alone in V(c - 1), and one vector of
+the faulty node followed by silence towards it would otherwise send it
+passive while every other node carries on. A node sends a vector only from
+its second full cycle in normal operation, so a node that has just integrated
+is not in V.
 
 Take a cluster of nodes 1, 2 and 3 in which node 3 crashes at the start of
 cycle c. Every vector of cycle c - 1 held all three nodes. At node 1, and in
@@ -1282,16 +1290,18 @@ V holds the other survivor. If nodes 1 and 2 then lose each other for a
 cycle, each counts accepted 1 against rejected 1 and goes passive, so
 neither carries on alone.
 
-The voters also count as rejected because of splits such as this one. Four
-nodes 1 to 4 vote in cycle c - 1, but in cycle c - 2 nodes 1, 2 and 3 each
-missed one of the others (1 missed 3, 2 missed 1, 3 missed 2) and in cycle
-c - 1 nobody heard node 4. Each of nodes 1 to 3 then has one yes and one no
-vote, and node 4 three yes votes, so M(c - 1) = {4} at every node, while V(c
-- 1) = {1, 2, 3}. In cycle c the cluster splits into {1, 2} and {3, 4}.
-Counted over the reference set, every node accepts 2 and rejects 2 and goes
-passive. With V on the accepted side only, node 1 would accept 2 (itself
-and node 2) against 1 (node 4) and node 3 would accept 2 (itself and node
-4) against 0, so both halves would stay active.
+The voters also count as rejected because of splits such as this one. In
+cycle c - 2 nodes 1, 2 and 3 each missed one of the others (1 missed 3, 2
+missed 1, 3 missed 2), and in cycle c - 1 nobody heard node 4, itself
+included. Nodes 1 to 3 vote in c - 1. Each of them then has one yes and one
+no vote, and node 4 three yes votes, so M(c - 1) = {4} at every node, while
+V(c - 1) = {1, 2, 3}. In cycle c the cluster splits into {1, 2} and {3, 4}.
+Nodes 1 to 3 each accept 2 and reject 2 and go passive. Node 4, whose own
+vector did not vote, accepts 2 (itself and node 3) against none and stays
+active, alone, and goes passive one cycle later, when it hears nobody of
+M(c) = {1, 2} and V(c) = {3}. With V on the accepted side only, node 1 would
+accept 2 (itself and node 2) against 1 (node 4) and node 3 would accept 2
+(itself and node 4) against 0, so both halves would stay active.
 
 The model check of these rules (see *Stanger-TTCC verification*, section
 Model checking) found a limit that these rules do not remove. A node that is

@@ -910,6 +910,12 @@ forged_startup_armed  forged_startup with every guardian armed and D = 9 MT. The
                       the testbench drives the faulty frames on its pads. No faulty frame may
                       reach channel A, and every good node must be in NORMAL_ACTIVE by the end
                       of cycle 5
+finding12_lone_voter  Model finding 12 replayed. Nodes 1 to 3 coldstart together and enter
+                      NORMAL_ACTIVE at the NIT of cycle 3. The testbench plays node 0 in slot
+                      1 and sends a vector {node 1} in cycle 4 to node 3 only and an empty
+                      vector in cycle 5 to node 1 only. No good node may go passive up to
+                      cycle 14, and every pair of active nodes must hold the same M from cycle
+                      7 on
 finding11_two_voters  The replay of model finding 11 under the fault hypothesis of
                       *Stanger-TTCC protocol*, section Fault hypothesis. Leader node 1 and node
                       2 form the cluster and node 0 runs in cycle 5. In cycle 6 the faulty plain
@@ -1154,7 +1160,8 @@ SENDERS_AGREE (the membership invariant only among the active nodes that
 sent their own vector), GOOD_VOTERS (good voters that the membership
 invariant needs), FAULTY_VECTORS (a vector from the faulty node in every
 scenario), VOTERS_ACCEPTED (the clique test also accepts the nodes that voted
-in the previous cycle), VOTERS_REJECTED (and rejects those of them not heard)
+in the previous cycle), VOTERS_REJECTED (and rejects those of them not heard,
+at a node whose own vector voted)
 and TEST_IN_M (a clique test only for a node in its own M(c - 1), which is
 not specified). The committed model has the values of the specification.
 With VOTERS_ACCEPTED and TEST_IN_M both false, scenario 0 fails at finding 9,
@@ -1167,9 +1174,10 @@ Findings 1 to 7 are counterexamples of earlier sets of rules, and each rule
 that removes one is now in the specification. Finding 8 was a wrong check of
 the model, finding 9 is removed by the voters of the previous cycle in the
 clique test (*Stanger-TTCC protocol*, section Clique avoidance), and finding
-10 fixed the reading of the timed candidate drop. Finding 11 cannot be
+10 fixed the reading of the timed candidate drop. Finding 12 came from the first form of the rejected voters and
+is removed by their present form. Finding 11 cannot be
 removed by a rule of resolution and is stated as the fault hypothesis of
-*Stanger-TTCC protocol*, section Fault hypothesis. Findings 6 to 11 are
+*Stanger-TTCC protocol*, section Fault hypothesis. Findings 6 to 12 are
 written as cases for the cluster testbench under `Replay cases`_.
 
 #. Scenario 0, faulty coldstart node 3 in slot 4. Nodes 0 to 2 coldstart
@@ -1291,8 +1299,19 @@ written as cases for the cluster testbench under `Replay cases`_.
    cycle can keep two correct voters equal, and requires the invariant only
    after cycles with three correct voters. ``make model`` now lets the faulty
    node send any vector in every scenario and checks the invariant under
-   that hypothesis (GOOD_VOTERS = 3). With GOOD_VOTERS = 0 the finding
-   returns.
+   that hypothesis (GOOD_VOTERS = 3).
+#. Scenario 1 with the voters of the previous cycle counted as rejected at
+   every node, faulty coldstart node 0. In the first full normal cycle no
+   good node votes, and the faulty node sends a vector that only node 3
+   receives, so V(0) at node 3 holds the faulty node alone. In cycle 1 the
+   faulty node sends a frame that only node 1 receives, and node 3 counts
+   accepted 1 against rejected 1 and goes passive. At the end of cycle 2
+   node 1, whose V(1) holds the faulty node, hears only node 2 of nodes 2, 3
+   and the faulty node and goes passive too, node 2 follows, nodes 1 and 2
+   restart, and node 3 returns to NORMAL_ACTIVE alone, where the CAS of node
+   2 reaches it. Rejecting the voters only at a node whose own vector voted
+   in c - 1 (node 3 did not) removes this case. The cluster test
+   finding12_lone_voter replays it.
 
 Reading the rules for the model also showed that frame processing keys R(c)
 on the node ID in the header, which nothing checks against the slot, so a

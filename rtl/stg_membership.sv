@@ -53,12 +53,14 @@ module stg_membership
   logic            [    YesW-1:0] yes_d          [  MaxNodes];
   logic            [  CountW-1:0] heard_q;
   logic            [  CountW-1:0] heard_d;
+  logic            [  CountW-1:0] heard_rejectable_q;
+  logic            [  CountW-1:0] heard_rejectable_d;
   logic            [MaxNodes-1:0] members_q;
   logic            [MaxNodes-1:0] members_d;
   logic            [MaxNodes-1:0] tx_vector_q;
   logic            [MaxNodes-1:0] tx_vector_d;
   logic            [         3:0] byte_count_q   [MaxNodes/8];
-  logic            [  CountW-1:0] reference_count_q;
+  logic            [  CountW-1:0] rejectable_count_q;
   logic                           minority_q;
   logic                           minority_d;
   logic                           majority_q;
@@ -76,10 +78,10 @@ module stg_membership
   stg_member_slot_t               sender_slot;
   logic                           owner;
   logic            [MaxNodes-1:0] reference;
+  logic            [MaxNodes-1:0] rejectable;
   logic            [MaxNodes-1:0] resolved;
   logic                           tested;
   logic                           in_minority;
-  logic            [    CountW:0] twice_heard;
 
   assign normal_now = poc_i.state == POC_NORMAL_ACTIVE || poc_i.state == POC_NORMAL_PASSIVE;
 
@@ -125,15 +127,20 @@ module stg_membership
     end
   end
 
-  // Test the clique against the other nodes of M(c - 1) and V(c - 1): accepted 1 + heard
-  // against rejected reference - heard
-  assign twice_heard = {heard_q, 1'b0};
+  // Test the clique: accepted 1 + heard of M(c - 1) and V(c - 1) against rejected unheard of the
+  // rejectable set
   assign tested = close && full_q && normal_now;
-  assign in_minority = twice_heard + (CountW + 1)'(1) <= (CountW + 1)'(reference_count_q);
+  assign in_minority = (CountW + 1)'(heard_q) + (CountW + 1)'(heard_rejectable_q) +
+      (CountW + 1)'(1) <= (CountW + 1)'(rejectable_count_q);
 
-  // Take the voters of cycle c - 1 into the reference. The quorum can leave a live node out of
-  // M, and a reference of M alone lets two halves of a split cluster both stay active.
+  // Accept the other nodes of M(c - 1) and V(c - 1), and reject the unheard ones of M(c - 1),
+  // and of V(c - 1) only when this node's own vector voted in cycle c - 1. The quorum can leave
+  // a live node out of M, so a reference of M alone lets two halves of a split cluster both
+  // stay active. A node that did not vote itself may hold a faulty voter alone in V, which
+  // would otherwise send it passive.
   assign reference = (members_q | last_voted_q) & ~self_bit;
+  assign rejectable = (members_q | (last_voted_q[cfg_i.node_id] ? last_voted_q : '0)) &
+      ~self_bit;
 
   // Track cycles, reception, votes and the vector to send
   always_comb begin
@@ -146,6 +153,7 @@ module stg_membership
     balance_d        = balance_q;
     yes_d            = yes_q;
     heard_d          = heard_q;
+    heard_rejectable_d = heard_rejectable_q;
     members_d        = members_q;
     tx_vector_d      = tx_vector_q;
     minority_d       = 1'b0;
@@ -175,6 +183,7 @@ module stg_membership
       voted_d           = '0;
       last_voted_d      = voted_q;
       heard_d           = '0;
+      heard_rejectable_d = '0;
       balance_d         = '{default: '0};
       yes_d             = '{default: '0};
       minority_d        = tested && in_minority;
@@ -190,6 +199,9 @@ module stg_membership
       rx_d = rx_d | sender_bit;
       if (reference[sender] && !rx_q[sender]) begin
         heard_d = heard_d + CountW'(1);
+      end
+      if (rejectable[sender] && !rx_q[sender]) begin
+        heard_rejectable_d = heard_rejectable_d + CountW'(1);
       end
     end
 
@@ -219,6 +231,7 @@ module stg_membership
       voted_d        = '0;
       last_voted_d   = '0;
       heard_d        = '0;
+      heard_rejectable_d = '0;
       balance_d      = '{default: '0};
       yes_d          = '{default: '0};
       members_d      = '0;
@@ -231,16 +244,16 @@ module stg_membership
     end
   end
 
-  // Count the reference in two stages, settled long before the next cycle end
+  // Count the rejectable set in two stages, settled long before the next cycle end
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
-      byte_count_q      <= '{default: '0};
-      reference_count_q <= '0;
+      byte_count_q       <= '{default: '0};
+      rejectable_count_q <= '0;
     end else begin
       for (int unsigned b = 0; b < MaxNodes / 8; b++) begin
-        byte_count_q[b] <= 4'($countones(reference[8*b+:8]));
+        byte_count_q[b] <= 4'($countones(rejectable[8*b+:8]));
       end
-      reference_count_q <= CountW'(byte_count_q[0]) + CountW'(byte_count_q[1]) +
+      rejectable_count_q <= CountW'(byte_count_q[0]) + CountW'(byte_count_q[1]) +
           CountW'(byte_count_q[2]) + CountW'(byte_count_q[3]) + CountW'(byte_count_q[4]) +
           CountW'(byte_count_q[5]) + CountW'(byte_count_q[6]) + CountW'(byte_count_q[7]);
     end
@@ -261,6 +274,7 @@ module stg_membership
       balance_q      <= '{default: '0};
       yes_q          <= '{default: '0};
       heard_q        <= '0;
+      heard_rejectable_q <= '0;
       members_q      <= '0;
       tx_vector_q    <= '0;
       minority_q     <= 1'b0;
@@ -279,6 +293,7 @@ module stg_membership
       balance_q      <= balance_d;
       yes_q          <= yes_d;
       heard_q        <= heard_d;
+      heard_rejectable_q <= heard_rejectable_d;
       members_q      <= members_d;
       tx_vector_q    <= tx_vector_d;
       minority_q     <= minority_d;
@@ -298,8 +313,10 @@ module stg_membership
   // Check the cycle end against the frame events and the counts
   `STG_ASSERT(NoFrameAtClose, !(close && counted))
   `STG_ASSERT(OneCliqueResult, !(minority_o && majority_o))
-  `STG_ASSERT(HeardWithinReference, heard_q <= reference_count_q)
+  `STG_ASSERT(HeardWithinRejectable, heard_rejectable_q <= rejectable_count_q)
   `STG_ASSERT(HeardReferenceMatch, heard_q == CountW'($countones(rx_q & reference)))
+  `STG_ASSERT(HeardRejectableMatch,
+              heard_rejectable_q == CountW'($countones(rx_q & rejectable)))
   `STG_ASSERT(VotersOnlyWhenRunning, !running_q |-> last_voted_q == '0)
   `STG_ASSERT(FlagWhileRunning, !tb_i.running |=> !mem_flag_o)
   `STG_ASSERT(MembersOnlyWhenRunning, !running_q |-> members_q == '0)

@@ -59,8 +59,8 @@ const
   -- The clique test also accepts a node heard in cycle c that is outside
   -- M(c - 1) but sent a vector in cycle c - 1, as specified
   VOTERS_ACCEPTED: true;
-  -- Such a voter that is not heard in cycle c is also rejected, so that the
-  -- voters of c - 1 count on both sides, as specified
+  -- Such a voter that is not heard in cycle c is also rejected when the
+  -- node's own vector voted in cycle c - 1, as specified
   VOTERS_REJECTED: true;
   -- Alternative to VOTERS_ACCEPTED, not specified: a node that is not in its
   -- own M(c - 1) runs no clique test
@@ -543,7 +543,7 @@ begin
       if j != self & !n.members[j] & n.last_voters[j] then
         if n.rx[j] then
           accepted := accepted + 1;
-        elsif VOTERS_REJECTED then
+        elsif VOTERS_REJECTED & n.last_voters[self] then
           rejected := rejected + 1;
         end;
       end;

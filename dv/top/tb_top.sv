@@ -426,6 +426,7 @@ module tb_top #(
       "member_three_lost": test_member_three_lost();
       "member_split_single": test_member_split_single();
       "finding11_two_voters": test_finding11_two_voters();
+      "finding12_lone_voter": test_finding12_lone_voter();
       "lone_plain": test_lone_plain();
       "finding6_phase": test_finding6_phase();
       "finding7_senders": test_finding7_senders();

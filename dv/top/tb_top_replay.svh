@@ -623,3 +623,92 @@ task automatic test_finding11_two_voters();
   if (replay_pairs == 0) error("no two good nodes were ever compared in normal operation");
   require_member_registers();
 endtask
+
+// Model finding 12. Coldstart nodes 1 to 3 enter NORMAL_ACTIVE together at the NIT of cycle 3,
+// so cycle 4 is the first full normal cycle of each and nobody votes in it. The faulty node of
+// slot 1 sends a frame with the vector {node 1} in cycle 4 to node 3 alone, and one with an
+// empty vector in cycle 5 to node 1 alone, then falls silent. V(4) at node 3 then holds only the
+// faulty node. Node 3 did not vote in cycle 4, so the faulty node's silence in cycle 5 must not
+// count as a rejection there, and no good node may go passive. From cycle 7 on every pair of
+// active nodes must hold the same M.
+task automatic test_finding12_lone_voter();
+  localparam int Forged = 0;
+  localparam int Leader = 1;
+  realtime cycle0;
+  realtime slot_ns;
+  realtime ap_ns;
+  int compared;
+  replay_cluster("cccc", Forged, 0);
+  $display("finding12_lone_voter: faulty coldstart node %0d, leader node %0d", Forged, Leader);
+  for (int n = 1; n < nodes; n++) begin
+    fork
+      automatic int node = n;
+      run_node(node);
+    join_none
+  end
+  wait fork;
+  start_services();
+  start_member_watch();
+  member_watch_hold[Forged] = 1'b1;
+  replay_cycle0(Leader, cycle0);
+  slot_ns = real'(node_cfg[0].slot_len) * 1000.0;
+  ap_ns = real'(node_cfg[0].action_point) * 1000.0;
+  start_replay_checks(cycle0 + 6.0 * real'(cycle_ns(0)));
+
+  // Faulty frames with vectors in cycles 4 and 5, each to one good node
+  for (int k = 4; k <= 5; k++) begin
+    header_t h;
+    logic [63:0] vector;
+    byte unsigned payload[$];
+    realtime at;
+    int heard;
+    heard = k == 4 ? 3 : 1;
+    at = cycle0 + real'(k) * real'(cycle_ns(0)) + ap_ns;
+    #(at - 2000.0 - $realtime);
+    for (int n = 0; n < nodes; n++) begin
+      if (n == heard) continue;
+      rx_force[n][0] = 2'd2;
+      rx_force[n][1] = 2'd2;
+    end
+    #(at - $realtime);
+    h.sync = 1'b0;
+    h.startup = 1'b0;
+    h.null_frame = 1'b0;
+    h.membership = 1'b1;
+    h.slot_id = 11'd1;
+    h.cycle = 6'(k);
+    h.length = 4;
+    h.node_id = 6'(node_cfg[Forged].node_id);
+    vector = '0;
+    if (k == 4) vector[node_cfg[1].node_id] = 1'b1;
+    payload = {};
+    for (int i = 0; i < 8; i++) payload.push_back(8'(16 * k + i));
+    $display("%t faulty node %0d: frame slot 1 count %0d with vector %h, heard by node %0d",
+             $realtime, Forged, k, vector, heard);
+    fork
+      inject_vector_frame(0, h, vector, payload);
+      inject_vector_frame(1, h, vector, payload);
+    join
+    #(3000.0);
+    for (int n = 0; n < nodes; n++) begin
+      rx_force[n][0] = 2'd0;
+      rx_force[n][1] = 2'd0;
+    end
+  end
+  #(cycle0 + 14.0 * real'(cycle_ns(0)) - $realtime);
+  replay_stop = 1'b1;
+  #(real'(3 * poll_ns));
+  end_membership_test();
+  compared = check_member_agreement(cycle0 + 7.2 * real'(cycle_ns(0)), $realtime, 1.0e18);
+  $display("finding12_lone_voter: %0d pairs of M compared from cycle 7 on", compared);
+  if (!members_unreadable && compared < 12) error("too few pairs of M compared");
+  for (int n = 1; n < nodes; n++) begin
+    $display("finding12_lone_voter: node %0d entered NORMAL_PASSIVE %0d times, ends in %s", n,
+             passive_entries[n], last_state[n].name());
+    if (passive_entries[n] != 0) error($sformatf("node %0d went passive", n));
+  end
+  $display("finding12_lone_voter: %0d samples, %0d pairs compared, %0d splits, %0d nodes late",
+           replay_samples, replay_pairs, replay_splits, replay_late);
+  if (replay_pairs == 0) error("no two good nodes were ever compared in normal operation");
+  require_member_registers();
+endtask

@@ -200,10 +200,15 @@ module tb_membership;
     if (x.tested) begin
       for (int j = 0; j < 64; j++) begin
         if (j == own_id || !(m_prev_members[j] || m_prev_voted[j])) continue;
-        if (m_rx[j]) accepted++;
-        else rejected++;
-        if (!m_prev_members[j]) seen[m_rx[j] ? "voter outside M accepted" :
-                                     "voter outside M rejected"]++;
+        if (m_rx[j]) begin
+          accepted++;
+          if (!m_prev_members[j]) seen["voter outside M accepted"]++;
+        end else if (m_prev_members[j] || m_prev_voted[own_id]) begin
+          rejected++;
+          if (!m_prev_members[j]) seen["voter outside M rejected"]++;
+        end else begin
+          seen["voter outside M kept, no own vote"]++;
+        end
       end
       x.minority = accepted <= rejected;
       if (x.minority) seen[state == POC_NORMAL_ACTIVE ? "minority active" : "minority passive"]++;
@@ -916,6 +921,7 @@ module tb_membership;
                          "edge node member", "deaf cycle", "stray sender",
                          "single vote left out", "voter outside M accepted",
                          "foreign ID refused", "foreign ID counted unchecked", "voter outside M rejected",
+                         "voter outside M kept, no own vote",
                          "A and B on adjacent clocks"};
       if (test_name == "reset") need.push_back("reset");
       if (clean) begin
