@@ -544,12 +544,13 @@ Bits   Field        Reset Description
 
 The node keeps a table of 64 entries, one per node ID, that gives the static
 slot in which a frame with that sender node ID counts for membership (see
-*Stanger-TTCC protocol*, section Reception set). A write sets the entry named
-by node_id to the checked and slot fields and makes that entry the one that
-reads return. Byte lanes that a write leaves out keep the bits that a read
-would return, so a write of byte lane 2 alone selects an entry for reading
-but also copies the previously selected entry into it. Write all four lanes
-to change an entry. Every entry is 0 after reset.
+*Stanger-TTCC protocol*, section Reception set). A write is merged by byte
+lanes into the word that a read returns, like any register, and the merged
+word selects the entry named by its node_id and stores its checked and slot
+fields there. A read returns node_id and the fields of the selected entry,
+which is the last word written. A write of byte lane 2 alone therefore
+copies the previously selected entry into the one it names, so write all
+four lanes to change an entry. Every entry is 0 after reset.
 
 ====== ============ ===== ===================================================
 Bits   Field        Reset Description

@@ -224,6 +224,7 @@ module tb_host_if;
     add_reg(16'h124, KindCfg, field(3, 0) | field(7, 4) | field(11, 8) | field(15, 12) | field(16, 16
             ), 0, "POC_CFG");
     add_reg(16'h128, KindCfg, field(7, 0) | field(20, 8), 0, "MA_CFG");
+    add_reg(16'h12C, KindCfg, field(9, 0) | field(15, 15) | field(21, 16), 0, "MEMBER_SLOT");
     add_reg(16'h200, KindW1c, field(IrqBits - 1, 0), 0, "IRQ_STATUS");
     add_reg(16'h204, KindRw, field(IrqBits - 1, 0), 0, "IRQ_ENABLE");
     add_reg(16'h208, KindRw, field(IrqBits - 1, 0), 0, "IRQ_LINE");
