@@ -813,6 +813,22 @@ static slot per step, lets the faulty node send at most five times, and so
 cannot show a pair shifted by less than a slot or a faulty node that keeps
 sending.
 
+The startup rules alone do not bound how long a faulty coldstart node that
+keeps sending delays an aborted leader. Each of its startup frames out of
+phase drops the frame that the leader keeps, so the leader integrates only
+once the faulty node falls silent. A bound can come only from the faulty
+node's own guardian (see `Bus guardian`_). While the running cluster keeps
+the bus busy, an unsynchronized guardian grants no startup window, and
+without an accepted cycle start it opens no slot window, so none of those
+frames reaches the bus. A faulty engine that gets a provisional start sends
+in its key slot for at most four cycles, and then only after the bus has
+been idle for the listen timeout, once per idle period, or for twice the
+listen timeout after its guardian blocked. A faulty engine whose guardian
+is synchronized to the running cluster can still send startup frames in its
+own slot and on time but with another cycle count. The guardian does not
+check the cycle count, so these frames reach the bus, and the aborted
+leader's return stays unbounded for as long as they go on.
+
 Error handling
 --------------
 

@@ -166,8 +166,13 @@ Open issues in what is built:
 - A faulty coldstart node that keeps sending startup frames out of phase with
   the cluster keeps an aborted leader from integrating for as long as it
   sends, because each such frame drops the leader's kept frame
-  (forged_startup shows 16 cycles of it). The model limits the faulty node to
-  five transmissions and cannot show this.
+  (forged_startup shows 16 cycles of it). Behind its armed guardian, with no
+  accepted cycle start, none of these frames reaches the bus
+  (forged_startup_armed). A faulty engine whose guardian is synchronized can
+  still send them in its own slot with a wrong cycle count, because the
+  guardian does not check the cycle count, so the bound is still open there.
+  The model limits the faulty node to five transmissions and cannot show a
+  faulty node that keeps sending.
 - A plain node that is active alone keeps the coldstart nodes listening for as
   long as it sends, while the passive and halt limits are 0.
 - The timed candidate drop needs the precision, the offset correction limit
