@@ -8,7 +8,7 @@ reported each fault with its failing case. Rows DR-01 to DR-10 come from the
 review of the whole plan, rows SR-1 to SR-5 from a second review of the parts
 not built yet, and rows TR-1 to TR-5 from a review of the guardian, membership,
 dynamic segment and shadow takeover rules before they were built. Rows MF-1
-to MF-6 are faults found later in the membership and startup rules, by the
+to MF-7 are faults found later in the membership and startup rules, by the
 model check and by reasoning, with their failing case. Every fix is
 in the plan and in *Stanger-TTCC protocol* or *Stanger-TTCC interface*. The
 last column names the unit and top-level tests that exist, as their test lists
@@ -340,8 +340,8 @@ name them, and says planned where none exists yet. *Stanger-TTCC verification* d
        rejection, so two survivors that lose each other both stay active.
      - High
      - The clique test accepts the heard nodes of M(c - 1) and V(c - 1), and
-       rejects the unheard ones of M(c - 1) and, when the node's own vector
-       voted in c - 1, of V(c - 1).
+       rejects the unheard ones of M(c - 1) and of V(c - 1). A V(c - 1) with a
+       single other node counts only when no other node is heard at all.
      - Cluster test member_three_lost. Unit testbench membership, test
        crash3lost.
    * - MF-3
@@ -350,9 +350,7 @@ name them, and says planned where none exists yet. *Stanger-TTCC verification* d
        heard the fourth). A split of the four nodes two against two leaves
        both halves active.
      - High
-     - As MF-2. The three voters then accept 2 and reject 2 and go passive,
-       and the fourth node, which did not vote, is active alone for one
-       cycle.
+     - As MF-2. Every node then accepts 2 and rejects 2 and goes passive.
      - Cluster test member_split_single. Unit testbench membership, test
        split4single. ``make model`` with VOTERS_REJECTED.
    * - MF-4
@@ -381,7 +379,21 @@ name them, and says planned where none exists yet. *Stanger-TTCC verification* d
        follow one another into passive and back to startup (model finding
        12).
      - High
-     - A voter of c - 1 that is not in M(c - 1) counts as rejected only at a
-       node whose own vector voted in c - 1.
+     - A V(c - 1) that holds a single other node adds a rejection only when
+       the node hears no other node in cycle c.
      - ``make model``, scenario 1 with faulty node 0. Cluster test
        finding12_lone_voter.
+   * - MF-7
+     - With the rule of MF-6, a leader votes alone in cycle c - 1 together
+       with a vector of the faulty node that only it receives, while a joiner
+       starts voting in cycle c. The faulty node's silence is one rejection
+       against the leader's own acceptance, the leader goes passive, the
+       joiner follows, and the faulty node's CAS reaches the leader when it
+       returns to NORMAL_ACTIVE alone (model finding 13).
+     - High
+     - A node heard in cycle c whose vector votes in cycle c is accepted too,
+       and the rule of MF-6. A first form of MF-6, in which only a node whose
+       own vector voted in c - 1 rejected the voters, left a leader that votes
+       alone before its joiner open to the same case (model finding 14).
+     - ``make model``, scenario 0 with faulty node 0. Unit testbench
+       membership, random tests (new voters accepted, lone voter kept).

@@ -1239,19 +1239,22 @@ Clique avoidance
 At the cycle end of every full cycle that finds the node in NORMAL_ACTIVE or
 NORMAL_PASSIVE it counts
 
-    accepted = 1 + number of nodes j in M(c - 1) or in V(c - 1) with j in R(c)
+    accepted = 1 + number of nodes j in M(c - 1), V(c - 1) or V(c) with j in R(c)
 
     rejected = number of nodes j in M(c - 1) or in W(c - 1) with j not in R(c)
 
-where W(c - 1) is V(c - 1) when the node's own vector voted in cycle c - 1,
-and empty otherwise,
+where W(c - 1) is V(c - 1) when it holds at least two nodes other than this
+one or when the node received no frame from another node in cycle c, and
+empty otherwise,
 
 and j runs over the other nodes only, never the node itself. M(c - 1) is the
 M of the previous cycle end. It is empty at the first cycle end after the
 schedule starts and after a partial cycle. V(c - 1) holds the senders whose
 vectors voted at this node in cycle c - 1 (see `Resolution`_), whatever those
-vectors held, and is cleared with M. With both empty the node is always in
-the majority. The counts use reception and not the content of the vectors.
+vectors held, and is cleared with M. V(c) holds the senders whose vectors
+vote at this node in cycle c itself. With M(c - 1) and V(c - 1) empty the node
+is always in the majority. The counts use reception and not the content of
+the vectors.
 
 =================================== ==========================================
 Result                              Consequence
@@ -1273,13 +1276,16 @@ A node heard in cycle c that voted in cycle c - 1 is accepted even when it is
 not in M(c - 1), because the quorum can keep a live node out of M while a
 silent node is still in it. Such a node that is not heard in cycle c is
 rejected, so that the reference does not shrink to M alone while the quorum
-keeps M small, but only by a node that voted itself in cycle c - 1. A node
-that did not vote, because it is in its first full normal cycle or its own
-frame was lost, can hold the faulty node alone in V(c - 1), and one vector of
-the faulty node followed by silence towards it would otherwise send it
-passive while every other node carries on. A node sends a vector only from
-its second full cycle in normal operation, so a node that has just integrated
-is not in V.
+keeps M small. A node whose V(c - 1) holds a single other node, however, may
+hold the faulty node alone there: in its first full normal cycle, or as a
+leader that votes before its joiners do. One vector of the faulty node
+followed by silence towards that node would then send it passive while every
+other node carries on. Such a lone voter is therefore rejected only when the
+node hears no other node at all, which is the case of a node that has really
+lost its only partner. For the same reason a node that votes in cycle c is
+accepted when heard, even outside M(c - 1) and V(c - 1). A node sends a
+vector only from its second full cycle in normal operation, so a node that
+has just integrated is not in V.
 
 Take a cluster of nodes 1, 2 and 3 in which node 3 crashes at the start of
 cycle c. Every vector of cycle c - 1 held all three nodes. At node 1, and in
@@ -1312,10 +1318,8 @@ missed 1, 3 missed 2), and in cycle c - 1 nobody heard node 4, itself
 included. Nodes 1 to 3 vote in c - 1. Each of them then has one yes and one
 no vote, and node 4 three yes votes, so M(c - 1) = {4} at every node, while
 V(c - 1) = {1, 2, 3}. In cycle c the cluster splits into {1, 2} and {3, 4}.
-Nodes 1 to 3 each accept 2 and reject 2 and go passive. Node 4, whose own
-vector did not vote, accepts 2 (itself and node 3) against none and stays
-active, alone, and goes passive one cycle later, when it hears nobody of
-M(c) = {1, 2} and V(c) = {3}. With V on the accepted side only, node 1 would
+V(c - 1) holds two nodes other than each node, so every node accepts 2 and
+rejects 2 and goes passive. With V on the accepted side only, node 1 would
 accept 2 (itself and node 2) against 1 (node 4) and node 3 would accept 2
 (itself and node 4) against 0, so both halves would stay active.
 

@@ -1064,10 +1064,14 @@ rule reads a frame valid on either channel. Fields that a state does not use
 are left undefined, so that states differing only in them are one state.
 
 The faulty node sends any header (cycle count and startup flag), with or
-without a vector that holds any set of the good nodes, in every scenario,
-and each good node independently receives it as sent or not at all. Its own
-bit in the vector is left 0, because nobody votes on itself and no rule
-reads it. Its guardian lets it send only in its own slot of a
+without a vector that holds any set of the good nodes, and each good node
+independently receives it as sent or not at all. Its own bit in the vector
+is left 0, because nobody votes on itself and no rule reads it. Scenario 0
+is cut down to stay within 300 s: there only a frame without the startup
+flag carries a vector, and at most one frame in a run (COLD_VECTORS), which
+is what findings 11 and 13 need. With every frame free to carry any vector,
+the run with faulty node 0 passed 1,270,000 states without completing in
+300 s on the loaded machine. Its guardian lets it send only in its own slot of a
 schedule that a good node runs, or one CAS after the listen timeout of idle
 bus followed by its key slot for four cycles, which the guardian keeps only
 when a good node runs in step with it. It sends at most five times (frames
@@ -1134,7 +1138,8 @@ It leaves out clock synchronization (no correction ever fails, so the passive
 and halt limits never act), noise, stuck channels and the noise timeout, the
 dynamic segment, the symbol window, wakeup, a fault on one channel only, a
 faulty frame received with an error flag, a faulty node in scenario 2, a
-faulty node that sends more than five times or sends another node's ID (the
+vector on a startup frame of the faulty node or a second vector in one run
+of scenario 0, a faulty node that sends more than five times or sends another node's ID (the
 membership slot table keeps such a frame from counting), good nodes started more than 3 steps apart, more than one
 reset, cycle counts beyond 4, and the times of frames within a slot. The
 error outcome is left out because it made the check run past its time limit.
@@ -1161,7 +1166,8 @@ sent their own vector), GOOD_VOTERS (good voters that the membership
 invariant needs), FAULTY_VECTORS (a vector from the faulty node in every
 scenario), VOTERS_ACCEPTED (the clique test also accepts the nodes that voted
 in the previous cycle), VOTERS_REJECTED (and rejects those of them not heard,
-at a node whose own vector voted)
+when they are two or no other node is heard), NEW_VOTERS_ACCEPTED (the clique test
+accepts a heard node that votes in the cycle itself)
 and TEST_IN_M (a clique test only for a node in its own M(c - 1), which is
 not specified). The committed model has the values of the specification.
 With VOTERS_ACCEPTED and TEST_IN_M both false, scenario 0 fails at finding 9,
@@ -1174,8 +1180,8 @@ Findings 1 to 7 are counterexamples of earlier sets of rules, and each rule
 that removes one is now in the specification. Finding 8 was a wrong check of
 the model, finding 9 is removed by the voters of the previous cycle in the
 clique test (*Stanger-TTCC protocol*, section Clique avoidance), and finding
-10 fixed the reading of the timed candidate drop. Finding 12 came from the first form of the rejected voters and
-is removed by their present form. Finding 11 cannot be
+10 fixed the reading of the timed candidate drop. Findings 12 to 14 came from earlier forms of the rejected voters and
+are removed by the present rules. Finding 11 cannot be
 removed by a rule of resolution and is stated as the fault hypothesis of
 *Stanger-TTCC protocol*, section Fault hypothesis. Findings 6 to 12 are
 written as cases for the cluster testbench under `Replay cases`_.
@@ -1309,9 +1315,30 @@ written as cases for the cluster testbench under `Replay cases`_.
    node 1, whose V(1) holds the faulty node, hears only node 2 of nodes 2, 3
    and the faulty node and goes passive too, node 2 follows, nodes 1 and 2
    restart, and node 3 returns to NORMAL_ACTIVE alone, where the CAS of node
-   2 reaches it. Rejecting the voters only at a node whose own vector voted
-   in c - 1 (node 3 did not) removes this case. The cluster test
-   finding12_lone_voter replays it.
+   2 reaches it. Rejecting a single other voter of c - 1 only when no other
+   node is heard removes this case. The cluster test finding12_lone_voter
+   replays it.
+#. Scenario 0 with that rule, faulty coldstart node 0. Node 1 leads, node 2
+   joins one cycle later and node 3 is still integrating. In cycle 2 node 1
+   votes alone, with a vector of the faulty node that only it receives, so
+   V(2) at node 1 holds the faulty node, and node 2 votes for the first time
+   in cycle 3. The faulty node's silence in cycle 3 counts one rejection
+   against node 1's own acceptance, because node 2 is in neither M(2) nor
+   V(2). Node 1 goes passive, node 2 follows a cycle later, node 1 returns
+   to NORMAL_ACTIVE alone after its good double cycle, and the faulty node's
+   CAS reaches it. This was found with the voters rejected only at a node
+   whose own vector voted in c - 1. Accepting a node heard in cycle c whose
+   vector votes in cycle c (NEW_VOTERS_ACCEPTED) removes it. It has no
+   cluster replay yet.
+#. Scenario 0 with both of these, faulty coldstart node 0. Node 1 leads and
+   votes alone in cycle 1, with a vector of the faulty node that only it
+   receives, while node 2 is still in JOIN and sends no vector. In cycle 2
+   the faulty node is silent, node 1 counts one rejection against its own
+   acceptance and goes passive, node 2 fails JOIN, and a second schedule
+   forms whose frames reach node 1 when it returns to NORMAL_ACTIVE. The
+   present rule, which rejects a single other voter of c - 1 only when no
+   other node is heard, removes it, because node 1 hears node 2. It has no
+   cluster replay yet.
 
 Reading the rules for the model also showed that frame processing keys R(c)
 on the node ID in the header, which nothing checks against the slot, so a

@@ -53,14 +53,20 @@ module stg_membership
   logic            [    YesW-1:0] yes_d          [  MaxNodes];
   logic            [  CountW-1:0] heard_q;
   logic            [  CountW-1:0] heard_d;
-  logic            [  CountW-1:0] heard_rejectable_q;
-  logic            [  CountW-1:0] heard_rejectable_d;
+  logic            [MaxNodes-1:0] accepted_q;
+  logic            [MaxNodes-1:0] accepted_d;
+  logic            [  CountW-1:0] heard_members_q;
+  logic            [  CountW-1:0] heard_members_d;
+  logic            [  CountW-1:0] heard_reference_q;
+  logic            [  CountW-1:0] heard_reference_d;
   logic            [MaxNodes-1:0] members_q;
   logic            [MaxNodes-1:0] members_d;
   logic            [MaxNodes-1:0] tx_vector_q;
   logic            [MaxNodes-1:0] tx_vector_d;
-  logic            [         3:0] byte_count_q   [MaxNodes/8];
-  logic            [  CountW-1:0] rejectable_count_q;
+  logic            [         3:0] member_bytes_q [MaxNodes/8];
+  logic            [         3:0] reference_bytes_q [MaxNodes/8];
+  logic            [  CountW-1:0] member_count_q;
+  logic            [  CountW-1:0] reference_count_q;
   logic                           minority_q;
   logic                           minority_d;
   logic                           majority_q;
@@ -77,8 +83,12 @@ module stg_membership
   logic            [MaxNodes-1:0] self_bit;
   stg_member_slot_t               sender_slot;
   logic                           owner;
+  logic            [MaxNodes-1:0] others;
   logic            [MaxNodes-1:0] reference;
-  logic            [MaxNodes-1:0] rejectable;
+  logic            [MaxNodes-1:0] other_voters;
+  logic                           voters_reject;
+  logic                           minority_members;
+  logic                           minority_reference;
   logic            [MaxNodes-1:0] resolved;
   logic                           tested;
   logic                           in_minority;
@@ -127,20 +137,24 @@ module stg_membership
     end
   end
 
-  // Test the clique: accepted 1 + heard of M(c - 1) and V(c - 1) against rejected unheard of the
-  // rejectable set
-  assign tested = close && full_q && normal_now;
-  assign in_minority = (CountW + 1)'(heard_q) + (CountW + 1)'(heard_rejectable_q) +
-      (CountW + 1)'(1) <= (CountW + 1)'(rejectable_count_q);
-
-  // Accept the other nodes of M(c - 1) and V(c - 1), and reject the unheard ones of M(c - 1),
-  // and of V(c - 1) only when this node's own vector voted in cycle c - 1. The quorum can leave
-  // a live node out of M, so a reference of M alone lets two halves of a split cluster both
-  // stay active. A node that did not vote itself may hold a faulty voter alone in V, which
-  // would otherwise send it passive.
+  // Accept the heard nodes of M(c - 1), V(c - 1) and the voters of cycle c, and reject the
+  // unheard ones of M(c - 1), and of V(c - 1) when it holds two other nodes or no other node
+  // is heard. The quorum can leave a live node out of M, so a reference of M alone lets two
+  // halves of a split cluster both stay active, while one faulty voter alone in V(c - 1) must
+  // not outweigh the nodes that this node does hear.
+  assign others = members_q & ~self_bit;
   assign reference = (members_q | last_voted_q) & ~self_bit;
-  assign rejectable = (members_q | (last_voted_q[cfg_i.node_id] ? last_voted_q : '0)) &
-      ~self_bit;
+  assign other_voters = last_voted_q & ~self_bit;
+  assign voters_reject = (other_voters & (other_voters - MaxNodes'(1))) != '0 ||
+      (rx_q & ~self_bit) == '0;
+
+  // Test the clique: accepted 1 + heard against rejected unheard
+  assign tested = close && full_q && normal_now;
+  assign minority_members = (CountW + 1)'(heard_q) + (CountW + 1)'(heard_members_q) +
+      (CountW + 1)'(1) <= (CountW + 1)'(member_count_q);
+  assign minority_reference = (CountW + 1)'(heard_q) + (CountW + 1)'(heard_reference_q) +
+      (CountW + 1)'(1) <= (CountW + 1)'(reference_count_q);
+  assign in_minority = voters_reject ? minority_reference : minority_members;
 
   // Track cycles, reception, votes and the vector to send
   always_comb begin
@@ -153,7 +167,9 @@ module stg_membership
     balance_d        = balance_q;
     yes_d            = yes_q;
     heard_d          = heard_q;
-    heard_rejectable_d = heard_rejectable_q;
+    accepted_d       = accepted_q;
+    heard_members_d  = heard_members_q;
+    heard_reference_d = heard_reference_q;
     members_d        = members_q;
     tx_vector_d      = tx_vector_q;
     minority_d       = 1'b0;
@@ -183,7 +199,9 @@ module stg_membership
       voted_d           = '0;
       last_voted_d      = voted_q;
       heard_d           = '0;
-      heard_rejectable_d = '0;
+      heard_members_d   = '0;
+      heard_reference_d = '0;
+      accepted_d        = '0;
       balance_d         = '{default: '0};
       yes_d             = '{default: '0};
       minority_d        = tested && in_minority;
@@ -194,14 +212,21 @@ module stg_membership
       status_d.members  = resolved;
     end
 
-    // Count reception, and the other nodes of the reference heard for the first time
+    // Count reception, the accepted nodes, and the heard nodes of M(c - 1) and of the
+    // reference. A node that votes in this cycle is accepted even outside the reference, so
+    // that one faulty voter alone in V(c - 1) cannot outweigh it.
     if (counted) begin
       rx_d = rx_d | sender_bit;
-      if (reference[sender] && !rx_q[sender]) begin
+      if ((reference[sender] || frame_evt_i.header.membership) && !accepted_q[sender] &&
+          sender != cfg_i.node_id) begin
+        accepted_d[sender] = 1'b1;
         heard_d = heard_d + CountW'(1);
       end
-      if (rejectable[sender] && !rx_q[sender]) begin
-        heard_rejectable_d = heard_rejectable_d + CountW'(1);
+      if (others[sender] && !rx_q[sender]) begin
+        heard_members_d = heard_members_d + CountW'(1);
+      end
+      if (reference[sender] && !rx_q[sender]) begin
+        heard_reference_d = heard_reference_d + CountW'(1);
       end
     end
 
@@ -231,7 +256,9 @@ module stg_membership
       voted_d        = '0;
       last_voted_d   = '0;
       heard_d        = '0;
-      heard_rejectable_d = '0;
+      heard_members_d = '0;
+      heard_reference_d = '0;
+      accepted_d     = '0;
       balance_d      = '{default: '0};
       yes_d          = '{default: '0};
       members_d      = '0;
@@ -244,18 +271,25 @@ module stg_membership
     end
   end
 
-  // Count the rejectable set in two stages, settled long before the next cycle end
+  // Count both sets in two stages, settled long before the next cycle end
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
-      byte_count_q       <= '{default: '0};
-      rejectable_count_q <= '0;
+      member_bytes_q    <= '{default: '0};
+      reference_bytes_q <= '{default: '0};
+      member_count_q    <= '0;
+      reference_count_q <= '0;
     end else begin
       for (int unsigned b = 0; b < MaxNodes / 8; b++) begin
-        byte_count_q[b] <= 4'($countones(rejectable[8*b+:8]));
+        member_bytes_q[b]    <= 4'($countones(others[8*b+:8]));
+        reference_bytes_q[b] <= 4'($countones(reference[8*b+:8]));
       end
-      rejectable_count_q <= CountW'(byte_count_q[0]) + CountW'(byte_count_q[1]) +
-          CountW'(byte_count_q[2]) + CountW'(byte_count_q[3]) + CountW'(byte_count_q[4]) +
-          CountW'(byte_count_q[5]) + CountW'(byte_count_q[6]) + CountW'(byte_count_q[7]);
+      member_count_q <= CountW'(member_bytes_q[0]) + CountW'(member_bytes_q[1]) +
+          CountW'(member_bytes_q[2]) + CountW'(member_bytes_q[3]) + CountW'(member_bytes_q[4]) +
+          CountW'(member_bytes_q[5]) + CountW'(member_bytes_q[6]) + CountW'(member_bytes_q[7]);
+      reference_count_q <= CountW'(reference_bytes_q[0]) + CountW'(reference_bytes_q[1]) +
+          CountW'(reference_bytes_q[2]) + CountW'(reference_bytes_q[3]) +
+          CountW'(reference_bytes_q[4]) + CountW'(reference_bytes_q[5]) +
+          CountW'(reference_bytes_q[6]) + CountW'(reference_bytes_q[7]);
     end
   end
 
@@ -274,7 +308,9 @@ module stg_membership
       balance_q      <= '{default: '0};
       yes_q          <= '{default: '0};
       heard_q        <= '0;
-      heard_rejectable_q <= '0;
+      heard_members_q <= '0;
+      heard_reference_q <= '0;
+      accepted_q     <= '0;
       members_q      <= '0;
       tx_vector_q    <= '0;
       minority_q     <= 1'b0;
@@ -293,7 +329,9 @@ module stg_membership
       balance_q      <= balance_d;
       yes_q          <= yes_d;
       heard_q        <= heard_d;
-      heard_rejectable_q <= heard_rejectable_d;
+      heard_members_q <= heard_members_d;
+      heard_reference_q <= heard_reference_d;
+      accepted_q     <= accepted_d;
       members_q      <= members_d;
       tx_vector_q    <= tx_vector_d;
       minority_q     <= minority_d;
@@ -313,10 +351,13 @@ module stg_membership
   // Check the cycle end against the frame events and the counts
   `STG_ASSERT(NoFrameAtClose, !(close && counted))
   `STG_ASSERT(OneCliqueResult, !(minority_o && majority_o))
-  `STG_ASSERT(HeardWithinRejectable, heard_rejectable_q <= rejectable_count_q)
-  `STG_ASSERT(HeardReferenceMatch, heard_q == CountW'($countones(rx_q & reference)))
-  `STG_ASSERT(HeardRejectableMatch,
-              heard_rejectable_q == CountW'($countones(rx_q & rejectable)))
+  `STG_ASSERT(HeardWithinMembers, heard_members_q <= member_count_q)
+  `STG_ASSERT(HeardWithinReference, heard_reference_q <= reference_count_q)
+  `STG_ASSERT(HeardMembersMatch, heard_members_q == CountW'($countones(rx_q & others)))
+  `STG_ASSERT(HeardAcceptedMatch, heard_q == CountW'($countones(accepted_q)))
+  `STG_ASSERT(AcceptedHeard, (accepted_q & ~rx_q) == '0)
+  `STG_ASSERT(ReferenceHeardAccepted, (rx_q & reference & ~accepted_q) == '0)
+  `STG_ASSERT(HeardReferenceCount, heard_reference_q == CountW'($countones(rx_q & reference)))
   `STG_ASSERT(VotersOnlyWhenRunning, !running_q |-> last_voted_q == '0)
   `STG_ASSERT(FlagWhileRunning, !tb_i.running |=> !mem_flag_o)
   `STG_ASSERT(MembersOnlyWhenRunning, !running_q |-> members_q == '0)

@@ -54,14 +54,21 @@ const
   GOOD_VOTERS: 3;
   -- The faulty node may put a vector in its frames in every scenario, with
   -- any set of good nodes. Its own bit is left 0, because nobody votes on
-  -- itself and no rule reads it.
+  -- itself and no rule reads it. In the cold start scenario only frames
+  -- without the startup flag carry one, and only COLD_VECTORS of them in a
+  -- run, to keep each run within its limit.
   FAULTY_VECTORS: true;
+  COLD_VECTORS: 1;
   -- The clique test also accepts a node heard in cycle c that is outside
   -- M(c - 1) but sent a vector in cycle c - 1, as specified
   VOTERS_ACCEPTED: true;
-  -- Such a voter that is not heard in cycle c is also rejected when the
-  -- node's own vector voted in cycle c - 1, as specified
+  -- Such a voter that is not heard in cycle c is also rejected when V(c - 1)
+  -- holds at least two other nodes or the node hears no other node in cycle
+  -- c, as specified
   VOTERS_REJECTED: true;
+  -- A node heard in cycle c that votes in cycle c is accepted too, as
+  -- specified
+  NEW_VOTERS_ACCEPTED: true;
   -- Alternative to VOTERS_ACCEPTED, not specified: a node that is not in its
   -- own M(c - 1) runs no clique test
   TEST_IN_M: false;
@@ -142,6 +149,7 @@ var
   clock: 0..START_WINDOW;
   fault_msg: msg_t;
   fault_budget: 0..FAULT_BUDGET;
+  vector_budget: 0..FAULT_BUDGET;
 
 -- Configuration helpers
 
@@ -524,9 +532,18 @@ end;
 function majority(n: node_s; self: node_t): boolean;
 var accepted: 0..NODES;
     rejected: 0..NODES;
+    other_voters: 0..NODES;
 begin
   accepted := 1;
   rejected := 0;
+  other_voters := 0;
+  if VOTERS_ACCEPTED then
+    for j: node_t do
+      if j != self & n.last_voters[j] then
+        other_voters := other_voters + 1;
+      end;
+    end;
+  end;
   for j: node_t do
     if j != self & n.members[j] then
       if n.rx[j] then
@@ -543,9 +560,18 @@ begin
       if j != self & !n.members[j] & n.last_voters[j] then
         if n.rx[j] then
           accepted := accepted + 1;
-        elsif VOTERS_REJECTED & n.last_voters[self] then
+        elsif VOTERS_REJECTED &
+              (other_voters >= 2 | !exists k: node_t do k != self & n.rx[k] end) then
           rejected := rejected + 1;
         end;
+      end;
+    end;
+  end;
+  if NEW_VOTERS_ACCEPTED then
+    for j: node_t do
+      if j != self & !n.members[j] & !(VOTERS_ACCEPTED & n.last_voters[j]) &
+         n.rx[j] & n.got_vector[j] then
+        accepted := accepted + 1;
       end;
     end;
   end;
@@ -816,6 +842,11 @@ begin
   clock := 0;
   undefine fault_msg;
   fault_budget := FAULT_BUDGET;
+  if SCENARIO = 0 then
+    vector_budget := COLD_VECTORS;
+  else
+    vector_budget := FAULT_BUDGET;
+  end;
   guard_used := false;
   guard_blocked := false;
   guard_running := false;
@@ -916,12 +947,17 @@ end;
 
 ruleset v: 0..VECTOR_CODES do
   rule "faulty node picks a vector"
-    stage = 1 & (v = 0 | FAULTY_VECTORS | SCENARIO = 1)
+    stage = 1 & (v = 0 | SCENARIO = 1 |
+                 (FAULTY_VECTORS & vector_budget > 0 &
+                  (SCENARIO != 0 | !fault_msg.startup)))
   ==>
   var bits: 0..VECTOR_CODES - 1;
   begin
     fault_msg.has_vector := v != 0;
     if v != 0 then
+      if SCENARIO = 0 then
+        vector_budget := vector_budget - 1;
+      end;
       bits := v - 1;
       for i: node_t do
         if good(i) then

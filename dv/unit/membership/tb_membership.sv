@@ -198,16 +198,29 @@ module tb_membership;
     x.cycle_no = cycle_no;
     x.tested = m_full && is_normal(state);
     if (x.tested) begin
+      int other_voters = 0;
+      bit heard_other = 0;
+      bit voters_reject;
       for (int j = 0; j < 64; j++) begin
+        if (j == own_id) continue;
+        if (m_prev_voted[j]) other_voters++;
+        if (m_rx[j]) heard_other = 1;
+      end
+      voters_reject = other_voters >= 2 || !heard_other;
+      for (int j = 0; j < 64; j++) begin
+        if (j != own_id && !(m_prev_members[j] || m_prev_voted[j]) && m_rx[j] && m_voted[j]) begin
+          accepted++;
+          seen["new voter accepted"]++;
+        end
         if (j == own_id || !(m_prev_members[j] || m_prev_voted[j])) continue;
         if (m_rx[j]) begin
           accepted++;
           if (!m_prev_members[j]) seen["voter outside M accepted"]++;
-        end else if (m_prev_members[j] || m_prev_voted[own_id]) begin
+        end else if (m_prev_members[j] || voters_reject) begin
           rejected++;
           if (!m_prev_members[j]) seen["voter outside M rejected"]++;
         end else begin
-          seen["voter outside M kept, no own vote"]++;
+          seen["voter outside M kept"]++;
         end
       end
       x.minority = accepted <= rejected;
@@ -737,7 +750,7 @@ module tb_membership;
       // Apply the fault of the scenario
       if (c == fault_at) begin
         case (test_name)
-          "crash3": alive[ids[0]] = 1'b0;
+          "crash3", "crash3lost": alive[ids[0]] = 1'b0;
           "split4": begin
             own_hears = (vec_t'(1) << own_id) | (vec_t'(1) << ids[0]);
             hears[own_id] = own_hears;
@@ -921,7 +934,7 @@ module tb_membership;
                          "edge node member", "deaf cycle", "stray sender",
                          "single vote left out", "voter outside M accepted",
                          "foreign ID refused", "foreign ID counted unchecked", "voter outside M rejected",
-                         "voter outside M kept, no own vote",
+                         "voter outside M kept", "new voter accepted",
                          "A and B on adjacent clocks"};
       if (test_name == "reset") need.push_back("reset");
       if (clean) begin
