@@ -235,7 +235,15 @@ Open issues in what is built:
   underrun after a slow fetch could leave a fetch pending after that release.
   This was found by reasoning and has no test.
 - The cluster replays of the model findings sample every node once per
-  cycle, so a split shorter than a cycle can be missed.
+  cycle, so a split shorter than a cycle can be missed. Model findings 13
+  and 14 have no cluster replay yet.
+- The cluster tests member_foreign_id, member_three_lost,
+  member_split_single, finding11_two_voters, finding12_lone_voter and
+  forged_startup_armed have not been run yet, and the membership, finding,
+  three_node_crash and forged_startup cluster tests have not been run again
+  since the clique test changed, because the cluster build did not complete
+  in the time available on the shared machine. The membership unit tests
+  cover the new clique rule and the membership slot table.
 - `make ci` is far over the ten minutes aimed at. `make test` took 48.1
   minutes on 8 cores. Its critical path is the cluster build (about 13
   minutes) followed by precision_armed (about 30 minutes of one core). The
