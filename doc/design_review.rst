@@ -339,18 +339,22 @@ name them, and says planned where none exists yet. *Stanger-TTCC verification* d
        and with V(c - 1) on the accepted side only they never find a
        rejection, so two survivors that lose each other both stay active.
      - High
-     - The clique test accepts the heard nodes of M(c - 1) and V(c - 1), and
-       rejects the unheard ones of M(c - 1) and of V(c - 1). A V(c - 1) with a
-       single other node counts only when no other node is heard at all.
-     - Cluster test member_three_lost. Unit testbench membership, test
-       crash3lost.
+     - None. The survivors' V(c - 1) holds one other node, which a node cannot
+       tell from the faulty node, and rejecting it lets one faulty vector
+       send a lone leader passive (MF-6, MF-7). The case needs a second fault
+       after the crash and is a stated limit.
+     - Cluster test member_three_lost, which fails and is marked known. Unit
+       testbench membership, test crash3lost (the survivor stays active).
    * - MF-3
      - M(c - 1) holds one node while three others voted (after a cycle in
        which three nodes missed one another in a ring and one in which nobody
        heard the fourth). A split of the four nodes two against two leaves
        both halves active.
      - High
-     - As MF-2. Every node then accepts 2 and rejects 2 and goes passive.
+     - The clique test accepts the heard nodes of M(c - 1) and V(c - 1), and
+       rejects the unheard ones of M(c - 1) and, when V(c - 1) holds at least
+       two other nodes, of V(c - 1). Every node then accepts 2 and rejects 2
+       and goes passive.
      - Cluster test member_split_single. Unit testbench membership, test
        split4single. ``make model`` with VOTERS_REJECTED.
    * - MF-4
@@ -379,8 +383,7 @@ name them, and says planned where none exists yet. *Stanger-TTCC verification* d
        follow one another into passive and back to startup (model finding
        12).
      - High
-     - A V(c - 1) that holds a single other node adds a rejection only when
-       the node hears no other node in cycle c.
+     - A V(c - 1) that holds a single other node adds no rejection.
      - ``make model``, scenario 1 with faulty node 0. Cluster test
        finding12_lone_voter.
    * - MF-7
@@ -392,8 +395,9 @@ name them, and says planned where none exists yet. *Stanger-TTCC verification* d
        returns to NORMAL_ACTIVE alone (model finding 13).
      - High
      - A node heard in cycle c whose vector votes in cycle c is accepted too,
-       and the rule of MF-6. A first form of MF-6, in which only a node whose
-       own vector voted in c - 1 rejected the voters, left a leader that votes
-       alone before its joiner open to the same case (model finding 14).
+       and the rule of MF-6. Earlier forms of MF-6 (rejection only at a node
+       whose own vector voted, or also when no other node is heard) left a
+       leader that votes alone before its joiners open to the same case
+       (model findings 14 and 15).
      - ``make model``, scenario 0 with faulty node 0. Unit testbench
        membership, random tests (new voters accepted, lone voter kept).

@@ -1244,8 +1244,7 @@ NORMAL_PASSIVE it counts
     rejected = number of nodes j in M(c - 1) or in W(c - 1) with j not in R(c)
 
 where W(c - 1) is V(c - 1) when it holds at least two nodes other than this
-one or when the node received no frame from another node in cycle c, and
-empty otherwise,
+one, and empty otherwise,
 
 and j runs over the other nodes only, never the node itself. M(c - 1) is the
 M of the previous cycle end. It is empty at the first cycle end after the
@@ -1280,9 +1279,9 @@ keeps M small. A node whose V(c - 1) holds a single other node, however, may
 hold the faulty node alone there: in its first full normal cycle, or as a
 leader that votes before its joiners do. One vector of the faulty node
 followed by silence towards that node would then send it passive while every
-other node carries on. Such a lone voter is therefore rejected only when the
-node hears no other node at all, which is the case of a node that has really
-lost its only partner. For the same reason a node that votes in cycle c is
+other node carries on. A single other voter is therefore never rejected,
+because the node cannot tell it from the faulty node. For the same reason a
+node that votes in cycle c is
 accepted when heard, even outside M(c - 1) and V(c - 1). A node sends a
 vector only from its second full cycle in normal operation, so a node that
 has just integrated is not in V.
@@ -1307,10 +1306,13 @@ In cycle c each of nodes 1 and 2 has a single yes vote, from the other, so
 the quorum leaves both out of M(c), while the lagging vectors keep node 3 in
 it. Without V, the test at cycle end c + 1 would count accepted 1 against
 rejected 1, and both nodes would go passive. From cycle c + 1 on M stays
-empty, as in a cluster of two nodes, until node 3 sends a vector again, but
-V holds the other survivor. If nodes 1 and 2 then lose each other for a
-cycle, each counts accepted 1 against rejected 1 and goes passive, so
-neither carries on alone.
+empty, as in a cluster of two nodes, until node 3 sends a vector again. V
+holds only the other survivor, which adds no rejection, so if nodes 1 and 2
+then lose each other both carry on alone. This needs a second fault after
+the crash, and the model check shows that rejecting a single other voter
+lets one faulty vector send a lone leader passive (findings 12 to 14 of
+*Stanger-TTCC verification*, section Model checking), so the rules keep
+this limit.
 
 The voters also count as rejected because of splits such as this one. In
 cycle c - 2 nodes 1, 2 and 3 each missed one of the others (1 missed 3, 2

@@ -367,8 +367,8 @@ first                Four nodes, only one vector in the first full normal cycle,
                      every other run and lost in the rest: M of that cycle is empty, and holds
                      the whole cluster two cycles later
 crash3lost           crash3, then four cycles later, with M empty, this node and the other
-                     survivor miss each other for one cycle: this node goes passive at the
-                     cycle end of that cycle
+                     survivor miss each other for one cycle: this node stays in
+                     NORMAL_ACTIVE, because a single other voter adds no rejection
 split4single         Four nodes. A ring of missed frames among three nodes in cycle k - 2 and
                      the fourth node unheard in k - 1 leave M(k - 1) with the fourth node alone
                      while three nodes voted. The cluster splits two against two in k: this
@@ -897,7 +897,8 @@ member_three_lost     Three coldstart nodes, recovery 2. One crashes after its s
                       cycles later, with M empty, the two survivors each miss the other's slot
                       for one cycle. Neither may be active 1.5 and 2.5 cycles after the start
                       of that cycle, both must have gone passive, and passive recovery must
-                      bring both back to NORMAL_ACTIVE within 40 cycles
+                      bring both back to NORMAL_ACTIVE within 40 cycles. The rules keep both
+                      active (a stated limit), so the test is marked known
 member_split_single   Four coldstart nodes, recovery 2, receivers held idle over chosen slots:
                       in cycle k - 2 node 0 misses node 2, node 1 misses node 0 and node 2
                       misses node 1, in k - 1 every node misses node 3, in k and k + 1 nodes
@@ -1166,7 +1167,7 @@ sent their own vector), GOOD_VOTERS (good voters that the membership
 invariant needs), FAULTY_VECTORS (a vector from the faulty node in every
 scenario), VOTERS_ACCEPTED (the clique test also accepts the nodes that voted
 in the previous cycle), VOTERS_REJECTED (and rejects those of them not heard,
-when they are two or no other node is heard), NEW_VOTERS_ACCEPTED (the clique test
+when they are at least two other nodes), NEW_VOTERS_ACCEPTED (the clique test
 accepts a heard node that votes in the cycle itself)
 and TEST_IN_M (a clique test only for a node in its own M(c - 1), which is
 not specified). The committed model has the values of the specification.
@@ -1180,7 +1181,7 @@ Findings 1 to 7 are counterexamples of earlier sets of rules, and each rule
 that removes one is now in the specification. Finding 8 was a wrong check of
 the model, finding 9 is removed by the voters of the previous cycle in the
 clique test (*Stanger-TTCC protocol*, section Clique avoidance), and finding
-10 fixed the reading of the timed candidate drop. Findings 12 to 14 came from earlier forms of the rejected voters and
+10 fixed the reading of the timed candidate drop. Findings 12 to 15 came from earlier forms of the rejected voters and
 are removed by the present rules. Finding 11 cannot be
 removed by a rule of resolution and is stated as the fault hypothesis of
 *Stanger-TTCC protocol*, section Fault hypothesis. Findings 6 to 12 are
@@ -1315,8 +1316,8 @@ written as cases for the cluster testbench under `Replay cases`_.
    node 1, whose V(1) holds the faulty node, hears only node 2 of nodes 2, 3
    and the faulty node and goes passive too, node 2 follows, nodes 1 and 2
    restart, and node 3 returns to NORMAL_ACTIVE alone, where the CAS of node
-   2 reaches it. Rejecting a single other voter of c - 1 only when no other
-   node is heard removes this case. The cluster test finding12_lone_voter
+   2 reaches it. Never rejecting a single other voter of c - 1 removes this
+   case. The cluster test finding12_lone_voter
    replays it.
 #. Scenario 0 with that rule, faulty coldstart node 0. Node 1 leads, node 2
    joins one cycle later and node 3 is still integrating. In cycle 2 node 1
@@ -1335,10 +1336,18 @@ written as cases for the cluster testbench under `Replay cases`_.
    receives, while node 2 is still in JOIN and sends no vector. In cycle 2
    the faulty node is silent, node 1 counts one rejection against its own
    acceptance and goes passive, node 2 fails JOIN, and a second schedule
-   forms whose frames reach node 1 when it returns to NORMAL_ACTIVE. The
-   present rule, which rejects a single other voter of c - 1 only when no
-   other node is heard, removes it, because node 1 hears node 2. It has no
-   cluster replay yet.
+   forms whose frames reach node 1 when it returns to NORMAL_ACTIVE. It has
+   no cluster replay yet.
+#. Scenario 0 with a single other voter of c - 1 rejected only when no other
+   node is heard, faulty coldstart node 0. Node 2 leads, and in its first
+   full normal cycle a vector of the faulty node reaches it alone. In the
+   next cycle node 2 hears no other node, because node 1 is only joining,
+   rejects the faulty node and goes passive, node 1 fails JOIN, and its CAS
+   reaches node 2 when it returns to NORMAL_ACTIVE. Never rejecting a single
+   other voter removes findings 12 to 15, and leaves two survivors of a
+   three-node cluster that lose each other both active (a second fault, see
+   *Stanger-TTCC protocol*, section Clique avoidance). It has no cluster
+   replay yet.
 
 Reading the rules for the model also showed that frame processing keys R(c)
 on the node ID in the header, which nothing checks against the slot, so a

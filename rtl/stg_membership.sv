@@ -138,15 +138,13 @@ module stg_membership
   end
 
   // Accept the heard nodes of M(c - 1), V(c - 1) and the voters of cycle c, and reject the
-  // unheard ones of M(c - 1), and of V(c - 1) when it holds two other nodes or no other node
-  // is heard. The quorum can leave a live node out of M, so a reference of M alone lets two
-  // halves of a split cluster both stay active, while one faulty voter alone in V(c - 1) must
-  // not outweigh the nodes that this node does hear.
+  // unheard ones of M(c - 1), and of V(c - 1) when it holds two other nodes. The quorum can
+  // leave a live node out of M, so a reference of M alone lets two halves of a split cluster
+  // both stay active, while a single other voter in V(c - 1) may be the faulty node.
   assign others = members_q & ~self_bit;
   assign reference = (members_q | last_voted_q) & ~self_bit;
   assign other_voters = last_voted_q & ~self_bit;
-  assign voters_reject = (other_voters & (other_voters - MaxNodes'(1))) != '0 ||
-      (rx_q & ~self_bit) == '0;
+  assign voters_reject = (other_voters & (other_voters - MaxNodes'(1))) != '0;
 
   // Test the clique: accepted 1 + heard against rejected unheard
   assign tested = close && full_q && normal_now;

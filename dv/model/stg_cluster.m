@@ -63,8 +63,7 @@ const
   -- M(c - 1) but sent a vector in cycle c - 1, as specified
   VOTERS_ACCEPTED: true;
   -- Such a voter that is not heard in cycle c is also rejected when V(c - 1)
-  -- holds at least two other nodes or the node hears no other node in cycle
-  -- c, as specified
+  -- holds at least two other nodes, as specified
   VOTERS_REJECTED: true;
   -- A node heard in cycle c that votes in cycle c is accepted too, as
   -- specified
@@ -560,8 +559,7 @@ begin
       if j != self & !n.members[j] & n.last_voters[j] then
         if n.rx[j] then
           accepted := accepted + 1;
-        elsif VOTERS_REJECTED &
-              (other_voters >= 2 | !exists k: node_t do k != self & n.rx[k] end) then
+        elsif VOTERS_REJECTED & other_voters >= 2 then
           rejected := rejected + 1;
         end;
       end;

@@ -199,14 +199,12 @@ module tb_membership;
     x.tested = m_full && is_normal(state);
     if (x.tested) begin
       int other_voters = 0;
-      bit heard_other = 0;
       bit voters_reject;
       for (int j = 0; j < 64; j++) begin
         if (j == own_id) continue;
         if (m_prev_voted[j]) other_voters++;
-        if (m_rx[j]) heard_other = 1;
       end
-      voters_reject = other_voters >= 2 || !heard_other;
+      voters_reject = other_voters >= 2;
       for (int j = 0; j < 64; j++) begin
         if (j != own_id && !(m_prev_members[j] || m_prev_voted[j]) && m_rx[j] && m_voted[j]) begin
           accepted++;
@@ -840,11 +838,11 @@ module tb_membership;
         end
       end
       "crash3lost": begin
-        if (passive_at != fault_cycle + 4) begin
-          fail($sformatf("crash3lost: node went passive at cycle %0d, expected %0d", passive_at,
-                         fault_cycle + 4));
+        if (passive_at >= 0) begin
+          fail($sformatf("crash3lost: node went passive at cycle %0d with one other voter",
+                         passive_at));
         end else begin
-          seen["passive at the fault"]++;
+          seen["active after the fault"]++;
         end
       end
       "split4", "deaf5", "join5", "split4single": begin
@@ -939,9 +937,11 @@ module tb_membership;
       if (test_name == "reset") need.push_back("reset");
       if (clean) begin
         need = '{"majority"};
-        if (test_name == "crash3" || test_name == "lone5") need.push_back("active after the fault");
+        if (test_name inside {"crash3", "lone5", "crash3lost"}) begin
+          need.push_back("active after the fault");
+        end
         if (test_name == "crash3") need.push_back("voter outside M accepted");
-        if (test_name inside {"split4", "deaf5", "join5", "crash3lost", "split4single"}) begin
+        if (test_name inside {"split4", "deaf5", "join5", "split4single"}) begin
           need.push_back("passive at the fault");
         end
         if (test_name == "first") need = '{"first vector lost", "first vector received"};

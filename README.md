@@ -205,6 +205,11 @@ Open issues in what is built:
   the table clear that follows a bg_clk_i reset (the first 128 bg_clk_i
   cycles) can return that request's answer to the next access. This was found
   by reasoning and has no test.
+- After the crash of one node of three, the two survivors keep an empty M
+  and each other alone in V, so clique avoidance does not separate them if
+  they then lose each other (member_three_lost, marked known). Rejecting a
+  single other voter would let one faulty vector send a lone leader passive
+  (model findings 12 to 15), so the rules keep this limit.
 - The membership slot table (MEMBER_SLOT) is unchecked after reset, and the
   configuration check does not test it, so a node ID counts in any slot until
   the host writes the table. A node active alone has an empty M and never
