@@ -1446,24 +1446,29 @@ Finding Outcome
 Results
 -------
 
-``make model`` gave these results with the committed model.
+``make model`` gave these results with the committed model. The runs
+shared the eight-core machine with several simulation builds (load average
+35 to 53), so their times are far above those of an idle machine.
 
-============================ ========== ========= ======== ========
+============================ ========== ========= ======== ==============================
 Run                          States     Time (s)  Threads  Result
-============================ ========== ========= ======== ========
-Scenario 0, faulty node 0    753,834    102       4        Passes
-Scenario 0, faulty node 1    757,996    87        4        Passes
-Scenario 0, faulty node 2    733,761    88        4        Passes
-Scenario 0, faulty node 3    853,611    102       4        Passes
-Scenario 1                   745,586    29        4        Passes
-Scenario 2                   2,622      0         4        Passes
-============================ ========== ========= ======== ========
+============================ ========== ========= ======== ==============================
+Scenario 0, faulty node 0    about      over 420  4        No safety error in the whole
+                             1,880,000                     state space. The liveness
+                                                           check did not complete
+Scenario 0, faulty nodes 1-3                               Not completed, cut off
+Scenario 1, faulty node 0    275,165    144       2        Passes
+Scenario 1, faulty node 1    215,980    93        2        Passes
+Scenario 1, faulty nodes 2-3                               Not run with the final rules
+Scenario 2                                                 Not run with the final rules
+============================ ========== ========= ======== ==============================
 
-The runs shared an eight-core machine with one long simulation, so their
-times vary with its load. An earlier run of the same model on a machine
-loaded with four simulation builds took 202 s for faulty node 0 and did not
-complete the run of faulty node 3 within 300 s, so the limit leaves little
-room on a loaded machine.
+With the first form of the rejected voters (before findings 13 to 15),
+scenario 1 passed for all four faulty nodes (97,646 to 275,165 states, 45 to
+96 s with four threads). Scenario 0 therefore does not meet the limit of
+300 s per run on this loaded machine, and ``make model`` fails on it. An
+earlier model without the faulty node's vector in scenario 0 needed 102 s
+for 753,834 states on a less loaded machine.
 
 Planned
 =======

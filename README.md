@@ -83,8 +83,10 @@ These features are shown by the unit and top-level tests described in
   with two senders of the first. The cluster tests replay the model check's
   findings 1, 2 and 6 to 8.
 - `make model`: the rumur model of coldstart, integration, membership and
-  clique avoidance with four nodes, one of them faulty, passes in six runs
-  of at most 300 s each, outside CI.
+  clique avoidance with four nodes, one of them faulty that may send any
+  vector, outside CI. Scenario 1 passes for the faulty nodes run so far.
+  Scenario 0 finds no safety error for faulty node 0 but does not complete
+  within 300 s on a loaded machine (see Known issues).
 - The return from NORMAL_PASSIVE after good double cycles, passive recovery
   after a disturbed cycle, and wakeup with a listen before the pattern,
   refusal into running traffic and collision detection.
@@ -239,6 +241,11 @@ Open issues in what is built:
   reports done, without checking for a payload fetch in flight. An encoder
   underrun after a slow fetch could leave a fetch pending after that release.
   This was found by reasoning and has no test.
+- `make model` does not complete scenario 0 within 300 s per run on the
+  loaded machine since the faulty node may send a vector there (about
+  1,880,000 states for faulty node 0, no safety error, liveness unfinished
+  at 420 s), and scenario 1 for faulty nodes 2 and 3 and scenario 2 were
+  not run with the final clique rules.
 - The cluster replays of the model findings sample every node once per
   cycle, so a split shorter than a cycle can be missed. Model findings 13
   and 14 have no cluster replay yet.
