@@ -366,7 +366,8 @@ name them, and says planned where none exists yet. *Stanger-TTCC verification* d
        voters (*Stanger-TTCC protocol*, section Fault hypothesis). The
        invariant is specified for cycles with at least three correct voters.
      - ``make model``, scenarios 0 and 1 with any vector of the faulty node
-       and GOOD_VOTERS = 3. Cluster test finding11_two_voters.
+       and GOOD_VOTERS = 3 (scenario 0 not completed within its time limit).
+       Cluster test finding11_two_voters.
    * - MF-5
      - With cycle_len of 128 static slots or more the drift allowance of the
        next cycle reaches half a slot, so the window of the pair is two slots

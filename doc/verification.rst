@@ -1068,7 +1068,7 @@ The faulty node sends any header (cycle count and startup flag), with or
 without a vector that holds any set of the good nodes, and each good node
 independently receives it as sent or not at all. Its own bit in the vector
 is left 0, because nobody votes on itself and no rule reads it. Scenario 0
-is cut down to stay within 300 s: there only a frame without the startup
+is cut down to shorten its runs: there only a frame without the startup
 flag carries a vector, and at most one frame in a run (COLD_VECTORS), which
 is what findings 11 and 13 need. With every frame free to carry any vector,
 the run with faulty node 0 passed 1,270,000 states without completing in
