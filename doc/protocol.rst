@@ -1244,9 +1244,8 @@ NORMAL_PASSIVE it counts
     rejected = number of nodes j in M(c - 1) or in W(c - 1) with j not in R(c)
 
 where W(c - 1) is V(c - 1) when it holds at least two nodes other than this
-one, and empty otherwise,
-
-and j runs over the other nodes only, never the node itself. M(c - 1) is the
+one, and empty otherwise. In both counts j runs over the other nodes only,
+never the node itself. M(c - 1) is the
 M of the previous cycle end. It is empty at the first cycle end after the
 schedule starts and after a partial cycle. V(c - 1) holds the senders whose
 vectors voted at this node in cycle c - 1 (see `Resolution`_), whatever those
@@ -1281,10 +1280,9 @@ leader that votes before its joiners do. One vector of the faulty node
 followed by silence towards that node would then send it passive while every
 other node carries on. A single other voter is therefore never rejected,
 because the node cannot tell it from the faulty node. For the same reason a
-node that votes in cycle c is
-accepted when heard, even outside M(c - 1) and V(c - 1). A node sends a
-vector only from its second full cycle in normal operation, so a node that
-has just integrated is not in V.
+node that votes in cycle c is accepted when heard, even outside M(c - 1) and
+V(c - 1). A node sends a vector only from its second full cycle in normal
+operation, so a node that has just integrated is not in V.
 
 Take a cluster of nodes 1, 2 and 3 in which node 3 crashes at the start of
 cycle c. Every vector of cycle c - 1 held all three nodes. At node 1, and in
@@ -1310,7 +1308,7 @@ empty, as in a cluster of two nodes, until node 3 sends a vector again. V
 holds only the other survivor, which adds no rejection, so if nodes 1 and 2
 then lose each other both carry on alone. This needs a second fault after
 the crash, and the model check shows that rejecting a single other voter
-lets one faulty vector send a lone leader passive (findings 12 to 14 of
+lets one faulty vector send a lone leader passive (findings 12 to 15 of
 *Stanger-TTCC verification*, section Model checking), so the rules keep
 this limit.
 
