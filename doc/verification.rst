@@ -1344,7 +1344,8 @@ written as cases for the cluster testbench under `Replay cases`_.
    next cycle node 2 hears no other node, because node 1 is only joining,
    rejects the faulty node and goes passive, node 1 fails JOIN, and its CAS
    reaches node 2 when it returns to NORMAL_ACTIVE. Never rejecting a single
-   other voter removes findings 12 to 15, and leaves two survivors of a
+   other voter removes findings 12 to 15 in the runs listed under Results,
+   and leaves two survivors of a
    three-node cluster that lose each other both active (a second fault, see
    *Stanger-TTCC protocol*, section Clique avoidance). It has no cluster
    replay yet.
@@ -1459,13 +1460,12 @@ Scenario 0, faulty node 0    about      over 420  4        No safety error in th
 Scenario 0, faulty nodes 1-3                               Not completed, cut off
 Scenario 1, faulty node 0    275,165    144       2        Passes
 Scenario 1, faulty node 1    215,980    93        2        Passes
-Scenario 1, faulty nodes 2-3                               Not run with the final rules
-Scenario 2                                                 Not run with the final rules
+Scenario 1, faulty node 2    156,795    15        2        Passes
+Scenario 1, faulty node 3    97,646     10        2        Passes
+Scenario 2                   1,601      0         2        Passes
 ============================ ========== ========= ======== ==============================
 
-With the first form of the rejected voters (before findings 13 to 15),
-scenario 1 passed for all four faulty nodes (97,646 to 275,165 states, 45 to
-96 s with four threads). Scenario 0 therefore does not meet the limit of
+Scenario 0 therefore does not meet the limit of
 300 s per run on this loaded machine, and ``make model`` fails on it. An
 earlier model without the faulty node's vector in scenario 0 needed 102 s
 for 753,834 states on a less loaded machine.

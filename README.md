@@ -84,9 +84,9 @@ These features are shown by the unit and top-level tests described in
   findings 1, 2 and 6 to 8.
 - `make model`: the rumur model of coldstart, integration, membership and
   clique avoidance with four nodes, one of them faulty that may send any
-  vector, outside CI. Scenario 1 passes for the faulty nodes run so far.
-  Scenario 0 finds no safety error for faulty node 0 but does not complete
-  within 300 s on a loaded machine (see Known issues).
+  vector, outside CI. Scenarios 1 and 2 pass. Scenario 0 finds no safety
+  error for faulty node 0 but does not complete within 300 s on a loaded
+  machine (see Known issues).
 - The return from NORMAL_PASSIVE after good double cycles, passive recovery
   after a disturbed cycle, and wakeup with a listen before the pattern,
   refusal into running traffic and collision detection.
@@ -244,8 +244,7 @@ Open issues in what is built:
 - `make model` does not complete scenario 0 within 300 s per run on the
   loaded machine since the faulty node may send a vector there (about
   1,880,000 states for faulty node 0, no safety error, liveness unfinished
-  at 420 s), and scenario 1 for faulty nodes 2 and 3 and scenario 2 were
-  not run with the final clique rules.
+  at 420 s), and its runs with faulty nodes 1 to 3 were cut off.
 - The cluster replays of the model findings sample every node once per
   cycle, so a split shorter than a cycle can be missed. Model findings 13
   and 14 have no cluster replay yet.
