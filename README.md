@@ -246,8 +246,8 @@ Open issues in what is built:
   1,880,000 states for faulty node 0, no safety error, liveness unfinished
   at 420 s), and its runs with faulty nodes 1 to 3 were cut off.
 - The cluster replays of the model findings sample every node once per
-  cycle, so a split shorter than a cycle can be missed. Model findings 13
-  and 14 have no cluster replay yet.
+  cycle, so a split shorter than a cycle can be missed. Model findings 13 to
+  15 have no cluster replay yet.
 - The cluster tests member_foreign_id, member_three_lost,
   member_split_single, finding11_two_voters, finding12_lone_voter and
   forged_startup_armed have not been run yet, and the membership, finding,
