@@ -11,6 +11,9 @@ dynamic segment and shadow takeover rules before they were built. Rows MA-1 and
 MA-2 are defects of the built media access, found by reading its code. Every fix is
 dynamic segment and shadow takeover rules before they were built. Rows CR-1 to
 CR-5 were found later in the configuration check and the POC. Every fix is
+dynamic segment and shadow takeover rules before they were built. Rows MF-1
+to MF-7 are faults found later in the membership and startup rules, by the
+model check and by reasoning, with their failing case. Every fix is
 in the plan and in *Stanger-TTCC protocol* or *Stanger-TTCC interface*. The
 last column names the unit and top-level tests that exist, as their test lists
 name them, and says planned where none exists yet. *Stanger-TTCC verification* describes each test.
@@ -431,3 +434,86 @@ that failed before its fix.
      - An active node that hears no other node for recovery cycle ends
        returns to startup, as a passive node does.
      - Unit testbench poc, test active_recovery. Cluster test lone_active.
+   * - MF-1
+     - The reception set is keyed on the sender node ID in the header, which
+       nothing checks against the slot. A faulty node in slot 1 that sends
+       under the ID of node 1 (slot 2) with a vector that leaves out node 2
+       casts node 1's vote and takes node 2 out of M, and one that sends under
+       an absent ID puts that ID into M.
+     - High
+     - A configured table (MEMBER_SLOT) gives the membership slot of every
+       node ID. A frame with a checked ID counts for R, the votes and the
+       clique test only in that slot, and a checked ID with slot 0 never
+       counts.
+     - Cluster test member_foreign_id. Unit testbench membership, tests
+       random_a to random_c with the table checked or unchecked, stray frames
+       under member IDs and the A and B frames of one sender on adjacent
+       clocks.
+   * - MF-2
+     - After the crash of one node of three, the survivors keep an empty M,
+       and with V(c - 1) on the accepted side only they never find a
+       rejection, so two survivors that lose each other both stay active.
+     - High
+     - None. The survivors' V(c - 1) holds one other node, which a node cannot
+       tell from the faulty node, and rejecting it lets one faulty vector
+       send a lone leader passive (MF-6, MF-7). The case needs a second fault
+       after the crash and is a stated limit.
+     - Cluster test member_three_lost, which fails and is marked known. Unit
+       testbench membership, test crash3lost (the survivor stays active).
+   * - MF-3
+     - M(c - 1) holds one node while three others voted (after a cycle in
+       which three nodes missed one another in a ring and one in which nobody
+       heard the fourth). A split of the four nodes two against two leaves
+       both halves active.
+     - High
+     - The clique test accepts the heard nodes of M(c - 1) and V(c - 1), and
+       rejects the unheard ones of M(c - 1) and, when V(c - 1) holds at least
+       two other nodes, of V(c - 1). Every node then accepts 2 and rejects 2
+       and goes passive.
+     - Cluster test member_split_single. Unit testbench membership, test
+       split4single. ``make model`` with VOTERS_REJECTED.
+   * - MF-4
+     - While exactly two correct nodes vote (a third has just joined), one
+       vector of the faulty node that only one of them receives gives the two
+       different M (model finding 11).
+     - Medium
+     - None by a rule of resolution, which cannot exist for two correct
+       voters (*Stanger-TTCC protocol*, section Fault hypothesis). The
+       invariant is specified for cycles with at least three correct voters.
+     - ``make model``, scenarios 0 and 1 with any vector of the faulty node
+       and GOOD_VOTERS = 3 (scenario 0 not completed within its time limit).
+       Cluster test finding11_two_voters.
+   * - MF-5
+     - With cycle_len of 128 static slots or more the drift allowance of the
+       next cycle reaches half a slot, so the window of the pair is two slots
+       wide and a pair shifted by one slot integrates a node one slot off.
+     - Medium
+     - The allowance is capped one microtick below half a slot.
+     - Assertion AllowanceBelowHalfSlot in every run that uses the candidate.
+       A POC unit case of the one-slot shift at 130 slots: planned.
+   * - MF-6
+     - With every voter of c - 1 counted as rejected, a node in its first
+       full normal cycle, which does not vote yet, receives one vector of the
+       faulty node alone, so V(c - 1) holds only the faulty node. The faulty
+       node's silence in cycle c sends it passive, and the good nodes then
+       follow one another into passive and back to startup (model finding
+       12).
+     - High
+     - A V(c - 1) that holds a single other node adds no rejection.
+     - ``make model``, scenario 1 with faulty node 0. Cluster test
+       finding12_lone_voter.
+   * - MF-7
+     - With the rule of MF-6, a leader votes alone in cycle c - 1 together
+       with a vector of the faulty node that only it receives, while a joiner
+       starts voting in cycle c. The faulty node's silence is one rejection
+       against the leader's own acceptance, the leader goes passive, the
+       joiner follows, and the faulty node's CAS reaches the leader when it
+       returns to NORMAL_ACTIVE alone (model finding 13).
+     - High
+     - A node heard in cycle c whose vector votes in cycle c is accepted too,
+       and the rule of MF-6. Earlier forms of MF-6 (rejection only at a node
+       whose own vector voted, or also when no other node is heard) left a
+       leader that votes alone before its joiners open to the same case
+       (model findings 14 and 15).
+     - ``make model``, scenario 0 with faulty node 0. Unit testbench
+       membership, random tests (new voters accepted, lone voter kept).

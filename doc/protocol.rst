@@ -816,6 +816,22 @@ static slot per step, lets the faulty node send at most five times, and so
 cannot show a pair shifted by less than a slot or a faulty node that keeps
 sending.
 
+The startup rules alone do not bound how long a faulty coldstart node that
+keeps sending delays an aborted leader. Each of its startup frames out of
+phase drops the frame that the leader keeps, so the leader integrates only
+once the faulty node falls silent. A bound can come only from the faulty
+node's own guardian (see `Bus guardian`_). While the running cluster keeps
+the bus busy, an unsynchronized guardian grants no startup window, and
+without an accepted cycle start it opens no slot window, so none of those
+frames reaches the bus. A faulty engine that gets a provisional start sends
+in its key slot for at most four cycles, and then only after the bus has
+been idle for the listen timeout, once per idle period, or for twice the
+listen timeout after its guardian blocked. A faulty engine whose guardian
+is synchronized to the running cluster can still send startup frames in its
+own slot and on time but with another cycle count. The guardian does not
+check the cycle count, so these frames reach the bus, and the aborted
+leader's return stays unbounded for as long as they go on.
+
 Error handling
 --------------
 
@@ -1145,9 +1161,24 @@ During cycle c a node accumulates R(c), the set of sender node IDs (header
 bits 11:6) of the valid frames it received in the static slots of cycle c on
 either channel. A frame counts when it is the valid frame of its slot as
 described in `Frame validity`_, so its slot ID and cycle count match the local
-ones. Null frames count. The node's own frame counts when it is read back
-valid, which sets the node's own bit. Frames in the dynamic segment, the
-symbol window and the NIT never count.
+ones, and when its sender node ID may send in that slot. Null frames count.
+The node's own frame counts when it is read back valid, which sets the node's
+own bit. Frames in the dynamic segment, the symbol window and the NIT never
+count.
+
+The header carries the sender node ID, but a faulty node can put any ID in
+it. Each node therefore holds a configured table of the membership slot of
+every node ID (MEMBER_SLOT, see *Stanger-TTCC interface*). A frame with a
+checked ID counts for R(c), for the votes and for the clique test only in
+the static slot that the table gives that ID, and a checked ID with slot 0
+never counts. A faulty node can then set or clear no bit but its own, and
+its guardian keeps it in its own slots. An unchecked ID counts in every
+static slot, which is the reset value, so you must write the table in
+CONFIG, with every node of the cluster in its slot and every other ID checked
+with slot 0, for the membership rules below to hold against a faulty node.
+A node that sends in several static slots counts for membership only in the
+one its entry gives. The table is keyed on the node ID rather than on the
+slot because 64 node IDs need 64 entries, while the slot numbers go to 1,023.
 
 Cycle end
 ---------
@@ -1221,9 +1252,34 @@ vectors, as when a third correct node has just integrated and sends none yet.
 Each of the two then has one yes vote on the other, and one vector of a
 faulty node that only one of them receives adds the second yes vote there
 alone, so the two resolve different M. The model check found this case
-(finding 11 of *Stanger-TTCC verification*, section Model checking). The
-membership invariant is therefore kept against a faulty sender only in
-cycles in which at least three correct nodes vote.
+(finding 11 of *Stanger-TTCC verification*, section Model checking).
+
+Fault hypothesis
+----------------
+
+The membership invariant holds against one faulty node in every cycle in
+which at least three correct nodes send their vectors and receive each
+other. In a cycle with fewer correct voters the nodes still resolve M by the
+rules above, but a single faulty vector that some correct nodes receive and
+others do not can give them different M for that cycle. The next cycle in
+which three correct nodes vote gives every correct node the same M again,
+because resolution uses the vectors of one cycle only.
+
+No rule of resolution that reads the vectors of one cycle can do better. A
+correct node cannot tell the faulty node's vector from a correct one, so its
+decision on node i must be the same whether the faulty vector, yes or no on
+i, is received or not. Take two correct voters A and B. The only other vote
+on A is B's yes, so the decision with one yes must equal the decision with
+two yes and with one yes and one no. With three correct voters the decision
+with two yes must equal the decision with three yes and with two yes and
+one no. Together these make the decision the same for every set of votes,
+which would leave M constant. A rule that is correct with three correct
+voters (the quorum of two and the majority) therefore cannot be correct with
+two. A node also cannot see how many of its voters are correct, so it has no
+condition on which to go passive instead. Three correct voters are reached
+in a cluster of four nodes from the second full normal cycle of the third
+correct node on, and a cluster of three nodes survives the crash of one
+only with this weaker agreement for its two survivors.
 
 Clique avoidance
 ----------------
@@ -1231,17 +1287,20 @@ Clique avoidance
 At the cycle end of every full cycle that finds the node in NORMAL_ACTIVE or
 NORMAL_PASSIVE it counts
 
-    accepted = 1 + number of nodes j in M(c - 1) or in V(c - 1) with j in R(c)
+    accepted = 1 + number of nodes j in M(c - 1), V(c - 1) or V(c) with j in R(c)
 
-    rejected = number of nodes j in M(c - 1) with j not in R(c)
+    rejected = number of nodes j in M(c - 1) or in W(c - 1) with j not in R(c)
 
-where j runs over the other nodes only, never the node itself. M(c - 1) is the
+where W(c - 1) is V(c - 1) when it holds at least two nodes other than this
+one, and empty otherwise. In both counts j runs over the other nodes only,
+never the node itself. M(c - 1) is the
 M of the previous cycle end. It is empty at the first cycle end after the
-schedule starts and after a partial cycle. With
-M(c - 1) empty the node is therefore always in the majority. V(c - 1) holds
-the senders whose vectors voted at this node in cycle c - 1 (see
-`Resolution`_), whatever those vectors held. The counts use reception and
-not the content of the vectors.
+schedule starts and after a partial cycle. V(c - 1) holds the senders whose
+vectors voted at this node in cycle c - 1 (see `Resolution`_), whatever those
+vectors held, and is cleared with M. V(c) holds the senders whose vectors
+vote at this node in cycle c itself. With M(c - 1) and V(c - 1) empty the node
+is always in the majority. The counts use reception and not the content of
+the vectors.
 
 =================================== ==========================================
 Result                              Consequence
@@ -1261,9 +1320,17 @@ the same M at every cycle end) is checked among the nodes in NORMAL_ACTIVE.
 
 A node heard in cycle c that voted in cycle c - 1 is accepted even when it is
 not in M(c - 1), because the quorum can keep a live node out of M while a
-silent node is still in it. V(c - 1) never adds to rejected. A node sends a
-vector only from its second full cycle in normal operation, so a node that
-has just integrated is not accepted this way.
+silent node is still in it. Such a node that is not heard in cycle c is
+rejected, so that the reference does not shrink to M alone while the quorum
+keeps M small. A node whose V(c - 1) holds a single other node, however, may
+hold the faulty node alone there: in its first full normal cycle, or as a
+leader that votes before its joiners do. One vector of the faulty node
+followed by silence towards that node would then send it passive while every
+other node carries on. A single other voter is therefore never rejected,
+because the node cannot tell it from the faulty node. For the same reason a
+node that votes in cycle c is accepted when heard, even outside M(c - 1) and
+V(c - 1). A node sends a vector only from its second full cycle in normal
+operation, so a node that has just integrated is not in V.
 
 Take a cluster of nodes 1, 2 and 3 in which node 3 crashes at the start of
 cycle c. Every vector of cycle c - 1 held all three nodes. At node 1, and in
@@ -1285,18 +1352,31 @@ In cycle c each of nodes 1 and 2 has a single yes vote, from the other, so
 the quorum leaves both out of M(c), while the lagging vectors keep node 3 in
 it. Without V, the test at cycle end c + 1 would count accepted 1 against
 rejected 1, and both nodes would go passive. From cycle c + 1 on M stays
-empty, as in a cluster of two nodes, until node 3 sends a vector again.
-Until then clique avoidance does not separate nodes 1 and 2 if they lose
-each other.
+empty, as in a cluster of two nodes, until node 3 sends a vector again. V
+holds only the other survivor, which adds no rejection, so if nodes 1 and 2
+then lose each other both carry on alone. This needs a second fault after
+the crash, and the model check shows that rejecting a single other voter
+lets one faulty vector send a lone leader passive (findings 12 to 15 of
+*Stanger-TTCC verification*, section Model checking), so the rules keep
+this limit.
+
+The voters also count as rejected because of splits such as this one. In
+cycle c - 2 nodes 1, 2 and 3 each missed one of the others (1 missed 3, 2
+missed 1, 3 missed 2), and in cycle c - 1 nobody heard node 4, itself
+included. Nodes 1 to 3 vote in c - 1. Each of them then has one yes and one
+no vote, and node 4 three yes votes, so M(c - 1) = {4} at every node, while
+V(c - 1) = {1, 2, 3}. In cycle c the cluster splits into {1, 2} and {3, 4}.
+V(c - 1) holds two nodes other than each node, so every node accepts 2 and
+rejects 2 and goes passive. With V on the accepted side only, node 1 would
+accept 2 (itself and node 2) against 1 (node 4) and node 3 would accept 2
+(itself and node 4) against 0, so both halves would stay active.
 
 The model check of these rules (see *Stanger-TTCC verification*, section
-Model checking) found two limits that these rules do not remove. A node
-that is active alone, with an empty M, never finds a rejection, so clique
-avoidance cannot stop it. It leaves normal operation only through failed
-clock corrections, and a lone sync node has its own reading, so its
-corrections do not fail. R(c) is also keyed on the node ID in the header,
-which nothing checks against the slot, so a faulty node can make the others
-count another node as received.
+Model checking) found a limit that these rules do not remove. A node that is
+active alone, with an empty M and an empty V, never finds a rejection, so
+clique avoidance cannot stop it. It leaves normal operation only through
+failed clock corrections, and a lone sync node has its own reading, so its
+corrections do not fail.
 
 Note that the vectors lag reception by one cycle. A node that goes passive at
 the cycle end of cycle c is still in M(c) and M(c + 1), so the others count it

@@ -409,11 +409,18 @@ hot_c                The hot case with another seed
 Membership (membership)
 -----------------------
 
-The testbench drives the time base strobes, the POC state and the frame
-events as those units would, for clusters of 2 to 16 slots with node IDs
-anywhere from 0 to 63. Senders send on A, B or both, with faulty vectors,
-vectors that differ between the channels, stray node IDs, unscheduled
-events and cycles in which this node hears almost nothing. Its own model
+The testbench drives the time base strobes, the POC state, the membership
+slot table and the frame events as those units would, for clusters of 2 to
+16 slots with node IDs anywhere from 0 to 63. Senders send on A, B or both,
+with faulty vectors, vectors that differ between the channels, stray frames
+under member and other node IDs, unscheduled events and cycles in which this
+node hears almost nothing. In 60% of the random runs the table checks every
+member in its slot and every other ID in no slot or in a random slot, and in
+the rest it is left unchecked. Frame processing passes two frames that end
+on one clock as two events on adjacent clocks, A first, so in 30% of the
+slots in which a sender uses both channels the testbench puts its B event on
+the clock after its A event with another vector, and only the A vector may
+vote. Its own model
 computes R(c), the votes, M(c) with the two-vote quorum, the clique test, the
 vector and the flag, and checks every update at exactly 32 clocks after the
 NIT starts. The testbench plays the POC, so a minority sends it to
@@ -453,6 +460,13 @@ join5                Three nodes formed, two more send their first frames, witho
 first                Four nodes, only one vector in the first full normal cycle, received in
                      every other run and lost in the rest: M of that cycle is empty, and holds
                      the whole cluster two cycles later
+crash3lost           crash3, then four cycles later, with M empty, this node and the other
+                     survivor miss each other for one cycle: this node stays in
+                     NORMAL_ACTIVE, because a single other voter adds no rejection
+split4single         Four nodes. A ring of missed frames among three nodes in cycle k - 2 and
+                     the fourth node unheard in k - 1 leave M(k - 1) with the fourth node alone
+                     while three nodes voted. The cluster splits two against two in k: this
+                     node goes passive at the cycle end of k
 ==================== ==========================================================================
 
 Protocol operation control (poc)
@@ -1021,6 +1035,7 @@ three_node_crash      Three coldstart nodes, one crashed just after its slot. Fo
                       other two must stay in NORMAL_ACTIVE, agree on M in every cycle with each
                       other and with the wire, drop the crashed node from M by the second cycle
                       after the crash, and send valid frames on both channels in every cycle
+<<<<<<< HEAD
 lone_active           Two coldstart nodes and a plain node with passive and halt limits of 0
                       and a recovery of 3. Both coldstart nodes crash in the slot of the plain
                       node's first frame, when no vector on the wire holds it yet, so its M
@@ -1028,6 +1043,45 @@ lone_active           Two coldstart nodes and a plain node with passive and halt
                       leave NORMAL_ACTIVE 3.95 to 4.1 cycles after the start of that cycle,
                       at the end of its third silent cycle, and all three nodes must be in
                       NORMAL_ACTIVE again within 30 cycles of the crash
+=======
+member_foreign_id     Nodes 1 to 3 and the membership slot table in every node. The testbench
+                      plays node 0 in slot 1 from cycle 12 to 23: in odd cycles under node ID
+                      9, which no node has, with a vector that holds it, and in even cycles
+                      under node 1's ID with a vector that leaves out node 2. Every read of M
+                      at an active node from cycle 10 on must hold nodes 1 to 3 and nothing
+                      else. Without the table M holds ID 9 and loses node 2
+member_three_lost     Three coldstart nodes, recovery 2. One crashes after its slot, and six
+                      cycles later, with M empty, the two survivors each miss the other's slot
+                      for one cycle. Neither may be active 1.5 and 2.5 cycles after the start
+                      of that cycle, both must have gone passive, and passive recovery must
+                      bring both back to NORMAL_ACTIVE within 40 cycles. The rules keep both
+                      active (a stated limit), so the test is marked known
+member_split_single   Four coldstart nodes, recovery 2, receivers held idle over chosen slots:
+                      in cycle k - 2 node 0 misses node 2, node 1 misses node 0 and node 2
+                      misses node 1, in k - 1 every node misses node 3, in k and k + 1 nodes
+                      0 and 1 miss slots 3 and 4 and nodes 2 and 3 miss slots 1 and 2. Every
+                      node must read M(k - 1) = {node 3}, and half a cycle after each of the
+                      cycle ends of k and k + 1 no node of {0, 1} may be active beside a node
+                      of {2, 3}
+forged_startup_armed  forged_startup with every guardian armed and D = 9 MT. The faulty node is
+                      configured and its guardian armed, then its engine is held in reset and
+                      the testbench drives the faulty frames on its pads. No faulty frame may
+                      reach channel A, and every good node must be in NORMAL_ACTIVE by the end
+                      of cycle 5
+finding12_lone_voter  Model finding 12 replayed. Nodes 1 to 3 coldstart together and enter
+                      NORMAL_ACTIVE at the NIT of cycle 3. The testbench plays node 0 in slot
+                      1 and sends a vector {node 1} in cycle 4 to node 3 only and an empty
+                      vector in cycle 5 to node 1 only. No good node may go passive up to
+                      cycle 14, and every pair of active nodes must hold the same M from cycle
+                      7 on
+finding11_two_voters  The replay of model finding 11 under the fault hypothesis of
+                      *Stanger-TTCC protocol*, section Fault hypothesis. Leader node 1 and node
+                      2 form the cluster and node 0 runs in cycle 5. In cycle 6 the faulty plain
+                      node sends a vector that holds node 1 alone, and only node 1 receives
+                      it. M(6) must be {node 1} at node 1 and empty at node 2. From cycle 11 on,
+                      with three correct voters, every pair of active nodes must hold the same
+                      M, no node may go passive, and every good node must be active by cycle 12
+>>>>>>> membership
 ===================== =========================================================================
 
 In the four replays of faulty startups (forged_startup and the finding tests)
@@ -1407,9 +1461,15 @@ The two channels are merged into one, because every startup and membership
 rule reads a frame valid on either channel. Fields that a state does not use
 are left undefined, so that states differing only in them are one state.
 
-The faulty node sends any header (cycle count and startup flag), in scenario
-1 with or without any vector, and each good node independently receives it
-as sent or not at all. Its guardian lets it send only in its own slot of a
+The faulty node sends any header (cycle count and startup flag), with or
+without a vector that holds any set of the good nodes, and each good node
+independently receives it as sent or not at all. Its own bit in the vector
+is left 0, because nobody votes on itself and no rule reads it. Scenario 0
+is cut down to shorten its runs: there only a frame without the startup
+flag carries a vector, and at most one frame in a run (COLD_VECTORS), which
+is what findings 11 and 13 need. With every frame free to carry any vector,
+the run with faulty node 0 passed 1,270,000 states without completing in
+300 s on the loaded machine. Its guardian lets it send only in its own slot of a
 schedule that a good node runs, or one CAS after the listen timeout of idle
 bus followed by its key slot for four cycles, which the guardian keeps only
 when a good node runs in step with it. It sends at most five times (frames
@@ -1433,7 +1493,9 @@ Property                         Holds when
 At most one cluster              Every good node in NORMAL_ACTIVE or
                                  NORMAL_PASSIVE is at the same slot and cycle
 Same membership                  Every good node in NORMAL_ACTIVE holds the same
-                                 M after every step
+                                 M after every step that follows a cycle end at
+                                 which at least three good nodes had sent their
+                                 vector (GOOD_VOTERS, the fault hypothesis)
 Normal operation                 From every reachable state some continuation
                                  brings every good node to NORMAL_ACTIVE (rumur
                                  liveness)
@@ -1473,9 +1535,10 @@ leaves open:
 It leaves out clock synchronization (no correction ever fails, so the passive
 and halt limits never act), noise, stuck channels and the noise timeout, the
 dynamic segment, the symbol window, wakeup, a fault on one channel only, a
-faulty frame received with an error flag, a vector from the faulty node in
-scenarios 0 and 2 (which finding 11 needs), a faulty node that sends more than five times or sends
-another node's ID, good nodes started more than 3 steps apart, more than one
+faulty frame received with an error flag, a faulty node in scenario 2, a
+vector on a startup frame of the faulty node or a second vector in one run
+of scenario 0, a faulty node that sends more than five times or sends another node's ID (the
+membership slot table keeps such a frame from counting), good nodes started more than 3 steps apart, more than one
 reset, cycle counts beyond 4, and the times of frames within a slot. The
 error outcome is left out because it made the check run past its time limit.
 Its effects on a good node are an abort of collision resolution and a restart
@@ -1497,11 +1560,16 @@ candidate drop, 1 for the untimed form), STEADY_SENDERS (two senders
 of the first check cycle in every later one of a non-coldstart node), JOIN_OTHERS (other
 nodes that CONSISTENCY_CHECK and JOIN need in each cycle), QUORUM,
 SENDERS_AGREE (the membership invariant only among the active nodes that
-sent their own vector), VOTERS_ACCEPTED (the clique test also accepts the
-nodes that voted in the previous cycle) and TEST_IN_M (a clique test only for
-a node in its own M(c - 1), which is not specified). The committed model has
-the values of the specification. With VOTERS_ACCEPTED and TEST_IN_M both
-false, scenario 0 fails at finding 9, and either of them removes it.
+sent their own vector), GOOD_VOTERS (good voters that the membership
+invariant needs), FAULTY_VECTORS (a vector from the faulty node in every
+scenario), VOTERS_ACCEPTED (the clique test also accepts the nodes that voted
+in the previous cycle), VOTERS_REJECTED (and rejects those of them not heard,
+when they are at least two other nodes), NEW_VOTERS_ACCEPTED (the clique test
+accepts a heard node that votes in the cycle itself)
+and TEST_IN_M (a clique test only for a node in its own M(c - 1), which is
+not specified). The committed model has the values of the specification.
+With VOTERS_ACCEPTED and TEST_IN_M both false, scenario 0 fails at finding 9,
+and either of them removes it.
 
 Findings
 --------
@@ -1510,7 +1578,10 @@ Findings 1 to 7 are counterexamples of earlier sets of rules, and each rule
 that removes one is now in the specification. Finding 8 was a wrong check of
 the model, finding 9 is removed by the voters of the previous cycle in the
 clique test (*Stanger-TTCC protocol*, section Clique avoidance), and finding
-10 fixed the reading of the timed candidate drop. Finding 11 is open. Findings 6 to 11 are
+10 fixed the reading of the timed candidate drop. Findings 12 to 15 came from earlier forms of the rejected voters and
+are removed by the present rules. Finding 11 cannot be
+removed by a rule of resolution and is stated as the fault hypothesis of
+*Stanger-TTCC protocol*, section Fault hypothesis. Findings 6 to 12 are
 written as cases for the cluster testbench under `Replay cases`_.
 
 #. Scenario 0, faulty coldstart node 3 in slot 4. Nodes 0 to 2 coldstart
@@ -1627,9 +1698,54 @@ written as cases for the cluster testbench under `Replay cases`_.
    with the vector {0} that only node 0 receives. Node 0 counts two yes
    votes on itself and resolves M = {0, 2}, and node 1 counts one and
    resolves M = {2}, so the active nodes hold different memberships. While
-   exactly two good nodes vote, a single faulty vote decides the quorum. No
-   rule removes this finding yet, and ``make model`` does not cover it, because
-   scenario 0 leaves out the vector of the faulty node.
+   exactly two good nodes vote, a single faulty vote decides the quorum. The
+   specification shows that no rule that resolves M from the vectors of one
+   cycle can keep two correct voters equal, and requires the invariant only
+   after cycles with three correct voters. ``make model`` now lets the faulty
+   node send any vector in every scenario and checks the invariant under
+   that hypothesis (GOOD_VOTERS = 3).
+#. Scenario 1 with the voters of the previous cycle counted as rejected at
+   every node, faulty coldstart node 0. In the first full normal cycle no
+   good node votes, and the faulty node sends a vector that only node 3
+   receives, so V(0) at node 3 holds the faulty node alone. In cycle 1 the
+   faulty node sends a frame that only node 1 receives, and node 3 counts
+   accepted 1 against rejected 1 and goes passive. At the end of cycle 2
+   node 1, whose V(1) holds the faulty node, hears only node 2 of nodes 2, 3
+   and the faulty node and goes passive too, node 2 follows, nodes 1 and 2
+   restart, and node 3 returns to NORMAL_ACTIVE alone, where the CAS of node
+   2 reaches it. Never rejecting a single other voter of c - 1 removes this
+   case. The cluster test finding12_lone_voter
+   replays it.
+#. Scenario 0 with that rule, faulty coldstart node 0. Node 1 leads, node 2
+   joins one cycle later and node 3 is still integrating. In cycle 2 node 1
+   votes alone, with a vector of the faulty node that only it receives, so
+   V(2) at node 1 holds the faulty node, and node 2 votes for the first time
+   in cycle 3. The faulty node's silence in cycle 3 counts one rejection
+   against node 1's own acceptance, because node 2 is in neither M(2) nor
+   V(2). Node 1 goes passive, node 2 follows a cycle later, node 1 returns
+   to NORMAL_ACTIVE alone after its good double cycle, and the faulty node's
+   CAS reaches it. This was found with the voters rejected only at a node
+   whose own vector voted in c - 1. Accepting a node heard in cycle c whose
+   vector votes in cycle c (NEW_VOTERS_ACCEPTED) removes it. It has no
+   cluster replay yet.
+#. Scenario 0 with both of these, faulty coldstart node 0. Node 1 leads and
+   votes alone in cycle 1, with a vector of the faulty node that only it
+   receives, while node 2 is still in JOIN and sends no vector. In cycle 2
+   the faulty node is silent, node 1 counts one rejection against its own
+   acceptance and goes passive, node 2 fails JOIN, and a second schedule
+   forms whose frames reach node 1 when it returns to NORMAL_ACTIVE. It has
+   no cluster replay yet.
+#. Scenario 0 with a single other voter of c - 1 rejected only when no other
+   node is heard, faulty coldstart node 0. Node 2 leads, and in its first
+   full normal cycle a vector of the faulty node reaches it alone. In the
+   next cycle node 2 hears no other node, because node 1 is only joining,
+   rejects the faulty node and goes passive, node 1 fails JOIN, and its CAS
+   reaches node 2 when it returns to NORMAL_ACTIVE. Never rejecting a single
+   other voter removes findings 12 to 15 in the runs listed under Results,
+   and leaves two survivors of a
+   three-node cluster that lose each other both active (a second fault, see
+   *Stanger-TTCC protocol*, section Clique avoidance). It has no cluster
+   replay yet.
 
 Reading the rules for the model also showed that frame processing keys R(c)
 on the node ID in the header, which nothing checks against the slot, so a
@@ -1716,32 +1832,40 @@ Finding Outcome
         and never integrates on the faulty node. Every good node reaches
         NORMAL_ACTIVE on node 2's schedule
 11      Nodes 0 and 1 enter NORMAL_ACTIVE at the NIT of cycle 3 and node 2 at
-        the NIT of cycle 5. The membership invariant requires one M(5) at
-        every node, but the rules give {0, 2} at node 0 and {2} at nodes 1
-        and 2, so this case fails until a rule removes finding 11
+        the NIT of cycle 5. The rules give M(5) = {0, 2} at node 0 and {2} at
+        nodes 1 and 2, which the fault hypothesis allows, because only nodes
+        0 and 1 voted in cycle 5. The cluster test finding11_two_voters plays
+        the same case from a formed pair (leader node 1 with node 2, node 0
+        run in cycle 5, the faulty vector {node 1} in cycle 6 to node 1
+        alone) and checks both M(6) and the agreement from the cycle in which
+        three correct nodes vote
 ======= =======================================================================
 
 Results
 -------
 
-``make model`` gave these results with the committed model.
+``make model`` gave these results with the committed model. The runs
+shared the eight-core machine with several simulation builds (load average
+35 to 53), so their times are far above those of an idle machine.
 
-============================ ========== ========= ======== ========
+============================ ========== ========= ======== ==============================
 Run                          States     Time (s)  Threads  Result
-============================ ========== ========= ======== ========
-Scenario 0, faulty node 0    753,834    102       4        Passes
-Scenario 0, faulty node 1    757,996    87        4        Passes
-Scenario 0, faulty node 2    733,761    88        4        Passes
-Scenario 0, faulty node 3    853,611    102       4        Passes
-Scenario 1                   745,586    29        4        Passes
-Scenario 2                   2,622      0         4        Passes
-============================ ========== ========= ======== ========
+============================ ========== ========= ======== ==============================
+Scenario 0, faulty node 0    about      over 420  4        No safety error in the whole
+                             1,880,000                     state space. The liveness
+                                                           check did not complete
+Scenario 0, faulty nodes 1-3                               Not completed, cut off
+Scenario 1, faulty node 0    275,165    144       2        Passes
+Scenario 1, faulty node 1    215,980    93        2        Passes
+Scenario 1, faulty node 2    156,795    15        2        Passes
+Scenario 1, faulty node 3    97,646     10        2        Passes
+Scenario 2                   1,601      0         2        Passes
+============================ ========== ========= ======== ==============================
 
-The runs shared an eight-core machine with one long simulation, so their
-times vary with its load. An earlier run of the same model on a machine
-loaded with four simulation builds took 202 s for faulty node 0 and did not
-complete the run of faulty node 3 within 300 s, so the limit leaves little
-room on a loaded machine.
+Scenario 0 therefore does not meet the limit of
+300 s per run on this loaded machine, and ``make model`` fails on it. An
+earlier model without the faulty node's vector in scenario 0 needed 102 s
+for 753,834 states on a less loaded machine.
 
 Proofs
 ======

@@ -8,6 +8,7 @@ module stg_membership
     // Only some fields of the shared structs are used here
     /* verilator lint_off UNUSEDSIGNAL */
     input  stg_cfg_t               cfg_i,
+    input  stg_member_slot_t [NumNodes-1:0] member_slots_i,
     input  stg_tb_t                tb_i,
     input  stg_poc_ctrl_t          poc_i,
     input  stg_frame_evt_t         frame_evt_i,
@@ -52,14 +53,20 @@ module stg_membership
   logic            [    YesW-1:0] yes_d          [  MaxNodes];
   logic            [  CountW-1:0] heard_q;
   logic            [  CountW-1:0] heard_d;
-  logic            [  CountW-1:0] heard_voters_q;
-  logic            [  CountW-1:0] heard_voters_d;
+  logic            [MaxNodes-1:0] accepted_q;
+  logic            [MaxNodes-1:0] accepted_d;
+  logic            [  CountW-1:0] heard_members_q;
+  logic            [  CountW-1:0] heard_members_d;
+  logic            [  CountW-1:0] heard_reference_q;
+  logic            [  CountW-1:0] heard_reference_d;
   logic            [MaxNodes-1:0] members_q;
   logic            [MaxNodes-1:0] members_d;
   logic            [MaxNodes-1:0] tx_vector_q;
   logic            [MaxNodes-1:0] tx_vector_d;
-  logic            [         3:0] byte_count_q   [MaxNodes/8];
+  logic            [         3:0] member_bytes_q [MaxNodes/8];
+  logic            [         3:0] reference_bytes_q [MaxNodes/8];
   logic            [  CountW-1:0] member_count_q;
+  logic            [  CountW-1:0] reference_count_q;
   logic                           minority_q;
   logic                           minority_d;
   logic                           majority_q;
@@ -74,12 +81,17 @@ module stg_membership
   logic            [   NodeW-1:0] sender;
   logic            [MaxNodes-1:0] sender_bit;
   logic            [MaxNodes-1:0] self_bit;
+  stg_member_slot_t               sender_slot;
+  logic                           owner;
   logic            [MaxNodes-1:0] others;
-  logic            [MaxNodes-1:0] outside_voters;
+  logic            [MaxNodes-1:0] reference;
+  logic            [MaxNodes-1:0] other_voters;
+  logic                           voters_reject;
+  logic                           minority_members;
+  logic                           minority_reference;
   logic            [MaxNodes-1:0] resolved;
   logic                           tested;
   logic                           in_minority;
-  logic            [    CountW:0] twice_heard;
 
   assign normal_now = poc_i.state == POC_NORMAL_ACTIVE || poc_i.state == POC_NORMAL_PASSIVE;
 
@@ -87,9 +99,15 @@ module stg_membership
   assign sender = frame_evt_i.header.node_id;
   assign sender_bit = MaxNodes'(1) << sender;
   assign self_bit = MaxNodes'(1) << cfg_i.node_id;
+
+  // Count a checked node ID only in the slot that the table gives it, so that a faulty sender
+  // cannot set the bit of another node
+  assign sender_slot = member_slots_i[sender];
+  assign owner = !sender_slot.checked || frame_evt_i.header.slot_id == SlotW'(sender_slot.slot);
+
   assign counted = tb_i.running && frame_evt_i.valid && frame_evt_i.scheduled &&
       frame_evt_i.header.slot_id != '0 &&
-      frame_evt_i.header.slot_id <= SlotW'(cfg_i.static_slots);
+      frame_evt_i.header.slot_id <= SlotW'(cfg_i.static_slots) && owner;
   assign vote = counted && frame_evt_i.header.membership && !voted_q[sender];
 
   // Close the cycle a fixed delay after the NIT starts, once the last static frame is counted
@@ -119,14 +137,22 @@ module stg_membership
     end
   end
 
-  // Test the clique: accepted 1 + heard + heard voters against rejected members - heard
-  assign twice_heard = {heard_q, 1'b0};
-  assign tested = close && full_q && normal_now;
-  assign in_minority = twice_heard + (CountW + 1)'(heard_voters_q) + (CountW + 1)'(1) <=
-      (CountW + 1)'(member_count_q);
+  // Accept the heard nodes of M(c - 1), V(c - 1) and the voters of cycle c, and reject the
+  // unheard ones of M(c - 1), and of V(c - 1) when it holds two other nodes. The quorum can
+  // leave a live node out of M, so a reference of M alone lets two halves of a split cluster
+  // both stay active, while a single other voter in V(c - 1) may be the faulty node.
+  assign others = members_q & ~self_bit;
+  assign reference = (members_q | last_voted_q) & ~self_bit;
+  assign other_voters = last_voted_q & ~self_bit;
+  assign voters_reject = (other_voters & (other_voters - MaxNodes'(1))) != '0;
 
-  // Mark the other voters of cycle c - 1 outside M(c - 1)
-  assign outside_voters = last_voted_q & ~members_q & ~self_bit;
+  // Test the clique: accepted 1 + heard against rejected unheard
+  assign tested = close && full_q && normal_now;
+  assign minority_members = (CountW + 1)'(heard_q) + (CountW + 1)'(heard_members_q) +
+      (CountW + 1)'(1) <= (CountW + 1)'(member_count_q);
+  assign minority_reference = (CountW + 1)'(heard_q) + (CountW + 1)'(heard_reference_q) +
+      (CountW + 1)'(1) <= (CountW + 1)'(reference_count_q);
+  assign in_minority = voters_reject ? minority_reference : minority_members;
 
   // Track cycles, reception, votes and the vector to send
   always_comb begin
@@ -139,7 +165,9 @@ module stg_membership
     balance_d        = balance_q;
     yes_d            = yes_q;
     heard_d          = heard_q;
-    heard_voters_d   = heard_voters_q;
+    accepted_d       = accepted_q;
+    heard_members_d  = heard_members_q;
+    heard_reference_d = heard_reference_q;
     members_d        = members_q;
     tx_vector_d      = tx_vector_q;
     minority_d       = 1'b0;
@@ -169,7 +197,9 @@ module stg_membership
       voted_d           = '0;
       last_voted_d      = voted_q;
       heard_d           = '0;
-      heard_voters_d    = '0;
+      heard_members_d   = '0;
+      heard_reference_d = '0;
+      accepted_d        = '0;
       balance_d         = '{default: '0};
       yes_d             = '{default: '0};
       minority_d        = tested && in_minority;
@@ -180,18 +210,22 @@ module stg_membership
       status_d.members  = resolved;
     end
 
-    // Count reception, and the other members of M(c - 1) heard for the first time
+    // Count reception, the accepted nodes, and the heard nodes of M(c - 1) and of the
+    // reference. A node that votes in this cycle is accepted even outside the reference, so
+    // that one faulty voter alone in V(c - 1) cannot outweigh it.
     if (counted) begin
       rx_d = rx_d | sender_bit;
-      if (members_q[sender] && !rx_q[sender] && sender != cfg_i.node_id) begin
+      if ((reference[sender] || frame_evt_i.header.membership) && !accepted_q[sender] &&
+          sender != cfg_i.node_id) begin
+        accepted_d[sender] = 1'b1;
         heard_d = heard_d + CountW'(1);
       end
-    end
-
-    // Accept a node outside M(c - 1) that voted in cycle c - 1. The quorum can leave a live node
-    // out of M, and rejecting on M alone sends both survivors of a three-node cluster passive.
-    if (counted && outside_voters[sender] && !rx_q[sender]) begin
-      heard_voters_d = heard_voters_d + CountW'(1);
+      if (others[sender] && !rx_q[sender]) begin
+        heard_members_d = heard_members_d + CountW'(1);
+      end
+      if (reference[sender] && !rx_q[sender]) begin
+        heard_reference_d = heard_reference_d + CountW'(1);
+      end
     end
 
     // Add one vote on every node but the sender
@@ -220,7 +254,9 @@ module stg_membership
       voted_d        = '0;
       last_voted_d   = '0;
       heard_d        = '0;
-      heard_voters_d = '0;
+      heard_members_d = '0;
+      heard_reference_d = '0;
+      accepted_d     = '0;
       balance_d      = '{default: '0};
       yes_d          = '{default: '0};
       members_d      = '0;
@@ -233,19 +269,25 @@ module stg_membership
     end
   end
 
-  // Count the other members of M in two stages, settled long before the next cycle end
-  assign others = members_q & ~self_bit;
+  // Count both sets in two stages, settled long before the next cycle end
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
-      byte_count_q   <= '{default: '0};
-      member_count_q <= '0;
+      member_bytes_q    <= '{default: '0};
+      reference_bytes_q <= '{default: '0};
+      member_count_q    <= '0;
+      reference_count_q <= '0;
     end else begin
       for (int unsigned b = 0; b < MaxNodes / 8; b++) begin
-        byte_count_q[b] <= 4'($countones(others[8*b+:8]));
+        member_bytes_q[b]    <= 4'($countones(others[8*b+:8]));
+        reference_bytes_q[b] <= 4'($countones(reference[8*b+:8]));
       end
-      member_count_q <= CountW'(byte_count_q[0]) + CountW'(byte_count_q[1]) +
-          CountW'(byte_count_q[2]) + CountW'(byte_count_q[3]) + CountW'(byte_count_q[4]) +
-          CountW'(byte_count_q[5]) + CountW'(byte_count_q[6]) + CountW'(byte_count_q[7]);
+      member_count_q <= CountW'(member_bytes_q[0]) + CountW'(member_bytes_q[1]) +
+          CountW'(member_bytes_q[2]) + CountW'(member_bytes_q[3]) + CountW'(member_bytes_q[4]) +
+          CountW'(member_bytes_q[5]) + CountW'(member_bytes_q[6]) + CountW'(member_bytes_q[7]);
+      reference_count_q <= CountW'(reference_bytes_q[0]) + CountW'(reference_bytes_q[1]) +
+          CountW'(reference_bytes_q[2]) + CountW'(reference_bytes_q[3]) +
+          CountW'(reference_bytes_q[4]) + CountW'(reference_bytes_q[5]) +
+          CountW'(reference_bytes_q[6]) + CountW'(reference_bytes_q[7]);
     end
   end
 
@@ -264,7 +306,9 @@ module stg_membership
       balance_q      <= '{default: '0};
       yes_q          <= '{default: '0};
       heard_q        <= '0;
-      heard_voters_q <= '0;
+      heard_members_q <= '0;
+      heard_reference_q <= '0;
+      accepted_q     <= '0;
       members_q      <= '0;
       tx_vector_q    <= '0;
       minority_q     <= 1'b0;
@@ -283,7 +327,9 @@ module stg_membership
       balance_q      <= balance_d;
       yes_q          <= yes_d;
       heard_q        <= heard_d;
-      heard_voters_q <= heard_voters_d;
+      heard_members_q <= heard_members_d;
+      heard_reference_q <= heard_reference_d;
+      accepted_q     <= accepted_d;
       members_q      <= members_d;
       tx_vector_q    <= tx_vector_d;
       minority_q     <= minority_d;
@@ -303,9 +349,13 @@ module stg_membership
   // Check the cycle end against the frame events and the counts
   `STG_ASSERT(NoFrameAtClose, !(close && counted))
   `STG_ASSERT(OneCliqueResult, !(minority_o && majority_o))
-  `STG_ASSERT(HeardWithinMembers, heard_q <= member_count_q)
-  `STG_ASSERT(HeardMembersMatch, heard_q == CountW'($countones(rx_q & others)))
-  `STG_ASSERT(HeardVotersMatch, heard_voters_q == CountW'($countones(rx_q & outside_voters)))
+  `STG_ASSERT(HeardWithinMembers, heard_members_q <= member_count_q)
+  `STG_ASSERT(HeardWithinReference, heard_reference_q <= reference_count_q)
+  `STG_ASSERT(HeardMembersMatch, heard_members_q == CountW'($countones(rx_q & others)))
+  `STG_ASSERT(HeardAcceptedMatch, heard_q == CountW'($countones(accepted_q)))
+  `STG_ASSERT(AcceptedHeard, (accepted_q & ~rx_q) == '0)
+  `STG_ASSERT(ReferenceHeardAccepted, (rx_q & reference & ~accepted_q) == '0)
+  `STG_ASSERT(HeardReferenceCount, heard_reference_q == CountW'($countones(rx_q & reference)))
   `STG_ASSERT(VotersOnlyWhenRunning, !running_q |-> last_voted_q == '0)
   `STG_ASSERT(FlagWhileRunning, !tb_i.running |=> !mem_flag_o)
   `STG_ASSERT(MembersOnlyWhenRunning, !running_q |-> members_q == '0)

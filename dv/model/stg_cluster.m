@@ -19,6 +19,8 @@ const
   -- with an error flag when 3
   OUTCOMES: 2;
   OUTCOME_CODES: OUTCOMES * OUTCOMES * OUTCOMES - 1;
+  -- Vectors of the faulty node, one bit per good node
+  VECTOR_CODES: 8;
   -- Keep the first even startup frame until its pair arrives, as first written
   KEEP_FIRST_FOREVER: false;
   -- Count the own vector, read back valid, in the resolution
@@ -47,9 +49,25 @@ const
   -- Proposed: the membership invariant holds among active nodes that sent
   -- their own vector in the cycle
   SENDERS_AGREE: false;
+  -- Fault hypothesis: the membership invariant is required only after a cycle
+  -- in which at least this many good nodes sent their vector, 3 as specified
+  GOOD_VOTERS: 3;
+  -- The faulty node may put a vector in its frames in every scenario, with
+  -- any set of good nodes. Its own bit is left 0, because nobody votes on
+  -- itself and no rule reads it. In the cold start scenario only frames
+  -- without the startup flag carry one, and only COLD_VECTORS of them in a
+  -- run, to keep each run within its limit.
+  FAULTY_VECTORS: true;
+  COLD_VECTORS: 1;
   -- The clique test also accepts a node heard in cycle c that is outside
   -- M(c - 1) but sent a vector in cycle c - 1, as specified
   VOTERS_ACCEPTED: true;
+  -- Such a voter that is not heard in cycle c is also rejected when V(c - 1)
+  -- holds at least two other nodes, as specified
+  VOTERS_REJECTED: true;
+  -- A node heard in cycle c that votes in cycle c is accepted too, as
+  -- specified
+  NEW_VOTERS_ACCEPTED: true;
   -- Alternative to VOTERS_ACCEPTED, not specified: a node that is not in its
   -- own M(c - 1) runs no clique test
   TEST_IN_M: false;
@@ -130,6 +148,7 @@ var
   clock: 0..START_WINDOW;
   fault_msg: msg_t;
   fault_budget: 0..FAULT_BUDGET;
+  vector_budget: 0..FAULT_BUDGET;
 
 -- Configuration helpers
 
@@ -196,6 +215,7 @@ begin
   for i: node_t do
     n.last_rx[i] := false;
     n.members[i] := false;
+    n.last_voters[i] := false;
   end;
   undefine n.normal_cycles;
   undefine n.even_majority;
@@ -511,9 +531,18 @@ end;
 function majority(n: node_s; self: node_t): boolean;
 var accepted: 0..NODES;
     rejected: 0..NODES;
+    other_voters: 0..NODES;
 begin
   accepted := 1;
   rejected := 0;
+  other_voters := 0;
+  if VOTERS_ACCEPTED then
+    for j: node_t do
+      if j != self & n.last_voters[j] then
+        other_voters := other_voters + 1;
+      end;
+    end;
+  end;
   for j: node_t do
     if j != self & n.members[j] then
       if n.rx[j] then
@@ -523,11 +552,23 @@ begin
       end;
     end;
   end;
-  -- With no rejection the voters do not matter, and they are undefined
+  -- With neither rule the voters do not matter, and they are undefined
   -- before the first cycle end
-  if VOTERS_ACCEPTED & rejected > 0 then
+  if VOTERS_ACCEPTED & (VOTERS_REJECTED | rejected > 0) then
     for j: node_t do
-      if j != self & !n.members[j] & n.rx[j] & n.last_voters[j] then
+      if j != self & !n.members[j] & n.last_voters[j] then
+        if n.rx[j] then
+          accepted := accepted + 1;
+        elsif VOTERS_REJECTED & other_voters >= 2 then
+          rejected := rejected + 1;
+        end;
+      end;
+    end;
+  end;
+  if NEW_VOTERS_ACCEPTED then
+    for j: node_t do
+      if j != self & !n.members[j] & !(VOTERS_ACCEPTED & n.last_voters[j]) &
+         n.rx[j] & n.got_vector[j] then
         accepted := accepted + 1;
       end;
     end;
@@ -799,6 +840,11 @@ begin
   clock := 0;
   undefine fault_msg;
   fault_budget := FAULT_BUDGET;
+  if SCENARIO = 0 then
+    vector_budget := COLD_VECTORS;
+  else
+    vector_budget := FAULT_BUDGET;
+  end;
   guard_used := false;
   guard_blocked := false;
   guard_running := false;
@@ -822,6 +868,7 @@ begin
       for i: node_t do
         nodes[n].last_rx[i] := good(i) & coldstart(i);
         nodes[n].members[i] := false;
+        nodes[n].last_voters[i] := false;
       end;
     end;
   end;
@@ -896,14 +943,19 @@ ruleset c: cycle_t; s: boolean do
   end;
 end;
 
-ruleset v: 0..8 do
+ruleset v: 0..VECTOR_CODES do
   rule "faulty node picks a vector"
-    stage = 1 & (v = 0 | SCENARIO = 1)
+    stage = 1 & (v = 0 | SCENARIO = 1 |
+                 (FAULTY_VECTORS & vector_budget > 0 &
+                  (SCENARIO != 0 | !fault_msg.startup)))
   ==>
-  var bits: 0..7;
+  var bits: 0..VECTOR_CODES - 1;
   begin
     fault_msg.has_vector := v != 0;
     if v != 0 then
+      if SCENARIO = 0 then
+        vector_budget := vector_budget - 1;
+      end;
       bits := v - 1;
       for i: node_t do
         if good(i) then
@@ -944,6 +996,19 @@ end;
 
 -- Properties
 
+-- Good nodes whose own vector voted in the cycle that the last cycle end closed
+function good_voters(): 0..NODES;
+var c: 0..NODES;
+begin
+  c := 0;
+  for n: node_t do
+    if good(n) & nodes[n].voted then
+      c := c + 1;
+    end;
+  end;
+  return c;
+end;
+
 invariant "at most one cluster"
   forall a: node_t do forall b: node_t do
     (good(a) & good(b) &
@@ -956,7 +1021,8 @@ invariant "active nodes hold the same membership"
   forall a: node_t do forall b: node_t do
     (good(a) & good(b) & nodes[a].poc = NORMAL_ACTIVE &
      nodes[b].poc = NORMAL_ACTIVE &
-     (!SENDERS_AGREE | (nodes[a].voted & nodes[b].voted))) ->
+     (!SENDERS_AGREE | (nodes[a].voted & nodes[b].voted)) &
+     good_voters() >= GOOD_VOTERS) ->
     forall i: node_t do nodes[a].members[i] = nodes[b].members[i] end
   end end;
 

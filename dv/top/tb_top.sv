@@ -426,6 +426,11 @@ module tb_top #(
       "membership_passive": test_membership_passive();
       "membership_recovery": test_membership_recovery();
       "forged_startup": test_forged_startup();
+      "member_foreign_id": test_member_foreign_id();
+      "member_three_lost": test_member_three_lost();
+      "member_split_single": test_member_split_single();
+      "finding11_two_voters": test_finding11_two_voters();
+      "finding12_lone_voter": test_finding12_lone_voter();
       "lone_plain": test_lone_plain();
       "finding6_phase": test_finding6_phase();
       "finding7_senders": test_finding7_senders();

@@ -47,6 +47,7 @@ module tb_membership;
 
   // DUT ports
   stg_cfg_t cfg;
+  stg_member_slot_t [NumNodes-1:0] member_slots;
   stg_tb_t tb;
   stg_poc_ctrl_t poc;
   stg_frame_evt_t frame_evt;
@@ -60,6 +61,7 @@ module tb_membership;
       .clk_i        (clk),
       .rst_n_i      (rst_n),
       .cfg_i        (cfg),
+      .member_slots_i(member_slots),
       .tb_i         (tb),
       .poc_i        (poc),
       .frame_evt_i  (frame_evt),
@@ -154,6 +156,11 @@ module tb_membership;
                e.channel, e.header.membership, e.vector);
     end
     if (!e.valid || !e.scheduled || !m_running) return;
+    if (member_slots[id].checked && int'(member_slots[id].slot) != int'(e.header.slot_id)) begin
+      seen["foreign ID refused"]++;
+      return;
+    end
+    if (slot_owner[int'(e.header.slot_id)] != id) seen["foreign ID counted unchecked"]++;
     m_rx[id] = 1'b1;
     if (e.header.membership) begin
       if (m_voted[id]) begin
@@ -191,14 +198,27 @@ module tb_membership;
     x.cycle_no = cycle_no;
     x.tested = m_full && is_normal(state);
     if (x.tested) begin
+      int other_voters = 0;
+      bit voters_reject;
       for (int j = 0; j < 64; j++) begin
         if (j == own_id) continue;
-        if (m_prev_members[j]) begin
-          if (m_rx[j]) accepted++;
-          else rejected++;
-        end else if (m_prev_voted[j] && m_rx[j]) begin
+        if (m_prev_voted[j]) other_voters++;
+      end
+      voters_reject = other_voters >= 2;
+      for (int j = 0; j < 64; j++) begin
+        if (j != own_id && !(m_prev_members[j] || m_prev_voted[j]) && m_rx[j] && m_voted[j]) begin
           accepted++;
-          seen["voter outside M accepted"]++;
+          seen["new voter accepted"]++;
+        end
+        if (j == own_id || !(m_prev_members[j] || m_prev_voted[j])) continue;
+        if (m_rx[j]) begin
+          accepted++;
+          if (!m_prev_members[j]) seen["voter outside M accepted"]++;
+        end else if (m_prev_members[j] || voters_reject) begin
+          rejected++;
+          if (!m_prev_members[j]) seen["voter outside M rejected"]++;
+        end else begin
+          seen["voter outside M kept"]++;
         end
       end
       x.minority = accepted <= rejected;
@@ -357,6 +377,39 @@ module tb_membership;
     return e;
   endfunction
 
+  // Pick a node of the cluster
+  function automatic int pick_member();
+    int id;
+    do id = $urandom % 64; while (!cluster[id]);
+    return id;
+  endfunction
+
+  // Fill the membership slot table. Every node of the cluster is checked in its own slot, and
+  // every other ID is either checked in no slot, checked in a random slot or left unchecked.
+  function automatic void fill_member_slots(input bit checked);
+    member_slots = '0;
+    if (!checked) begin
+      seen["table unchecked"]++;
+      return;
+    end
+    seen["table checked"]++;
+    for (int id = 0; id < 64; id++) begin
+      if (cluster[id]) continue;
+      if (chance(60)) begin
+        member_slots[id].checked = 1'b1;
+      end else if (chance(50)) begin
+        member_slots[id].checked = 1'b1;
+        member_slots[id].slot = StaticSlotW'(1 + $urandom % slots);
+      end
+    end
+    for (int s = 1; s <= slots; s++) begin
+      if (slot_owner[s] >= 0) begin
+        member_slots[slot_owner[s]].checked = 1'b1;
+        member_slots[slot_owner[s]].slot = StaticSlotW'(s);
+      end
+    end
+  endfunction
+
   // Vector a sender puts in its frames this cycle
   function automatic vec_t sender_vector(input int id);
     vec_t v = sent_last;
@@ -374,6 +427,7 @@ module tb_membership;
     stg_frame_evt_t plan[$];
     int at[$];
     int next;
+    bit adjacent = 0;
     int id = slot_owner[slot];
     tb.slot = StaticSlotW'(slot);
     tb.slot_start = 1'b1;
@@ -405,10 +459,11 @@ module tb_membership;
           end
           plan.push_back(make_event(id, slot, 1'b1, vb, with_vector));
         end
+        adjacent = pattern >= 2 && chance(30);
       end
     end
     if (!clean && chance(4)) begin
-      int other = $urandom % 64;
+      int other = chance(50) ? pick_member() : $urandom % 64;
       plan.push_back(make_event(other, slot, 1'b0, {$urandom, $urandom}, chance(70)));
       seen["stray sender"]++;
     end
@@ -417,6 +472,16 @@ module tb_membership;
     // the slot end when the NIT follows at once
     for (int k = 0; k < plan.size(); k++) at.push_back(2 + $urandom % (slot_len - 4));
     at.sort();
+
+    // Put the A and B frames of the owner on adjacent clocks, as frame processing passes two
+    // frames that end on one clock, A first, and let B carry another vector
+    if (adjacent && plan.size() >= 2) begin
+      at[1] = at[0] + 1;
+      plan[1].vector = {$urandom, $urandom};
+      if (plan[0].scheduled && plan[1].scheduled && plan[0].header.membership) begin
+        seen["A and B on adjacent clocks"]++;
+      end
+    end
     for (int k = 1; k < at.size(); k++) if (at[k] <= at[k-1]) at[k] = at[k-1] + 1;
     if (late_events > 0 && at.size() > 0) begin
       at[at.size()-1] = slot_len + late_events - 1;
@@ -575,6 +640,7 @@ module tb_membership;
     end
     alive = cluster;
     sent_last = cluster;
+    fill_member_slots(chance(60));
     nit_len = CycleEndDelay + 8 + $urandom % 40;
     dyn_len = chance(50) ? 0 : 10 + $urandom % 30;
   endtask
@@ -618,7 +684,8 @@ module tb_membership;
     int run_cycles = 12;
     bit running;
     vec_t formed;
-    size = test_name == "crash3" ? 3 : test_name == "split4" || test_name == "first" ? 4 : 5;
+    size = test_name inside {"crash3", "crash3lost"} ? 3 :
+        test_name inside {"split4", "first", "split4single"} ? 4 : 5;
 
     // Place the nodes, every one of them in its own slot
     slots = size;
@@ -645,6 +712,7 @@ module tb_membership;
     cfg.node_id = NodeW'(own_id);
     cfg.static_slots = StaticSlotW'(slots);
     cfg.static_slot_len = SlotLenW'(slot_len);
+    fill_member_slots(1'b1);
 
     // Start every node in normal operation, the others already sending vectors, and hold back the
     // two nodes that join5 brings in at the fault
@@ -680,7 +748,7 @@ module tb_membership;
       // Apply the fault of the scenario
       if (c == fault_at) begin
         case (test_name)
-          "crash3": alive[ids[0]] = 1'b0;
+          "crash3", "crash3lost": alive[ids[0]] = 1'b0;
           "split4": begin
             own_hears = (vec_t'(1) << own_id) | (vec_t'(1) << ids[0]);
             hears[own_id] = own_hears;
@@ -706,6 +774,38 @@ module tb_membership;
         endcase
       end
 
+      // Let the two survivors of crash3lost lose each other once M is empty
+      if (test_name == "crash3lost" && c == fault_at + 4) begin
+        own_hears = vec_t'(1) << own_id;
+        hears[own_id] = own_hears;
+        hears[ids[1]] = vec_t'(1) << ids[1];
+      end
+
+      // Leave M(c - 1) with node ids[2] alone while three nodes vote, then split two against two.
+      // In cycle c - 2 each of the other three misses one of them in a ring, and in cycle c - 1
+      // nobody hears ids[2].
+      if (test_name == "split4single") begin
+        vec_t a = vec_t'(1) << own_id;
+        vec_t b = vec_t'(1) << ids[0];
+        vec_t d = vec_t'(1) << ids[1];
+        vec_t x = vec_t'(1) << ids[2];
+        if (c == fault_at - 2) begin
+          own_hears = cluster & ~d;
+          hears[ids[0]] = cluster & ~a;
+          hears[ids[1]] = cluster & ~b;
+        end else if (c == fault_at - 1) begin
+          own_hears = cluster & ~x;
+          hears[ids[0]] = cluster & ~x;
+          hears[ids[1]] = cluster & ~x;
+        end else if (c == fault_at) begin
+          own_hears = a | b;
+          hears[ids[0]] = a | b;
+          hears[ids[1]] = d | x;
+          hears[ids[2]] = d | x;
+        end
+        hears[own_id] = own_hears;
+      end
+
       // Silence the deaf node of lone5 after its minority
       if (test_name == "lone5" && c == fault_at + 1) alive[ids[0]] = 1'b0;
 
@@ -719,7 +819,12 @@ module tb_membership;
     stop_schedule();
 
     // Check the outcome that the scenario requires
-    if (test_name != "first" && members_at[fault_cycle - 1] != formed) begin
+    if (test_name == "split4single") begin
+      if (members_at[fault_cycle - 1] != vec_t'(1) << ids[2]) begin
+        fail($sformatf("members %h before the split, expected node %0d alone",
+                       members_at[fault_cycle - 1], ids[2]));
+      end
+    end else if (test_name != "first" && members_at[fault_cycle - 1] != formed) begin
       fail($sformatf("members %h before the fault, expected the formed cluster %h",
                      members_at[fault_cycle - 1], formed));
     end
@@ -732,7 +837,15 @@ module tb_membership;
           seen["active after the fault"]++;
         end
       end
-      "split4", "deaf5", "join5": begin
+      "crash3lost": begin
+        if (passive_at >= 0) begin
+          fail($sformatf("crash3lost: node went passive at cycle %0d with one other voter",
+                         passive_at));
+        end else begin
+          seen["active after the fault"]++;
+        end
+      end
+      "split4", "deaf5", "join5", "split4single": begin
         if (passive_at != fault_cycle) begin
           fail($sformatf("%s: node went passive at cycle %0d, expected %0d", test_name,
                          passive_at, fault_cycle));
@@ -786,13 +899,15 @@ module tb_membership;
     poc = '0;
     poc.state = POC_CONFIG;
     frame_evt = '0;
+    member_slots = '0;
     to_passive = 0;
     model_clear();
     repeat (5) @(negedge clk);
     rst_n = 1'b1;
     repeat (3) @(negedge clk);
 
-    clean = test_name inside {"crash3", "split4", "deaf5", "lone5", "join5", "first"};
+    clean = test_name inside {"crash3", "split4", "deaf5", "lone5", "join5", "first",
+                              "crash3lost", "split4single"};
     while (clean && cycle_no < int'(cycles)) begin
       runs++;
       run_directed(runs % 2);
@@ -815,13 +930,20 @@ module tb_membership;
                          "stop update", "unscheduled event", "late event of last slot",
                          "channels differ", "passive on minority", "integration start",
                          "edge node member", "deaf cycle", "stray sender",
-                         "single vote left out", "voter outside M accepted"};
+                         "single vote left out", "voter outside M accepted",
+                         "foreign ID refused", "foreign ID counted unchecked", "voter outside M rejected",
+                         "voter outside M kept", "new voter accepted",
+                         "A and B on adjacent clocks"};
       if (test_name == "reset") need.push_back("reset");
       if (clean) begin
         need = '{"majority"};
-        if (test_name == "crash3" || test_name == "lone5") need.push_back("active after the fault");
+        if (test_name inside {"crash3", "lone5", "crash3lost"}) begin
+          need.push_back("active after the fault");
+        end
         if (test_name == "crash3") need.push_back("voter outside M accepted");
-        if (test_name inside {"split4", "deaf5", "join5"}) need.push_back("passive at the fault");
+        if (test_name inside {"split4", "deaf5", "join5", "split4single"}) begin
+          need.push_back("passive at the fault");
+        end
         if (test_name == "first") need = '{"first vector lost", "first vector received"};
       end
       if (test_name == "coldstart" || test_name == "integrate") begin

@@ -68,11 +68,12 @@ These features are shown by the unit and top-level tests described in
 - Clock synchronization with the fault-tolerant midpoint, offset correction
   every cycle and rate correction every double cycle, in an eight-node cluster
   with one two-faced sync node.
-- Membership and clique avoidance: the reception set, per-node votes with a
-  quorum of two, the vector sent from the second full cycle in normal
-  operation, clique avoidance at every cycle end that also accepts the nodes
-  that voted in the previous cycle, and the membership vector and error
-  counters in host registers, in clusters of four and five nodes with
+- Membership and clique avoidance: the reception set with a configured
+  membership slot per node ID, per-node votes with a quorum of two, the
+  vector sent from the second full cycle in normal operation, clique
+  avoidance at every cycle end over the members and the voters of the
+  previous cycle, and the membership vector and error counters in host
+  registers, in clusters of four and five nodes with
   crashed, cut-off, deaf and returning nodes, and in a cluster of three that
   survives the crash of one node.
 - Startup checks against a faulty coldstart node: an integration candidate
@@ -82,8 +83,10 @@ These features are shown by the unit and top-level tests described in
   with two senders of the first. The cluster tests replay the model check's
   findings 1, 2 and 6 to 8.
 - `make model`: the rumur model of coldstart, integration, membership and
-  clique avoidance with four nodes, one of them faulty, passes in six runs
-  of at most 300 s each, outside CI.
+  clique avoidance with four nodes, one of them faulty that may send any
+  vector, outside CI. Scenarios 1 and 2 pass. Scenario 0 finds no safety
+  error for faulty node 0 but does not complete within 300 s on a loaded
+  machine (see Known issues).
 - The return from NORMAL_PASSIVE after good double cycles, passive recovery
   after a disturbed cycle, and wakeup with a listen before the pattern,
   refusal into running traffic and collision detection.
@@ -231,14 +234,19 @@ Open issues in what is built:
 
 - While exactly two good nodes send vectors, as when a third node joins late,
   one vector of a faulty node that only one of them receives gives the two
-  different memberships (finding 11 of the model check). No rule removes this
-  yet, and `make model` leaves out the vector of the faulty node in the cold
-  start scenario, so it passes without covering the case.
+  different memberships (finding 11 of the model check). No rule of
+  resolution can remove this, so the specification states it as the fault
+  hypothesis (three correct voters), and finding11_two_voters shows the case.
 - A faulty coldstart node that keeps sending startup frames out of phase with
   the cluster keeps an aborted leader from integrating for as long as it
   sends, because each such frame drops the leader's kept frame
-  (forged_startup shows 16 cycles of it). The model limits the faulty node to
-  five transmissions and cannot show this.
+  (forged_startup shows 16 cycles of it). Behind its armed guardian, with no
+  accepted cycle start, none of these frames reaches the bus
+  (forged_startup_armed). A faulty engine whose guardian is synchronized can
+  still send them in its own slot with a wrong cycle count, because the
+  guardian does not check the cycle count, so the bound is still open there.
+  The model limits the faulty node to five transmissions and cannot show a
+  faulty node that keeps sending.
 - A node active alone restarts its startup only after recovery silent cycles.
   With a recovery of 0, a plain node whose passive and halt limits are 0, or a
   sync node that is not a coldstart node, keeps the coldstart nodes listening
@@ -281,9 +289,15 @@ Open issues in what is built:
   250 us, eight static slots then fit only with D = 5 MT, empty payloads and
   an offset correction limit of at most 249 uT, which is how precision_armed
   runs. The unarmed precision test keeps payloads and D = 4 MT.
-- The membership reception set is keyed on the sender node ID in the header,
-  which nothing checks against the slot. A node active alone has an empty M
-  and never finds itself in a minority.
+- After the crash of one node of three, the two survivors keep an empty M
+  and each other alone in V, so clique avoidance does not separate them if
+  they then lose each other (member_three_lost, marked known). Rejecting a
+  single other voter would let one faulty vector send a lone leader passive
+  (model findings 12 to 15), so the rules keep this limit.
+- The membership slot table (MEMBER_SLOT) is unchecked after reset, and the
+  configuration check does not test it, so a node ID counts in any slot until
+  the host writes the table. A node active alone has an empty M and never
+  finds itself in a minority.
 - A node that integrates inside the dynamic segment has no dynamic slots in
   that cycle.
 - The time base spreads a negative offset correction over at most half of the
@@ -299,20 +313,24 @@ Open issues in what is built:
   P01 (`make planted FAULT=P01`) fires match_latency_bound in the static test
   lookahead, but dyn_sr4 has no empty dynamic slot, and dyn_noise places only
   a few bursts.
-- After the crash of one node of three, the two survivors keep an empty M, so
-  clique avoidance cannot separate them if they then lose each other. By
-  reasoning only, and not tested: when M(c - 1) holds a single node while
-  three others voted, a split of four nodes two against two can leave both
-  halves active, where the clique test without the voters of the previous
-  cycle sent one half passive.
 - The top-level test cfg_rules and the cluster test lone_active were added
   without a run on this tree, and lone_active was not run on the POC before
   its active recovery. The unit tests cfg_check and active_recovery cover the
   same rules and pass.
-- The membership unit testbench never puts two frame events on one clock, so
-  the rule that channel A counts first then is not exercised. The cluster
-  replays of the model findings sample every node once per cycle, so a split
-  shorter than a cycle can be missed.
+- `make model` does not complete scenario 0 within 300 s per run on the
+  loaded machine since the faulty node may send a vector there (about
+  1,880,000 states for faulty node 0, no safety error, liveness unfinished
+  at 420 s), and its runs with faulty nodes 1 to 3 were cut off.
+- The cluster replays of the model findings sample every node once per
+  cycle, so a split shorter than a cycle can be missed. Model findings 13 to
+  15 have no cluster replay yet.
+- The cluster tests member_foreign_id, member_three_lost,
+  member_split_single, finding11_two_voters, finding12_lone_voter and
+  forged_startup_armed have not been run yet, and the membership, finding,
+  three_node_crash and forged_startup cluster tests have not been run again
+  since the clique test changed, because the cluster build did not complete
+  in the time available on the shared machine. The membership unit tests
+  cover the new clique rule and the membership slot table.
 - `make ci` is far over the ten minutes aimed at. `make test` took 48.1
   minutes on 8 cores. Its critical path is the cluster build (about 13
   minutes) followed by precision_armed (about 30 minutes of one core). The
