@@ -1035,7 +1035,6 @@ three_node_crash      Three coldstart nodes, one crashed just after its slot. Fo
                       other two must stay in NORMAL_ACTIVE, agree on M in every cycle with each
                       other and with the wire, drop the crashed node from M by the second cycle
                       after the crash, and send valid frames on both channels in every cycle
-<<<<<<< HEAD
 lone_active           Two coldstart nodes and a plain node with passive and halt limits of 0
                       and a recovery of 3. Both coldstart nodes crash in the slot of the plain
                       node's first frame, when no vector on the wire holds it yet, so its M
@@ -1043,7 +1042,6 @@ lone_active           Two coldstart nodes and a plain node with passive and halt
                       leave NORMAL_ACTIVE 3.95 to 4.1 cycles after the start of that cycle,
                       at the end of its third silent cycle, and all three nodes must be in
                       NORMAL_ACTIVE again within 30 cycles of the crash
-=======
 member_foreign_id     Nodes 1 to 3 and the membership slot table in every node. The testbench
                       plays node 0 in slot 1 from cycle 12 to 23: in odd cycles under node ID
                       9, which no node has, with a vector that holds it, and in even cycles
@@ -1081,7 +1079,6 @@ finding11_two_voters  The replay of model finding 11 under the fault hypothesis 
                       it. M(6) must be {node 1} at node 1 and empty at node 2. From cycle 11 on,
                       with three correct voters, every pair of active nodes must hold the same
                       M, no node may go passive, and every good node must be active by cycle 12
->>>>>>> membership
 ===================== =========================================================================
 
 In the four replays of faulty startups (forged_startup and the finding tests)
