@@ -42,7 +42,9 @@ done
 # Write one make rule per build and per run, and let make keep the jobs within STG_JOBS. The
 # runs are listed longest first, so the builds of the longest runs start first and each run
 # starts as soon as its build is done. The compile of a build takes its jobs from the same
-# limit, because make passes its job slots to the make of the build.
+# limit, because make passes its job slots to the make of the build. Every other run also waits
+# for the first build (the cluster's), because runs hold their job slot for minutes and would
+# otherwise starve its compile, which leads to the longest runs.
 sort -t $'\t' -k2,2nr -s "$out/runs.tsv" >"$out/runs.sorted.tsv"
 {
   echo "all:"
@@ -56,7 +58,11 @@ sort -t $'\t' -k2,2nr -s "$out/runs.tsv" >"$out/runs.sorted.tsv"
   while IFS=$'\t' read -r index rest; do
     number=$((number + 1))
     echo "all: run-$number"
-    echo "run-$number: build-$index"
+    if [ "$index" -eq 0 ]; then
+      echo "run-$number: build-$index"
+    else
+      echo "run-$number: build-$index | build-0"
+    fi
     printf '\t@bash %s/scripts/run_one.sh "$$(sed -n %dp %s/runs.sorted.tsv | cut -f 2-)"\n' \
       "$root" "$number" "$out"
   done <"$out/runs.sorted.tsv"
