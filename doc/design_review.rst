@@ -7,18 +7,19 @@ only the requirements and the plan. They worked concrete cases through it and
 reported each fault with its failing case. Rows DR-01 to DR-10 come from the
 review of the whole plan, rows SR-1 to SR-5 from a second review of the parts
 not built yet, and rows TR-1 to TR-5 from a review of the guardian, membership,
-dynamic segment and shadow takeover rules before they were built. Rows MA-1 and
-MA-2 are defects of the built media access, found by reading its code. Every fix is
-dynamic segment and shadow takeover rules before they were built. Rows CR-1 to
-CR-5 were found later in the configuration check and the POC. Every fix is
-dynamic segment and shadow takeover rules before they were built. Rows MF-1
-to MF-7 are faults found later in the membership and startup rules, by the
-model check and by reasoning, with their failing case. Every fix is
-in the plan and in *Stanger-TTCC protocol* or *Stanger-TTCC interface*. The
-last column names the unit and top-level tests that exist, as their test lists
-name them, and says planned where none exists yet. *Stanger-TTCC verification* describes each test.
-Rows BG-1 and later are faults of the built guardian, each shown by a test
-that failed before its fix.
+dynamic segment and shadow takeover rules before they were built. Every fix is
+in the plan and in *Stanger-TTCC protocol* or *Stanger-TTCC interface*.
+
+The later rows are faults of the built design and its testbench. Rows MA-1 and
+MA-2 were found in the media access by reading its code, rows BG-1 and BG-2 in
+the guardian, rows CR-1 to CR-5 in the configuration check and the POC, rows
+MF-1 to MF-7 in the membership and startup rules, by the model check and by
+reasoning, and rows HT-1 to HT-3 in the host model and the top-level tests.
+Where a row says so, its test failed before the fix.
+
+The last column names the unit and top-level tests that exist, as their test
+lists name them, and says planned where none exists yet. *Stanger-TTCC
+verification* describes each test.
 
 .. list-table::
    :header-rows: 1
@@ -517,3 +518,33 @@ that failed before its fix.
        (model findings 14 and 15).
      - ``make model``, scenario 0 with faulty node 0. Unit testbench
        membership, random tests (new voters accepted, lone voter kept).
+   * - HT-1
+     - The host model's write and read tasks read ready, valid and the
+       response just after the rising edge, where the value seen depends on
+       whether the subordinate's flops have updated yet. A reset test once hung
+       on this pattern.
+     - Medium
+     - The host model samples the subordinate's outputs through a clocking
+       block, as they stood at the edge, and drives its requests after it.
+     - Every top-level and cluster test uses the host model. selftest,
+       reset_regs, host_read, host_rewrite, timer_abs, timer_rel, cut_frame
+       and reset_clk were run on the change first.
+   * - HT-2
+     - Shadow takeover and the media test symbol ran at the top level only
+       with the guardians unarmed, so the shadow window of TR-5 and the symbol
+       window permission were shown in the guardian unit testbench alone.
+     - Medium
+     - The takeover and the symbol run with every guardian armed, with D and
+       the takeover delay widened until they hold the guardian margin.
+     - Cluster tests shadow_takeover_armed and mts_armed.
+   * - HT-3
+     - The match look-ahead bound (match_latency_bound) had never been seen
+       firing at the top level, and no top-level test ran the dynamic
+       look-ahead near its bound.
+     - Medium
+     - The deliberate test bug P01 lengthens every host transfer and fires the
+       assertion in the static look-ahead test. A dynamic test runs
+       minislots of 2 MT with mostly empty slots, dense noise bursts that
+       part the two channels' slot counts, and host transfers on every node.
+     - Top-level test lookahead with ``make planted FAULT=P01``. Cluster test
+       dyn_lookahead.
