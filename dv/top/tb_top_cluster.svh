@@ -82,10 +82,12 @@ task automatic setup_cluster(int payload_words, int cycle_mt, int action_point, 
     c.coldstart = role[n] == RoleColdstart;
     c.sync_node = role[n] != RolePlain;
 
-    // The negative offset needs twice its size in NIT microticks
-    c.offset_limit = (nit - 2) * ut_per_mt(rate) / 2;
-    if (c.offset_limit > 4 * ut_per_mt(rate)) c.offset_limit = 4 * ut_per_mt(rate);
+    // The negative offset needs twice its size in NIT microticks, of a NIT that a rate
+    // correction at its limit has shortened (rule 3)
     c.rate_limit = c.cycle_len * ut_per_mt(rate) * 4 / 1000 + 8;
+    c.offset_limit = (nit - 2) * (c.cycle_len * ut_per_mt(rate) - c.rate_limit) /
+        (2 * c.cycle_len);
+    if (c.offset_limit > 4 * ut_per_mt(rate)) c.offset_limit = 4 * ut_per_mt(rate);
     c.listen_timeout = c.cycle_len * 11 / 10;
     c.noise_timeout = c.cycle_len * 2;
     node_cfg[n] = c;

@@ -404,8 +404,14 @@ task automatic test_reset_clk();
   fork
     begin
       logic [1:0] resp;
+      // The host port sees the release through a synchronizer, so a read in the first cycles
+      // after it answers SLVERR or, once the domain is up, waits through the table clear and
+      // returns the reset value
       host[0].read(RegGuardian, value, resp);
-      if (resp != RespSlverr) error("node 0: guardian register read did not answer SLVERR");
+      $display("%t reset_clk: guardian register read at the release answered %s, %08h", $realtime,
+               resp == RespSlverr ? "SLVERR" : "OKAY", value);
+      if (resp != RespSlverr && (resp != RespOkay || value !== 32'h0))
+        error("node 0: guardian register read at the release answered neither SLVERR nor 0");
       host[0].read(RegId, value, resp);
       if (resp != RespOkay || value !== IdValue)
         error("node 0: ID read failed after the guardian reset");
