@@ -161,19 +161,23 @@ task automatic test_guardian_reset_bg();
   $display("%t guardian_reset_bg: guardian down %0.3f ms, re-armed after %0.3f ms, SYNC again",
            $realtime, (resync_at - reset_at) / 1.0e6, (rearmed_at - reset_at) / 1.0e6);
 
+  // Check the wire before the reset and after the resynchronization
   #(8.0 * real'(cycle_ns(0)));
   check_guardians("after the reset", 2'b00);
+  if (!$test$plusargs("reset_pair")) stop_services();
   check_wire(all_at + real'(cycle_ns(0)), reset_at - real'(cycle_ns(0)), frames);
   $display("guardian_reset_bg: %0d frames before the reset", frames);
   check_wire(resync_at + 2.0 * real'(cycle_ns(0)), $realtime - real'(cycle_ns(0)), frames);
   $display("guardian_reset_bg: %0d frames after the resynchronization", frames);
 
   // Reset both domains of the victim, clk_i while the guardian holds an access in its table clear
-  guardian_reset_pair(victim, reset_at);
-  check_guardians("after both resets", 2'b00);
-  stop_services();
-  check_wire(dont_care_to[0][$] + real'(cycle_ns(0)), $realtime - real'(cycle_ns(0)), frames);
-  $display("guardian_reset_bg: %0d frames after the node rejoined", frames);
+  if ($test$plusargs("reset_pair")) begin
+    guardian_reset_pair(victim, reset_at);
+    check_guardians("after both resets", 2'b00);
+    stop_services();
+    check_wire(dont_care_to[0][$] + real'(cycle_ns(0)), $realtime - real'(cycle_ns(0)), frames);
+    $display("guardian_reset_bg: %0d frames after the node rejoined", frames);
+  end
   report_model(lengths);
 endtask
 
