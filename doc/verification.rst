@@ -1146,6 +1146,11 @@ lookahead             D of 1 MT, the shortest NIT and back-to-back host transfer
                       ERROR_FLAGS[6] stays clear
 lookahead_nit_min     The look-ahead case with the NIT at its 2 MT minimum, an offset limit of
                       0 and the error limits off, so slot 1 is asked for 3 MT ahead
+dyn_lookahead         Minislots of 2 MT with D of 1 MT and mostly empty dynamic slots, 12 noise
+                      bursts of 1 us in every dynamic segment on random receivers and
+                      channels, and every host rewriting a buffer of a slot that no cycle
+                      reaches: no transmit lock late, no fetch underrun, every node in
+                      NORMAL_ACTIVE at the end, and dynamic frames on both channels
 dyn_random_10m        Three nodes with random dynamic traffic, payloads of 0 to 254 bytes: every
                       frame on the wire in the predicted slot and minislot, its stretched end at
                       the sender's minislot action point, every receive buffer and DYN_STATUS
@@ -1167,6 +1172,9 @@ shadow_takeover       Four nodes, with a master silent by a disabled buffer and 
                       the shadow's full-length frame, started at its takeover delay in the
                       shortest slot rule 11 allows, reaches every node, and the master takes
                       the slot back
+shadow_takeover_armed shadow_takeover with every guardian armed, D of 9 MT and the takeover delay
+                      widened until rule 12 holds for the guardian margin: the shadow's guardian
+                      opens its window after the delay, and the checks of shadow_takeover hold
 shadow_lag            A master lagging by 0.9 us behind a 0.5 us line, against a shadow with the
                       shortest delay rule 12 allows: the master keeps the slot, no collision
 media_shadow_stop     Four nodes with the master's buffer disabled: the shadow is frozen so
@@ -1178,6 +1186,8 @@ mts                   Media test symbols requested in MTS_CTRL at the symbol win
 mts_short             A symbol window one macrotick too short, which the configuration check
                       accepts: no symbol is sent, requests stay pending, and the HALT command
                       drops them
+mts_armed             mts with every guardian armed and its symbol window permitted, D of 7 MT
+                      and minislots that keep their action point D from both ends
 ===================== =========================================================================
 
 The tests lookahead and dyn_cfg_check are in the top-level list. The other
@@ -1203,14 +1213,11 @@ schedule. It guards that order. The takeover at the slot end or on a stop is
 shown failing before its fix only by the media access unit tests shadow_end
 and shadow_stops.
 
-The test cover_sync (``+test=cover_sync``) has no line in the test list yet.
-Its first run passed every check of the readings, the clamped offset and the
-failed-correction count, up to HALT at the sixth failure, but both nodes were
-in NORMAL_PASSIVE after the first failure instead of the second. By the
-clique avoidance rules this follows from four testbench senders of M(c - 1)
-falling silent in that cycle, so the test now keeps all seven senders on the
-bus and sends frames without the sync flag where a cycle needs fewer
-readings. That version has not been run. In it the testbench sends, in each
+The test cover_sync (``+test=cover_sync``) keeps all seven testbench senders
+on the bus and sends frames without the sync flag where a cycle needs fewer
+readings, so that clique avoidance never sends a node passive. An earlier form
+that let four senders of M(c - 1) fall silent sent both nodes passive one
+failure early. The testbench sends, in each
 cycle, sync frames from node IDs
 that no node has, in slots 3 to 9 at the action point of node 0's schedule,
 either on time or 64 uT late, with an offset correction limit of 16 uT and a
@@ -1303,96 +1310,84 @@ as a frame violation.
 Measured coverage
 -----------------
 
-``make coverage`` gave the figures below on this tree. The data came from
-every unit test list (all passed, besides the known failures of the time
-base and the guardian) and from cover_host, selftest, cut_frame, reset_regs,
-dyn_cfg_check, cfg_recovery, timer_rel and timer_abs on the two-node build. The other two-node
-tests and the whole cluster build were not run with coverage for this
-measurement, because a coverage build of the testbench took more than an
-hour on the shared machine. The two-node build was compiled with ``-O0`` for
-the same reason. A full ``make test`` adds the data of those tests, so the
-figures of the units that they reach can only rise.
+The figures below come from ``make coverage`` after the ``make test`` of a
+``.ci/run`` on 8 cores, with the data of 279 runs in 13 builds. In that run
+the cluster tests precision and three_sync stopped at READY within seconds,
+because their schedules broke the stricter rule 3 (fixed since), so their
+cycles are missing from the data.
 
-==================== ================== ================== ========
-Unit                 Lines              Branches           Excluded
-==================== ================== ================== ========
-stg_cdc_handshake    100.0% (8/8)       100.0% (6/6)       0
-stg_ram_1p           100.0% (1/1)       100.0% (4/4)       0
-stg_ram_2p           100.0% (1/1)       100.0% (8/8)       0
-stg_rst_sync         100.0% (1/1)       100.0% (2/2)       0
-stg_sync             100.0% (1/1)       100.0% (2/2)       0
-stg_chan_dec         100.0% (28/28)     100.0% (38/38)     0
-stg_chan_dec_bit     100.0% (57/57)     97.5% (39/40)      0
-stg_chan_enc         99.2% (130/131)    96.3% (79/82)      0
-stg_clock_sync       97.4% (76/78)      96.3% (52/54)      0
-stg_clock_sync_sort  100.0% (21/21)     100.0% (12/12)     0
-stg_crc16            100.0% (3/3)       100.0% (2/2)       0
-stg_crc32c           100.0% (3/3)       100.0% (2/2)       0
-stg_frame_proc       100.0% (68/68)     100.0% (38/38)     0
-stg_frame_proc_chan  100.0% (55/55)     100.0% (48/48)     0
-stg_guardian         94.7% (18/19)      100.0% (8/8)       0
-stg_guardian_mon     100.0% (21/21)     100.0% (14/14)     0
-stg_guardian_pulse   100.0% (8/8)       100.0% (2/2)       0
-stg_guardian_regs    98.7% (78/79)      97.2% (35/36)      0
-stg_guardian_sync    96.7% (89/92)      96.6% (56/58)      0
-stg_guardian_time    100.0% (104/104)   94.6% (53/56)      0
-stg_guardian_watch   100.0% (26/26)     100.0% (12/12)     0
-stg_guardian_window  100.0% (18/18)     100.0% (4/4)       0
-stg_host_if_axi      100.0% (47/47)     100.0% (38/38)     0
-stg_host_if_regs     100.0% (143/143)   100.0% (50/50)     58
-stg_host_if_status   100.0% (33/33)     100.0% (24/24)     0
-stg_host_if_timers   100.0% (20/20)     100.0% (12/12)     0
-stg_media_access     100.0% (171/171)   98.7% (77/78)      3
-stg_media_access_dyn 100.0% (53/53)     93.3% (28/30)      3
-stg_membership       100.0% (34/34)     100.0% (34/34)     0
-stg_msg_arbiter      100.0% (7/7)       100.0% (4/4)       0
-stg_msg_commit       100.0% (72/72)     100.0% (46/46)     0
-stg_msg_fetch        100.0% (15/15)     100.0% (10/10)     0
-stg_msg_fifo         100.0% (22/22)     100.0% (20/20)     0
-stg_msg_handler      100.0% (11/11)     100.0% (0/0)       0
-stg_msg_host         100.0% (116/116)   93.5% (43/46)      0
-stg_msg_locks        100.0% (42/42)     94.4% (17/18)      0
-stg_msg_match        100.0% (47/47)     100.0% (38/38)     0
-stg_msg_prio_enc     100.0% (13/13)     100.0% (8/8)       0
-stg_msg_table        100.0% (26/26)     100.0% (26/26)     0
-stg_msg_xfer         100.0% (82/82)     100.0% (54/54)     0
-stg_poc              87.6% (113/129)    92.0% (103/112)    1
-stg_poc_candidate    100.0% (18/18)     100.0% (20/20)     0
-stg_poc_cfg_check    100.0% (14/14)     100.0% (6/6)       3
-stg_poc_wakeup       84.0% (21/25)      88.5% (23/26)      0
-stg_time_base        100.0% (135/135)   100.0% (46/46)     0
-stg_time_base_init   100.0% (47/47)     100.0% (24/24)     0
-design               98.7% (2117/2145)  97.6% (1267/1298)
-==================== ================== ================== ========
+==================== ================= ================= ========
+Unit                 Lines             Branches          Excluded
+==================== ================= ================= ========
+stg_cdc_handshake    100.0% (8/8)      100.0% (8/8)      0
+stg_ram_1p           100.0% (1/1)      100.0% (4/4)      0
+stg_ram_2p           100.0% (1/1)      100.0% (8/8)      0
+stg_rst_sync         100.0% (1/1)      100.0% (2/2)      0
+stg_sync             100.0% (1/1)      100.0% (2/2)      0
+stg_chan_dec         100.0% (28/28)    100.0% (38/38)    0
+stg_chan_dec_bit     100.0% (57/57)    100.0% (40/40)    0
+stg_chan_enc         98.3% (118/120)   100.0% (88/88)    0
+stg_clock_sync       97.4% (76/78)     96.3% (52/54)     0
+stg_clock_sync_sort  100.0% (21/21)    100.0% (12/12)    0
+stg_crc16            100.0% (3/3)      100.0% (2/2)      0
+stg_crc32c           100.0% (3/3)      100.0% (2/2)      0
+stg_frame_proc       100.0% (68/68)    100.0% (38/38)    0
+stg_frame_proc_chan  100.0% (55/55)    100.0% (48/48)    0
+stg_guardian         94.7% (18/19)     100.0% (8/8)      0
+stg_guardian_mon     100.0% (21/21)    100.0% (14/14)    0
+stg_guardian_pulse   100.0% (8/8)      100.0% (2/2)      0
+stg_guardian_regs    99.3% (137/138)   100.0% (60/60)    0
+stg_guardian_sync    96.7% (89/92)     98.3% (57/58)     0
+stg_guardian_time    100.0% (110/110)  96.9% (62/64)     0
+stg_guardian_watch   100.0% (26/26)    100.0% (12/12)    0
+stg_guardian_window  100.0% (18/18)    100.0% (4/4)      0
+stg_host_if_axi      100.0% (47/47)    100.0% (38/38)    0
+stg_host_if_regs     100.0% (148/148)  100.0% (52/52)    59
+stg_host_if_status   100.0% (33/33)    100.0% (24/24)    0
+stg_host_if_timers   100.0% (20/20)    100.0% (12/12)    0
+stg_media_access     98.2% (166/169)   98.8% (79/80)     0
+stg_media_access_dyn 95.5% (64/67)     96.9% (31/32)     0
+stg_membership       100.0% (37/37)    100.0% (38/38)    0
+stg_msg_arbiter      100.0% (7/7)      100.0% (4/4)      0
+stg_msg_commit       100.0% (72/72)    100.0% (46/46)    0
+stg_msg_fetch        100.0% (15/15)    100.0% (10/10)    0
+stg_msg_fifo         100.0% (22/22)    100.0% (20/20)    0
+stg_msg_handler      100.0% (11/11)    100.0% (0/0)      0
+stg_msg_host         100.0% (116/116)  95.7% (44/46)     0
+stg_msg_locks        100.0% (42/42)    100.0% (18/18)    0
+stg_msg_match        100.0% (47/47)    100.0% (38/38)    0
+stg_msg_prio_enc     100.0% (13/13)    100.0% (8/8)      0
+stg_msg_table        100.0% (26/26)    100.0% (26/26)    0
+stg_msg_xfer         100.0% (82/82)    100.0% (54/54)    0
+stg_poc              97.8% (133/136)   97.5% (117/120)   1
+stg_poc_candidate    100.0% (18/18)    100.0% (22/22)    0
+stg_poc_cfg_check    76.0% (19/25)     100.0% (8/8)      0
+stg_poc_wakeup       100.0% (25/25)    100.0% (26/26)    0
+stg_time_base        100.0% (135/135)  100.0% (46/46)    0
+stg_time_base_init   100.0% (47/47)    100.0% (24/24)    0
+stg_ttcc             100.0% (6/6)      75.0% (3/4)       0
+design               98.9% (2219/2243) 99.0% (1351/1364)
+==================== ================= ================= ========
 
-Lines count the source lines of the blocks that Verilator instruments, and
-the excluded column counts the points removed by the exclusion file. The
-design reaches 98.7% of lines and 97.6% of branches. Three figures stay below
-the 90% target:
+Lines count the statement blocks that Verilator instruments and branches its
+branch points, and the excluded column counts the points removed by the
+exclusion file. The design reaches 98.9% of line points and 99.0% of branch
+points. Two figures stay below the 90% target:
 
-=============== ====== ======== ===================================================
-Unit            Lines  Branches Not reached
-=============== ====== ======== ===================================================
-stg_poc         87.6%  92.0%    The return from NORMAL_PASSIVE after good double
-                                cycles and passive recovery, which the cluster
-                                tests passive_return, recovery_noise and
-                                membership_recovery are written to drive
-stg_poc_wakeup  84.0%  88.5%    Traffic during a wakeup and wakeup on channel B,
-                                which the cluster tests wakeup_traffic and
-                                wakeup_channel_b are written to drive
-=============== ====== ======== ===================================================
+================= ====== ======== =================================================
+Unit              Lines  Branches Not reached
+================= ====== ======== =================================================
+stg_poc_cfg_check 76.0%  100.0%   The rate scaling case items, which every rate
+                                  reaches but Verilator 5.052 never counts,
+                                  because each returns from a function
+stg_ttcc          100.0% 75.0%    One of the four branch points of the top level
+================= ====== ======== =================================================
 
-Of the 128 cover point bins in the measured data, 65 were hit: the AXI
-responses, the POC states and transitions of a normal startup and of a HALT
-command, six startup
-sub-states, the frame error kinds that cut_frame produces, the buffer found
-free by a host transfer, fewer than 4 readings and no reading, and 11 of the
-21 interrupt sources. The other bins need the top-level and cluster tests that
-were not measured, and each is listed in the exclusion file with that reason,
-so ``make coverage`` fails on them until a run with those tests hits them.
-The bin of an OKAY from an unmapped address in the measured data belongs to a
-cross that was changed after the measurement, because such an access always
-answers SLVERR.
+Of the 126 cover point bins, 117 were hit. The nine others are listed in the
+exclusion file with their reason and count as known failures: an SLVERR from
+the message handler region, a header CRC error on channel B, the FIFO,
+receive and transmit interrupt sources, HALT commanded in READY, STARTUP or
+WAKEUP, and a guardian violation of a frame in a foreign slot.
 
 Mutants
 =======

@@ -61,7 +61,11 @@ These features are shown by the unit and top-level tests described in
   slot ID with the latest-transmit check, stretched frame ends, muting after
   unexpected activity, dynamic transmit and receive buffers.
 - Shadow takeover of a silent master's static slot, and media test symbols in
-  the symbol window.
+  the symbol window, with the guardians unarmed and with every guardian armed.
+- The configuration check of *Stanger-TTCC protocol*, including a NIT that a
+  rate correction at its limit shortens, a candidate window of half a static
+  slot that holds the precision, the offset limit and the drift, and the frame
+  with 11 idle bits after the action point at every bit rate.
 - Frame coding and decoding with the 5-sample majority filter, strobe
   realignment on byte starts, CRC-16 header and CRC-32C frame checks, symbols,
   and rejection of cut, truncated and corrupted frames.
@@ -131,12 +135,13 @@ These features are shown by the unit and top-level tests described in
 | Power grid of the guardian layout with its SRAM macro, after clock tree synthesis | every VDD and VSS shape connected | connected (check_power_grid on VDD and VSS) | `make pnr`, block guardian, then the flow's check_power_grid on 4_cts.odb |
 | Routed nets, router DRC violations and slack after routing, per corner and clock | every net routed, no violation, no negative slack | not reached, see Known issues | `make pnr` |
 | Control outputs after reset from unknown state, Icarus with the PDK's cell models, netlist of the controller with 32 message buffers | every control output known | 401 samples after reset, none unknown (with the resets left released, all 401 unknown, as the check requires) | the reset check of `GLS_BLOCK=reduced make gls` (`dv/gls/tb_gls_reset.sv`), its Icarus steps run by hand |
-| Line and branch coverage of the RTL, from every unit test list and eight two-node tests | 90% in every unit | 98.7% of lines and 97.6% of branches over the design, two units short (see the known issues) | `make coverage` |
-| `make test` on 8 cores | about 10 minutes | 48.1 minutes with 8 jobs, 16,946 s of processor time summed over the tests. Missed | `make test` |
-| `make ci` on 8 cores, with the armed runs and the 16-byte noise run moved to `make test-extra` | at most 30 minutes | Not measured on an idle machine. Estimated at about 40 minutes from the expected run times of the lists (11,545 s for the cluster and top-level lists) and the build and mutant times below. Missed | `make ci` |
-| `make ci` held to two cores (`taskset -c 0,1`, STG_JOBS=2) | at most 100 minutes | Not measured. Estimated at about 150 minutes from the same figures. Missed | `make ci` |
-| `make mutants`, 30 rows, 3 jobs, on a loaded machine | | 1,415 s with each row's single fastest killing test and ccache, against 2,333 s with whole unit lists | `make mutants` |
-| Build of the eight-node cluster testbench, on a loaded machine | | 1,833 s of processor time, 384 s of it in Verilator | `make test-cluster` |
+| Line and branch coverage of the RTL (Verilator's statement and branch points), from the runs of `make test` | 90% in every unit | 98.9% of line points and 99.0% of branch points over the design. Two units short: stg_poc_cfg_check 76.0% of line points, stg_ttcc 75.0% of branch points. Missed | `make coverage` after `make test` |
+| Cover point bins of the test plan | every bin hit | 117 of 126 bins hit, the other 9 listed with their reason in the exclusion file | `make coverage` after `make test` |
+| Proofs | every proof passes | 5 of 6 pass, guardian_enable_short known (see below), 443 s of processor time | `make formal` |
+| Mutants | every row killed or proved equivalent, at most two waived | 27 killed, 3 proved equivalent, none waived, 159 s with 8 jobs | `make mutants` |
+| `.ci/run` on 8 cores (lint, elab, test, coverage, formal, mutants) | at most 30 minutes | 75.5 minutes, 31,819 s of processor time. In that run precision and three_sync stopped at READY within seconds (their schedules broke the stricter NIT rule, fixed since), and a second cluster build ran beside it for its last half hour. Missed | `.ci/run` |
+| `.ci/run` held to two cores (`taskset -c 0,1`, STG_JOBS=2) | at most 100 minutes | Not measured. The processor time of the 8-core run alone gives at least 265 minutes. Missed | `.ci/run` |
+| Build of the eight-node cluster testbench with coverage, in `make test` on 8 cores | | 1,425 s, 2,515 s of processor time | `make test` |
 
 The precision figure fell from 649.4 ns in the previous measurement of the
 same test. Between the two runs the testbench's line delay model was
@@ -194,14 +199,13 @@ pipelined encoder registers and the guardian's shared multiplier sequence.
 Not built or not tested yet:
 
 - The SymbiYosys proof of atomic buffer handoff on the whole message
-  handler, which needs the handler at a small size that its
-  parameters do not offer. `make formal` proves only the lock exclusion
-  that the handoff rests on.
-- `make pnr` was started on this tree but did not finish within the
-  measurement, on a machine shared with many other jobs. Both blocks reached
-  global routing, so there is no routed-net, DRC or post-route slack figure
-  yet. The best
-  figure is the guardian's after clock tree synthesis (Measured results).
+  handler, which needs the handler at a small size that its parameters do not
+  offer. `make formal` proves only the lock exclusion that the handoff rests
+  on.
+- `make pnr` did not finish its first run, on a machine shared with many
+  other jobs. Both blocks reached global routing, so there is no routed-net,
+  DRC or post-route slack figure yet. The best figure is the guardian's after
+  clock tree synthesis (Measured results).
 - The message handler block misses setup by 1.47 ns at the slow corner after
   clock tree synthesis, from a message RAM bank (read access 7.37 ns at the
   slow corner) through the bank read mux to the fetch response port
@@ -213,22 +217,77 @@ Not built or not tested yet:
   interface, about 82,000 cells with 32 buffers) is not laid out. The worst
   clk_i path after clock tree synthesis of the full design, from the time
   base to an encoder, runs between these units, so no layout block contains
-  it. The pipelined encoder registers and the guardian's shared multiplier
-  sequence, which are to remove the two worst paths, were not timed in a
-  layout.
+  it. The encoder registers taken off the start strobe and the guardian's
+  registered slot end and shared multiplier sequence, which are to remove the
+  two worst paths, were timed neither in a layout nor by `make synth`.
 - The buffer count of the layout is a define read by the package
   (STG_LAYOUT_BUFFERS), not a top-level parameter, because NumBuffers is a
   package constant used by every message handler unit.
 - The top-level test of `make gls` on the netlist in Verilator was not run,
   and the reset check was run on the netlist of the 32-buffer controller
-  (GLS_BLOCK=reduced), not on the full-size netlist that `make gls` takes
-  by default.
+  (GLS_BLOCK=reduced), not on the full-size netlist that `make gls` takes by
+  default.
 - A unit laid out alone is timed at its own ports with the input and output
-  delays of the controller's pins (30% of the period), and its reset input
-  is not timed.
-- Shadow takeover and the media test symbol are tested with the guardians
-  unarmed. The guardian's shadow window (TR-5) is tested in the guardian unit
-  testbench only.
+  delays of the controller's pins (30% of the period), and its reset input is
+  not timed.
+- `.ci/run` takes 75.5 minutes on 8 cores and at least 265 minutes of
+  processor time on 2 cores, against 30 and 100 minutes. The cost of a cluster
+  time step grows with the square of the node count, because a flat Verilator
+  model samples the assertions and computes the triggers of all eight nodes at
+  every oscillator edge of any of them (*Stanger-TTCC verification*, section
+  Simulation speed). A node built as its own Verilator library gained too
+  little to keep. The two-node and cluster testbenches each take about 25
+  minutes of processor time to build, most of it in the inlined tests.
+- `make model` does not complete scenario 0 within 300 s per run since the
+  faulty node may send any vector there (about 1,880,000 states for faulty
+  node 0, no safety error, liveness unfinished at 420 s on a loaded machine),
+  and its runs with faulty nodes 1 to 3 were cut off. Scenarios 1 and 2 pass.
+
+Failing tests, marked known in their test lists:
+
+- guardian_listen_bound: at the shortest listen timeout that arming accepts,
+  with the leader's guardian 1,500 ppm slow and its engine 1,500 ppm fast, the
+  leader's CAS reaches the wire 29 bits long instead of 30. The guardian's
+  startup window opens a fraction of a bit after the CAS starts, so the
+  allowance of the listen rule (*Stanger-TTCC protocol*, Bus guardian) is
+  short by about one bit. guardian_listen_past passes, and the unit tests
+  listen_link_10m and listen_link_2m5 pass.
+- guardian_reset_pair: the clk_i reset of a node whose guardian holds an
+  access through the table clear passes its bridge checks, but the reference
+  model then expects the membership flag in the node's first frames after it
+  rejoins, where the node sends none until its second full cycle. The unit
+  tests reset_sweep and reset_sweep_ppm cover the bridge in that sequence.
+- lone_active: the plain node left active alone leaves NORMAL_ACTIVE 0.28
+  cycles after its first sending cycle starts, not at the end of its third
+  silent cycle, and the cluster is back in NORMAL_ACTIVE 8.1 cycles after the
+  crash. The cause is not traced. The unit test active_recovery passes.
+- dyn_lookahead: no transmit lock came late, no fetch ran under, no node left
+  normal operation and the latency assertion held through 146 noise bursts and
+  26,552 host transfers, but the test expects a dynamic frame in every cycle,
+  and its dynamic buffers lose their pending bit after the first send because
+  the test does not rewrite them.
+- media_shadow_stop: none of its six attempts stopped the schedule on the
+  takeover microtick, so the case it aims at was not reached. It takes 1,458 s
+  on one core. The media access unit tests shadow_end and shadow_stops show
+  the fix.
+- forged_startup_armed: the good nodes stay in NORMAL_ACTIVE, but the run ends
+  in a Verilator scheduling error after the last forged frame, where the test
+  waits for a time that may already have passed.
+- member_three_lost: after the crash of one node of three, the two survivors
+  keep an empty M and each other alone in V, so clique avoidance does not
+  separate them if they then lose each other. Rejecting a single other voter
+  would let one faulty vector send a lone leader passive (model findings 12 to
+  15), so the rules keep this limit.
+- sr1_walk_no_sync (guardian unit), a limit of the specification
+  (*Stanger-TTCC protocol*, Bus guardian, Limits). With no sync frame on the
+  bus only the prediction is checked, so a faulty engine can walk the windows
+  by just under the tolerance every cycle, and a two-faced sync node can drag
+  them by twice the tolerance (tr3_two_faced_follow).
+- The proof guardian_enable_short: with static slots of 8 guardian ticks, an
+  accepted cycle start that restarts slot 1 late leaves slot 1 shorter than
+  the slot table read, and slot 2 opens with the code of slot 1. A slot that
+  holds a frame is far longer, but no rule states the minimum.
+  guardian_enable proves the same property with 24-tick slots.
 
 Open issues in what is built:
 
@@ -240,13 +299,13 @@ Open issues in what is built:
 - A faulty coldstart node that keeps sending startup frames out of phase with
   the cluster keeps an aborted leader from integrating for as long as it
   sends, because each such frame drops the leader's kept frame
-  (forged_startup shows 16 cycles of it). Behind its armed guardian, with no
-  accepted cycle start, none of these frames reaches the bus
-  (forged_startup_armed). A faulty engine whose guardian is synchronized can
-  still send them in its own slot with a wrong cycle count, because the
-  guardian does not check the cycle count, so the bound is still open there.
-  The model limits the faulty node to five transmissions and cannot show a
-  faulty node that keeps sending.
+  (forged_startup shows 16 cycles of it). Behind an armed guardian with no
+  accepted cycle start none of these frames should reach the bus, which
+  forged_startup_armed aims at. A faulty engine whose guardian is synchronized
+  can still send them in its own slot with a wrong cycle count, because the
+  guardian checks the slot ID of the node's own frames but not their cycle
+  count, so the bound is still open there. The model limits the faulty node to
+  five transmissions and cannot show a faulty node that keeps sending.
 - A node active alone restarts its startup only after recovery silent cycles.
   With a recovery of 0, a plain node whose passive and halt limits are 0, or a
   sync node that is not a coldstart node, keeps the coldstart nodes listening
@@ -255,49 +314,20 @@ Open issues in what is built:
   sender also drifts toward the kept schedule still passes the timed test of
   the next cycle. Only the schedule fit then catches a node that integrated on
   it.
-- The proof guardian_enable_short is marked known. With static slots of 8
-  guardian ticks, an accepted cycle start that restarts slot 1 late leaves
-  slot 1 shorter than the slot table read, and slot 2 opens with the code of
-  slot 1. A slot that holds a frame is far longer, but no rule states the
-  minimum. guardian_enable proves the same property with 24-tick slots.
-- The proofs are bounded and narrowed: the decoder's single-flip check at
-  230 steps, one byte, the guardian enable proof at 48 ticks of a two-slot
-  schedule, and the midpoint proof at 21 clocks, which holds up to 7 of the
-  15 readings, with readings of -4 to 3. The single-flip property has no
-  concurrent assertion in the simulations.
-- The guardian unit test sr1_walk_no_sync is marked known, as a limit of the
-  specification (*Stanger-TTCC protocol*, Bus guardian, Limits). With no
-  sync frame on the bus only the prediction is checked, so a faulty engine can
-  walk the windows by just under the tolerance every cycle, and a two-faced
-  sync node can drag them by twice the tolerance (tr3_two_faced_follow).
-- The cluster tests guardian_listen_bound and guardian_listen_past, and the
-  bg_clk_i and clk_i reset pair added to guardian_reset_bg, have been built
-  through a Verilator lint only and not run yet. The unit tests of the same
-  cases pass.
+- The membership slot table (MEMBER_SLOT) is unchecked after reset, and the
+  configuration check does not test it, so a node ID counts in any slot until
+  the host writes the table. A node active alone has an empty M and never
+  finds itself in a minority.
 - A guardian started inside a static slot shorter than its start decision
   plus its two-tick table read (up to 22 bg_clk_i ticks) opens the next slot
-  with the previous slot's permission. The guardian window proof found it
-  with slots of 8 ticks. No schedule with 80 ticks per macrotick that fits a
-  frame reaches it, but no rule states the limit yet.
-- The guardian checks the slot ID of the node's own frames but not their
-  cycle count, so an engine that runs the cluster's schedule can send its
-  startup frames with a wrong cycle count through a synchronized guardian,
-  which delays an aborted leader's integration as forged_startup shows
-  without guardians. This was found by reasoning and has no test.
+  with the previous slot's permission (guardian_enable_short). No schedule
+  with 80 ticks per macrotick that fits a frame reaches it, but no rule states
+  the limit yet.
 - With armed guardians the margin must cover the offset correction limit, the
   drift of a cycle and the precision, and it must stay below D. In cycles of
   250 us, eight static slots then fit only with D = 5 MT, empty payloads and
   an offset correction limit of at most 249 uT, which is how precision_armed
   runs. The unarmed precision test keeps payloads and D = 4 MT.
-- After the crash of one node of three, the two survivors keep an empty M
-  and each other alone in V, so clique avoidance does not separate them if
-  they then lose each other (member_three_lost, marked known). Rejecting a
-  single other voter would let one faulty vector send a lone leader passive
-  (model findings 12 to 15), so the rules keep this limit.
-- The membership slot table (MEMBER_SLOT) is unchecked after reset, and the
-  configuration check does not test it, so a node ID counts in any slot until
-  the host writes the table. A node active alone has an empty M and never
-  finds itself in a minority.
 - A node that integrates inside the dynamic segment has no dynamic slots in
   that cycle.
 - The time base spreads a negative offset correction over at most half of the
@@ -306,59 +336,22 @@ Open issues in what is built:
 - A bad byte start followed by 11 high bits lets the decoder see idle inside a
   broken frame and restart on the following bits. This yields a coding error,
   never a good frame.
-- The host model's write and read tasks sample ready just after the rising
-  clock edge, the pattern that hung one reset test before it was changed to
-  sample on the falling edge. No failure has been seen from them.
-- No test runs the dynamic look-ahead near its bound. The deliberate test bug
-  P01 (`make planted FAULT=P01`) fires match_latency_bound in the static test
-  lookahead, but dyn_sr4 has no empty dynamic slot, and dyn_noise places only
-  a few bursts.
-- The top-level test cfg_rules and the cluster test lone_active were added
-  without a run on this tree, and lone_active was not run on the POC before
-  its active recovery. The unit tests cfg_check and active_recovery cover the
-  same rules and pass.
-- `make model` does not complete scenario 0 within 300 s per run on the
-  loaded machine since the faulty node may send a vector there (about
-  1,880,000 states for faulty node 0, no safety error, liveness unfinished
-  at 420 s), and its runs with faulty nodes 1 to 3 were cut off.
+- The proofs are bounded and narrowed: the decoder's single-flip check at
+  230 steps, one byte, the guardian enable proof at 48 ticks of a two-slot
+  schedule, and the midpoint proof at 21 clocks, which holds up to 7 of the
+  15 readings, with readings of -4 to 3. The single-flip property has no
+  concurrent assertion in the simulations.
 - The cluster replays of the model findings sample every node once per
   cycle, so a split shorter than a cycle can be missed. Model findings 13 to
   15 have no cluster replay yet.
-- The cluster tests member_foreign_id, member_three_lost,
-  member_split_single, finding11_two_voters, finding12_lone_voter and
-  forged_startup_armed have not been run yet, and the membership, finding,
-  three_node_crash and forged_startup cluster tests have not been run again
-  since the clique test changed, because the cluster build did not complete
-  in the time available on the shared machine. The membership unit tests
-  cover the new clique rule and the membership slot table.
-- `make ci` is far over the ten minutes aimed at. `make test` took 48.1
-  minutes on 8 cores. Its critical path is the cluster build (about 13
-  minutes) followed by precision_armed (about 30 minutes of one core). The
-  cost of a cluster time step grows with the square of the node count, and
-  about a third of it is the sampling and evaluation of the RTL's concurrent
-  assertions. On 2 cores `make ci` would need about three hours (16,946 s
-  of test processor time plus the builds and the mutants), which is over the
-  limit of CI.
-
-- Coverage was measured on the unit test lists and the two-node tests
-  cover_host, selftest, cut_frame, reset_regs, dyn_cfg_check, cfg_recovery,
-  timer_rel and timer_abs only, because a coverage build of the top-level testbench took
-  over an hour on the shared machine. In that data stg_poc reaches 87.6% of
-  lines (the return to active and passive recovery) and stg_poc_wakeup 84.0%
-  of lines and 88.5% of branches (traffic during a wakeup, wakeup on channel
-  B), below the 90% target, and 65 of the 128 cover point bins are hit.
-  Every other bin is listed with that reason in the exclusion file, and
-  `make coverage` fails on them until a full `make test` hits them. The
-  cluster tests that should reach most of them were not run with coverage.
-- The top-level test cover_sync (sync reading classes with clamps, the
-  passive and halt limits) has no test list line. Its first run failed on
-  its own expectation, the nodes going passive one failed correction early,
-  which by reasoning comes from clique avoidance when four testbench senders
-  fell silent. The changed test, with every sender kept on the bus, has not
-  been run.
-- Verilator 5.052 never counts a case item that returns from a function, so
-  the rate scaling items of media access and the configuration check are
-  excluded from the figures although they are reached.
+- Coverage misses 90% in two units: stg_poc_cfg_check (76.0% of line
+  points), because Verilator 5.052 never counts a case item that returns from
+  a function and its rate scaling items are such items although every rate
+  reaches them, and stg_ttcc (75.0% of branch points). Nine cover point bins
+  are not hit by any test: an SLVERR from the message handler region, a
+  header CRC error on channel B, the FIFO, receive and transmit interrupt
+  sources, HALT commanded in READY, STARTUP or WAKEUP, and a slot violation of
+  the guardian.
 
 SECDED on the message RAM, a second schedule table, selective wakeup, a
 global-time export with a pulse-per-second output and a lockstep copy of the
