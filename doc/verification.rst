@@ -1901,8 +1901,12 @@ clock_sync_mid        Clock sync, readings -4 to 3     Limits unbounded         
 msg_lock              Buffer locks, 4 buffers          Unbounded (abc pdr)        35       4        Passes
 ===================== ================================ ========================== ======== ======== ============
 
-The six proofs took 453 s of processor time together. The whole of ``make
-formal`` was not run in one go.
+The six proofs took 453 s of processor time together in these single runs.
+The whole of ``make formal``, run beside the simulations of a ``.ci/run`` on
+8 cores after the merge of the guardian's listen rule and shared multiplier,
+gave the same results (5 passed, guardian_enable_short known) in 443 s of
+processor time, with wall times of 5 s (guardian_window) to 735 s
+(chan_dec_flip).
 
 Single flipped sample (chan_dec_flip)
     Two copies of the decoder bit layer (stg_chan_dec_bit, with the input
