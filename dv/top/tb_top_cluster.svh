@@ -85,8 +85,7 @@ task automatic setup_cluster(int payload_words, int cycle_mt, int action_point, 
     // The negative offset needs twice its size in NIT microticks, of a NIT that a rate
     // correction at its limit has shortened (rule 3)
     c.rate_limit = c.cycle_len * ut_per_mt(rate) * 4 / 1000 + 8;
-    c.offset_limit = (nit - 2) * (c.cycle_len * ut_per_mt(rate) - c.rate_limit) /
-        (2 * c.cycle_len);
+    c.offset_limit = rule3_offset_limit(c);
     if (c.offset_limit > 4 * ut_per_mt(rate)) c.offset_limit = 4 * ut_per_mt(rate);
     c.listen_timeout = c.cycle_len * 11 / 10;
     c.noise_timeout = c.cycle_len * 2;

@@ -19,8 +19,7 @@ task automatic setup_lookahead(int payload_words);
     c.slot_len = 2 * c.action_point + frame_mt(payload_words, 1'b1, c.tss_len, rate) + 2;
     c.cycle_len = c.static_slots * c.slot_len + c.nit_len;
     c.rate_limit = c.cycle_len * ut_per_mt(rate) * 4 / 1000 + 8;
-    c.offset_limit = (c.nit_len - 2) * (c.cycle_len * ut_per_mt(rate) - c.rate_limit) /
-        (2 * c.cycle_len);
+    c.offset_limit = rule3_offset_limit(c);
     c.listen_timeout = c.cycle_len * 11 / 10;
     c.noise_timeout = c.cycle_len * 2;
     node_cfg[n] = c;

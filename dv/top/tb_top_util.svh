@@ -298,11 +298,21 @@ function automatic int guardian_rate_bound();
   return 2 * worst_ppb / 1000 + 100;
 endfunction
 
+// Largest offset correction limit that rule 3 allows, with the NIT shortened by a rate
+// correction at its limit
+function automatic int rule3_offset_limit(node_cfg_t c);
+  return (c.nit_len - 2) * (c.cycle_len * ut_per_mt(c.rate) - c.rate_limit) / (2 * c.cycle_len);
+endfunction
+
+// Guardian drift of one cycle at the rate bound, in bg_clk_i ticks
+function automatic int guardian_drift_ticks(node_cfg_t c);
+  return int'(longint'(c.cycle_len) * 80 * guardian_rate_bound() / 1_000_000) + 1;
+endfunction
+
 // Guardian margin in bg_clk_i ticks: CDC latency, offset limit, drift of a cycle, precision
 function automatic int guardian_margin_ticks(node_cfg_t c);
-  int drift;
-  drift = int'(longint'(c.cycle_len) * 80 * guardian_rate_bound() / 1_000_000) + 1;
-  return 5 + c.offset_limit * clocks_per_ut(c.rate) + drift + guardian_precision_ticks + 2;
+  return 5 + c.offset_limit * clocks_per_ut(c.rate) + guardian_drift_ticks(c) +
+      guardian_precision_ticks + 2;
 endfunction
 
 // Program and arm a node's guardian from its own configuration
@@ -345,7 +355,7 @@ task automatic arm_guardian(int n);
 
   // Derive the margin and tolerance from the offset limit, drift and line delay
   rate_bound = guardian_rate_bound();
-  drift = int'(longint'(c.cycle_len) * 80 * rate_bound / 1_000_000) + 1;
+  drift = guardian_drift_ticks(c);
   line_ticks = 0;
   for (int m = 0; m < nodes; m++) begin
     for (int ch = 0; ch < 2; ch++) begin
