@@ -828,9 +828,12 @@ in its key slot for at most four cycles, and then only after the bus has
 been idle for the listen timeout, once per idle period, or for twice the
 listen timeout after its guardian blocked. A faulty engine whose guardian
 is synchronized to the running cluster can still send startup frames in its
-own slot and on time but with another cycle count. The guardian does not
-check the cycle count, so these frames reach the bus, and the aborted
-leader's return stays unbounded for as long as they go on.
+own slot and on time but with another cycle count or slot ID. Its guardian
+cuts such a frame after the header (see `Bus evidence`_), so it is never a
+good frame and drops no kept frame. The frames that do reach the bus carry
+the slot ID and cycle count of the running cluster's schedule and start inside
+the node's window, so they lie on that schedule and drop no frame that the
+aborted leader keeps from it.
 
 Error handling
 --------------
@@ -1585,11 +1588,20 @@ its first byte-start falling edge at rxd_i, and the guardian takes the
 position p_e of that edge, corrected for its own filter latency to within 2
 ticks.
 
+The guardian counts cycles modulo 64 as the cluster does. A candidate (see
+below) sets the count to the cycle count of its frame, an unchecked start sets
+it to 0, the first cycle of a coldstart leader, and every other accepted start
+adds 1.
+
 In SYNC and PROVISIONAL every frame whose edge falls in the static segment is
 checked against the guardian's own schedule, with s the slot that holds p_e:
 
-#. A frame whose slot ID differs from s is a violation and is used for nothing
-   else.
+#. A frame whose slot ID differs from s, or whose cycle count differs from the
+   guardian's count, is a violation and is used for nothing else. When it is
+   the node's own frame, the guardian also blocks that channel from the tick
+   after the header until the next slot start or the end of the static
+   segment. The frame is then cut after its header CRC, before its frame CRC
+   and end sequence, so no receiver takes it as a good frame.
 #. A sync frame that is not the node's own gives the deviation
 
        d = p_e - ((s - 1) x S + D x T + (tss_len + 3) x b)
@@ -1657,7 +1669,9 @@ PROVISIONAL to BLOCKED, and both channels are blocked.
 
 A faulty engine that withholds or shifts its cycle start therefore cannot move
 the windows onto other nodes' slots, because the bus contradicts it, and a
-frame that the engine forges is its own and moves nothing.
+frame that the engine forges is its own and moves nothing. An own frame with
+another slot ID or cycle count is cut, so a synchronized faulty engine can put
+on the bus only frames that lie on the cluster's schedule.
 
 Provisional start
 -----------------
@@ -1693,9 +1707,14 @@ is set, and each violation raises bg_violation and counts in GD_STATUS.
 Configuration
 -------------
 
-Arming checks that m < D x T, that L_o >= cycle_len (see `Startup window`_)
-and, when any slot from 1 to 1,023 is marked shadow on either channel, that
-t >= D x T + 2 x m (see *Stanger-TTCC interface*, GD_CTRL). The guardian does not check the rules below, and you must
+Arming checks that m < D x T, that S = L x T >= 24, that L_o >= cycle_len
+(see `Startup window`_) and, when any slot from 1 to 1,023 is marked shadow on
+either channel, that t >= D x T + 2 x m (see *Stanger-TTCC interface*,
+GD_CTRL). The 24 ticks hold the decision of an accepted start (up to 20
+ticks, see `Cycle start check`_), the 2-tick read of the next slot's code from
+the slot table, and 2 microticks for a rate above nominal. In a shorter slot 1
+a start accepted late would open slot 2 with the code of slot 1. Every
+schedule that fits a frame at T = 80 is far longer. The guardian does not check the rules below, and you must
 keep them, or an armed guardian can cut a correct frame of its own node. All
 figures are in ticks. With U the engine's ut_per_mt, an engine figure of x
 microticks is x x T / U ticks, so let

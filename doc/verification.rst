@@ -544,7 +544,8 @@ Bus guardian (guardian)
 The testbench runs the guardian with its engine side and its oscillator as
 two clocks with their own ppm offsets, drives rxd_i from remote senders and
 the node's own pad, and reaches the registers through the register bus of the
-host interface. The table gives the reset and listen lines of its list.
+host interface. The table gives the reset, listen, own-frame and slot length
+lines of its list.
 
 ==================== ==========================================================================
 Test                 Checks
@@ -567,6 +568,13 @@ listen_link_10m      Engine at +1,500 ppm, guardian at -1,500 ppm, the listen ti
                      allows, and grant the CAS whole. After a bg_clk_i reset, arming with
                      the listen timeout one macrotick shorter must answer SLVERR
 listen_link_2m5      The same at 2.5 Mbit/s with cycles of 3,000 MT
+own_cycle            From the third synchronized cycle the engine sends startup frames in its
+                     key slot on both channels with the next cycle count. Each must be cut
+                     (bgen_n_o high) before its last byte and counted as a violation, while
+                     the node's other frames pass whole
+own_cycle_5m         The same at 5 Mbit/s with cycles of 2,000 MT
+arm_slot             Arming with static slots of 23 ticks (static_slot_len x ticks_per_mt)
+                     answers SLVERR, and with 24 ticks it arms
 ==================== ==========================================================================
 
 Time base (time_base)

@@ -401,6 +401,7 @@ module stg_guardian
 
   // Synchronization and cycle start check
   logic [NumChannels-1:0] bgen_n;
+  logic [NumChannels-1:0] cut;
 
   stg_guardian_sync u_sync (
       .clk_i         (bg_clk_i),
@@ -431,11 +432,16 @@ module stg_guardian
       .bus_length_o  (bus_length),
       .blocking_o    (restart_idle),
       .startup_open_o(startup_open),
+      .cut_o         (cut),
       .violation_o   (violation),
       .violations_o  (violations)
   );
 
-  // Windows and enables
+  // Windows and enables, closed on a babbling channel and after an own frame off the schedule
+  logic [NumChannels-1:0] closed;
+
+  assign closed = babble | cut;
+
   stg_guardian_window u_window (
       .clk_i         (bg_clk_i),
       .rst_n_i       (bg_rst_n),
@@ -451,7 +457,7 @@ module stg_guardian
       .symbol_end_i  (derived.symbol_end),
       .idle_i        (idle),
       .startup_open_i(startup_open),
-      .babble_i      (babble),
+      .babble_i      (closed),
       .bgen_n_o      (bgen_n)
   );
 

@@ -121,11 +121,11 @@ module stg_guardian_mon
 
   assign header = stg_header_t'(header_q);
 
-  // Only the flags and the slot ID matter to the guardian
+  // Only the flags, the slot ID and the cycle count matter to the guardian
   logic unused_header;
 
-  assign unused_header = ^{header.null_frame, header.membership, header.cycle, header.length,
-                           header.node_id, header.reserved};
+  assign unused_header = ^{header.null_frame, header.membership, header.length, header.node_id,
+                           header.reserved};
 
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
@@ -180,6 +180,7 @@ module stg_guardian_mon
         header_out_q.sync    <= header.sync;
         header_out_q.startup <= header.startup;
         header_out_q.slot_id <= header.slot_id;
+        header_out_q.cycle   <= header.cycle;
       end
     end
   end

@@ -25,6 +25,11 @@ package stg_guardian_pkg;
   localparam int unsigned RateMarkClocks = 81920;
   localparam int unsigned RateMarkW = 17;
 
+  // Shortest static slot that arming accepts, in ticks
+  // An accepted start can be decided 20 ticks after it was taken, the slot table read of the
+  // next slot takes 2 more, and the rate DDA can add a second microtick in one tick.
+  localparam int unsigned MinSlotTicks = 24;
+
   // Startup window length in bits, a whole wakeup pattern
   localparam int unsigned StartupBits = 480;
 
@@ -84,6 +89,7 @@ package stg_guardian_pkg;
     logic             sync;
     logic             startup;
     logic [SlotW-1:0] slot_id;
+    logic [CycleW-1:0] cycle;
   } stg_gd_header_t;
 
   // Position of the first byte-start edge of a frame in the guardian schedule

@@ -341,6 +341,7 @@ module stg_guardian_regs
 
   assign shadow_any = |shadow_word_q;
   assign arm_ok = ({1'b0, cfg.margin} < {1'b0, dt_q}) &&
+      (slot_ticks_q >= SlotPosW'(MinSlotTicks)) &&
       (derived_q.listen_open >= TimerW'(cfg.cycle_len)) &&
       !(shadow_any && ({1'b0, shadow_ticks_q} < {1'b0, dt_q} + {cfg.margin, 1'b0}));
 

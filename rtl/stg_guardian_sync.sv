@@ -32,6 +32,7 @@ module stg_guardian_sync
     output logic            [      TickW-1:0] bus_length_o,
     output logic                              blocking_o,
     output logic                              startup_open_o,
+    output logic            [NumChannels-1:0] cut_o,
     output logic                              violation_o,
     output logic            [           15:0] violations_o
 );
@@ -96,7 +97,8 @@ module stg_guardian_sync
   logic own;
   logic synced;
   logic frame_in_static;
-  logic slot_mismatch;
+  logic schedule_mismatch;
+  logic [CycleW-1:0] cycle_q;
   logic [SlotPosW:0] deviation_wide;
   logic [GdDevW-1:0] deviation;
 
@@ -105,7 +107,8 @@ module stg_guardian_sync
   assign own = !txen_n_i[header_ch] && !bgen_n_i[header_ch];
   assign synced = (state_q == BG_SYNC) || (state_q == BG_PROVISIONAL);
   assign frame_in_static = header.valid && synced && edge_sel.in_static;
-  assign slot_mismatch = frame_in_static && (header.slot_id != {1'b0, edge_sel.slot});
+  assign schedule_mismatch = frame_in_static &&
+      (header.slot_id != {1'b0, edge_sel.slot} || header.cycle != cycle_q);
   assign deviation_wide = {1'b0, edge_sel.pos} - {1'b0, derived_i.frame_offset};
 
   always_comb begin
@@ -148,10 +151,10 @@ module stg_guardian_sync
   );
   assign agree_total = {1'b0, agree_q} + (DevCountW + 1)'(scan_agree);
 
-  assign dev_write = frame_in_static && !slot_mismatch && header.sync && !own && !scan_q &&
+  assign dev_write = frame_in_static && !schedule_mismatch && header.sync && !own && !scan_q &&
       !(dev_slot_valid_q && dev_slot_q == edge_sel.slot) &&
       (dev_count_q < DevCountW'(MaxDeviations));
-  assign startup_mark = frame_in_static && !slot_mismatch && header.startup && !own;
+  assign startup_mark = frame_in_static && !schedule_mismatch && header.startup && !own;
 
   // Candidate from a sync frame while unsynchronized
   logic candidate;
@@ -410,6 +413,42 @@ module stg_guardian_sync
     end
   end
 
+  // Count cycles as the cluster does
+  // A candidate gives the count of its cycle, an unchecked start begins cycle 0 as a coldstart
+  // leader's engine does, and every other accepted start moves to the next cycle.
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      cycle_q <= '0;
+    end else if (accept_unchecked) begin
+      cycle_q <= '0;
+    end else if (accept) begin
+      cycle_q <= cycle_q + 1'b1;
+    end else if (candidate) begin
+      cycle_q <= header.cycle;
+    end
+  end
+
+  // Cut an own frame off the schedule for the rest of its slot
+  // Blocking the channel right after the header leaves the frame without its frame CRC and end
+  // sequence, so no receiver takes it as a good frame.
+  logic [NumChannels-1:0] cut_q;
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      cut_q <= '0;
+    end else begin
+      for (int ch = 0; ch < NumChannels; ch++) begin
+        if (schedule_mismatch && own && header_ch == 1'(ch)) begin
+          cut_q[ch] <= 1'b1;
+        end else if (!synced || !pos_i.in_static || pos_i.slot_start) begin
+          cut_q[ch] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  assign cut_o = cut_q;
+
   // Open the startup window once per idle period
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
@@ -454,7 +493,7 @@ module stg_guardian_sync
   logic violation_q;
   logic [1:0] violation_add;
 
-  assign violation_add = 2'(slot_mismatch) + 2'(take_violation);
+  assign violation_add = 2'(schedule_mismatch) + 2'(take_violation);
 
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
@@ -481,5 +520,6 @@ module stg_guardian_sync
   `STG_ASSERT(scan_only_synced, scan_q |-> synced)
   `STG_ASSERT(startup_only_unsync, startup_open |-> state_q == BG_UNSYNC)
   `STG_ASSERT(no_take_while_scanning, scan_q |-> !take_i)
+  `STG_ASSERT(cut_only_synced, cut_q != '0 |-> $past(synced))
 
 endmodule

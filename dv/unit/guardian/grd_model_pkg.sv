@@ -18,6 +18,9 @@ package grd_model_pkg;
 
   localparam int MaxSlots = 1024;
 
+  // Shortest static slot that arming accepts, static_slot_len x ticks_per_mt
+  localparam int MinSlotTicks = 24;
+
   // One guardian configuration, a field per register field
   typedef struct {
     int rate;

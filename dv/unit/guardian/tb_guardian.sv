@@ -96,13 +96,21 @@ module tb_guardian;
   // Bus: remote senders, faults and the own driver behind the pad AND
   logic [1:0] remote_low = 2'b00;
   logic [1:0] stuck_low = 2'b00;
-  logic [1:0] own_txd = 2'b11;
+  logic [1:0] own_txd;
   logic [1:0] own_low;
   logic [1:0] own_echo;
   bit [1:0] remote_guarded = 2'b00;
   int remote_tag[2];
 
   assign own_low = ~own_txd & ~txen_n & ~bgen_n;
+
+  // Drive each channel from its own variable, because the two channels' senders run as separate
+  // processes and a nonblocking write to one bit of a shared vector can drop the other's write
+  logic txen_n_ch[2] = '{1'b1, 1'b1};
+  logic own_txd_ch[2] = '{1'b1, 1'b1};
+
+  assign txen_n = {txen_n_ch[1], txen_n_ch[0]};
+  assign own_txd = {own_txd_ch[1], own_txd_ch[0]};
 
   // Delay the own line by the same amount on both edges
   initial own_echo = 2'b11;
@@ -701,6 +709,7 @@ module tb_guardian;
   bit [1:0] must_pass = 2'b00;
   int frames_passed = 0;
   int frames_cut = 0;
+  int frames_stopped = 0;
 
   for (genvar ch = 0; ch < 2; ch++) begin : g_cut
     always @(posedge bgen_n[ch])
@@ -723,13 +732,16 @@ module tb_guardian;
   endtask
 
   // Send wire bits with txen_n low, each bit 8 microticks of the own clock
-  task automatic engine_send(int ch, realtime t, bit bits[$], bit pass);
+  task automatic engine_send(int ch, realtime t, bit bits[$], bit pass, bit cut = 1'b0);
     int clocks_per_bit;
+    int last_byte;
+    bit open_at_start;
     clocks_per_bit = 8 * cpu;
+    last_byte = bits.size() - 12;
     wait_until(t);
     @(posedge clk);
-    txen_n[ch] <= 1'b0;
-    own_txd[ch] <= bits[0];
+    txen_n_ch[ch] <= 1'b0;
+    own_txd_ch[ch] <= bits[0];
     #0.001;
     if (pass) begin
       checks++;
@@ -740,21 +752,29 @@ module tb_guardian;
       end
       must_pass[ch] = 1'b1;
     end
+    open_at_start = !bgen_n[ch];
     for (int i = 0; i < bits.size(); i++) begin
-      own_txd[ch] <= bits[i];
+      // Check that a frame off the schedule was cut before its last byte
+      if (cut && i == last_byte && open_at_start) begin
+        checks++;
+        if (!bgen_n[ch])
+          fail($sformatf("own frame off the schedule still enabled on %0d at its last byte", ch));
+        else frames_stopped++;
+      end
+      own_txd_ch[ch] <= bits[i];
       repeat (clocks_per_bit) @(posedge clk);
     end
     if (pass && !bgen_n[ch]) frames_passed++;
     must_pass[ch] = 1'b0;
-    txen_n[ch] <= 1'b1;
-    own_txd[ch] <= 1'b1;
+    txen_n_ch[ch] <= 1'b1;
+    own_txd_ch[ch] <= 1'b1;
   endtask
 
   task automatic engine_frame(int ch, realtime t, int slot, int k, int words, bit sync, bit startup,
-                              bit pass);
+                              bit pass, bit cut = 1'b0);
     bit bits[$];
     frame_bits_of(OwnNode, slot, k, words, sync, startup, bits);
-    engine_send(ch, t, bits, pass);
+    engine_send(ch, t, bits, pass, cut);
   endtask
 
   // Symbols: CAS or MTS of 30 low bits, wakeup pattern of two WUS
@@ -777,11 +797,11 @@ module tb_guardian;
   task automatic engine_babble(int ch, realtime t, int clocks_low);
     wait_until(t);
     @(posedge clk);
-    txen_n[ch] <= 1'b0;
-    own_txd[ch] <= 1'b0;
+    txen_n_ch[ch] <= 1'b0;
+    own_txd_ch[ch] <= 1'b0;
     repeat (clocks_low) @(posedge clk);
-    txen_n[ch] <= 1'b1;
-    own_txd[ch] <= 1'b1;
+    txen_n_ch[ch] <= 1'b1;
+    own_txd_ch[ch] <= 1'b1;
   endtask
 
   // Engine behaviour per cycle, set by the test
@@ -793,6 +813,7 @@ module tb_guardian;
     bit [1:0] pass;
     bit startup;
     bit [1:0] shadow;
+    bit wrong_cycle;
   } engine_plan_t;
 
   int own_words[MaxSlots+1];
@@ -813,6 +834,7 @@ module tb_guardian;
       p.pass = 2'b11;
       p.startup = 1'b0;
       p.shadow = 2'b00;
+      p.wrong_cycle = 1'b0;
       engine_hook(k, p);
       te = true_cycle_start(k) + p.shift;
       if (p.start) begin
@@ -852,9 +874,11 @@ module tb_guardian;
           automatic int fs = s;
           automatic bit fsync = own_sync_all || (key_sync && s == cfg.key_slot);
           automatic bit fstart = p.startup && s == cfg.key_slot;
-          automatic bit fpass = p.pass[ch];
           automatic int fid = forge_slot_ids && s != cfg.key_slot ? s + 1 : s;
-          engine_frame(fch, ft, fid, k, own_words[fs], fsync, fstart, fpass);
+          automatic int fk = p.wrong_cycle && s == cfg.key_slot ? k + 1 : k;
+          automatic bit fcut = fid != s || fk != k;
+          automatic bit fpass = p.pass[ch] && !fcut;
+          engine_frame(fch, ft, fid, fk, own_words[fs], fsync, fstart, fpass, fcut);
         join_none
       end
     end
@@ -981,6 +1005,12 @@ module tb_guardian;
         if (k == int_cycle) p.pass = 2'b00;
       end
       "rate_refused": p.pass = 2'b00;
+      "own_cycle": begin
+        if (k >= fault_cycle) begin
+          p.startup = 1'b1;
+          p.wrong_cycle = 1'b1;
+        end
+      end
       "reset_engine": begin
         if (k >= fault_cycle && k <= recover_cycle) p.pass = 2'b00;
         if (k >= fault_cycle && k < recover_cycle) begin
@@ -1009,7 +1039,7 @@ module tb_guardian;
     tolerance_ns = real'(cfg.tolerance) * guardian_period;
     rbus_req = '0;
     cycle_start = 1'b0;
-    txen_n = 2'b11;
+    txen_n_ch = '{1'b1, 1'b1};
     osc_start = 1'b1;
     #200;
     @(negedge bg_clk);
@@ -1176,6 +1206,7 @@ module tb_guardian;
         no_violations = 1'b0;
       end
       "babble", "stuck": no_flags = k < fault_cycle || k > fault_cycle + 2;
+      "own_cycle": no_violations = k < fault_cycle;
       "reset_guardian", "reset_engine": begin
         state_sync = k < fault_cycle || k > recover_cycle;
         no_violations = test_name == "reset_engine" || k < fault_cycle;
@@ -1226,7 +1257,9 @@ module tb_guardian;
              st_violations(w), violation_events);
     checks++;
     if (st_violations(w) == 0) fail("no violation counted for the faulty engine");
-    if (st_violations(w) != violation_events)
+    // Violations on consecutive ticks, such as one frame cut on both channels, cross to clk_i
+    // as one event, because an event is dropped while the last one is still crossing
+    if (violation_events == 0 || violation_events > st_violations(w))
       fail($sformatf("violation count %0d, strobes %0d", st_violations(w), violation_events));
   endtask
 
@@ -1315,6 +1348,49 @@ module tb_guardian;
     extra_slack = faulty_slack();
     run_synced(cycles, 1'b0);
     check_violations_counted();
+  endtask
+
+  // Startup frames in the own key slot with the next cycle count: each is cut after its header
+  // and counted, while the other own frames pass
+  task automatic test_own_cycle();
+    int stopped;
+    random_cfg(cfg, rate_sel, target_mt);
+    setup_own(20);
+    start_clocks();
+    setup_remote(4, 50);
+    t0 = 40_000.0;
+    configure_and_arm();
+    run_synced(cycles, 1'b0);
+    check_violations_counted();
+    stopped = 0;
+    for (int ch = 0; ch < 2; ch++) stopped += cfg.perm[ch][cfg.key_slot] == PermOwner;
+    stopped *= remote_last_cycle - fault_cycle + 1;
+    $display("[%0.3f us] %0d own frames off the schedule cut, %0d sent", now_us(), frames_stopped,
+             stopped);
+    checks++;
+    if (frames_stopped != stopped)
+      fail($sformatf("%0d own frames off the schedule cut, expected %0d", frames_stopped, stopped));
+    if (frames_passed == 0) fail("no own frame was sent through the guardian");
+  endtask
+
+  // Arming refuses a static slot shorter than the start decision and the table read
+  task automatic test_arm_slot();
+    random_cfg(cfg, rate_sel, target_mt);
+    setup_own(10);
+    start_clocks();
+    cfg.ticks_per_mt = 1;
+    cfg.action_point = 4;
+    cfg.margin = 1;
+    cfg.slot_len = MinSlotTicks - 1;
+    $display("[%0.3f us] arm with static slots of %0d ticks", now_us(), cfg.slot_len);
+    program_cfg();
+    arm(1'b1);
+    expect_state(StUnarmed, "arm with a static slot one tick short");
+    cfg.slot_len = MinSlotTicks;
+    $display("[%0.3f us] arm with static slots of %0d ticks", now_us(), cfg.slot_len);
+    program_cfg();
+    arm();
+    expect_state(StUnsync, "arm with the shortest static slot");
   endtask
 
   // Bus evidence: a late shadow frame and a two-faced sync frame
@@ -2260,6 +2336,8 @@ module tb_guardian;
       "random", "no_sync": test_random();
       "drift", "drift_engine": test_drift();
       "withhold", "early", "random_start", "forged", "walk_no_sync": test_faulty();
+      "own_cycle": test_own_cycle();
+      "arm_slot": test_arm_slot();
       "evidence", "two_faced_follow": test_evidence();
       "shadow_faulty", "shadow_healthy": test_shadow();
       "startup_window": test_startup_window();
