@@ -874,7 +874,7 @@ Passive recovery
     stops its schedule and returns to the start of startup as on RUN, to
     LISTEN or INTEGRATION_LISTEN, with the correction-failed counter cleared.
     The count starts at 0 on every entry into NORMAL_PASSIVE. A recovery of 0
-    never acts. When recovery and the return to active fall on the same cycle
+    turns passive recovery off. When recovery and the return to active fall on the same cycle
     end, recovery wins. A cluster in which one disturbed cycle sent every node
     passive thus restarts once the disturbance ends, instead of waiting
     silently for the halt limit.
@@ -886,9 +886,13 @@ Active recovery
     same cycle end. The count starts at 0 on every entry into NORMAL_ACTIVE.
     A node that became active alone, with an empty M, is never sent passive
     by the clique test, and a plain node with passive and halt limits of 0
-    would otherwise keep sending. Its frames restart the listen timeout of
-    every coldstart node, so no cluster could form again. A recovery of 0
-    turns this off too.
+    would otherwise keep sending, as would a sync node that is not a
+    coldstart node, whose own sync reading keeps its corrections good. Its
+    frames restart the listen timeout of every coldstart node, so no cluster
+    could form again. With a recovery of 0 active recovery therefore acts at
+    the second consecutive silent cycle end. A node whose M(c-1) holds another
+    node and that hears nobody is sent passive by the clique test at its first
+    silent cycle end, so only a node active alone gets that far.
 
 A node that hears no other node has no sync reading, so each of its
 corrections fails. If it entered NORMAL_PASSIVE at the passive limit, it

@@ -530,10 +530,10 @@ join_misfit          Two frames with a wrong cycle count in the joiner's first J
                      against one fitting startup frame, fail the cycle
 join_misfit_tie      One such frame against one fitting startup frame passes it
 corr_fail            Failed corrections to passive and halt, limits of 0, saturation
-active_recovery      An active node that stops hearing the phantom senders stays active
-                     after 1 and 2 silent cycle ends and restarts to INTEGRATION_LISTEN at
-                     the third with a recovery of 3, and stays active for 10 with a
-                     recovery of 0
+active_recovery      An active node that stops hearing the phantom senders restarts to
+                     INTEGRATION_LISTEN at its first silent cycle end with a recovery of
+                     1, at the third with a recovery of 3, and at the second with a
+                     recovery of 0, staying active before
 halt_freeze          HALT waits for the cycle end, FREEZE does not
 cluster_late_joiner  A joiner that hears only part of the first startup
 ==================== ==========================================================================

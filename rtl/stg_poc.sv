@@ -37,6 +37,8 @@ module stg_poc
   localparam int unsigned SlotCountW = 4;
   localparam logic [PhaseW-1:0] LastJoinCheck = PhaseW'(1);
   localparam logic [PhaseW-1:0] LastPlainCheck = PhaseW'(2);
+  // Silent cycle ends after which a node active alone restarts when recovery is 0
+  localparam logic [3:0] ActiveRecoveryMin = 4'd2;
 
   // Sender of a startup frame in the checked cycle
   typedef struct packed {
@@ -144,6 +146,8 @@ module stg_poc
   logic                            heard_now;
   logic                            cycle_closed;
   logic           [           3:0] silent_next;
+  logic           [           3:0] active_limit;
+  logic                            recover_active;
   logic           [           3:0] good_next;
   logic                            recover;
   logic                            pair_good;
@@ -264,6 +268,13 @@ module stg_poc
   assign silent_next = (silent_q == '1) ? silent_q : silent_q + 4'd1;
   assign good_next = (good_q == '1) ? good_q : good_q + 4'd1;
   assign recover = !heard_q && cfg_i.recovery_cycles != '0 && silent_next >= cfg_i.recovery_cycles;
+
+  // Bound the active recovery even with a recovery of 0
+  // A node active with a member of M(c-1) that hears nobody is sent passive at its first silent
+  // cycle end, so the second silent cycle end comes only to a node active alone, whose frames
+  // would otherwise hold the coldstart nodes in LISTEN for as long as it sends.
+  assign active_limit = (cfg_i.recovery_cycles == '0) ? ActiveRecoveryMin : cfg_i.recovery_cycles;
+  assign recover_active = !heard_q && silent_next >= active_limit;
   assign pair_good = pair_q && corr_seen_q && majority_i;
 
   // Next state
@@ -459,7 +470,7 @@ module stg_poc
         if (cycle_closed) begin
           silent_d = heard_q ? '0 : silent_next;
         end
-        if (cycle_closed && recover) begin
+        if (cycle_closed && recover_active) begin
           // Restart a node left alone, so that its frames cannot hold off a coldstart for ever
           tb_run_d     = 1'b0;
           startup_tx_d = 1'b0;
@@ -744,7 +755,7 @@ module stg_poc
               state_q == POC_STARTUP && state_d == POC_NORMAL_ACTIVE |-> schedule_fits)
   `STG_ASSERT(RestartAtClose,
               state_q inside {POC_NORMAL_ACTIVE, POC_NORMAL_PASSIVE} && state_d == POC_STARTUP |->
-              cycle_closed && recover)
+              cycle_closed && (state_q == POC_NORMAL_ACTIVE ? recover_active : recover))
   `STG_ASSERT(ReturnAtClose,
               state_q == POC_NORMAL_PASSIVE && state_d == POC_NORMAL_ACTIVE |-> cycle_closed)
   `STG_ASSERT(SecondAfterFirst, second_q |-> first_q.valid)

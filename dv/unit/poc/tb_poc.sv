@@ -1799,7 +1799,14 @@ module tb_poc;
   // An active node that hears no other node for recovery cycle ends restarts its startup
   task automatic test_active_recovery();
     int silent;
-    for (int limit = 0; limit <= 3; limit += 3) begin
+    int limits[3] = '{0, 1, 3};
+    int expect_silent;
+    foreach (limits[i]) begin
+      int limit;
+      limit = limits[i];
+
+      // A recovery of 0 still restarts a node active alone, at its second silent cycle end
+      expect_silent = limit == 0 ? 2 : limit;
       goto_state(POC_NORMAL_ACTIVE);
       cfg[0].recovery_cycles = 4'(limit);
       close_cycles[0] = 1'b1;
@@ -1822,19 +1829,14 @@ module tb_poc;
         while (!tb[0].cycle_end) tick();
         silent++;
         repeat (2) tick();
-        if (limit != 0 && silent < limit)
+        if (silent < expect_silent)
           check(poc[0].state == POC_NORMAL_ACTIVE, $sformatf(
                 "recovery %0d: left NORMAL_ACTIVE after %0d silent cycles", limit, silent));
       end
-      if (limit == 0) begin
-        check(poc[0].state == POC_NORMAL_ACTIVE && poc[0].tb_run,
-              "recovery 0: left NORMAL_ACTIVE although the count is off");
-      end else begin
-        check(silent == limit && poc[0].state == POC_STARTUP && !poc[0].tb_run &&
-              poc[0].startup == SU_INTEGRATION_LISTEN, $sformatf(
-              "recovery %0d: %s after %0d silent cycles, running %0b, expected INTEGRATION_LISTEN",
-              limit, state_name(poc[0].state), silent, poc[0].tb_run));
-      end
+      check(silent == expect_silent && poc[0].state == POC_STARTUP && !poc[0].tb_run &&
+            poc[0].startup == SU_INTEGRATION_LISTEN, $sformatf(
+            "recovery %0d: %s after %0d silent cycles, running %0b, expected INTEGRATION_LISTEN after %0d",
+            limit, state_name(poc[0].state), silent, poc[0].tb_run, expect_silent));
       $display("[%0t] active recovery %0d: %s after %0d silent cycles", $time, limit,
                state_name(poc[0].state), silent);
     end
