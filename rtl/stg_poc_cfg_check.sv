@@ -96,22 +96,26 @@ module stg_poc_cfg_check
   // Multiply a macrotick count by the microticks per macrotick, by shift and add
   function automatic logic [UtW-1:0] mt_to_ut(input logic [SlotLenW-1:0] mt, input stg_rate_e rate);
     logic [UtW-1:0] value;
+    logic [UtW-1:0] result;
     value = UtW'(mt);
     unique case (rate)
-      RATE_5M:  return (value << 5) + (value << 3);
-      RATE_2M5: return (value << 4) + (value << 2);
-      default:  return (value << 6) + (value << 4);
+      RATE_5M:  result = (value << 5) + (value << 3);
+      RATE_2M5: result = (value << 4) + (value << 2);
+      default:  result = (value << 6) + (value << 4);
     endcase
+    return result;
   endfunction
 
   // Multiply a wide macrotick count by the microticks per macrotick
   function automatic logic [WideW-1:0] mt_to_ut_wide(input logic [WideW-1:0] mt,
                                                      input stg_rate_e rate);
+    logic [WideW-1:0] result;
     unique case (rate)
-      RATE_5M:  return (mt << 5) + (mt << 3);
-      RATE_2M5: return (mt << 4) + (mt << 2);
-      default:  return (mt << 6) + (mt << 4);
+      RATE_5M:  result = (mt << 5) + (mt << 3);
+      RATE_2M5: result = (mt << 4) + (mt << 2);
+      default:  result = (mt << 6) + (mt << 4);
     endcase
+    return result;
   endfunction
 
   // Derive the frame length and the action point margin

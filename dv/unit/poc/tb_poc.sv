@@ -869,6 +869,10 @@ module tb_poc;
       c.key_slot = 1;
       c = with_sum(c);
       expect_check(c, 1'b0, "one static slot");
+      c.static_slots = 2;
+      c = with_sum(c);
+      if (c.cycle_len <= 16000 && nit_rule_met(c) && window_rule_met(c) && pair_rule_met(c))
+        expect_check(c, 1'b1, "two static slots");
 
       // Key slot range for coldstart and sync nodes
       c = g;
@@ -879,6 +883,8 @@ module tb_poc;
       expect_check(c, 1'b0, "key slot past the static segment");
       c.key_slot = c.static_slots;
       expect_check(c, 1'b1, "key slot last");
+      c.key_slot = 1;
+      expect_check(c, 1'b1, "key slot 1");
       c.coldstart = 1'b0;
       c.sync_node = 1'b0;
       c.key_slot  = 0;
