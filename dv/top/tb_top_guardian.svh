@@ -232,6 +232,10 @@ task automatic guardian_reset_pair(int n, output realtime reset_at);
   reset_at = $realtime;
   normal_since[n] = -1;
   model.normal[n] = 1'b0;
+
+  // End the node's live interval here, because the stopped service does not see the reset, and
+  // the node sends its vector again only from its second full cycle after it rejoins
+  model.set_live(n, 1'b0, reset_at, real'(cycle_ns(0)));
   for (int ch = 0; ch < 2; ch++) begin
     dont_care_from[ch].push_back(reset_at);
     dont_care_to[ch].push_back(reset_at + 1.0e9);
