@@ -1369,6 +1369,8 @@ endtask
 task automatic test_lone_active();
   realtime crash_ns;
   realtime first_ns;
+  realtime active_ns;
+  realtime start_ns;
   realtime cycle_start_ns;
   realtime left_at;
   realtime again_at;
@@ -1400,14 +1402,30 @@ task automatic test_lone_active();
   start_views();
 
   // Crash both coldstart nodes in the slot of the first frame of the plain node
-  first_ns = $realtime;
-  while (txen_fall[plain][0].size() == 0 && $realtime - first_ns < 20.0 * cycle_length_ns())
+  // Take only a transmit start after the plain node was seen in NORMAL_ACTIVE, because a plain
+  // node sends nothing before, and the pin monitor can record a fall as the model settles at
+  // time 0.
+  active_ns = -1.0;
+  first_ns = -1.0;
+  start_ns = $realtime;
+  while (first_ns < 0.0 && $realtime - start_ns < 20.0 * cycle_length_ns()) begin
     #(real'(poll_ns));
-  if (txen_fall[plain][0].size() == 0) begin
-    end_poc_test();
-    fail_now("the plain node sent nothing within 20 cycles");
+    if (active_ns < 0.0) begin
+      foreach (state_log[plain][i])
+      if (active_ns < 0.0 && state_log[plain][i].state == PocNormalActive)
+        active_ns = state_log[plain][i].at_ns;
+    end
+    if (active_ns >= 0.0) begin
+      foreach (txen_fall[plain][0][i])
+      if (first_ns < 0.0 && txen_fall[plain][0][i] > active_ns) first_ns = txen_fall[plain][0][i];
+    end
   end
-  first_ns = txen_fall[plain][0][0];
+  if (first_ns < 0.0) begin
+    end_poc_test();
+    fail_now("the plain node sent nothing in NORMAL_ACTIVE within 20 cycles");
+  end
+  $display("%t lone_active: plain node active at %0.3f us, first frame at %0.3f us", $realtime,
+           active_ns / 1000.0, first_ns / 1000.0);
   crash_ns = $realtime;
   for (int n = 0; n < plain; n++) begin
     crash_node(n, CrashReset);
