@@ -11,10 +11,10 @@ dynamic segment and shadow takeover rules before they were built. Every fix is
 in the plan and in *Stanger-TTCC protocol* or *Stanger-TTCC interface*.
 
 The later rows are faults of the built design and its testbench. Rows MA-1 and
-MA-2 were found in the media access by reading its code, rows BG-1 and BG-2 in
-the guardian, rows CR-1 to CR-5 in the configuration check and the POC, rows
+MA-2 were found in the media access by reading its code, rows BG-1 to BG-4 in
+the guardian, rows CR-1 to CR-6 in the configuration check and the POC, rows
 MF-1 to MF-7 in the membership and startup rules, by the model check and by
-reasoning, and rows HT-1 to HT-3 in the host model and the top-level tests.
+reasoning, and rows HT-1 to HT-5 in the host model and the testbenches.
 Where a row says so, its test failed before the fix.
 
 The last column names the unit and top-level tests that exist, as their test
@@ -384,6 +384,31 @@ verification* describes each test.
        with the CAS at the engine's earliest point after a frame end. Cluster
        tests guardian_listen_bound, at the shortest listen timeout that
        arming accepts, and guardian_listen_past, one macrotick shorter.
+   * - BG-3
+     - A faulty engine whose guardian is synchronized to the running cluster
+       sends startup frames in its own key slot, on time, with another cycle
+       count. The guardian checks only the slot ID and lets them pass, and
+       each one drops the frame that an aborted leader keeps for its pair,
+       so the leader cannot integrate for as long as they go on.
+     - High
+     - The guardian counts cycles as the cluster does and checks the cycle
+       count as well as the slot ID of every frame in the static segment. It
+       blocks the channel after the header of an own frame that fails either
+       check, until the next slot start, so the frame is never good.
+     - Unit testbench guardian, tests own_cycle and own_cycle_5m (failed
+       before the fix, nothing was cut) and tr3_forged, whose forged slot IDs
+       are now cut. Cluster test forged_startup_armed: not run on the fix.
+   * - BG-4
+     - With static slots of 8 guardian ticks, a cycle start accepted after
+       its deviation scan restarts slot 1 so late that slot 1 ends before the
+       slot table read of slot 2 has completed, and slot 2 opens with the
+       code of slot 1 (proof guardian_enable_short).
+     - Low
+     - Arming refuses a static slot of fewer than 24 ticks
+       (static_slot_len x ticks_per_mt): 20 ticks of start decision, 2 of
+       table read and 2 microticks for a fast rate.
+     - Unit testbench guardian, test arm_slot (23 ticks refused, 24 armed),
+       which failed before the fix.
    * - CR-1
      - An offset limit of 520 uT with a rate limit of 6,000 uT and a 15 MT NIT
        in a 250 MT cycle at 10 Mbit/s passes rule 3, which takes the NIT at its
@@ -435,6 +460,20 @@ verification* describes each test.
      - An active node that hears no other node for recovery cycle ends
        returns to startup, as a passive node does.
      - Unit testbench poc, test active_recovery. Cluster test lone_active.
+   * - CR-6
+     - With a recovery of 0, the active recovery of CR-5 never acts, so a
+       plain node with passive and halt limits of 0, or a sync node that is
+       not a coldstart node (its own reading keeps its corrections good),
+       again keeps the coldstart nodes listening for as long as it sends.
+       Every cluster test runs with a recovery of 0, so refusing it in the
+       configuration check was not chosen.
+     - High
+     - With a recovery of 0 active recovery acts at the second silent cycle
+       end. A node with another member in M(c - 1) that hears nobody goes
+       passive at the first, so only a node active alone reaches the second.
+       Passive recovery stays off.
+     - Unit testbench poc, test active_recovery with recoveries of 0, 1 and
+       3 (the case of 0 failed before the fix).
    * - MF-1
      - The reception set is keyed on the sender node ID in the header, which
        nothing checks against the slot. A faulty node in slot 1 that sends
@@ -548,3 +587,23 @@ verification* describes each test.
        part the two channels' slot counts, and host transfers on every node.
      - Top-level test lookahead with ``make planted FAULT=P01``. Cluster test
        dyn_lookahead.
+   * - HT-4
+     - The guardian unit testbench drove both channels' transmit enable and
+       data from one vector, written bit by bit by the two channels' sender
+       processes. In Verilator one process's write dropped the other's, so
+       an own frame sent on both channels at once reached only channel B,
+       and no guardian test saw an own frame on A in such slots.
+     - Medium
+     - Each channel is driven from its own variable.
+     - Unit testbench guardian, test own_cycle, which expects a cut frame on
+       both channels.
+   * - HT-5
+     - The cluster test guardian_reset_pair stops the node services before it
+       resets both domains of a node, so the reference model never learns
+       that the node left normal operation. It then expects the membership
+       flag in the node's first frames after it rejoins, although a node
+       sends the flag only from its second full cycle in normal operation
+       (*Stanger-TTCC protocol*, Sending the vector).
+     - Low
+     - The test ends the node's live interval in the model at the reset.
+     - Cluster test guardian_reset_pair: not run on the change.

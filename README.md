@@ -251,16 +251,29 @@ Failing tests, marked known in their test lists:
   startup window opens a fraction of a bit after the CAS starts, so the
   allowance of the listen rule (*Stanger-TTCC protocol*, Bus guardian) is
   short by about one bit. guardian_listen_past passes, and the unit tests
-  listen_link_10m and listen_link_2m5 pass.
+  listen_link_10m and listen_link_2m5 pass. In a rerun on the current RTL the
+  leader's CAS started 254.084 us after the pulse ended, while the rule's
+  figures (11 bits of idle detection and 250 guardian macroticks at -1,500
+  ppm) open the window by about 252.6 us, so the allowance alone does not
+  explain the missing bit. The cause is not traced yet.
 - guardian_reset_pair: the clk_i reset of a node whose guardian holds an
   access through the table clear passes its bridge checks, but the reference
-  model then expects the membership flag in the node's first frames after it
-  rejoins, where the node sends none until its second full cycle. The unit
-  tests reset_sweep and reset_sweep_ppm cover the bridge in that sequence.
+  model then expected the membership flag in the node's first frames after it
+  rejoins, where the node sends none until its second full cycle. The model
+  follows the specification. The test had stopped the node services before
+  the reset, so the model never learned that the node left normal operation.
+  The test now ends the node's live interval in the model at the reset, but it
+  has not been run since, so it stays marked known. The unit tests reset_sweep
+  and reset_sweep_ppm cover the bridge in that sequence.
 - lone_active: the plain node left active alone leaves NORMAL_ACTIVE 0.28
   cycles after its first sending cycle starts, not at the end of its third
   silent cycle, and the cluster is back in NORMAL_ACTIVE 8.1 cycles after the
-  crash. The cause is not traced. The unit test active_recovery passes.
+  crash. The test took a transmit-enable fall that the pin monitor recorded
+  within the first microsecond of the run (about 17 ns, worked back from the
+  reported figures) for the plain node's first frame, and crashed the coldstart nodes before any node had started. It now
+  takes the first fall after the plain node is seen in NORMAL_ACTIVE, but it
+  has not been run since, so it stays marked known. The unit test
+  active_recovery passes.
 - dyn_lookahead: no transmit lock came late, no fetch ran under, no node left
   normal operation and the latency assertion held through 146 noise bursts and
   26,552 host transfers, but the test expects a dynamic frame in every cycle,
@@ -285,9 +298,10 @@ Failing tests, marked known in their test lists:
   them by twice the tolerance (tr3_two_faced_follow).
 - The proof guardian_enable_short: with static slots of 8 guardian ticks, an
   accepted cycle start that restarts slot 1 late leaves slot 1 shorter than
-  the slot table read, and slot 2 opens with the code of slot 1. A slot that
-  holds a frame is far longer, but no rule states the minimum.
-  guardian_enable proves the same property with 24-tick slots.
+  the slot table read, and slot 2 opens with the code of slot 1. Arming now
+  refuses static slots under 24 ticks (unit test arm_slot), so the proof runs
+  on a configuration that cannot be armed. guardian_enable proves the property
+  with 24-tick slots, the shortest that arming accepts.
 
 Open issues in what is built:
 
@@ -302,14 +316,10 @@ Open issues in what is built:
   (forged_startup shows 16 cycles of it). Behind an armed guardian with no
   accepted cycle start none of these frames should reach the bus, which
   forged_startup_armed aims at. A faulty engine whose guardian is synchronized
-  can still send them in its own slot with a wrong cycle count, because the
-  guardian checks the slot ID of the node's own frames but not their cycle
-  count, so the bound is still open there. The model limits the faulty node to
-  five transmissions and cannot show a faulty node that keeps sending.
-- A node active alone restarts its startup only after recovery silent cycles.
-  With a recovery of 0, a plain node whose passive and halt limits are 0, or a
-  sync node that is not a coldstart node, keeps the coldstart nodes listening
-  for as long as it sends.
+  has its own frames cut after the header when their slot ID or cycle count is
+  off the schedule (unit tests own_cycle and own_cycle_5m), but no cluster test
+  has run this yet. The model limits the faulty node to five transmissions and
+  cannot show a faulty node that keeps sending.
 - In cycles of 128 static slots and more, a pair shifted by one slot whose
   sender also drifts toward the kept schedule still passes the timed test of
   the next cycle. Only the schedule fit then catches a node that integrated on
@@ -318,11 +328,6 @@ Open issues in what is built:
   configuration check does not test it, so a node ID counts in any slot until
   the host writes the table. A node active alone has an empty M and never
   finds itself in a minority.
-- A guardian started inside a static slot shorter than its start decision
-  plus its two-tick table read (up to 22 bg_clk_i ticks) opens the next slot
-  with the previous slot's permission (guardian_enable_short). No schedule
-  with 80 ticks per macrotick that fits a frame reaches it, but no rule states
-  the limit yet.
 - With armed guardians the margin must cover the offset correction limit, the
   drift of a cycle and the precision, and it must stay below D. In cycles of
   250 us, eight static slots then fit only with D = 5 MT, empty payloads and
