@@ -352,7 +352,10 @@ Open issues in what is built:
 - Coverage misses 90% in two units: stg_poc_cfg_check (76.0% of line
   points), because Verilator 5.052 never counts a case item that returns from
   a function and its rate scaling items are such items although every rate
-  reaches them, and stg_ttcc (75.0% of branch points). Nine cover point bins
+  reaches them, and stg_ttcc (75.0% of branch points). The scaling functions
+  now assign a result in each item and return once. In a coverage build of the
+  poc unit testbench, its test cfg_check alone hits every line point of
+  stg_poc_cfg_check, but `make coverage` has not been run on the change. Nine cover point bins
   are not hit by any test: an SLVERR from the message handler region, a
   header CRC error on channel B, the FIFO, receive and transmit interrupt
   sources, HALT commanded in READY, STARTUP or WAKEUP, and a slot violation of
