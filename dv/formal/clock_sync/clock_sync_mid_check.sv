@@ -113,9 +113,11 @@ module clock_sync_mid_check
     if (!in_static_q || static_end_i || new_cycle) assume (!action_point_i);
     assume (!(own_reading && event_i));
     if (take_reading) assume (count_q < MaxReadings);
+`ifndef CHECK_SELECTION
     assume (deviation_i[DevW-1:ReadingBits] == '0 || deviation_i[DevW-1:ReadingBits] == '1);
     assume (cfg_i.offset_limit < CorrW'(2 ** LimitBits) ||
             cfg_i.offset_limit > CorrW'(2 ** (CorrW - 1) - 2 ** LimitBits));
+`endif
   end
 
   // Keep the own reading apart from the next frame reading, as slots are
@@ -210,11 +212,37 @@ module clock_sync_mid_check
   assign rate = WideW'($signed(corr.rate));
   assign rate_in_limit = !corr.rate_valid || (-rate_limit <= rate && rate <= rate_limit);
 
+`ifdef CHECK_SELECTION
+  // With free lists, the offset is the clamped midpoint of the entries that the discard rule
+  // picks for the readings of the cycle, and fewer than 4 readings are flagged
+  logic signed [WideW-1:0] picked_small;
+  logic signed [WideW-1:0] picked_large;
+  logic signed [WideW-1:0] picked_sum;
+  logic signed [WideW-1:0] biased_sum;
+  logic signed [WideW-1:0] midpoint;
+  logic offset_selected;
+  logic few_flagged;
+
+  assign picked_small = WideW'($signed(u_sync.u_off_small.value_o[discard]));
+  assign picked_large = WideW'($signed(u_sync.u_off_large.value_o[discard]));
+  assign picked_sum = picked_small + picked_large;
+  assign biased_sum = picked_sum < 0 ? picked_sum + WideW'(1) : picked_sum;
+  assign midpoint = biased_sum >>> 1;
+  assign offset_selected = !corr.offset_valid || offset == (count_q == '0 ? '0 : clamp(
+      midpoint, limit
+  ));
+  assign few_flagged = !corr.offset_valid ||
+      status.few_readings == (count_q != '0 && count_q < CountW'(4));
+`endif
+
   always_ff @(posedge clk_i) begin
     if (started_q) begin
 `ifdef CHECK_LIMITS
       assert (offset_in_limit);
       assert (rate_in_limit);
+`elsif CHECK_SELECTION
+      assert (offset_selected);
+      assert (few_flagged);
 `else
       assert (offset_in_good_range);
 `endif
@@ -224,6 +252,9 @@ module clock_sync_mid_check
   // Reach a correction from 7 readings with two faulty, and a clamped one
   always_ff @(posedge clk_i) begin
     if (started_q) begin
+`ifdef CHECK_SELECTION
+      cover (corr.offset_valid && count_q == MaxReadings);
+`endif
       cover (corr.offset_valid && count_q == CountW'(7) && faulty_q == CountW'(2) &&
              good_min_q < good_max_q);
       cover (corr.offset_valid && limit != '0 && offset == -limit);
