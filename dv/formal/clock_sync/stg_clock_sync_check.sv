@@ -68,10 +68,11 @@ module stg_clock_sync_check
   assign offset = WideW'($signed(corr_o.offset));
   assign needed = (count_q >= CountW'(7)) ? 3 : (count_q >= CountW'(4)) ? 2 : 1;
 
+  // Count only in the clock that publishes an offset, to keep the simulations fast
   always_comb begin
     at_or_below = '0;
     at_or_above = '0;
-    for (int i = 0; i < MaxSyncSlots; i++) begin
+    for (int i = 0; i < MaxSyncSlots && corr_o.offset_valid; i++) begin
       logic signed [WideW-1:0] value;
       value = WideW'($signed(reading_q[i]));
       if (value > limit) value = limit;
