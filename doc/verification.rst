@@ -1882,31 +1882,33 @@ testbenches. Every harness starts from reset and keeps the inputs that the
 property is about free, and it states each assumption it makes about the
 other inputs.
 
-The results below come from ``make formal PROOF=<name>``, one proof at a
-time, on an eight-core machine that other jobs loaded about five times over,
-so the wall times are several times the processor times. The processor time
-covers the solvers.
+The results below come from one run of the whole ``make formal`` with
+``STG_JOBS=2``, on an eight-core machine that other jobs loaded about three
+and a half times over, so the wall times are several times the processor
+times. The processor time covers the solvers. The run took 551 s of wall time
+and 505 s of processor time for all eight proofs (7 passed,
+guardian_enable_short known).
 
-===================== ================================ ========================== ======== ======== ============
-Proof                 Unit and size                    Kind                       Wall (s) CPU (s)  Result
-===================== ================================ ========================== ======== ======== ============
-chan_dec_flip         Decoder bit layer, two copies    Bounded, 230 clocks        914      208      Passes
-guardian_window       Guardian window unit             Unbounded (abc pdr)        10       2        Passes
-guardian_enable       Guardian, 2 slots of 24 ticks    Bounded, 48 ticks          367      43       Passes
-guardian_enable_short Guardian, 2 slots of 8 ticks     Bounded, 36 ticks          556      108      Fails at tick
-                                                                                                    32 (known)
-clock_sync_mid        Clock sync, readings -4 to 3     Limits unbounded           420      88       Passes
-                                                       (k-induction), midpoint
-                                                       bounded, 21 clocks
-msg_lock              Buffer locks, 4 buffers          Unbounded (abc pdr)        35       4        Passes
-===================== ================================ ========================== ======== ======== ============
-
-The six proofs took 453 s of processor time together in these single runs.
-The whole of ``make formal``, run beside the simulations of a ``.ci/run`` on
-8 cores after the merge of the guardian's listen rule and shared multiplier,
-gave the same results (5 passed, guardian_enable_short known) in 443 s of
-processor time, with wall times of 5 s (guardian_window) to 735 s
-(chan_dec_flip).
+===================== ============================= ============================ ================= ======== ======== ============
+Proof                 Unit and size                 Kind and depth               Engines           Wall (s) CPU (s)  Result
+===================== ============================= ============================ ================= ======== ======== ============
+chan_dec_flip         Decoder bit layer, two        Bounded, 230 clocks          abc bmc3, cover   461      199      Passes
+                      copies, one byte                                           smtbmc yices
+guardian_window       Guardian window unit          Unbounded                    abc pdr, cover    5        2        Passes
+                                                                                 smtbmc yices
+guardian_enable       Guardian, 2 slots of 24 ticks Bounded, 48 ticks            abc bmc3          165      46       Passes
+guardian_enable_short Guardian, 2 slots of 8 ticks  Bounded, 36 ticks            abc bmc3, cover   207      105      Fails at tick
+                                                                                 smtbmc yices                        32 (known)
+clock_sync_mid        Clock sync, up to 15          Selection bounded, 40        smtbmc yices,     174      124      Passes
+                      readings a cycle              clocks; end to end bounded,  bitwuzla for the
+                                                    21 clocks; limits unbounded  end-to-end task
+                                                    (k-induction)
+clock_sync_sort       Extreme-reading lists, depth  Unbounded, any number of     abc pdr, cover    48       17       Passes
+                      3, readings of 4 bits         readings                     smtbmc yices
+clock_sync_select     Counting step, 1 to 15        Single step                  abc bmc3, cover   25       9        Passes
+                      readings of 4 bits                                         smtbmc yices
+msg_lock              Buffer locks, 4 buffers       Unbounded                    abc pdr           8        3        Passes
+===================== ============================= ============================ ================= ======== ======== ============
 
 Single flipped sample (chan_dec_flip)
     Two copies of the decoder bit layer (stg_chan_dec_bit, with the input
@@ -1920,9 +1922,17 @@ Single flipped sample (chan_dec_flip)
     the frame start and one whole byte, and a cover trace decodes that byte
     in both copies at clock 195, also with the flip after clock 150. The
     proof does not reach a second byte or the end sequence. The CRC and frame layers above the bit layer are left
-    out. No concurrent form of this property is written yet. The decoder unit
-    tests flip_bit_10m, flip_bit_5m and flip_bit_2m5 check the same rule in
-    simulation against the decoder model.
+    out. The concurrent form is the checker stg_chan_dec_flip_sva, bound into
+    the decoder unit testbench. It runs a second decoder on the line before the
+    flips and, while at most one sample has differed since both copies were
+    last idle, asserts flip_same_bytes, flip_no_drift and flip_same_events
+    with the same tolerances as the proof. It stands down on a second flip, and
+    when the clean copy goes idle alone, which is the 11-bit case that the
+    proof excludes. In the random, noise and stamp_late tests it compares
+    2,000 to 18,000 bytes after a single flip per test (the flip_bit tests
+    flip every bit, so it stands down there). With the majority vote changed
+    to 2 of 5 in a scratch copy of the RTL, random_10m fails on
+    flip_same_bytes.
 
 Guardian windows (guardian_window)
     The window unit alone, with every input free, the time base position,
@@ -1973,34 +1983,76 @@ Guardian enables in the configured windows (guardian_enable)
     closes, at tick 32 in PROVISIONAL). A static slot that holds a frame is
     far longer than this, but no rule states the minimum.
 
-Clock correction limits and midpoint (clock_sync_mid)
-    The clock sync unit (stg_clock_sync with stg_clock_sync_sort) runs from
-    a free schedule that starts once, has a static segment with its end, a
-    NIT of at least 20 clocks and cycle starts, and takes up to 15 readings a
-    cycle, one a clock, from frame events and the node's own reading of 0 at
-    its key slot's action point. The configuration is free and fixed. The
-    harness keeps its own record of the readings and marks each as faulty by
-    a free choice. The limits task shows by induction, unbounded, that every
-    offset correction lies within plus or minus the offset limit and every
-    rate correction within plus or minus the rate limit, capped at 32,767.
-    The midpoint task shows, bounded at 21 clocks, that when at most k
-    readings are faulty (k from the table of *Stanger-TTCC protocol*, section
-    Offset correction) the offset correction lies between the smallest and
-    the largest good reading, each clamped to the offset limit, and is 0
-    without readings. Within 21 clocks the first cycle takes up to 7
-    readings, so the proof reaches k = 2 (a cover trace ends at clock 20 with
-    7 readings, 2 of them faulty), but not 8 to 15 readings, which need 30
-    clocks. A run at 30 clocks did not finish within 15 minutes on a loaded
-    machine. Readings are narrowed to -4 to 3, and the offset limit
-    to 0 to 7 or to values above 32,760, because the same check over every
-    16-bit reading did not finish in the time that ``make formal`` allows.
-    Overflow of the sum of two extreme readings is therefore not covered.
-    The proof leaves out the rate midpoint against the rate readings, later
-    cycles, which start from cleared lists, and the clear on entry to STARTUP
-    and on a stop of the schedule. The concurrent form is the checker
-    stg_clock_sync_check, bound into stg_clock_sync, which keeps every
-    reading of the cycle and counts, for the offset, at least k + 1 clamped
-    readings on each side of it. The RTL also asserts offset_within_limit and
+Clock correction limits and midpoint (clock_sync_mid, clock_sync_sort, clock_sync_select)
+    The midpoint bound is shown in three parts, because one proof over 15
+    readings of 16 bits through the real lists did not finish. Each part
+    states what the next one assumes.
+
+    clock_sync_sort takes the extreme-reading list (stg_clock_sync_sort,
+    depth 3) alone, a smallest and a largest list side by side, with readings,
+    clear and insert free. A free threshold is fixed for the run, and the
+    harness counts the readings since the last clear and those below, at or
+    below, above and at or above the threshold. Whenever a list is not busy,
+    entry j is valid exactly when more than j readings arrived, and it lies
+    below the threshold exactly when more than j readings do (and the same
+    for at or below, and mirrored for the largest list). As this holds for
+    every threshold, entry j is the (j + 1)-th smallest or largest reading,
+    for any number of readings. The proof is unbounded (abc pdr) at a reading
+    width of 4 bits. At 16 bits abc pdr had no result after 10 minutes and was
+    stopped. The list's compare and insert logic has the same form at every
+    width, but no proof covers the wider lists.
+
+    clock_sync_select is the counting step, free of RTL. For 1 to 15 readings
+    with free values, free faulty flags and at most as many faulty readings as
+    the discard rule drops, and two picks that are the (t + 1)-th smallest and
+    largest in the sense that clock_sync_sort proves (t is the discard count),
+    both picks lie between the smallest and largest good reading, and so does
+    their midpoint halved toward zero and clamped to any offset limit, against
+    the good range clamped the same way. It is a single-step check (abc bmc3)
+    at a reading width of 4 bits. Runs at 8 and 16 bits had no result after a
+    few minutes and were stopped. With one more faulty reading allowed than
+    the rule drops, the check fails as it must.
+
+    clock_sync_mid takes the clock sync unit (stg_clock_sync) from a free
+    schedule that starts once, has a static segment with its end, a NIT of at
+    least 20 clocks and cycle starts, and takes up to 15 readings a cycle, one
+    a clock, from frame events and the node's own reading of 0 at its key
+    slot's action point. The configuration is free and fixed. The harness
+    keeps its own record of the readings and marks each as faulty by a free
+    choice. Its tasks are:
+
+    - selection (bounded, 40 clocks): the two lists are replaced by free
+      entries that are chosen at every clear and held for the cycle, and
+      readings and offset limit are not narrowed. Each offset correction
+      equals the midpoint, halved toward zero and clamped, of the entries that
+      the discard rule picks for the harness's own count of the cycle's
+      readings (1 at each end for 4 to 6, 2 for 7 or more), and is 0 without
+      readings. few_readings is set exactly for 1 to 3 readings. The entries
+      and the sum of the two picks keep their full width here. A cover trace
+      reaches a correction from 15 readings at clock 28, so every count from
+      0 to 15 lies inside the 40 clocks. With clock_sync_sort and
+      clock_sync_select this gives the midpoint bound for 1 to 15 readings.
+    - bmc (bounded, 21 clocks): the same bound end to end through the real
+      lists, with readings narrowed to -4 to 3 and the offset limit to 0 to 7
+      or to values above 32,760. When at most k readings are faulty (k from
+      the table of *Stanger-TTCC protocol*, section Offset correction) the
+      offset correction lies between the smallest and the largest good
+      reading, each clamped to the offset limit, and is 0 without readings.
+      Within 21 clocks the first cycle takes up to 7 readings (a cover trace
+      ends at clock 20 with 7 readings, 2 of them faulty).
+    - limits (unbounded, k-induction): every offset correction lies within
+      plus or minus the offset limit and every rate correction within plus or
+      minus the rate limit, capped at 32,767.
+
+    The parts leave out the rate midpoint against the rate readings, later
+    cycles past the bound of each task (every cycle starts from cleared
+    lists), the clear on entry to STARTUP and on a stop of the
+    schedule, and that the lists have settled at the compute clock, which the
+    RTL asserts as lists_settled_at_compute in simulation. The concurrent form
+    of the whole bound is the checker stg_clock_sync_check, bound into
+    stg_clock_sync, which keeps every reading of the cycle and counts, for the
+    offset, at least k + 1 clamped readings on each side of it. The RTL also
+    asserts the list order, offset_midpoint_bounded, offset_within_limit and
     rate_within_limit.
 
 Buffer locks (msg_lock)
@@ -2088,9 +2140,13 @@ Membership
 Atomic buffer handoff
     The proof that the host never reads a half-updated buffer and that a
     sent frame never mixes two host writes, on the whole message handler with
-    a generation tag on every host write. It needs the message handler at a
-    small size (2 buffers, payloads of 2 words), which its parameters do not
-    offer yet. `Proofs`_ covers the lock unit alone.
+    a generation tag on every host write, and the same property as a checker
+    bound into the simulations. The checker keeps a copy of what the host and
+    the receive commit last completed and compares every fetch response and
+    every host read of the message RAM with it. The proof needs the message
+    handler at a small size (2 buffers, payloads of 2 words), which its
+    package constants do not offer yet. `Proofs`_ covers the lock unit
+    alone.
 
 Transmit lock
     An assertion that no transmit lock is late in a legal configuration.

@@ -106,8 +106,8 @@ These features are shown by the unit and top-level tests described in
   sample never changes a decoded byte, that the guardian enables only inside
   the windows of its own slot table and schedule, that every clock
   correction lies within its limit and the offset midpoint between the good
-  readings with up to k faulty, and that no buffer lock is held by two
-  transactions. Their sizes and results are in *Stanger-TTCC verification*,
+  readings for 1 to 15 readings with up to k faulty, and that no buffer lock
+  is held by two transactions. Their sizes and results are in *Stanger-TTCC verification*,
   section Proofs.
 - AXI4-Lite register access with full backpressure, SLVERR rules, the
   configuration lock, two absolute timers and one relative timer, interrupt
@@ -137,7 +137,7 @@ These features are shown by the unit and top-level tests described in
 | Control outputs after reset from unknown state, Icarus with the PDK's cell models, netlist of the controller with 32 message buffers | every control output known | 401 samples after reset, none unknown (with the resets left released, all 401 unknown, as the check requires) | the reset check of `GLS_BLOCK=reduced make gls` (`dv/gls/tb_gls_reset.sv`), its Icarus steps run by hand |
 | Line and branch coverage of the RTL (Verilator's statement and branch points), from the runs of `make test` | 90% in every unit | 98.9% of line points and 99.0% of branch points over the design. Two units short: stg_poc_cfg_check 76.0% of line points, stg_ttcc 75.0% of branch points. Missed | `make coverage` after `make test` |
 | Cover point bins of the test plan | every bin hit | 117 of 126 bins hit, the other 9 listed with their reason in the exclusion file | `make coverage` after `make test` |
-| Proofs | every proof passes | 5 of 6 pass, guardian_enable_short known (see below), 443 s of processor time | `make formal` |
+| Proofs | every proof passes | 7 of 8 pass, guardian_enable_short known (see below), 505 s of processor time with two proofs at a time | `make formal` |
 | Mutants | every row killed or proved equivalent, at most two waived | 27 killed, 3 proved equivalent, none waived, 159 s with 8 jobs | `make mutants` |
 | `.ci/run` on 8 cores (lint, elab, test, coverage, formal, mutants) | at most 30 minutes | 75.5 minutes, 31,819 s of processor time. In that run precision and three_sync stopped at READY within seconds (their schedules broke the stricter NIT rule, fixed since), and a second cluster build ran beside it for its last half hour. Missed | `.ci/run` |
 | `.ci/run` held to two cores (`taskset -c 0,1`, STG_JOBS=2) | at most 100 minutes | Not measured. The processor time of the 8-core run alone gives at least 265 minutes. Missed | `.ci/run` |
@@ -199,9 +199,10 @@ pipelined encoder registers and the guardian's shared multiplier sequence.
 Not built or not tested yet:
 
 - The SymbiYosys proof of atomic buffer handoff on the whole message
-  handler, which needs the handler at a small size that its parameters do not
-  offer. `make formal` proves only the lock exclusion that the handoff rests
-  on.
+  handler, and its bound checker in the simulations. The handler's buffer
+  count, payload size and message RAM size are package constants, so no small
+  configuration exists yet. `make formal` proves only the lock exclusion that
+  the handoff rests on.
 - `make pnr` did not finish its first run, on a machine shared with many
   other jobs. Both blocks reached global routing, so there is no routed-net,
   DRC or post-route slack figure yet. The best figure is the guardian's after
@@ -337,10 +338,11 @@ Open issues in what is built:
   broken frame and restart on the following bits. This yields a coding error,
   never a good frame.
 - The proofs are bounded and narrowed: the decoder's single-flip check at
-  230 steps, one byte, the guardian enable proof at 48 ticks of a two-slot
-  schedule, and the midpoint proof at 21 clocks, which holds up to 7 of the
-  15 readings, with readings of -4 to 3. The single-flip property has no
-  concurrent assertion in the simulations.
+  230 steps, one byte, and the guardian enable proof at 48 ticks of a
+  two-slot schedule. The midpoint bound for 1 to 15 readings is shown in
+  three parts (the lists, the counting step and the clock sync unit with free
+  lists at 40 clocks), of which the first two use readings of 4 bits. The
+  end-to-end midpoint proof through the real lists reaches 7 readings.
 - The cluster replays of the model findings sample every node once per
   cycle, so a split shorter than a cycle can be missed. Model findings 13 to
   15 have no cluster replay yet.
