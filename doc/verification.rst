@@ -1877,8 +1877,8 @@ Yosys reads the RTL with read_slang and without the RTL's own assertions. The
 proofs take immediate assertions only, so each property is stated once in the
 formal harness as a plain Boolean and once more as a concurrent assertion
 that runs in the Verilator tests, either in the RTL or in a checker that is
-bound into the unit and listed in the file lists of the unit and top-level
-testbenches. Every harness starts from reset and keeps the inputs that the
+bound into the unit (or, for the decoder, into its unit testbench) and listed
+in the file lists of the testbenches that run it. Every harness starts from reset and keeps the inputs that the
 property is about free, and it states each assumption it makes about the
 other inputs.
 
