@@ -2144,9 +2144,10 @@ Atomic buffer handoff
     bound into the simulations. The checker keeps a copy of what the host and
     the receive commit last completed and compares every fetch response and
     every host read of the message RAM with it. The proof needs the message
-    handler at a small size (2 buffers, payloads of 2 words), which its
-    package constants do not offer yet. `Proofs`_ covers the lock unit
-    alone.
+    handler at a small size (2 buffers, payloads of 2 words). Its payload and
+    message RAM sizes are package constants, and it does not elaborate below
+    32 buffers, where the priority encoder and the host's status words group
+    the buffers by 8 and 32. `Proofs`_ covers the lock unit alone.
 
 Transmit lock
     An assertion that no transmit lock is late in a legal configuration.

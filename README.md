@@ -199,10 +199,11 @@ pipelined encoder registers and the guardian's shared multiplier sequence.
 Not built or not tested yet:
 
 - The SymbiYosys proof of atomic buffer handoff on the whole message
-  handler, and its bound checker in the simulations. The handler's buffer
-  count, payload size and message RAM size are package constants, so no small
-  configuration exists yet. `make formal` proves only the lock exclusion that
-  the handoff rests on.
+  handler, and its bound checker in the simulations. The handler's payload
+  and message RAM sizes are package constants, and its buffer count cannot go
+  below 32, because the priority encoder and the host's status words take the
+  buffers in groups of 8 and 32 (read_slang refuses 2 buffers). `make formal`
+  proves only the lock exclusion that the handoff rests on.
 - `make pnr` did not finish its first run, on a machine shared with many
   other jobs. Both blocks reached global routing, so there is no routed-net,
   DRC or post-route slack figure yet. The best figure is the guardian's after
