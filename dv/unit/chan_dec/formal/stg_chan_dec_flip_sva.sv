@@ -34,6 +34,10 @@ module stg_chan_dec_flip_sva
       .evt_o    (clean_evt)
   );
 
+  // Only the bit layer of the reference is compared
+  logic unused_events;
+  assign unused_events = ^clean_evt;
+
   logic clean_idle;
   logic clean_done;
   logic [7:0] clean_data;
@@ -128,11 +132,13 @@ module stg_chan_dec_flip_sva
       armed_q |-> clean_events_q - flip_events_q + 16'd1 <= 16'd2)
   else $error("%m: a single flipped sample changed the end, error or symbol events");
 
-  // Report the first byte checked under a single flip, so that a run shows the check took part
-  int unsigned checked_bytes = 0;
+  // Report every 500th byte checked under a single flip, so that a run shows the check took part
+  int unsigned checked_bytes;
 
-  always_ff @(posedge clk_i) begin
-    if (armed_q && flips_q == 2'd1 && byte_done_i) begin
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      checked_bytes <= 0;
+    end else if (armed_q && flips_q == 2'd1 && byte_done_i) begin
       checked_bytes <= checked_bytes + 1;
       if (checked_bytes % 500 == 0) begin
         $display("[%0t] flip check: %0d bytes decoded after a single flipped sample", $time,
