@@ -2000,7 +2000,8 @@ Clock correction limits and midpoint (clock_sync_mid, clock_sync_sort, clock_syn
     for any number of readings. The proof is unbounded (abc pdr) at a reading
     width of 4 bits. At 16 bits abc pdr had no result after 10 minutes and was
     stopped. The list's compare and insert logic has the same form at every
-    width, but no proof covers the wider lists.
+    width, but no proof covers the wider lists. With stage 1 of a scratch copy
+    never displacing its entry, the proof fails at clock 7.
 
     clock_sync_select is the counting step, free of RTL. For 1 to 15 readings
     with free values, free faulty flags and at most as many faulty readings as
@@ -2032,6 +2033,8 @@ Clock correction limits and midpoint (clock_sync_mid, clock_sync_sort, clock_syn
       reaches a correction from 15 readings at clock 28, so every count from
       0 to 15 lies inside the 40 clocks. With clock_sync_sort and
       clock_sync_select this gives the midpoint bound for 1 to 15 readings.
+      With a discard count of 1 for 7 or more readings in a scratch copy of
+      the RTL, the task fails at clock 20.
     - bmc (bounded, 21 clocks): the same bound end to end through the real
       lists, with readings narrowed to -4 to 3 and the offset limit to 0 to 7
       or to values above 32,760. When at most k readings are faulty (k from
