@@ -1998,8 +1998,8 @@ Clock correction limits and midpoint (clock_sync_mid, clock_sync_sort, clock_syn
     for at or below, and mirrored for the largest list). As this holds for
     every threshold, entry j is the (j + 1)-th smallest or largest reading,
     for any number of readings. The proof is unbounded (abc pdr) at a reading
-    width of 4 bits. At 16 bits abc pdr had no result after 10 minutes and was
-    stopped. The list's compare and insert logic has the same form at every
+    width of 4 bits. At 6 bits abc pdr had no result after 5 minutes, and at
+    16 bits after 10 minutes, and both runs were stopped. The list's compare and insert logic has the same form at every
     width, but no proof covers the wider lists. With stage 1 of a scratch copy
     never displacing its entry, the proof fails at clock 7.
 
@@ -2010,8 +2010,9 @@ Clock correction limits and midpoint (clock_sync_mid, clock_sync_sort, clock_syn
     both picks lie between the smallest and largest good reading, and so does
     their midpoint halved toward zero and clamped to any offset limit, against
     the good range clamped the same way. It is a single-step check (abc bmc3)
-    at a reading width of 4 bits. Runs at 8 and 16 bits had no result after a
-    few minutes and were stopped. With one more faulty reading allowed than
+    at a reading width of 4 bits. A single run at 6 bits also passed, in 116 s
+    of processor time, which is why the list keeps 4 bits. Runs at 8 and 16
+    bits had no result after a few minutes and were stopped. With one more faulty reading allowed than
     the rule drops, the check fails as it must.
 
     clock_sync_mid takes the clock sync unit (stg_clock_sync) from a free
