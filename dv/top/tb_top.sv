@@ -371,6 +371,7 @@ module tb_top #(
   `include "tb_top_guardian.svh"
   `include "tb_top_media.svh"
   `include "tb_top_cover.svh"
+  `include "tb_top_cover2.svh"
 
   // Test selection
   initial begin
@@ -465,6 +466,8 @@ module tb_top #(
       "media_shadow_stop": test_media_shadow_stop();
       "cover_sync": test_cover_sync();
       "cover_host": test_cover_host();
+      "cover_halt": test_cover_halt();
+      "cover_irq": test_cover_irq();
       default: fail_now($sformatf("unknown or missing test name \"%s\" (+test=<name>)", test_name));
     endcase
     finish_test();
