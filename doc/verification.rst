@@ -715,6 +715,20 @@ reset_regs            A clk_i reset of one node for every new register and for S
 cover_host            SLVERR for unmapped, unaligned and read-only addresses, for configuration
                       writes outside CONFIG and for guardian registers while the bg_clk_i domain
                       is in reset, OKAY for DYN_STATUS reads and W1C writes in every lane
+cover_halt            One node without startup: SLVERR in the message handler region for an
+                      unmapped, unaligned or read-only address, for IBF_CMD ranges below the
+                      data section or overlapping another buffer (the buffer keeps its words)
+                      and for FIFO_FILTER and FIFO_CFG outside CONFIG. READY written right
+                      behind a DYN_CFG change reads READY 14 clocks after that write. HALT is
+                      refused in READY, FREEZE is refused in CONFIG and halts at once from
+                      READY, HALT halts at once from STARTUP before the first cycle, and
+                      FREEZE in the wakeup pattern stops the pattern and reports no outcome
+cover_irq             Two nodes with armed guardians and buffers whose irq_enable bit is set:
+                      rx_done, tx_done and fifo_not_empty on the line they are routed to, the
+                      received words and the FIFO frame against the sender's words. Then a
+                      frame with the slot ID of slot 4 in slot 3 on channel A and one with a
+                      broken header in slot 4 on channel B: one content error on A, one syntax
+                      error on B, and one guardian violation at each node
 ===================== =========================================================================
 
 The noise target with long payloads simulates about 0.75 s of two nodes for
@@ -1240,13 +1254,24 @@ the last ``make test`` with ``verilator_coverage`` and reports, per RTL file
 and for the whole design, the share of source lines in the blocks that
 Verilator instruments and the share of branch arms (each arm of an if, a case
 and a conditional operator) that were reached in at least one instance. The
-target is 90% of lines and of branches in every unit. A unit short of it is
-printed as a known failure and does not fail the run. The run fails when
-there is no data, when ``verilator_coverage`` is missing or fails, when a line
-of the merged data cannot be read, when an exclusion matches no coverage
-point, and when a cover point bin has no hit, which it prints with the reason
-from the exclusion file. It ends with ``coverage: N passed, M failed``. Run alone without data, it says so and
-fails. ``python3 scripts/coverage.py --unhit`` also lists every line and
+target is 90% of lines and of branches in every unit. A unit short of it
+fails the run unless the exclusion file lists it with its reason, and then it
+is printed as a known failure. The run also fails in these cases:
+
+* there is no data, or a run of a CI test list (``tests.txt`` of every
+  testbench, known failures apart) left no data file,
+* ``verilator_coverage`` is missing or fails, or a line of the merged data
+  cannot be read,
+* a module of the design with procedural blocks or continuous assignments has
+  no coverage point,
+* an exclusion matches no coverage point,
+* a cover point bin has no hit and no reason in the exclusion file,
+* a bin or a unit marked short in the exclusion file reaches its target, so
+  that a mark never outlives its reason.
+
+It ends with ``coverage: N passed, M failed``. Because every CI run must have
+left its data, you run it after a whole ``make test``, not after single
+tests. ``python3 scripts/coverage.py --unhit`` also lists every line and
 branch not reached, and ``build/coverage/unhit.txt`` keeps that list.
 
 Exclusions
@@ -1257,11 +1282,12 @@ file, the text of the source line and the reason. It removes every point on
 the lines of that file that hold the text. Only code that the product cannot
 reach is excluded: functions that only build parameters or feed an assertion,
 functions folded during elaboration because they are called with constants,
-and the default of a case that lists every legal value. The rate scaling
-functions of media access and the configuration check are reached, but
-Verilator 5.052 never counts a case item that returns from a function, as a
-small test of a function with three such items showed, so their items are
-listed with that reason.
+and the default of a case that lists every legal value. A unit that stays
+below the target is listed there too, on a line that starts with ``short``,
+with the reason. The rate scaling items of the configuration check are
+reached by every rate, but Verilator 5.052 counts no hit on a case item that
+returns from a function, so stg_poc_cfg_check is listed short for its lines
+with that reason.
 
 Cover points
 ------------

@@ -4,7 +4,9 @@
 Reads every build/<testbench>/cov/<test>.dat, merges them with verilator_coverage, applies the
 exclusions of dv/coverage_exclusions.txt, and prints line and branch coverage per RTL file and
 for the whole design, then the hits of every cover point. It ends with the line
-'coverage: N passed, M failed'.
+'coverage: N passed, M failed'. A run of a CI test list without its data file, a module of the
+design without coverage points, and a unit short of the target that the exclusion file does not
+list all fail.
 """
 
 import argparse
@@ -87,12 +89,14 @@ def rtl_file(path):
 
 
 def read_exclusions(path, result):
-    """Read 'file | source text | reason' lines and 'cover | bin | reason' lines."""
+    """Read 'file | source text | reason', 'cover | bin | reason' and 'short | unit kind | reason'
+    lines."""
     code = []
     cover = {}
+    short = {}
     if not os.path.isfile(path):
         result.fail(f"exclusion file {os.path.relpath(path, ROOT)} is missing")
-        return None, None
+        return None, None, None
     with open(path, encoding="utf-8") as handle:
         for number, line in enumerate(handle, 1):
             text = line.strip()
@@ -104,10 +108,55 @@ def read_exclusions(path, result):
                 continue
             if parts[0] == "cover":
                 cover[parts[1]] = parts[2]
+            elif parts[0] == "short":
+                if not re.fullmatch(r"\S+ (line|branch)", parts[1]):
+                    result.fail(f"exclusion line {number} is not 'short | <unit> line|branch | "
+                                f"reason': {text}")
+                    continue
+                short[parts[1]] = parts[2]
             else:
                 code.append({"file": parts[0], "text": parts[1], "reason": parts[2],
                              "line": number, "used": 0})
-    return code, cover
+    return code, cover, short
+
+
+def ci_lists():
+    """Return (list file, build folder names, test name) for every run of the CI test lists that
+    must leave a data file. Known failures may stop before the data is written, so they are left
+    out. The two-node and cluster lists share one testbench, whose builds may be named or merged
+    in other ways, so their data may sit in any build folder that is not a unit's."""
+    runs = []
+    lists = [(os.path.join(ROOT, "dv", name, "tests.txt"), None) for name in ("top", "cluster")]
+    for path in sorted(glob.glob(os.path.join(ROOT, "dv", "unit", "*", "tests.txt"))):
+        lists.append((path, (os.path.basename(os.path.dirname(path)),)))
+    for path, folders in lists:
+        if not os.path.isfile(path):
+            continue
+        with open(path, encoding="utf-8") as handle:
+            for line in handle:
+                text = line.strip()
+                if not text or text.startswith("#") or text.startswith("known:"):
+                    continue
+                runs.append((os.path.relpath(path, ROOT), folders, text.split()[0]))
+    return runs
+
+
+def design_modules():
+    """Return rtl/<file> for every file of the design's file list that declares a module with
+    procedural blocks or continuous assignments. A module of instances alone has no points."""
+    names = []
+    with open(os.path.join(ROOT, "rtl", "stg_ttcc.f"), encoding="utf-8") as handle:
+        for line in handle:
+            text = line.strip()
+            if not text.endswith(".sv"):
+                continue
+            name = rtl_file(text.replace("${STG_ROOT}/", ""))
+            with open(os.path.join(ROOT, name), encoding="utf-8") as source:
+                body = source.read()
+            if re.search(r"^\s*module\s", body, re.MULTILINE) and \
+                    re.search(r"^\s*(always\w*|assign)\b", body, re.MULTILINE):
+                names.append(name)
+    return names
 
 
 def source_lines(name, cache):
@@ -164,6 +213,20 @@ def main():
     builds = sorted({os.path.basename(os.path.dirname(os.path.dirname(f))) for f in files})
     print(f"== coverage of {len(files)} runs in {len(builds)} builds: {', '.join(builds)}")
 
+    # Every run of the CI lists must have left its data file
+    present = {(os.path.basename(os.path.dirname(os.path.dirname(f))),
+                os.path.basename(f)[:-4]) for f in files}
+    units = {os.path.basename(path) for path in glob.glob(os.path.join(ROOT, "dv", "unit", "*"))}
+    other = sorted({folder for folder, _ in present} - units)
+    missing = [(path, name) for path, folders, name in ci_lists()
+               if not any((folder, name) in present for folder in (folders or other))]
+    for path, name in missing[:20]:
+        print(f"    no data file for {name} of {path}")
+    if missing:
+        result.fail(f"data files of the CI test lists ({len(missing)} runs without one)")
+    else:
+        result.ok("every run of the CI test lists left a data file")
+
     # Merge them
     tool = shutil.which("verilator_coverage")
     if tool is None:
@@ -190,7 +253,7 @@ def main():
 
     # Sum the points of the design over instances and builds. A line point is a block, and its
     # S field lists the source lines of the block, so line coverage counts those lines.
-    code, cover_known = read_exclusions(args.exclusions, result)
+    code, cover_known, short_known = read_exclusions(args.exclusions, result)
     if code is None:
         return finish(result)
     lines = collections.defaultdict(int)
@@ -233,6 +296,11 @@ def main():
             result.fail(f"exclusion line {entry['line']} ({entry['file']}: {entry['text']}) "
                         "matches no coverage point")
 
+    # Every module of the design must have coverage points
+    absent = [name for name in design_modules() if name not in per_file]
+    if absent:
+        result.fail(f"coverage points of every module ({', '.join(absent)} without any)")
+
     # Report the figures per unit and for the design
     print(f"== line and branch coverage per unit, target {TARGET:.0f}% "
           "(points hit / points, excluded points apart)")
@@ -264,11 +332,22 @@ def main():
         for name in sorted(unhit):
             handle.write(f"{name}: {', '.join(unhit[name])}\n")
 
-    # A figure short of the target is a known miss, printed but not failed
+    # A figure short of the target fails unless the exclusion file lists it with its reason, and
+    # a listed one that reaches the target fails until its line is removed
+    short_seen = set()
     for name, kind, value in short:
         unit = name if name == "design" else os.path.basename(name)[:-3]
-        result.known_fail(f"{unit} {kind} coverage {value:.1f}% is below {TARGET:.0f}% "
-                          "(known, listed in the README)")
+        key = f"{unit} {kind}"
+        short_seen.add(key)
+        if key in short_known:
+            result.known_fail(f"{key} coverage {value:.1f}% is below {TARGET:.0f}%: "
+                              f"{short_known[key]}")
+        else:
+            result.fail(f"{key} coverage {value:.1f}% is below {TARGET:.0f}%, and the exclusion "
+                        "file gives no reason")
+    for key in sorted(set(short_known) - short_seen):
+        result.fail(f"{key} coverage is listed short in the exclusion file but reaches "
+                    f"{TARGET:.0f}%, so remove the line")
     if not short:
         result.ok(f"every unit and the design reach {TARGET:.0f}% of lines and branches")
 
@@ -278,10 +357,11 @@ def main():
         result.fail("cover point data present (the top-level and cluster builds bind them)")
     for name in sorted(cover):
         hits = cover[name]
-        if hits > 0:
-            note = ", marked known in the exclusion file, so remove the mark" \
-                if name in cover_known else ""
-            result.ok(f"cover {name}: {hits} hits{note}")
+        if hits > 0 and name in cover_known:
+            result.fail(f"cover {name}: {hits} hits, but marked known in the exclusion file, so "
+                        "remove the mark")
+        elif hits > 0:
+            result.ok(f"cover {name}: {hits} hits")
         elif name in cover_known:
             result.known_fail(f"cover {name}: not hit, {cover_known[name]}")
         else:
