@@ -1409,11 +1409,35 @@ stg_poc_cfg_check 76.0%  100.0%   The rate scaling case items, which every rate
 stg_ttcc          100.0% 75.0%    One of the four branch points of the top level
 ================= ====== ======== =================================================
 
-Of the 126 cover point bins, 117 were hit. The nine others are listed in the
-exclusion file with their reason and count as known failures: an SLVERR from
-the message handler region, a header CRC error on channel B, the FIFO,
+Of the 126 cover point bins, 117 were hit. The nine others were an SLVERR
+from the message handler region, a header CRC error on channel B, the FIFO,
 receive and transmit interrupt sources, HALT commanded in READY, STARTUP or
-WAKEUP, and a guardian violation of a frame in a foreign slot.
+WAKEUP, and a guardian violation of a frame in a foreign slot. The receive and
+transmit sources need a buffer with its irq_enable bit set, which no earlier
+test configured.
+
+The tests cover_halt and cover_irq were added after that run for these bins
+and for the branch of stg_ttcc. Their data was read with
+``scripts/coverage.py`` from their own runs on the two-node build with
+``STG_COVERAGE=1``, not from a whole ``make test``:
+
+============ ============================================================ ==========================
+Test         Reached                                                      Result
+============ ============================================================ ==========================
+cover_halt   slverr_x_message, ready_to_halt, startup_to_halt,            Passes, 5 s of processor
+             wakeup_to_halt, and 4 of 4 branch points of stg_ttcc        time
+cover_irq    The interrupts and faults it checks were all seen at the     First run failed on its own
+             host port (rx_done, tx_done and fifo_not_empty in            expectation: the FIFO had
+             IRQ_STATUS, one syntax error on channel B, one guardian      filled before the status
+             violation per node in SYNC)                                  was cleared. The corrected
+                                                                          test was not run
+============ ============================================================ ==========================
+
+A run that fails writes no data file, so the bins of cover_irq were not read
+from data. cover_irq is marked known in the test list, and its five bins
+(header_crc_x_b, fifo_not_empty, rx_done, tx_done and frame_slot) are marked
+in the exclusion file with that reason. When it passes, both marks must go,
+and ``make test`` and ``make coverage`` each fail until they do.
 
 Mutants
 =======

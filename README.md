@@ -135,8 +135,8 @@ These features are shown by the unit and top-level tests described in
 | Power grid of the guardian layout with its SRAM macro, after clock tree synthesis | every VDD and VSS shape connected | connected (check_power_grid on VDD and VSS) | `make pnr`, block guardian, then the flow's check_power_grid on 4_cts.odb |
 | Routed nets, router DRC violations and slack after routing, per corner and clock | every net routed, no violation, no negative slack | not reached, see Known issues | `make pnr` |
 | Control outputs after reset from unknown state, Icarus with the PDK's cell models, netlist of the controller with 32 message buffers | every control output known | 401 samples after reset, none unknown (with the resets left released, all 401 unknown, as the check requires) | the reset check of `GLS_BLOCK=reduced make gls` (`dv/gls/tb_gls_reset.sv`), its Icarus steps run by hand |
-| Line and branch coverage of the RTL (Verilator's statement and branch points), from the runs of `make test` | 90% in every unit | 98.9% of line points and 99.0% of branch points over the design. Two units short: stg_poc_cfg_check 76.0% of line points, stg_ttcc 75.0% of branch points. Missed | `make coverage` after `make test` |
-| Cover point bins of the test plan | every bin hit | 117 of 126 bins hit, the other 9 listed with their reason in the exclusion file | `make coverage` after `make test` |
+| Line and branch coverage of the RTL (Verilator's statement and branch points), from the runs of `make test` | 90% in every unit | 98.9% of line points and 99.0% of branch points over the design. Two units short: stg_poc_cfg_check 76.0% of line points, stg_ttcc 75.0% of branch points. Missed. The test cover_halt, added since, reaches 4 of 4 branch points of stg_ttcc in its own run | `make coverage` after `make test` |
+| Cover point bins of the test plan | every bin hit | 117 of 126 bins hit. Of the other 9, cover_halt (added since) hits 4 in its own run. cover_irq, written for the other 5, failed its first run on its own FIFO expectation, and its corrected form has not been run. Not measured on a whole `make test` | `make coverage` after `make test` |
 | Proofs | every proof passes | 5 of 6 pass, guardian_enable_short known (see below), 443 s of processor time | `make formal` |
 | Mutants | every row killed or proved equivalent, at most two waived | 27 killed, 3 proved equivalent, none waived, 159 s with 8 jobs | `make mutants` |
 | `.ci/run` on 8 cores (lint, elab, test, coverage, formal, mutants) | at most 30 minutes | 75.5 minutes, 31,819 s of processor time. In that run precision and three_sync stopped at READY within seconds (their schedules broke the stricter NIT rule, fixed since), and a second cluster build ran beside it for its last half hour. Missed | `.ci/run` |
@@ -278,6 +278,11 @@ Failing tests, marked known in their test lists:
   separate them if they then lose each other. Rejecting a single other voter
   would let one faulty vector send a lone leader passive (model findings 12 to
   15), so the rules keep this limit.
+- cover_irq: its first run found every interrupt, error count and guardian
+  violation it checks at the host port, but failed on its own expectation,
+  because node 0's FIFO had filled since startup and stored no frame after
+  the status was cleared. The test now empties the FIFO first. That form is
+  built but was not run, so the test and its five cover bins stay marked.
 - sr1_walk_no_sync (guardian unit), a limit of the specification
   (*Stanger-TTCC protocol*, Bus guardian, Limits). With no sync frame on the
   bus only the prediction is checked, so a faulty engine can walk the windows
@@ -344,14 +349,14 @@ Open issues in what is built:
 - The cluster replays of the model findings sample every node once per
   cycle, so a split shorter than a cycle can be missed. Model findings 13 to
   15 have no cluster replay yet.
-- Coverage misses 90% in two units: stg_poc_cfg_check (76.0% of line
-  points), because Verilator 5.052 never counts a case item that returns from
-  a function and its rate scaling items are such items although every rate
-  reaches them, and stg_ttcc (75.0% of branch points). Nine cover point bins
-  are not hit by any test: an SLVERR from the message handler region, a
-  header CRC error on channel B, the FIFO, receive and transmit interrupt
-  sources, HALT commanded in READY, STARTUP or WAKEUP, and a slot violation of
-  the guardian.
+- In the last full `make coverage`, stg_poc_cfg_check had 76.0% of its line
+  points, because Verilator 5.052 counts no hit on a case item that returns
+  from a function and its rate scaling items are such items although every
+  rate reaches them. The exclusion file lists it short with that reason.
+  stg_ttcc had 75.0% of its branch points and nine cover point bins had no
+  hit. The tests cover_halt and cover_irq were written for them after that
+  run, and the figures of a whole `make test` with them are not measured
+  yet (see *Stanger-TTCC verification*, section Measured coverage).
 
 SECDED on the message RAM, a second schedule table, selective wakeup, a
 global-time export with a pulse-per-second output and a lockstep copy of the
@@ -374,7 +379,7 @@ and `make gls`, which also needs Icarus Verilog 13.
 | `make test-unit UNIT=<name>` | One unit testbench, for example `UNIT=msg_handler`, and `TEST=<test>` for one test |
 | `make test-top` | The two-node top-level tests, and `TEST=<test>` for one test of either list |
 | `make test-cluster` | The cluster tests of up to eight nodes, and `TEST=<test>` for one test of either list |
-| `make coverage` | Merges the coverage data of `make test` and reports it per unit |
+| `make coverage` | Merges the coverage data of `make test` and reports it per unit, failing on a missing run, an unlisted short unit or an unhit cover bin without a reason |
 | `make formal` | The SymbiYosys proofs of `dv/formal/proofs.txt` in parallel, with one summary line, and `PROOF=<name>` for one proof |
 | `make model` | The rumur model of startup, integration and membership, outside CI |
 | `make mutants` | The one-line RTL mutants, each run against its test |
