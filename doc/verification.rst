@@ -159,6 +159,78 @@ most of the build.
 Line and user coverage cost 11% of processor time in the ``time_base`` unit
 test ``nominal_10m`` (8.9 s against 8.0 s).
 
+Holding bg_clk_i removes half of the oscillator edges, and with them half of
+the simulation time steps. The fixed cost of a step (assertion sampling,
+trigger computation and dispatch over every node of the build) took about a
+third of the samples of a ``perf`` profile of collision in the eight-node
+build. The tests with unarmed guardians therefore hold it (see
+`Top-level tests`_). The pairs below were run one after the other on the
+binaries of the last full ``make test`` (coverage on) with the plusargs of
+their test list line, on a machine loaded with about twenty other jobs, so
+each pair compares only with itself. cut_frame and membership_crash, run the
+same way with bg_clk_i held, passed with the results and simulated times of
+that run, in 57.1 s and 238.7 s against 92.5 s and 293.9 s there (at a
+different load).
+
+=========================================== ========= ============= =============
+Run                                         Simulated bg_clk_i runs bg_clk_i held
+=========================================== ========= ============= =============
+two_nodes_static ``+cycles=3``, two-node    13.5 ms   137.2 s       85.2 s
+build
+collision, four nodes in the eight-node     3.6 ms    97.1 s        61.2 s
+build
+=========================================== ========= ============= =============
+
+One build for both lists was measured and not taken. two_nodes_static
+``+cycles=3`` took 228.5 s of processor time in the eight-node build against
+137.2 s in the two-node build, at the same time and load. Running the
+two-node list on the eight-node build would add about 0.67 of its 9,300 s
+and save only the 1,800 s of the two-node build.
+
+The test lengths below were shortened, with every check kept. The 5 and
+2.5 Mbit/s static exchange repeats the same schedule as the 10 Mbit/s run,
+whose buffers cover every payload length and both channels in four cycles.
+
+===================== ========== ========== ==================================================
+Test                  Old length New length Reason
+===================== ========== ========== ==================================================
+two_nodes_static_5m   16 cycles  8 cycles   Two rounds of the four cycle classes of its
+                                            buffers, so every buffer is sent, rewritten and
+                                            sent again
+two_nodes_static_2m5  12 cycles  8 cycles   The same
+===================== ========== ========== ==================================================
+
+The processor time of ``.ci/run`` after these changes was not measured. The
+table computes it from the per-test figures of the last full 8-core run of
+``.ci/run`` (builds with coverage), with the held bg_clk_i saving 26% of a
+two-node run (an earlier measurement of two_nodes_static on the same binary,
+158 against 117 us simulated per second, less than the pair above) and 37% of
+a cluster run, and the shorter runs scaled by their simulated time. In
+that run precision and three_sync stopped within seconds, so precision is
+taken as 1,650 s and three_sync as 300 s, and guardian_reset_pair, which did
+not exist then, as guardian_reset_bg.
+
+============================================= ============= ===============
+Part                                          Last full run After, computed
+============================================= ============= ===============
+Builds, two top-level and 11 unit testbenches 5,633 s       5,633 s
+Two-node list                                 9,292 s       8,252 s
+Cluster list                                  16,725 s      13,024 s
+Unit lists                                    1,395 s       1,395 s
+Proofs and mutants                            about 1,430 s about 1,430 s
+Lint, elaboration and coverage                about 25 s    about 25 s
+Total                                         34,500 s      29,760 s
+On two cores, processor time halved           288 minutes   248 minutes
+============================================= ============= ===============
+
+The 100 minutes on two cores need about 12,000 s, so about 17,800 s are
+still missing. The noise target with payloads of 0 to 254 bytes (4 parts,
+about 5,700 s) and the two top-level builds (about 4,300 s) are the largest
+single items, and the cluster tests cost about 7 s of processor time per
+node and simulated millisecond in the eight-node build, against about 4.3 s
+in the two-node build, because the idle nodes of the build still take part
+in every time step.
+
 ``make synth``, ``make pnr`` and ``make gls`` need the OpenROAD flow scripts
 and the IHP SG13G2 PDK, and are not part of ``make ci``.
 
@@ -669,8 +741,11 @@ Babble limit    The longest of a static slot, the dynamic segment and a
 A test stops at once when the margin does not fit below D or the tolerance
 does not fit behind the static segment, so the cluster tests use an action
 point of 8 MT. Only the tests given ``+arm_guardians`` arm their guardians.
-In every other test the transceivers ignore bgen_n_o, and the long unarmed
-target tests hold bg_clk_i (``+bg_clk_idle``) to save simulation time.
+In every other test the transceivers ignore bgen_n_o, and nearly all of them
+hold bg_clk_i (``+bg_clk_idle``) to save simulation time. two_nodes_static,
+membership_each_cycle and the short register, configuration and wakeup tests
+keep it running, so that an unarmed guardian on a running clock stays in the
+CI runs.
 
 ===================== =========================================================================
 Test                  Checks
@@ -679,8 +754,8 @@ selftest              The testbench alone: CRC check values, the host model agai
                       an oscillator offset, the star, the wire monitor and the noise rate
 two_nodes_static      Startup from reset and static frames both ways on both channels, payloads
                       of 0 to 254 bytes, every delivered buffer against the model
-two_nodes_static_5m   The static exchange at 5 Mbit/s
-two_nodes_static_2m5  The static exchange at 2.5 Mbit/s
+two_nodes_static_5m   The static exchange at 5 Mbit/s, 8 cycles
+two_nodes_static_2m5  The static exchange at 2.5 Mbit/s, 8 cycles
 drift                 Oscillators at +1,500 and -1,500 ppm with jitter: cycle starts within
                       1 us, every correction against the wire, rates learned
 host_rewrite          A transmit buffer rewrite issued from before its lock to its frame end,

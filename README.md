@@ -140,7 +140,7 @@ These features are shown by the unit and top-level tests described in
 | Proofs | every proof passes | 5 of 6 pass, guardian_enable_short known (see below), 443 s of processor time | `make formal` |
 | Mutants | every row killed or proved equivalent, at most two waived | 27 killed, 3 proved equivalent, none waived, 159 s with 8 jobs | `make mutants` |
 | `.ci/run` on 8 cores (lint, elab, test, coverage, formal, mutants) | at most 30 minutes | 75.5 minutes, 31,819 s of processor time. In that run precision and three_sync stopped at READY within seconds (their schedules broke the stricter NIT rule, fixed since), and a second cluster build ran beside it for its last half hour. Missed | `.ci/run` |
-| `.ci/run` held to two cores (`taskset -c 0,1`, STG_JOBS=2) | at most 100 minutes | Not measured. The processor time of the 8-core run alone gives at least 265 minutes. Missed | `.ci/run` |
+| `.ci/run` held to two cores (`taskset -c 0,1`, STG_JOBS=2) | at most 100 minutes | Not measured. Computed from the per-test processor times of the last 8-core run and the measured saving of a held bg_clk_i: about 29,800 s, about 250 minutes. Missed | `.ci/run` |
 | Build of the eight-node cluster testbench with coverage, in `make test` on 8 cores | | 1,425 s, 2,515 s of processor time | `make test` |
 
 The precision figure fell from 649.4 ns in the previous measurement of the
@@ -231,13 +231,21 @@ Not built or not tested yet:
   delays of the controller's pins (30% of the period), and its reset input is
   not timed.
 - `.ci/run` takes 75.5 minutes on 8 cores and at least 265 minutes of
-  processor time on 2 cores, against 30 and 100 minutes. The cost of a cluster
-  time step grows with the square of the node count, because a flat Verilator
-  model samples the assertions and computes the triggers of all eight nodes at
-  every oscillator edge of any of them (*Stanger-TTCC verification*, section
-  Simulation speed). A node built as its own Verilator library gained too
-  little to keep. The two-node and cluster testbenches each take about 25
-  minutes of processor time to build, most of it in the inlined tests.
+  processor time on 2 cores, against 30 and 100 minutes. With bg_clk_i held in
+  the unarmed tests and two shorter static exchange runs, the processor time
+  computed from the per-test figures of the last full run is about 29,800 s,
+  or about 250 minutes on 2 cores, still about 17,800 s over the 12,000 s that
+  100 minutes need. The rest is the 0 to 254-byte noise target (about
+  5,700 s), the testbench builds (about 5,600 s), the precision and restart
+  targets (about 2,900 s) and the other cluster tests (about 10,000 s). The
+  cost of a cluster time step grows with the square of the node count,
+  because a flat Verilator model samples the assertions and computes the
+  triggers of all eight nodes at every oscillator edge of any of them
+  (*Stanger-TTCC verification*, section Simulation speed). A node built as
+  its own Verilator library gained too little to keep, and one eight-node
+  build for both lists costs more than the build it saves. The two-node and
+  cluster testbenches each take about 25 minutes of processor time to build,
+  most of it in the inlined tests.
 - `make model` does not complete scenario 0 within 300 s per run since the
   faulty node may send any vector there (about 1,880,000 states for faulty
   node 0, no safety error, liveness unfinished at 420 s on a loaded machine),
