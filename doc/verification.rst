@@ -187,6 +187,14 @@ One build for both lists was measured and not taken. two_nodes_static
 two-node list on the eight-node build would add about 0.67 of its 9,300 s
 and save only the 1,800 s of the two-node build.
 
+Polling was tried in place of two testbench waits: the cycle watchdog
+checked node 0's cycle count every 10 us instead of at every clock edge, and
+the receive noise process checked its threshold every 1 us while it was 0
+instead of waiting on it. two_nodes_static ``+cycles=3`` took 87.0 s of
+processor time with both against 82.0 s without, both built with
+``STG_COVERAGE=0`` as ``make test-top`` builds and run at the same time, so
+neither was kept.
+
 The test lengths below were shortened, with every check kept. The 5 and
 2.5 Mbit/s static exchange repeats the same schedule as the 10 Mbit/s run,
 whose buffers cover every payload length and both channels in four cycles.
