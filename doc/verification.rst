@@ -198,6 +198,9 @@ neither was kept.
 The test lengths below were shortened, with every check kept. The 5 and
 2.5 Mbit/s static exchange repeats the same schedule as the 10 Mbit/s run,
 whose buffers cover every payload length and both channels in four cycles.
+Both passed at the new length with bg_clk_i held, on a two-node build without
+coverage (37.1 and 72.4 ms simulated, 36 delivered and 70 wire frames
+checked each).
 
 ===================== ========== ========== ==================================================
 Test                  Old length New length Reason
