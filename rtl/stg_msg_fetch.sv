@@ -20,13 +20,16 @@ module stg_msg_fetch
   typedef enum logic [1:0] {
     FETCH_IDLE,
     FETCH_REQUEST,
-    FETCH_DATA
+    FETCH_DATA,
+    FETCH_ANSWER
   } fetch_state_e;
 
-  fetch_state_e                   state_q[NumChannels];
-  fetch_state_e                   state_d[NumChannels];
-  logic         [MsgRamAddrW-1:0] addr_q [NumChannels];
+  fetch_state_e                   state_q [NumChannels];
+  fetch_state_e                   state_d [NumChannels];
+  logic         [MsgRamAddrW-1:0] addr_q  [NumChannels];
   logic                           select;
+  logic                           reading;
+  logic         [           31:0] rdata_q;
 
   // Serve channel A first, each channel has one request in flight
   assign select = state_q[ChA] != FETCH_REQUEST;
@@ -37,6 +40,22 @@ module stg_msg_fetch
     ram_req_o.write = 1'b0;
     ram_req_o.addr  = addr_q[select];
   end
+
+  // Register the read data
+  // The macro's access time leaves too little of the period for the bank mux and the encoder,
+  // so the answer goes out one clock after the read. One register serves both channels, which
+  // never read in the same clock.
+  assign reading = state_q[ChA] == FETCH_DATA || state_q[ChB] == FETCH_DATA;
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      rdata_q <= '0;
+    end else if (reading) begin
+      rdata_q <= ram_rdata_i;
+    end
+  end
+
+  `STG_ASSERT(one_read, !(state_q[ChA] == FETCH_DATA && state_q[ChB] == FETCH_DATA))
 
   for (genvar ch = 0; ch < NumChannels; ch++) begin : g_channel
     always_comb begin
@@ -51,6 +70,9 @@ module stg_msg_fetch
           if (ram_gnt_i && select == 1'(ch)) begin
             state_d[ch] = FETCH_DATA;
           end
+        end
+        FETCH_DATA: begin
+          state_d[ch] = FETCH_ANSWER;
         end
         default: begin
           state_d[ch] = FETCH_IDLE;
@@ -71,8 +93,8 @@ module stg_msg_fetch
       end
     end
 
-    assign fetch_rsp_o[ch].valid = state_q[ch] == FETCH_DATA;
-    assign fetch_rsp_o[ch].data  = ram_rdata_i;
+    assign fetch_rsp_o[ch].valid = state_q[ch] == FETCH_ANSWER;
+    assign fetch_rsp_o[ch].data  = rdata_q;
 
     // Check the encoder handshake and that the buffer is locked for this channel
     stg_fetch_req_t request;
