@@ -3,8 +3,9 @@
 #   timing_report.sh [-r <report stem>] <flow make arguments>
 #   timing_report.sh --signoff <flow make arguments>
 # The first form checks the setup slack of one stage report (2_floorplan_final by default).
-# The second checks a finished layout: every net routed, no router DRC violation, and no
-# negative setup or hold slack at each corner and clock.
+# The second checks a finished layout: every net routed, no router DRC violation, no negative
+# setup or hold slack at each corner and clock of the block's constraints, and no negative
+# recovery or removal slack at the reset synchronizer outputs.
 
 set -u -o pipefail
 
@@ -36,11 +37,13 @@ is_negative() {
 
 # Check a finished layout
 if [ "$mode" = signoff ]; then
+  results_dir=$(make --no-print-directory "$@" print-RESULTS_DIR 2>/dev/null | sed -n 's/^RESULTS_DIR: //p')
   report=$reports_dir/6_signoff.rpt
   route_metrics=$log_dir/5_2_route.json
+  final_sdc=$results_dir/6_final.sdc
   echo "== sign-off figures of $report"
   failed=0
-  for file in "$report" "$route_metrics"; do
+  for file in "$report" "$route_metrics" "$final_sdc"; do
     if [ ! -s "$file" ]; then
       echo "FAIL: $file missing"
       exit 1
@@ -56,7 +59,7 @@ if [ "$mode" = signoff ]; then
   # Routed nets
   nets=$(sed -n 's/^signal_nets \([0-9][0-9]*\)$/\1/p' "$report")
   unrouted=$(sed -n 's/^unrouted_nets \([0-9][0-9]*\)$/\1/p' "$report")
-  if [ -z "$nets" ] || [ -z "$unrouted" ]; then
+  if [ -z "$nets" ] || [ -z "$unrouted" ] || [ "$nets" -eq 0 ]; then
     echo "FAIL: net counts unparsed"
     exit 1
   fi
@@ -80,35 +83,50 @@ if [ "$mode" = signoff ]; then
     failed=1
   fi
 
+  # Take the clocks from the constraints of the routed block
+  clocks=$(sed -n 's/^create_clock -name \([A-Za-z_][A-Za-z0-9_]*\) .*/\1/p' "$final_sdc" | sort -u)
+  if [ -z "$clocks" ]; then
+    echo "FAIL: no clock in $final_sdc"
+    exit 1
+  fi
+
   # Worst slack per check, corner and clock
-  slacks=$(sed -n '/^== slack$/,/^== /p' "$report" | grep -E '^(setup|hold) ')
-  echo "check  corner clock    slack (ns)  startpoint -> endpoint"
-  while read -r check corner clock slack startpoint endpoint; do
+  lines=$(sed -n '/^== slack$/,/^== [a-z]*$/p' "$report" | grep -v '^== ')
+  echo "check    corner clock        slack (ns)  startpoint -> endpoint"
+  while read -r check corner group slack startpoint endpoint; do
     [ -z "$check" ] && continue
-    printf '%-6s %-6s %-8s %9s   %s -> %s\n' "$check" "$corner" "$clock" "$slack" "$startpoint" "$endpoint"
+    if [[ ! $check =~ ^(setup|hold|recovery|removal)$ ]] || [ -z "$endpoint" ]; then
+      echo "FAIL: line unparsed: $check $corner $group $slack $startpoint $endpoint"
+      failed=1
+      continue
+    fi
+    printf '%-8s %-6s %-12s %9s   %s -> %s\n' "$check" "$corner" "$group" "$slack" "$startpoint" "$endpoint"
     if [[ ! $slack =~ ^-?[0-9]+\.[0-9]+$ ]]; then
       echo "FAIL: slack unparsed: $slack"
       failed=1
     elif is_negative "$slack"; then
-      echo "FAIL: negative $check slack on $clock at the $corner corner"
+      echo "FAIL: negative $check slack of $group at the $corner corner"
       failed=1
     fi
-  done <<<"$slacks"
-  clocks=$(awk '{ print $3 }' <<<"$slacks" | sort -u)
+  done <<<"$lines"
+
+  # Every clock needs setup and hold at both corners, and the resets recovery and removal
   for corner in slow fast; do
     for clock in $clocks; do
       for check in setup hold; do
-        if ! grep -q "^$check $corner $clock " <<<"$slacks"; then
+        if ! grep -q "^$check $corner $clock " <<<"$lines"; then
           echo "FAIL: no $check figure of $clock at the $corner corner"
           failed=1
         fi
       done
     done
+    for check in recovery removal; do
+      if ! grep -q "^$check $corner asynchronous " <<<"$lines"; then
+        echo "FAIL: no $check figure of the reset synchronizers at the $corner corner"
+        failed=1
+      fi
+    done
   done
-  if [ -z "$clocks" ]; then
-    echo "FAIL: no slack figures"
-    failed=1
-  fi
 
   if [ $failed -ne 0 ]; then
     echo "sign-off check FAILED"

@@ -30,20 +30,29 @@ foreach name [lrange $unrouted 0 19] {
 # Report the worst path of each check, corner and clock
 # Slacks are in ns. A clock without a constrained path of a check gets no line, which the
 # reading script treats as a missing figure.
+proc stg_worst_path {out check delay corner group} {
+  set paths [find_timing_paths -path_delay $delay -corner $corner -path_group $group \
+    -group_path_count 1]
+  foreach path $paths {
+    set slack [format %.3f [expr { [$path slack] * 1e9 }]]
+    set endpoint [get_full_name [$path pin]]
+    set startpoint [get_full_name [[[$path path] start_path] pin]]
+    puts $out "$check $corner $group $slack $startpoint $endpoint"
+  }
+}
+
 puts $out "== slack"
 foreach corner $::env(CORNERS) {
   foreach clock [all_clocks] {
     set clock_name [get_name $clock]
     foreach {check delay} {setup max hold min} {
-      set paths [find_timing_paths -path_delay $delay -corner $corner -path_group $clock_name \
-        -group_path_count 1]
-      foreach path $paths {
-        set slack [format %.3f [expr { [$path slack] * 1e9 }]]
-        set endpoint [get_full_name [$path pin]]
-        set startpoint [get_full_name [[[$path path] start_path] pin]]
-        puts $out "$check $corner $clock_name $slack $startpoint $endpoint"
-      }
+      stg_worst_path $out $check $delay $corner $clock_name
     }
+  }
+
+  # The reset synchronizer outputs are timed as recovery and removal in their own group
+  foreach {check delay} {recovery max removal min} {
+    stg_worst_path $out $check $delay $corner asynchronous
   }
 }
 close $out
