@@ -5,7 +5,8 @@
 # The first form checks the setup slack of one stage report (2_floorplan_final by default).
 # The second checks a finished layout: every net routed, no router DRC violation, no negative
 # setup or hold slack at each corner and clock of the block's constraints, and no negative
-# recovery or removal slack at the reset synchronizer outputs.
+# recovery or removal slack at the reset synchronizer outputs, a connected VDD and VSS grid,
+# and every SRAM macro supply pin joined by Metal5 vias.
 
 set -u -o pipefail
 
@@ -49,7 +50,7 @@ if [ "$mode" = signoff ]; then
       exit 1
     fi
   done
-  for section in routing slack; do
+  for section in routing slack power; do
     if ! grep -q "^== $section$" "$report"; then
       echo "FAIL: section $section missing"
       exit 1
@@ -123,6 +124,34 @@ if [ "$mode" = signoff ]; then
     for check in recovery removal; do
       if ! grep -q "^$check $corner asynchronous " <<<"$lines"; then
         echo "FAIL: no $check figure of the reset synchronizers at the $corner corner"
+        failed=1
+      fi
+    done
+  done
+
+  # Supply grid and SRAM macro supply pins
+  power=$(sed -n '/^== power$/,/^== [a-z]*$/p' "$report" | grep -v '^== ')
+  for net in VDD VSS; do
+    state=$(sed -n "s/^grid $net //p" <<<"$power")
+    echo "grid $net connected: ${state:-missing}"
+    if [ "$state" != 1 ]; then
+      echo "FAIL: the $net grid is not connected"
+      failed=1
+    fi
+  done
+  macros=$(awk '$1 == "macro" { print $2 }' <<<"$power" | sort -u)
+  if [ -z "$macros" ]; then
+    echo "FAIL: no SRAM macro in the power section"
+    failed=1
+  fi
+  for macro in $macros; do
+    for pin in VDD! VDDARRAY! VSS!; do
+      expected=VDD
+      [ "$pin" = VSS! ] && expected=VSS
+      read -r net vias < <(awk -v m="$macro" -v p="$pin" '$1 == "macro" && $2 == m && $3 == p { print $4, $5 }' <<<"$power")
+      echo "macro $macro $pin on ${net:-none}, $vias vias from Metal5"
+      if [ "${net:-}" != "$expected" ] || [[ ! ${vias:-} =~ ^[0-9]+$ ]] || [ "$vias" -eq 0 ]; then
+        echo "FAIL: $pin of $macro not joined to $expected by Metal5"
         failed=1
       fi
     done

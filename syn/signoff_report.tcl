@@ -55,5 +55,56 @@ foreach corner $::env(CORNERS) {
     stg_worst_path $out $check $delay $corner asynchronous
   }
 }
+# Check the supply grid and the SRAM macro supply pins
+# A pin counts as joined when at least one Metal4 to Metal5 via of its net lands on its Metal4
+# bars.
+puts $out "== power"
+foreach net_name {VDD VSS} {
+  puts $out "grid $net_name [check_power_grid -net $net_name]"
+}
+foreach inst [$block getInsts] {
+  if { ![string match RM_IHPSG13_* [[$inst getMaster] getName]] } {
+    continue
+  }
+  foreach pin_name {VDD! VDDARRAY! VSS!} {
+    set iterm [$inst findITerm $pin_name]
+    if { $iterm eq "NULL" || [$iterm getNet] eq "NULL" } {
+      puts $out "macro [$inst getName] $pin_name none 0"
+      continue
+    }
+    set net [$iterm getNet]
+    set bars {}
+    foreach shape [$iterm getGeometries] {
+      lassign $shape layer rect
+      if { [$layer getName] eq "Metal4" } {
+        lappend bars [list [$rect xMin] [$rect yMin] [$rect xMax] [$rect yMax]]
+      }
+    }
+    set vias 0
+    foreach swire [$net getSWires] {
+      foreach sbox [$swire getWires] {
+        if { ![$sbox isVia] } {
+          continue
+        }
+        set via [$sbox getTechVia]
+        if { $via eq "NULL" } {
+          set via [$sbox getBlockVia]
+        }
+        if { [[$via getBottomLayer] getName] ne "Metal4" } {
+          continue
+        }
+        foreach bar $bars {
+          lassign $bar x0 y0 x1 y1
+          if { [$sbox xMin] < $x1 && [$sbox xMax] > $x0 && [$sbox yMin] < $y1 && [$sbox yMax] > $y0 } {
+            incr vias
+            break
+          }
+        }
+      }
+    }
+    puts $out "macro [$inst getName] $pin_name [$net getName] $vias"
+  }
+}
+
 close $out
 puts "Wrote $report_file"
