@@ -99,13 +99,17 @@ echo "== flatten the netlist for Verilator"
 } >"$out/flatten.ys"
 yosys -q -l "$out/flatten.log" "$out/flatten.ys" >/dev/null 2>&1 || fail "flattening"
 
+# Leave out the covergroups and proof checkers, which bind to RTL modules
+grep -v -e '/dv/common/stg_dv_cover' -e '/dv/formal/' "$root/dv/top/files.f" >"$out/files.f"
+
 # Build the top-level testbench around the netlist
+# The headers in dv/gls/include come first and replace the tests that read internal registers.
 echo "== build tb_top on the netlist"
 obj=$out/obj
 if ! verilator --cc --exe --main --timing --assert -Wno-fatal -Wno-lint -Wno-style \
     --x-assign unique --x-initial unique -O1 -DFUNCTIONAL \
-    -Mdir "$obj" --top-module tb_top -o tb_top \
-    "$out/stg_ttcc_flat.v" "${sram_models[@]}" -f "$root/dv/top/files.f" \
+    -Mdir "$obj" --top-module tb_top -o tb_top +incdir+"$root/dv/gls/include" \
+    "$out/stg_ttcc_flat.v" "${sram_models[@]}" -f "$out/files.f" \
     >"$out/build.log" 2>&1; then
   tail -20 "$out/build.log"
   fail "Verilator translation"
