@@ -2025,15 +2025,20 @@ The layout is checked block by block, because the full controller is past the
 size at which the flow lays out a block whole. ``make pnr`` takes the guardian
 at full size and the message handler with 32 message buffers through the
 flow, at 80 MHz on clk_i and bg_clk_i, with the slow and fast corners. After
-the final report it writes one sign-off report per block, and
-``scripts/timing_report.sh --signoff`` fails the block on any of the
-following:
+the final report, ``syn/signoff_report.tcl`` writes one sign-off report per
+block, and ``scripts/timing_report.sh --signoff`` fails the block on any of
+the following:
 
 - a missing report, a missing section or a line it cannot parse,
 - a signal net without wires,
 - a DRC violation left by the detailed router,
-- negative setup or hold slack at either corner on either clock, or a corner
-  and clock without a figure.
+- negative setup or hold slack at either corner on a clock of the block's
+  constraints, or such a corner and clock without a figure,
+- negative recovery or removal slack at the reset synchronizer outputs, or a
+  corner without these figures,
+- a VDD or VSS grid that check_power_grid finds unconnected,
+- an SRAM macro whose VDD!, VDDARRAY! or VSS! pin is on the wrong net or has
+  no Metal4 to Metal5 via on its supply bars.
 
 The gate-level checks run on the synthesized netlist. The reset check
 (``dv/gls/tb_gls_reset.sv``) runs in Icarus with the PDK's cell models and
@@ -2046,27 +2051,42 @@ the resets are held. The same run with ``+no_reset`` leaves the resets
 released and must fail, which shows that the check sees unknown outputs. The
 top-level test two_nodes_static, shortened to two cycles in normal
 operation, then runs on the netlist in Verilator, flattened by Yosys over the
-cells' Liberty functions and started from random register contents. The SRAM
-macros use the PDK's functional models in both runs, which are not used
-anywhere else.
+cells' Liberty functions and started from random register contents. That
+build leaves out the covergroups and proof checkers, which bind to RTL
+modules, and takes the headers in ``dv/gls/include`` in place of the tests
+that read internal registers, which refuse to run there. The SRAM macros use
+the PDK's functional models in both runs, which are not used anywhere else.
 
 ==================================== ============================================================
 Check                                Result
 ==================================== ============================================================
 Reset check, 32-buffer controller    Passed, 401 samples, none unknown. With ``+no_reset`` it
                                      failed as it must, all 401 samples unknown
-Reset check, full size               Not run (the full-size synthesis did not finish in the
-                                     measurement)
-two_nodes_static on the netlist      Not run
-Guardian layout after clock tree     Worst setup +0.35 ns (bg_clk_i, slow corner, from the
-synthesis                            sync unit's scan index to the time base's measured
-                                     length), worst hold +0.20 ns (both clocks, fast corner)
-Message handler layout after clock   Worst setup -1.47 ns (slow corner, message RAM read data
-tree synthesis                       to fetch_rsp_o), missed. Worst hold +0.20 ns (fast
-                                     corner)
-Guardian and message handler         Not reached (both were in global routing)
-routing and sign-off
+Reset check, full size               Not run (the full-size synthesis of ``make gls`` did not
+                                     finish in the measurement)
+two_nodes_static on the netlist      Not run (it follows the reset check). Its testbench build
+                                     was checked only by a lint with the RTL in place of the
+                                     netlist
+Guardian layout after clock tree     Worst setup +0.57 ns (bg_clk_i, slow corner, from the
+synthesis                            sync unit's scan index to the time base's rest position),
+                                     worst hold +0.20 ns (both clocks, fast corner), recovery
+                                     and removal at least +0.34 ns
+Guardian layout after global         Worst setup +0.08 ns (bg_clk_i, slow corner) after the
+routing                              flow's repair, no hold violation
+Message handler layout after clock   Worst setup +0.07 ns (slow corner, port tx_release_i to
+tree synthesis                       port evt_o), worst hold +0.20 ns (fast corner)
+Power grid and macro supply pins     VDD and VSS connected in both blocks, every VDD!,
+after clock tree synthesis           VDDARRAY! and VSS! pin of the six macros on its net and
+                                     reached by Metal4 to Metal5 vias
+Guardian and message handler         Not reached (the guardian was in detailed routing, the
+routing and sign-off                 message handler was stopped in global routing)
 ==================================== ============================================================
+
+All layout figures come from ``make pnr``, the clock tree figures from the
+block's ``cts`` database read by ``syn/signoff_report.tcl``, and the global
+routing figure from the repair lines of the flow's global route log. The
+32-buffer reset check ran the Icarus steps of ``GLS_BLOCK=reduced make gls``
+by hand.
 
 Planned
 =======

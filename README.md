@@ -130,9 +130,10 @@ These features are shown by the unit and top-level tests described in
 | Setup slack at 80 MHz after floorplan, slow corner | no negative slack | +4.02 ns on clk_i, +2.61 ns on bg_clk_i | `make synth` |
 | Setup slack at 80 MHz after detailed placement, slow corner | no negative slack | -0.13 ns on clk_i, -0.87 ns on bg_clk_i, before the repair of the next stage | the flow's `place` target, then `scripts/timing_report.sh -r 3_detailed_place` |
 | Slack at 80 MHz after clock tree synthesis and the flow's timing repair, setup at the slow corner, hold at the fast corner | no negative slack | setup +0.20 ns on clk_i, +0.05 ns on bg_clk_i, hold +0.20 ns on both | the flow's `cts` target, then `scripts/timing_report.sh -r 4_cts_final` |
-| Layout of the guardian alone (24,608 cells after synthesis, one 256 x 32 two-port SRAM), worst slack after clock tree synthesis and the flow's repair, placement parasitics | no negative slack | setup: slow +0.35 ns (bg_clk_i), +6.12 ns (clk_i), fast +7.29 ns (bg_clk_i), +7.58 ns (clk_i). Hold: slow +0.31 ns (bg_clk_i), +0.41 ns (clk_i), fast +0.20 ns on both | `make pnr`, block guardian, its `cts` stage read by `syn/signoff_report.tcl` |
-| Layout of the message handler alone with 32 buffers (19,365 cells, five SRAM macros), worst slack after clock tree synthesis and the flow's repair, placement parasitics | no negative slack | setup: slow -1.47 ns, fast +2.72 ns. Hold: slow +0.21 ns, fast +0.20 ns (clk_i only). Missed | `make pnr`, block msg_handler, its `cts` stage read by `syn/signoff_report.tcl` |
-| Power grid of the guardian layout with its SRAM macro, after clock tree synthesis | every VDD and VSS shape connected | connected (check_power_grid on VDD and VSS) | `make pnr`, block guardian, then the flow's check_power_grid on 4_cts.odb |
+| Layout of the guardian alone (20,998 cells after synthesis, one 256 x 32 two-port SRAM), worst slack after clock tree synthesis and the flow's repair, placement parasitics | no negative slack | setup: slow +0.57 ns (bg_clk_i), +6.10 ns (clk_i), fast +7.46 ns (bg_clk_i), +7.57 ns (clk_i). Hold: slow +0.31 ns (bg_clk_i), +0.41 ns (clk_i), fast +0.20 ns on both. Recovery and removal of the reset synchronizer outputs: slow +7.42 ns and +0.84 ns, fast +10.24 ns and +0.34 ns | `make pnr`, block guardian, its `cts` database read by `syn/signoff_report.tcl` |
+| The same after global routing and the flow's repair, global route parasitics, slow corner | no negative slack | setup +0.08 ns (bg_clk_i, guardian time base), no hold violation | `make pnr`, block guardian, the repair_timing lines of its global route log |
+| Layout of the message handler alone with 32 buffers (19,228 cells, five SRAM macros), worst slack after clock tree synthesis and the flow's repair, placement parasitics | no negative slack | setup: slow +0.07 ns (port tx_release_i to port evt_o), fast +2.81 ns. Hold: slow +0.24 ns, fast +0.20 ns (clk_i only) | `make pnr`, block msg_handler, its `cts` database read by `syn/signoff_report.tcl` |
+| Power grid of both layouts with their SRAM macros, after clock tree synthesis | every VDD and VSS shape connected, every macro supply pin joined | VDD and VSS connected (check_power_grid). VDD! and VDDARRAY! on VDD, VSS! on VSS, each pin of the six macros reached by 64 to 1,188 Metal4 to Metal5 vias | `make pnr`, both blocks, their `cts` databases read by `syn/signoff_report.tcl` |
 | Routed nets, router DRC violations and slack after routing, per corner and clock | every net routed, no violation, no negative slack | not reached, see Known issues | `make pnr` |
 | Control outputs after reset from unknown state, Icarus with the PDK's cell models, netlist of the controller with 32 message buffers | every control output known | 401 samples after reset, none unknown (with the resets left released, all 401 unknown, as the check requires) | the reset check of `GLS_BLOCK=reduced make gls` (`dv/gls/tb_gls_reset.sv`), its Icarus steps run by hand |
 | Line and branch coverage of the RTL (Verilator's statement and branch points), from the runs of `make test` | 90% in every unit | 98.9% of line points and 99.0% of branch points over the design. Two units short: stg_poc_cfg_check 76.0% of line points, stg_ttcc 75.0% of branch points. Missed | `make coverage` after `make test` |
@@ -165,23 +166,32 @@ slot register (bg_clk_i). The guardian time base has since been changed to
 take its slot end from registered thresholds that the rate increment only
 selects, which takes an adder and a compare off that path, and the guardian
 registers to compute their schedule figures with one shared multiplier.
-Neither `make synth` nor the flow has been run on those changes.
+The guardian layout figures in the table are from the tree with these
+changes, where its worst path after clock tree synthesis runs from the sync
+unit's scan index to the time base's rest position. `make synth` has not been
+run on them.
 
 The full controller synthesizes to about 136,000 cells, past the 40,000 at
 which a block is laid out whole, so `make pnr` lays out two blocks from the
 one configuration (`syn/config.mk`, selected by STG_BLOCK) and SDC
 (`syn/constraints.sdc`). The guardian is laid out alone at full size
-(24,608 cells). The message handler is laid out alone with 32 of its 128
-message buffers (19,365 cells), which keeps every SRAM macro type and every
+(20,998 cells). The message handler is laid out alone with 32 of its 128
+message buffers (19,228 cells), which keeps every SRAM macro type and every
 path shape of the buffer logic (match, commit, FIFO, host transfer) at a
-quarter of the table. The 32 buffers are set by the define
+quarter of the table. The message RAM read word of the encoder fetch is
+registered before fetch_rsp_o, because without that register the block
+missed setup by 1.47 ns at the slow corner on the path from a RAM bank
+through the bank read mux to that port. The 32 buffers are set by the define
 STG_LAYOUT_BUFFERS, which `syn/config.mk` passes to synthesis and which the
 package reads in place of 128. The SRAM macros get a Metal5 grid over their
 Metal4 supply bars, with VDD! and VDDARRAY! on VDD and VSS! on VSS
 (`syn/pdn.tcl`). After the flow's final report, `syn/signoff_report.tcl`
-writes the nets left without wires and the worst setup and hold path of each
-corner and clock, and `scripts/timing_report.sh --signoff` checks them
-together with the router's DRC count.
+writes the nets left without wires, the worst setup and hold path of each
+corner and clock, the worst recovery and removal path of the reset
+synchronizer outputs, the connection of the VDD and VSS grids and the
+Metal4 to Metal5 vias on each macro supply pin. `scripts/timing_report.sh
+--signoff` checks them together with the router's DRC count and takes the
+clocks to expect from the routed block's constraints.
 
 `make gls` takes the full-size netlist of `make synth` and runs two checks.
 The reset check (`dv/gls/tb_gls_reset.sv`) starts the netlist in Icarus with
@@ -190,9 +200,10 @@ resets, releases them and checks for 400 cycles that txd_o, txen_n_o,
 bgen_n_o, irq_o and the AXI valid and ready outputs are known. The top-level
 test two_nodes_static, shortened to two cycles, then runs in Verilator on the
 netlist flattened over the cells' Liberty functions. Both use the PDK's
-functional SRAM models, for the gate-level runs only. The layout and
-gate-level figures in the table were measured before the
-pipelined encoder registers and the guardian's shared multiplier sequence.
+functional SRAM models, for the gate-level runs only. The netlist build of
+the top-level testbench leaves out the covergroups and proof checkers, which
+bind to RTL modules, and the tests that read internal registers
+(`dv/gls/include`).
 
 ## Known issues
 
@@ -202,34 +213,38 @@ Not built or not tested yet:
   handler, which needs the handler at a small size that its parameters do not
   offer. `make formal` proves only the lock exclusion that the handoff rests
   on.
-- `make pnr` did not finish its first run, on a machine shared with many
-  other jobs. Both blocks reached global routing, so there is no routed-net,
-  DRC or post-route slack figure yet. The best figure is the guardian's after
-  clock tree synthesis (Measured results).
-- The message handler block misses setup by 1.47 ns at the slow corner after
-  clock tree synthesis, from a message RAM bank (read access 7.37 ns at the
-  slow corner) through the bank read mux to the fetch response port
-  fetch_rsp_o. Part of the miss is the block's own port budget (3.75 ns of
-  output delay and a receiver without clock insertion delay), but the read
-  data has no register between the macro and the encoder.
+- `make pnr` has not routed either block to the end, on a machine shared
+  with many other jobs. In the last measurement the guardian was in the first
+  iteration of the detailed router when the measurement ended, and the
+  message handler run was stopped in global routing to give its cores to the
+  full-size synthesis of `make gls`. So there is no routed-net, router DRC or
+  post-route slack figure, and the sign-off check of `scripts/timing_report.sh
+  --signoff` has not run on a routed block. The best figures are the
+  guardian's after global routing (setup +0.08 ns on bg_clk_i at the slow
+  corner) and the message handler's after clock tree synthesis (setup
+  +0.07 ns at the slow corner), both in Measured results. The power grid and
+  macro supply checks were run on the clock tree databases only.
 - The protocol engine outside the message handler (time base, clock sync,
   POC, membership, media access, frame processing, encoders, decoders and host
   interface, about 82,000 cells with 32 buffers) is not laid out. The worst
   clk_i path after clock tree synthesis of the full design, from the time
   base to an encoder, runs between these units, so no layout block contains
-  it. The encoder registers taken off the start strobe and the guardian's
-  registered slot end and shared multiplier sequence, which are to remove the
-  two worst paths, were timed neither in a layout nor by `make synth`.
+  it. The encoder registers taken off the start strobe, which are to remove
+  the worst clk_i path, were timed neither in a layout nor by `make synth`.
 - The buffer count of the layout is a define read by the package
   (STG_LAYOUT_BUFFERS), not a top-level parameter, because NumBuffers is a
   package constant used by every message handler unit.
-- The top-level test of `make gls` on the netlist in Verilator was not run,
-  and the reset check was run on the netlist of the 32-buffer controller
-  (GLS_BLOCK=reduced), not on the full-size netlist that `make gls` takes by
-  default.
+- The top-level test of `make gls` on the netlist in Verilator has never
+  run, and the reset check has run only on the netlist of the 32-buffer
+  controller (GLS_BLOCK=reduced). In the last measurement the full-size
+  synthesis of `make gls` did not finish on the shared machine, so neither
+  check reached the full-size netlist. The netlist build of the top-level
+  testbench was checked only by a lint with the RTL in place of the netlist.
 - A unit laid out alone is timed at its own ports with the input and output
   delays of the controller's pins (30% of the period), and its reset input is
-  not timed.
+  not timed. The message handler's worst setup path after clock tree
+  synthesis runs through the block from port tx_release_i to port evt_o,
+  with +0.07 ns at the slow corner inside that budget.
 - `.ci/run` takes 75.5 minutes on 8 cores and at least 265 minutes of
   processor time on 2 cores, against 30 and 100 minutes. The cost of a cluster
   time step grows with the square of the node count, because a flat Verilator
