@@ -2060,13 +2060,11 @@ the PDK's functional models in both runs, which are not used anywhere else.
 ==================================== ============================================================
 Check                                Result
 ==================================== ============================================================
-Reset check, 32-buffer controller    Passed, 401 samples, none unknown. With ``+no_reset`` it
-                                     failed as it must, all 401 samples unknown
-Reset check, full size               Not run (the full-size synthesis of ``make gls`` did not
-                                     finish in the measurement)
-two_nodes_static on the netlist      Not run (it follows the reset check). Its testbench build
-                                     was checked only by a lint with the RTL in place of the
-                                     netlist
+Reset check, full size (146,659      Passed, 401 samples, none unknown. With ``+no_reset`` it
+cells)                               failed as it must, all 401 samples unknown
+two_nodes_static on the netlist      Not finished (the Verilator build of the netlist did not
+                                     end in the measurement). Its testbench build was checked
+                                     only by a lint with the RTL in place of the netlist
 Guardian layout after clock tree     Worst setup +0.57 ns (bg_clk_i, slow corner, from the
 synthesis                            sync unit's scan index to the time base's rest position),
                                      worst hold +0.20 ns (both clocks, fast corner), recovery
@@ -2085,8 +2083,7 @@ routing and sign-off                 message handler was stopped in global routi
 All layout figures come from ``make pnr``, the clock tree figures from the
 block's ``cts`` database read by ``syn/signoff_report.tcl``, and the global
 routing figure from the repair lines of the flow's global route log. The
-32-buffer reset check ran the Icarus steps of ``GLS_BLOCK=reduced make gls``
-by hand.
+reset check figures come from ``make gls``.
 
 Planned
 =======

@@ -126,7 +126,7 @@ These features are shown by the unit and top-level tests described in
 | Frames accepted with each sample inverted at 1e-3, two nodes, 16-byte payloads | at least 99.9% of 5,000 frames | 5,005 of 5,005 (100%), no wrong content delivered | `make test-top TEST=noise`, one of the runs of `make test-extra` |
 | The same with payloads of 0 to 254 bytes, four parts | at least 99.9% of 5,000 frames | 5,010 of 5,010 (100%), no wrong content delivered | `make test-top TEST=noise_254_a` to `_d` |
 | Cycle start agreement, two nodes at +1,500 and -1,500 ppm with jitter | within 1 us | 197.6 ns | `make test-top TEST=drift` |
-| Standard cells after synthesis, with the guardian | | 135,913 cells, 2.85 mm2 with the SRAM macros | `make synth` |
+| Standard cells after synthesis, with the guardian | | 146,659 cells, 3.02 mm2 with the SRAM macros | the synthesis step of `make synth`, run by `make gls` |
 | Setup slack at 80 MHz after floorplan, slow corner | no negative slack | +4.02 ns on clk_i, +2.61 ns on bg_clk_i | `make synth` |
 | Setup slack at 80 MHz after detailed placement, slow corner | no negative slack | -0.13 ns on clk_i, -0.87 ns on bg_clk_i, before the repair of the next stage | the flow's `place` target, then `scripts/timing_report.sh -r 3_detailed_place` |
 | Slack at 80 MHz after clock tree synthesis and the flow's timing repair, setup at the slow corner, hold at the fast corner | no negative slack | setup +0.20 ns on clk_i, +0.05 ns on bg_clk_i, hold +0.20 ns on both | the flow's `cts` target, then `scripts/timing_report.sh -r 4_cts_final` |
@@ -135,7 +135,7 @@ These features are shown by the unit and top-level tests described in
 | Layout of the message handler alone with 32 buffers (19,228 cells, five SRAM macros), worst slack after clock tree synthesis and the flow's repair, placement parasitics | no negative slack | setup: slow +0.07 ns (port tx_release_i to port evt_o), fast +2.81 ns. Hold: slow +0.24 ns, fast +0.20 ns (clk_i only) | `make pnr`, block msg_handler, its `cts` database read by `syn/signoff_report.tcl` |
 | Power grid of both layouts with their SRAM macros, after clock tree synthesis | every VDD and VSS shape connected, every macro supply pin joined | VDD and VSS connected (check_power_grid). VDD! and VDDARRAY! on VDD, VSS! on VSS, each pin of the six macros reached by 64 to 1,188 Metal4 to Metal5 vias | `make pnr`, both blocks, their `cts` databases read by `syn/signoff_report.tcl` |
 | Routed nets, router DRC violations and slack after routing, per corner and clock | every net routed, no violation, no negative slack | not reached, see Known issues | `make pnr` |
-| Control outputs after reset from unknown state, Icarus with the PDK's cell models, netlist of the controller with 32 message buffers | every control output known | 401 samples after reset, none unknown (with the resets left released, all 401 unknown, as the check requires) | the reset check of `GLS_BLOCK=reduced make gls` (`dv/gls/tb_gls_reset.sv`), its Icarus steps run by hand |
+| Control outputs after reset from unknown state, Icarus with the PDK's cell models, full-size netlist (146,659 cells) | every control output known | 401 samples after reset, none unknown (with the resets left released, all 401 unknown, as the check requires) | the reset check of `make gls` (`dv/gls/tb_gls_reset.sv`) |
 | Line and branch coverage of the RTL (Verilator's statement and branch points), from the runs of `make test` | 90% in every unit | 98.9% of line points and 99.0% of branch points over the design. Two units short: stg_poc_cfg_check 76.0% of line points, stg_ttcc 75.0% of branch points. Missed | `make coverage` after `make test` |
 | Cover point bins of the test plan | every bin hit | 117 of 126 bins hit, the other 9 listed with their reason in the exclusion file | `make coverage` after `make test` |
 | Proofs | every proof passes | 5 of 6 pass, guardian_enable_short known (see below), 443 s of processor time | `make formal` |
@@ -171,7 +171,7 @@ changes, where its worst path after clock tree synthesis runs from the sync
 unit's scan index to the time base's rest position. `make synth` has not been
 run on them.
 
-The full controller synthesizes to about 136,000 cells, past the 40,000 at
+The full controller synthesizes to about 147,000 cells, past the 40,000 at
 which a block is laid out whole, so `make pnr` lays out two blocks from the
 one configuration (`syn/config.mk`, selected by STG_BLOCK) and SDC
 (`syn/constraints.sdc`). The guardian is laid out alone at full size
@@ -235,11 +235,11 @@ Not built or not tested yet:
   (STG_LAYOUT_BUFFERS), not a top-level parameter, because NumBuffers is a
   package constant used by every message handler unit.
 - The top-level test of `make gls` on the netlist in Verilator has never
-  run, and the reset check has run only on the netlist of the 32-buffer
-  controller (GLS_BLOCK=reduced). In the last measurement the full-size
-  synthesis of `make gls` did not finish on the shared machine, so neither
-  check reached the full-size netlist. The netlist build of the top-level
-  testbench was checked only by a lint with the RTL in place of the netlist.
+  run to its end. In the last measurement the reset check passed on the
+  full-size netlist, and the flattening and Verilator build of the netlist
+  that follow did not finish on the shared machine. The netlist build of the
+  top-level testbench was checked only by a lint with the RTL in place of the
+  netlist.
 - A unit laid out alone is timed at its own ports with the input and output
   delays of the controller's pins (30% of the period), and its reset input is
   not timed. The message handler's worst setup path after clock tree
