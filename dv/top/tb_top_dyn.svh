@@ -1153,3 +1153,163 @@ task automatic test_dyn_latest();
   if (margin > 0 && dyn_deferred_seen < cycles)
     error("the frame one microtick past the limit was not reported deferred");
 endtask
+
+// Dynamic look-ahead near its bound: minislots of 2 MT with D of 1 MT, mostly empty dynamic
+// slots, dense noise bursts that put the slot counts of the two channels apart, and a host
+// transfer on every node that keeps the RAM port and a buffer lock busy. A late answer trips the
+// message handler's latency assertion or sets the transmit-lock-late flag. The hosts rewrite their
+// dynamic buffers in every static segment, and the dynamic model predicts each segment from the
+// bursts that were placed in it, since a burst mutes its victim on that channel.
+task automatic test_dyn_lookahead();
+  int cycles;
+  int bursts_per_cycle;
+  int bursts;
+  int last_cycle;
+  int spare_number;
+  int rewrites;
+  bit first;
+  buffer_t spare[MaxNodes];
+  if (!$value$plusargs("cycles=%d", cycles)) cycles = 12;
+  if (!$value$plusargs("bursts=%d", bursts_per_cycle)) bursts_per_cycle = 12;
+  setup_dynamic(3, 1, 2, 1, 120, 40, 5);
+  dyn = new(dyn_timing_of(node_cfg[0]), dyn_nodes);
+
+  // Send three short frames early in the segment and leave the other slots empty
+  for (int j = 0; j < 3; j++)
+    dyn_add_tx(j, 1, node_cfg[0].static_slots + 1 + 3 * j, 2 + j, 1'b1, 1'b1, 0, 0);
+  dyn_add_receivers();
+
+  // Add a transmit buffer on a slot that no cycle reaches, for the hosts to rewrite
+  for (int n = 0; n < dyn_nodes; n++) begin
+    spare_number = 0;
+    foreach (model.buffers[n][i]) if (model.buffers[n][i].number >= spare_number)
+      spare_number = model.buffers[n][i].number + 1;
+    spare[n] = make_buffer(spare_number, 1'b1, 2000, 0, 0, 1'b1, 1'b1, 64);
+    model.add_buffer(n, spare[n]);
+  end
+  watchdog_cycles = longint'(cycles + 50) * longint'(node_cfg[0].cycle_len) * 80;
+  dyn_start();
+  check_drivers = 1'b1;
+
+  // Rewrite the spare buffers back to back for the whole run
+  hammer_stop = 1'b0;
+  hammer_rewrites = 0;
+  for (int n = 0; n < dyn_nodes; n++) begin
+    fork
+      automatic int node = n;
+      hammer_buffer(node, spare[node]);
+    join_none
+  end
+
+  // One unchecked cycle, the checked cycles, and one that closes the last checked one
+  bursts = 0;
+  last_cycle = -1;
+  rewrites = 0;
+  first = 1'b1;
+  while (dyn_cycles.size() < cycles + 2) begin
+    int cycle;
+    int macrotick;
+    int segment;
+    int minislots[$];
+    realtime segment_ns;
+    dyn_cycle_t pc;
+    dyn_disturb_t disturb;
+    dyn_frame_t frames[$];
+    dyn_deferred_t deferred[$];
+    dyn_slot_rec_t slot_recs[$];
+    minislots = {};
+    #(real'(poll_ns) / 3.0);
+    host[0].cycle_position(cycle, macrotick, segment);
+    if (cycle == last_cycle || segment != 0) continue;
+    if (last_cycle >= 0 && cycle != (last_cycle + 1) % 64)
+      error($sformatf("dynamic look-ahead missed a cycle: %0d follows %0d", cycle, last_cycle));
+    last_cycle = cycle;
+    pc.cycle = cycle;
+    pc.start_ns = $realtime - real'(macrotick) * 1000.0;
+    pc.checked = !first;
+    pc.frames = {};
+
+    // Rewrite every dynamic buffer with its pending bit, before slot N asks for slot N + 1
+    foreach (dyn.buffers[i]) begin
+      buffer_t b;
+      void'(model.find_buffer(dyn.buffers[i].node, dyn.buffers[i].number, b));
+      hammer_queue[dyn.buffers[i].node].push_back(b);
+      rewrites++;
+    end
+    wait (hammer_rewrites == rewrites);
+    host[0].cycle_position(cycle, macrotick, segment);
+    if (segment != 0 || cycle != pc.cycle ||
+        macrotick >= (node_cfg[0].static_slots - 1) * node_cfg[0].slot_len - 2)
+      fail_now($sformatf(
+               "dynamic rewrites for cycle %0d ran into the last static slot, lengthen the slots",
+               pc.cycle));
+    foreach (dyn.buffers[i]) dyn.set_pending(dyn.buffers[i].node, dyn.buffers[i].number);
+
+    // Place the bursts at random minislots, each muting its victim's channel from there on
+    disturb = quiet();
+    segment_ns = dyn_segment_start(pc.start_ns);
+    for (int k = 0; k < bursts_per_cycle; k++) minislots.push_back(1 + random_below(118));
+    minislots.sort();
+    foreach (minislots[k]) begin
+      realtime at;
+      int victim;
+      int ch;
+      victim = random_below(dyn_nodes);
+      ch = random_below(2);
+      at = segment_ns + (real'(minislots[k] * node_cfg[0].minislot_len) + 0.3) * 1000.0;
+      if (at <= $realtime) continue;
+      #(at - $realtime);
+      rx_force[victim][ch] = 2'd1;
+      #(1000.0);
+      rx_force[victim][ch] = 2'd0;
+      if (disturb.muted_from[2*victim+ch] < 0) disturb.muted_from[2*victim+ch] = minislots[k];
+      bursts++;
+    end
+
+    // Predict the segment from the bursts it got
+    pc.disturb = disturb;
+    dyn.predict(pc.cycle, disturb, frames, deferred, slot_recs);
+    foreach (frames[k]) begin
+      dyn_expect_t e;
+      e.frame = frames[k];
+      latest_payload(frames[k].sender, frames[k].buffer, e.payload);
+      pc.frames.push_back(e);
+    end
+    pc.deferred = deferred;
+    pc.slots = slot_recs;
+    dyn.mark_sent(frames);
+    dyn_cycles.push_back(pc);
+    first = 1'b0;
+    if (dyn_cycles.size() % 4 == 0) begin
+      $display("%t dynamic look-ahead cycle %0d: %0d bursts, %0d frames predicted, %0d host transfers",
+               $realtime, dyn_cycles.size(), bursts, dyn.frames_predicted, hammer_transfers);
+      $fflush;
+    end
+  end
+  hammer_stop = 1'b1;
+  #(2.0 * real'(cycle_ns(0)));
+  stop_services();
+
+  // Every predicted dynamic frame went out whole, no answer was late and every node stayed in
+  // normal operation
+  dyn_check_wire();
+  for (int n = 0; n < dyn_nodes; n++) begin
+    logic [31:0] flags;
+    poc_state_e state;
+    bit running;
+    host[n].read_ok(RegErrorFlags, flags);
+    if (flags[6]) error($sformatf("node %0d: transmit-lock-late flag ERROR_FLAGS[6] set", n));
+    if (flags[7] || flags[8]) error($sformatf("node %0d: fetch underrun flag set", n));
+    host[n].poc_state(state, running);
+    if (state != PocNormalActive)
+      error($sformatf("node %0d: left normal operation, POC state %s", n, state.name()));
+  end
+  $display(
+      "dynamic look-ahead: %0d bursts in %0d cycles, %0d dynamic frames predicted, %0d checked on the wire (%0d with timing), %0d host transfers, %0d of them rewrites",
+      bursts, cycles, dyn.frames_predicted, dyn_wire_checked, dyn_timing_checked,
+      hammer_transfers, hammer_rewrites);
+  if (dyn_wire_checked < 2 * cycles)
+    error($sformatf("only %0d dynamic frames checked on the wire", dyn_wire_checked));
+  if (hammer_transfers < 2 * cycles)
+    error($sformatf("only %0d host transfers, the RAM port was rarely busy", hammer_transfers));
+endtask

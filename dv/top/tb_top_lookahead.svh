@@ -50,6 +50,8 @@ endtask
 
 bit hammer_stop;
 int hammer_transfers;
+buffer_t hammer_queue[MaxNodes][$];
+int hammer_rewrites;
 
 // Rewrite a transmit buffer back to back, so that a transfer holds its lock most of the time
 task automatic hammer_buffer(int n, buffer_t b);
@@ -66,6 +68,37 @@ task automatic hammer_buffer(int n, buffer_t b);
   while (!hammer_stop) begin
     byte unsigned payload[$];
     logic [31:0] cmd;
+
+    // Serve a queued rewrite between two transfers, so that it never meets them in the input
+    // buffer, and wait for its end so that its content is settled before the slot
+    if (hammer_queue[n].size() > 0) begin
+      buffer_t d;
+      byte unsigned content[$];
+      logic [31:0] words[$];
+      d = hammer_queue[n].pop_front();
+      make_payload(n, d, model.next_seq(n, d.number), content);
+      pack_words(content, words);
+      foreach (words[i]) begin
+        halves[host_half][i] = words[i];
+        host[n].write_ok(RegIbfData + 16'(4 * i), words[i]);
+      end
+      do host[n].read_ok(RegIbfStatus, value); while (value[0]);
+      if (last != null) last.done_ns = $realtime;
+      last = null;
+      issued = $realtime;
+      host[n].write(RegIbfCmd, 32'(d.number) | (32'(1) << 9) | (32'(1) << 10), resp);
+      if (resp != RespOkay) begin
+        error($sformatf("node %0d: IBF_CMD for buffer %0d refused with the shadow half idle", n,
+                        d.number));
+      end else begin
+        do host[n].read_ok(RegIbfStatus, value); while (value[0]);
+        void'(model.commit(n, d.number, content, d.length, issued, $realtime));
+        host_half = 1 - host_half;
+        hammer_transfers++;
+      end
+      hammer_rewrites++;
+      continue;
+    end
 
     // Fill the host half, wholly for the first two transfers and two words after that
     seq = model.next_seq(n, b.number);
@@ -222,114 +255,4 @@ task automatic test_lookahead();
     error($sformatf("only %0d transfers, the lock was rarely busy", hammer_transfers));
   if (model.frames_checked < (nodes - 1) * cycles / 2)
     error($sformatf("only %0d delivered frames checked", model.frames_checked));
-endtask
-
-// Dynamic look-ahead near its bound: minislots of 2 MT with D of 1 MT, mostly empty dynamic
-// slots, dense noise bursts that put the slot counts of the two channels apart, and a host
-// transfer on every node that keeps the RAM port and a buffer lock busy. A late answer trips the message handler's
-// latency assertion or sets the transmit-lock-late flag.
-task automatic test_dyn_lookahead();
-  int cycles;
-  int bursts_per_cycle;
-  int bursts;
-  int last_cycle;
-  int dynamic_frames[2];
-  int spare_number;
-  buffer_t spare[MaxNodes];
-  if (!$value$plusargs("cycles=%d", cycles)) cycles = 12;
-  if (!$value$plusargs("bursts=%d", bursts_per_cycle)) bursts_per_cycle = 12;
-  dyn_pending_pct = 100;
-  setup_dynamic(3, 1, 2, 1, 120, 40, 5);
-  dyn = new(dyn_timing_of(node_cfg[0]), dyn_nodes);
-
-  // Send three short frames early in the segment and leave the other slots empty
-  for (int j = 0; j < 3; j++)
-    dyn_add_tx(j, 1, node_cfg[0].static_slots + 1 + 3 * j, 2 + j, 1'b1, 1'b1, 0, 0);
-  dyn_add_receivers();
-
-  // Add a transmit buffer on a slot that no cycle reaches, for the hosts to rewrite
-  for (int n = 0; n < dyn_nodes; n++) begin
-    spare_number = 0;
-    foreach (model.buffers[n][i]) if (model.buffers[n][i].number >= spare_number)
-      spare_number = model.buffers[n][i].number + 1;
-    spare[n] = make_buffer(spare_number, 1'b1, 2000, 0, 0, 1'b1, 1'b1, 64);
-    model.add_buffer(n, spare[n]);
-  end
-  watchdog_cycles = longint'(cycles + 50) * longint'(node_cfg[0].cycle_len) * 80;
-  dyn_start();
-  check_drivers = 1'b1;
-
-  // Rewrite the spare buffers back to back for the whole run
-  hammer_stop = 1'b0;
-  for (int n = 0; n < dyn_nodes; n++) begin
-    fork
-      automatic int node = n;
-      hammer_buffer(node, spare[node]);
-    join_none
-  end
-
-  // Place the bursts of every dynamic segment at random empty-minislot positions
-  bursts = 0;
-  last_cycle = -1;
-  while (bursts < cycles * bursts_per_cycle) begin
-    int cycle;
-    int macrotick;
-    int segment;
-    int minislots[$];
-    realtime segment_ns;
-    #(real'(poll_ns) / 3.0);
-    host[0].cycle_position(cycle, macrotick, segment);
-    if (cycle == last_cycle || segment != 0) continue;
-    last_cycle = cycle;
-    segment_ns = dyn_segment_start($realtime - real'(macrotick) * 1000.0);
-    for (int k = 0; k < bursts_per_cycle; k++) minislots.push_back(1 + random_below(118));
-    minislots.sort();
-    foreach (minislots[k]) begin
-      realtime at;
-      int victim;
-      int ch;
-      victim = random_below(dyn_nodes);
-      ch = random_below(2);
-      at = segment_ns + (real'(minislots[k] * node_cfg[0].minislot_len) + 0.3) * 1000.0;
-      if (at <= $realtime) continue;
-      #(at - $realtime);
-      rx_force[victim][ch] = 2'd1;
-      #(1000.0);
-      rx_force[victim][ch] = 2'd0;
-      bursts++;
-    end
-  end
-  hammer_stop = 1'b1;
-  #(2.0 * real'(cycle_ns(0)));
-  stop_services();
-
-  // Dynamic frames went out, no answer was late and every node stayed in normal operation
-  for (int ch = 0; ch < 2; ch++) begin
-    dynamic_frames[ch] = 0;
-    foreach (wire_frames[ch][i]) begin
-      wire_frame_t f;
-      f = wire_frames[ch][i];
-      if (f.is_symbol || f.bytes.size() < 7 || !f.header_crc_ok) continue;
-      if (int'(f.header[35:25]) > node_cfg[0].static_slots) dynamic_frames[ch]++;
-    end
-    if (dynamic_frames[ch] < cycles)
-      error($sformatf("channel %s: only %0d dynamic frames on the wire", ch ? "B" : "A",
-                      dynamic_frames[ch]));
-  end
-  for (int n = 0; n < dyn_nodes; n++) begin
-    logic [31:0] flags;
-    poc_state_e state;
-    bit running;
-    host[n].read_ok(RegErrorFlags, flags);
-    if (flags[6]) error($sformatf("node %0d: transmit-lock-late flag ERROR_FLAGS[6] set", n));
-    if (flags[7] || flags[8]) error($sformatf("node %0d: fetch underrun flag set", n));
-    host[n].poc_state(state, running);
-    if (state != PocNormalActive)
-      error($sformatf("node %0d: left normal operation, POC state %s", n, state.name()));
-  end
-  $display(
-      "dynamic look-ahead: %0d bursts in %0d cycles, %0d and %0d dynamic frames on A and B, %0d host transfers",
-      bursts, cycles, dynamic_frames[0], dynamic_frames[1], hammer_transfers);
-  if (hammer_transfers < 2 * cycles)
-    error($sformatf("only %0d host transfers, the RAM port was rarely busy", hammer_transfers));
 endtask
