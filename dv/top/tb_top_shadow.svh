@@ -7,6 +7,7 @@ localparam int ShadowBit = 26;
 localparam int ShadowSlot = 3;
 
 int shadow_delivered;
+int shadow_payload = 127;
 int shadow_checked_cycles;
 int shadow_takeovers;
 
@@ -29,7 +30,7 @@ endfunction
 // Schedule of one node: the shortest shadow slot for D and the margin
 function automatic node_cfg_t shadow_cfg(int n, int action_point, int margin_ut);
   node_cfg_t c;
-  c = make_cfg(n, 127, 4, 0);
+  c = make_cfg(n, shadow_payload, 4, 0);
   c.action_point = action_point;
   c.shadow_delay = shadow_min_delay(c, margin_ut);
   c.slot_len = shadow_slot_len(c);
@@ -78,11 +79,11 @@ task automatic setup_shadow(int action_point, int margin_ut, int min_nodes);
   for (int n = 0; n < dyn_nodes; n++) begin
     buffer_t b;
     if (n >= 2) begin
-      b = make_buffer(0, 1'b1, node_cfg[n].key_slot, 0, 0, 1'b1, 1'b1, 127);
+      b = make_buffer(0, 1'b1, node_cfg[n].key_slot, 0, 0, 1'b1, 1'b1, shadow_payload);
       b.continuous = 1'b1;
       model.add_buffer(n, b);
     end
-    b = make_buffer(8, 1'b0, ShadowSlot, 0, 0, 1'b1, 1'b1, 127);
+    b = make_buffer(8, 1'b0, ShadowSlot, 0, 0, 1'b1, 1'b1, shadow_payload);
     model.add_buffer(n, b);
   end
   $display(
@@ -98,7 +99,7 @@ task automatic load_shadow_buffer();
   logic [31:0] words[$];
   realtime issued;
   bit ok;
-  b = make_buffer(0, 1'b1, ShadowSlot, 0, 0, 1'b1, 1'b1, 127);
+  b = make_buffer(0, 1'b1, ShadowSlot, 0, 0, 1'b1, 1'b1, shadow_payload);
   b.continuous = 1'b1;
   model.add_buffer(1, b);
   make_payload(1, b, model.next_seq(1, 0), payload);
@@ -111,7 +112,7 @@ task automatic load_shadow_buffer();
   host[1].write_ok(RegIbfCmd, 32'(b.number) | (32'h7 << 8));
   host[1].wait_not_busy(RegIbfStatus, 200, ok);
   if (!ok) error("node 1: the shadow buffer did not load");
-  void'(model.commit(1, 0, payload, 127, issued, $realtime));
+  void'(model.commit(1, 0, payload, shadow_payload, issued, $realtime));
 endtask
 
 // Start the shadow cluster
@@ -156,10 +157,10 @@ task automatic shadow_read(int n, int cycle, int sender, bit check);
                     header[2], header[3], sender));
     return;
   end
-  if (h.node_id != node_cfg[sender].node_id || h.length != 127 || h.sync || h.startup ||
-      h.slot_id != ShadowSlot)
-    error($sformatf("%s: header %08h, expected node %0d, 127 words, no sync", where, header[2],
-                    node_cfg[sender].node_id));
+  if (h.node_id != node_cfg[sender].node_id || h.length != shadow_payload || h.sync ||
+      h.startup || h.slot_id != ShadowSlot)
+    error($sformatf("%s: header %08h, expected node %0d, %0d words, no sync", where, header[2],
+                    node_cfg[sender].node_id, shadow_payload));
   for (int ch = 0; ch < 2; ch++) begin
     if (!s.chan[ch].valid_frame || s.chan[ch].syntax_err || s.chan[ch].content_err ||
         s.chan[ch].boundary_err)
@@ -203,7 +204,7 @@ task automatic shadow_check_wire(int cycle, realtime near_ns, int sender);
       count++;
       if (f.is_symbol || !f.complete || !f.coding_ok || !f.header_crc_ok || !f.frame_crc_ok ||
           int'(f.header[35:25]) != ShadowSlot || int'(f.header[11:6]) != node_cfg[sender].node_id ||
-          f.header[39:37] != 3'b000 || int'(f.header[18:12]) != 127)
+          f.header[39:37] != 3'b000 || int'(f.header[18:12]) != shadow_payload)
         error($sformatf(
               "channel %s cycle %0d slot %0d: frame at %0t with header %010h, expected a whole frame of node %0d",
               ch ? "B" : "A",
