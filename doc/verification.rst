@@ -1150,7 +1150,10 @@ dyn_lookahead         Minislots of 2 MT with D of 1 MT and mostly empty dynamic 
                       bursts of 1 us in every dynamic segment on random receivers and
                       channels, and every host rewriting a buffer of a slot that no cycle
                       reaches: no transmit lock late, no fetch underrun, every node in
-                      NORMAL_ACTIVE at the end, and dynamic frames on both channels
+                      NORMAL_ACTIVE at the end. The hosts also rewrite their dynamic buffers
+                      in every static segment, and every dynamic frame that the dynamic
+                      model predicts from the bursts of its cycle is on the wire with the
+                      content last written, in its minislot, and no other
 dyn_random_10m        Three nodes with random dynamic traffic, payloads of 0 to 254 bytes: every
                       frame on the wire in the predicted slot and minislot, its stretched end at
                       the sender's minislot action point, every receive buffer and DYN_STATUS
@@ -1177,10 +1180,15 @@ shadow_takeover_armed shadow_takeover with every guardian armed, D of 9 MT and t
                       opens its window after the delay, and the checks of shadow_takeover hold
 shadow_lag            A master lagging by 0.9 us behind a 0.5 us line, against a shadow with the
                       shortest delay rule 12 allows: the master keeps the slot, no collision
-media_shadow_stop     Four nodes with the master's buffer disabled: the shadow is frozen so
-                      that its schedule stops on its takeover microtick, after one attempt
-                      that measures the command latency, and it never drives a channel after
-                      the stop. It is brought back to normal operation after each attempt
+media_shadow_stop     Four nodes with the master's buffer disabled and frames of 8 words: the
+                      shadow is frozen so that its schedule stops on its takeover microtick,
+                      and it never starts a transmission after the stop. The takeover
+                      microtick is the key slot transmit start minus one clock plus the gap to
+                      the takeover transmit start, measured at the pins and equal in the two
+                      cycles before. The last FREEZE handshake is placed one clock before it,
+                      after a NOP in the same cycle has timed the AXI path. Two attempts must
+                      land, and the log gives the microtick and the stop clock of each. The
+                      shadow is brought back to normal operation between attempts
 mts                   Media test symbols requested in MTS_CTRL at the symbol window's action
                       point, flagged at every node, and refused outside normal operation
 mts_short             A symbol window one macrotick too short, which the configuration check
@@ -1212,6 +1220,41 @@ withdraws transmit permission one clock before the time base stops the
 schedule. It guards that order. The takeover at the slot end or on a stop is
 shown failing before its fix only by the media access unit tests shadow_end
 and shadow_stops.
+
+Several dynamic and shadow tests ran more cycles than their checks need, so
+their stimulus was shortened through the ``+cycles`` plusarg of their line in
+the cluster list. No check was dropped, and every threshold that counts
+checked items scales with the cycles. The figures before are the processor
+times of their last full CI run.
+
+===================== ============== ============================= ===========================================
+Test                  Before         Now                           Reason
+===================== ============== ============================= ===========================================
+shadow_takeover       4 checked      2 checked cycles per phase    Each phase holds one steady sender of slot
+                      cycles per     (12 cycles instead of 20      3, so every checked cycle repeats the one
+                      phase, 720 s   after startup)                before. The first checked cycle shows the
+                                                                   change of sender, the second that it holds
+shadow_takeover_armed The same,      The same                      As shadow_takeover
+                      830 s
+shadow_lag            8 checked      4 checked cycles              The lag of the master is fixed, and the
+                      cycles, 368 s                                oscillators are nominal, so every cycle
+                                                                   meets the same timing
+dyn_random_10m        8 checked      4 checked cycles              Four cycles cover every cycle class of a
+                      cycles, 385 s                                buffer that repeats every 1, 2 or 4 cycles,
+                                                                   and the buffers of 0 and 254 bytes send in
+                                                                   every cycle
+dyn_random_5m         6, 496 s       4                             As dyn_random_10m
+dyn_random_2m5        5, 535 s       4                             As dyn_random_10m
+dyn_sr4               8 checked      4 checked cycles, after the   The slot lengths repeat in every cycle once
+                      cycles, 541 s  same 6 settling cycles        the rate correction has settled
+dyn_noise             8 checked      4 checked cycles              The six disturbed cycles of a 4-cycle run
+                      cycles, 441 s                                still place bursts on all three nodes, on
+                                                                   both channels, in empty minislots and on
+                                                                   frames
+dyn_cut               8 checked      4 checked cycles              The cut alternates between the channels, so
+                      cycles, 359 s                                each channel is still cut in two checked
+                                                                   cycles
+===================== ============== ============================= ===========================================
 
 The test cover_sync (``+test=cover_sync``) keeps all seven testbench senders
 on the bus and sends frames without the sync flag where a cycle needs fewer
