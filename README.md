@@ -266,10 +266,13 @@ Failing tests, marked known in their test lists:
   26,552 host transfers, but the test expects a dynamic frame in every cycle,
   and its dynamic buffers lose their pending bit after the first send because
   the test does not rewrite them.
-- media_shadow_stop: none of its six attempts stopped the schedule on the
-  takeover microtick, so the case it aims at was not reached. It takes 1,458 s
-  on one core. The media access unit tests shadow_end and shadow_stops show
-  the fix.
+- media_shadow_stop: both aimed attempts land the FREEZE on the shadow's
+  takeover microtick by the write timing of the host port (last handshake one
+  clock before it), and the shadow still starts its frame on both channels one
+  clock after that microtick, as if the schedule had not stopped. Either the
+  command takes a clock more than *Stanger-TTCC interface* states or the stop
+  misses the takeover in that clock. The media access unit tests shadow_end and
+  shadow_stops pass, but they do not include the path from the host port.
 - forged_startup_armed: the good nodes stay in NORMAL_ACTIVE, but the run ends
   in a Verilator scheduling error after the last forged frame, where the test
   waits for a time that may already have passed.
