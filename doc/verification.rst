@@ -1215,11 +1215,13 @@ node 0 shows no new cycle for three cycle lengths, so a cluster that stops
 ends the run with the state of every node instead of waiting for the cycle
 watchdog.
 
-media_shadow_stop cannot fail through the media access alone, because the POC
-withdraws transmit permission one clock before the time base stops the
-schedule. It guards that order. The takeover at the slot end or on a stop is
-shown failing before its fix only by the media access unit tests shadow_end
-and shadow_stops.
+media_shadow_stop aims at the stop through the host port, so it covers the
+command path from POC_CMD to the schedule as well as the media access. It
+fails at present: with the last FREEZE handshake one clock before the takeover
+microtick, the shadow still starts its frame one clock after that microtick in
+both attempts, and the test is marked known. The takeover at the slot end or
+on a stop inside the media access is shown failing before its fix by the
+media access unit tests shadow_end and shadow_stops.
 
 Several dynamic and shadow tests ran more cycles than their checks need, so
 their stimulus was shortened through the ``+cycles`` plusarg of their line in
