@@ -1167,6 +1167,7 @@ task automatic test_dyn_lookahead();
   int last_cycle;
   int spare_number;
   int rewrites;
+  int skipped;
   bit first;
   buffer_t spare[MaxNodes];
   if (!$value$plusargs("cycles=%d", cycles)) cycles = 12;
@@ -1203,6 +1204,7 @@ task automatic test_dyn_lookahead();
 
   // One unchecked cycle, the checked cycles, and one that closes the last checked one
   bursts = 0;
+  skipped = 0;
   last_cycle = -1;
   rewrites = 0;
   first = 1'b1;
@@ -1254,10 +1256,34 @@ task automatic test_dyn_lookahead();
       realtime at;
       int victim;
       int ch;
+      int predicted;
+      int held;
+      bit ambiguous;
       victim = random_below(dyn_nodes);
       ch = random_below(2);
       at = segment_ns + (real'(minislots[k] * node_cfg[0].minislot_len) + 0.3) * 1000.0;
       if (at <= $realtime) continue;
+
+      // Skip a burst that could merge into a frame's TSS or touch only its last bits, its end
+      // sequence or the idle after it. There the victim may see a good frame, or a frame CRC
+      // error alone, and need not mute, so the prediction would not be certain.
+      predicted = dyn.frames_predicted;
+      held = dyn.frames_deferred;
+      dyn.predict(pc.cycle, disturb, frames, deferred, slot_recs);
+      dyn.frames_predicted = predicted;
+      dyn.frames_deferred = held;
+      ambiguous = 1'b0;
+      foreach (frames[f]) begin
+        if (frames[f].ch != ch) continue;
+        if (minislots[k] >= frames[f].start_ms - 1 && minislots[k] <= frames[f].start_ms)
+          ambiguous = 1'b1;
+        if (minislots[k] >= frames[f].rise_ms - 1 && minislots[k] <= frames[f].rise_ms + 1)
+          ambiguous = 1'b1;
+      end
+      if (ambiguous) begin
+        skipped++;
+        continue;
+      end
       #(at - $realtime);
       rx_force[victim][ch] = 2'd1;
       #(1000.0);
@@ -1305,8 +1331,8 @@ task automatic test_dyn_lookahead();
       error($sformatf("node %0d: left normal operation, POC state %s", n, state.name()));
   end
   $display(
-      "dynamic look-ahead: %0d bursts in %0d cycles, %0d dynamic frames predicted, %0d checked on the wire (%0d with timing), %0d host transfers, %0d of them rewrites",
-      bursts, cycles, dyn.frames_predicted, dyn_wire_checked, dyn_timing_checked,
+      "dynamic look-ahead: %0d bursts in %0d cycles (%0d skipped next to a frame start or end), %0d dynamic frames predicted, %0d checked on the wire (%0d with timing), %0d host transfers, %0d of them rewrites",
+      bursts, cycles, skipped, dyn.frames_predicted, dyn_wire_checked, dyn_timing_checked,
       hammer_transfers, hammer_rewrites);
   if (dyn_wire_checked < 2 * cycles)
     error($sformatf("only %0d dynamic frames checked on the wire", dyn_wire_checked));

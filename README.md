@@ -261,11 +261,17 @@ Failing tests, marked known in their test lists:
   cycles after its first sending cycle starts, not at the end of its third
   silent cycle, and the cluster is back in NORMAL_ACTIVE 8.1 cycles after the
   crash. The cause is not traced. The unit test active_recovery passes.
-- dyn_lookahead: no transmit lock came late, no fetch ran under, no node left
-  normal operation and the latency assertion held through 146 noise bursts and
-  26,552 host transfers, but the test expects a dynamic frame in every cycle,
-  and its dynamic buffers lose their pending bit after the first send because
-  the test does not rewrite them.
+- dyn_lookahead: the hosts now rewrite the dynamic buffers in every static
+  segment and the dynamic model predicts every frame. In its last run, with 157
+  bursts in 12 cycles and 28,688 host transfers, no lock came late, no fetch
+  ran under, no node left normal operation, and all 53 predicted frames in the
+  checked cycles were on the wire with their content and timing, but node 2
+  sent its slot 11 frame on five channel-cycles where the prediction had it
+  muted. Those predictions took every burst as muting its victim, while a
+  burst that merges into a frame's TSS or touches only its last bits and end
+  sequence leaves a good frame or a frame CRC error alone, which does not mute.
+  The test now places no burst in those minislots, and that form has not been
+  run yet.
 - media_shadow_stop: both aimed attempts land the FREEZE on the shadow's
   takeover microtick by the write timing of the host port (last handshake one
   clock before it), and the shadow still starts its frame on both channels one
