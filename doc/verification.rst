@@ -1153,7 +1153,10 @@ dyn_lookahead         Minislots of 2 MT with D of 1 MT and mostly empty dynamic 
                       NORMAL_ACTIVE at the end. The hosts also rewrite their dynamic buffers
                       in every static segment, and every dynamic frame that the dynamic
                       model predicts from the bursts of its cycle is on the wire with the
-                      content last written, in its minislot, and no other
+                      content last written, in its minislot, and no other. No burst is placed
+                      within one minislot of a frame's start or rising edge on its channel,
+                      where a burst can leave a good frame or a frame CRC error alone and
+                      need not mute
 dyn_random_10m        Three nodes with random dynamic traffic, payloads of 0 to 254 bytes: every
                       frame on the wire in the predicted slot and minislot, its stretched end at
                       the sender's minislot action point, every receive buffer and DYN_STATUS
@@ -1227,7 +1230,10 @@ Several dynamic and shadow tests ran more cycles than their checks need, so
 their stimulus was shortened through the ``+cycles`` plusarg of their line in
 the cluster list. No check was dropped, and every threshold that counts
 checked items scales with the cycles. The figures before are the processor
-times of their last full CI run.
+times of their last full CI run. Of the new forms only dyn_cut has been run
+so far, and it passed in 240 s of processor time. media_shadow_stop, with
+frames of 8 words and two aimed attempts instead of six, took 99 s instead of
+1,458 s.
 
 ===================== ============== ============================= ===========================================
 Test                  Before         Now                           Reason
