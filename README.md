@@ -299,15 +299,24 @@ Failing tests, marked known in their test lists:
   takes the first fall after the plain node is seen in NORMAL_ACTIVE, but it
   has not been run since, so it stays marked known. The unit test
   active_recovery passes.
-- dyn_lookahead: no transmit lock came late, no fetch ran under, no node left
-  normal operation and the latency assertion held through 146 noise bursts and
-  26,552 host transfers, but the test expects a dynamic frame in every cycle,
-  and its dynamic buffers lose their pending bit after the first send because
-  the test does not rewrite them.
-- media_shadow_stop: none of its six attempts stopped the schedule on the
-  takeover microtick, so the case it aims at was not reached. It takes 1,458 s
-  on one core. The media access unit tests shadow_end and shadow_stops show
-  the fix.
+- dyn_lookahead: the hosts now rewrite the dynamic buffers in every static
+  segment and the dynamic model predicts every frame. In its last run, with 157
+  bursts in 12 cycles and 28,688 host transfers, no lock came late, no fetch
+  ran under, no node left normal operation, and all 53 predicted frames in the
+  checked cycles were on the wire with their content and timing, but node 2
+  sent its slot 11 frame on five channel-cycles where the prediction had it
+  muted. Those predictions took every burst as muting its victim, while a
+  burst that merges into a frame's TSS or touches only its last bits and end
+  sequence leaves a good frame or a frame CRC error alone, which does not mute.
+  The test now places no burst in those minislots, and that form has not been
+  run yet.
+- media_shadow_stop: both aimed attempts land the FREEZE on the shadow's
+  takeover microtick by the write timing of the host port (last handshake one
+  clock before it), and the shadow still starts its frame on both channels one
+  clock after that microtick, as if the schedule had not stopped. Either the
+  command takes a clock more than *Stanger-TTCC interface* states or the stop
+  misses the takeover in that clock. The media access unit tests shadow_end and
+  shadow_stops pass, but they do not include the path from the host port.
 - forged_startup_armed: the good nodes stay in NORMAL_ACTIVE, but the run ends
   in a Verilator scheduling error after the last forged frame, where the test
   waits for a time that may already have passed.
