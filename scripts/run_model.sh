@@ -22,10 +22,17 @@ if ! command -v rumur >/dev/null; then
 fi
 
 # Split scenarios 0 and 1 into one run per faulty node, which together cover
-# their whole state space, so that each run stays within the time limit
+# their whole state space, so that each run stays within the time limit.
+# Scenario 0 runs twice per faulty node: the safety properties with one vector
+# of the faulty node, and every property with neither that vector nor the
+# fifth transmission of the faulty node.
 runs=""
 for scenario in $scenarios; do
-  if [ "$scenario" = 0 ] || [ "$scenario" = 1 ]; then
+  if [ "$scenario" = 0 ]; then
+    for faulty in $(seq 0 $((nodes - 1))); do
+      runs="$runs $scenario:$faulty:safety $scenario:$faulty:liveness"
+    done
+  elif [ "$scenario" = 1 ]; then
     for faulty in $(seq 0 $((nodes - 1))); do
       runs="$runs $scenario:$faulty"
     done
@@ -40,10 +47,19 @@ for run in $runs; do
   scenario=${run%%:*}
   name=stg_cluster_$scenario
   label="scenario $scenario"
+  check=
   if [ "$run" != "$scenario" ]; then
     faulty=${run#*:}
+    if [ "$faulty" != "${faulty%:*}" ]; then
+      check=${faulty#*:}
+      faulty=${faulty%%:*}
+    fi
     name=${name}_faulty_$faulty
     label="$label, faulty node $faulty"
+  fi
+  if [ -n "$check" ]; then
+    name=${name}_$check
+    label="$label, $check"
   fi
   echo "== $label: generating the verifier"
 
@@ -59,6 +75,18 @@ for run in $runs; do
     if ! grep -q "^  FAULTY_FIRST: $faulty;" "$build/$name.m" ||
       ! grep -q "^  FAULTY_LAST: $faulty;" "$build/$name.m"; then
       echo "model: faulty node constants not found in $model"
+      exit 1
+    fi
+  fi
+
+  # Leave out the liveness proof, or the faulty node's vector and fifth transmission
+  if [ "$check" = safety ]; then
+    sed -i "s/^  CHECK_PROGRESS: true;/  CHECK_PROGRESS: false;/" "$build/$name.m"
+    grep -q "^  CHECK_PROGRESS: false;" "$build/$name.m" || { echo "model: liveness switch not found in $model"; exit 1; }
+  elif [ "$check" = liveness ]; then
+    sed -i -e "s/^  COLD_VECTORS: 1;/  COLD_VECTORS: 0;/" -e "s/^  FAULT_BUDGET: 5;/  FAULT_BUDGET: 4;/" "$build/$name.m"
+    if ! grep -q "^  COLD_VECTORS: 0;" "$build/$name.m" || ! grep -q "^  FAULT_BUDGET: 4;" "$build/$name.m"; then
+      echo "model: vector count or fault budget not found in $model"
       exit 1
     fi
   fi

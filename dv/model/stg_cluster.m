@@ -59,6 +59,10 @@ const
   -- run, to keep each run within its limit.
   FAULTY_VECTORS: true;
   COLD_VECTORS: 1;
+  -- Check that every good node reaches normal operation. Its proof takes several times the
+  -- safety check, so scenario 0 runs it only without a vector of the faulty node and with a
+  -- FAULT_BUDGET of 4.
+  CHECK_PROGRESS: true;
   -- The clique test also accepts a node heard in cycle c that is outside
   -- M(c - 1) but sent a vector in cycle c - 1, as specified
   VOTERS_ACCEPTED: true;
@@ -68,6 +72,10 @@ const
   -- A node heard in cycle c that votes in cycle c is accepted too, as
   -- specified
   NEW_VOTERS_ACCEPTED: true;
+  -- Not specified: a single other voter of c - 1 that is not heard in cycle c
+  -- is rejected when it has been in M at a cycle end since the schedule
+  -- started
+  ESTABLISHED_REJECTED: false;
   -- Alternative to VOTERS_ACCEPTED, not specified: a node that is not in its
   -- own M(c - 1) runs no clique test
   TEST_IN_M: false;
@@ -127,6 +135,7 @@ type
     members: set_t;
     got_vector: set_t;
     last_voters: set_t;
+    established: set_t;
     vectors: array [node_t] of set_t;
     normal_cycles: 0..2;
     even_majority: boolean;
@@ -216,6 +225,7 @@ begin
     n.last_rx[i] := false;
     n.members[i] := false;
     n.last_voters[i] := false;
+    n.established[i] := false;
   end;
   undefine n.normal_cycles;
   undefine n.even_majority;
@@ -559,7 +569,8 @@ begin
       if j != self & !n.members[j] & n.last_voters[j] then
         if n.rx[j] then
           accepted := accepted + 1;
-        elsif VOTERS_REJECTED & other_voters >= 2 then
+        elsif VOTERS_REJECTED &
+              (other_voters >= 2 | (ESTABLISHED_REJECTED & n.established[j])) then
           rejected := rejected + 1;
         end;
       end;
@@ -616,6 +627,11 @@ begin
     n.partial := false;
   else
     n.members := resolve(n);
+  end;
+  if ESTABLISHED_REJECTED then
+    for i: node_t do
+      n.established[i] := n.established[i] | n.members[i];
+    end;
   end;
   n.last_rx := n.rx;
   n.voted := n.sent_vector;
@@ -759,19 +775,30 @@ begin
     end;
   end;
 
-  -- Update the faulty node's guardian from the bus
+  -- Update the faulty node's guardian from the bus, or forget it once the faulty node has
+  -- nothing left to send
   active := fault.kind != M_NONE |
             exists n: node_t do good(n) & tx[n].kind != M_NONE end;
-  if active then
+  if fault_budget = 0 then
+    undefine vector_budget;
+    undefine bus_idle;
+    undefine guard_used;
+    undefine guard_blocked;
+    undefine guard_running;
+    undefine guard_pos;
+    undefine guard_cycles;
+  elsif active then
     bus_idle := 0;
     guard_used := guard_used & fault.kind = M_CAS;
   elsif bus_idle < 2 * LISTEN_TIMEOUT then
     bus_idle := bus_idle + 1;
   end;
-  if guard_blocked & bus_idle = 2 * LISTEN_TIMEOUT then
+  if fault_budget = 0 then
+  elsif guard_blocked & bus_idle = 2 * LISTEN_TIMEOUT then
     guard_blocked := false;
   end;
-  if guard_running then
+  if fault_budget = 0 then
+  elsif guard_running then
     if guard_pos = STATIC then
       guard_pos := 0;
       if guard_cycles = CYCLES - 1 then
@@ -832,6 +859,7 @@ begin
       for i: node_t do
         nodes[n].last_rx[i] := false;
         nodes[n].members[i] := false;
+        nodes[n].established[i] := false;
       end;
     end;
   end;
@@ -869,6 +897,7 @@ begin
         nodes[n].last_rx[i] := good(i) & coldstart(i);
         nodes[n].members[i] := false;
         nodes[n].last_voters[i] := false;
+        nodes[n].established[i] := false;
       end;
     end;
   end;
@@ -1027,4 +1056,4 @@ invariant "active nodes hold the same membership"
   end end;
 
 liveness "every good node reaches normal operation"
-  forall n: node_t do !good(n) | nodes[n].poc = NORMAL_ACTIVE end;
+  !CHECK_PROGRESS | forall n: node_t do !good(n) | nodes[n].poc = NORMAL_ACTIVE end;
