@@ -615,7 +615,7 @@ task automatic test_forged_startup();
     if (arm_guardians) pad_startup_frame(forged, 4, k - 1, at);
     else replay_frame(forged, 1'b1, 4, k - 1, at, 4'b0111);
   end
-  #(replay_bound_ns + 3.0 * real'(cycle_ns(0)) - $realtime);
+  wait_until(replay_bound_ns + 3.0 * real'(cycle_ns(0)));
 
   // Only one cluster may run, whatever the faulty node sends
   compared = check_one_cluster(t0, $realtime);
@@ -633,6 +633,15 @@ task automatic test_forged_startup();
     $display("forged_startup: node 0 in NORMAL_ACTIVE %0.2f cycles after its cycle 0 began",
              (replay_active_from[0][0] - cycle0) / real'(cycle_ns(0)));
   end_replay_checks("forged_startup", t0);
+
+  // Behind the armed guardian the leader is never aborted, so it stays active from cycle 3 on
+  if (arm_guardians) begin
+    $display("forged_startup: node 0 entered NORMAL_ACTIVE %0d times", replay_active_from[0].size());
+    if (replay_active_from[0].size() != 1)
+      error("node 0 left NORMAL_ACTIVE behind the armed guardian of the faulty node");
+    else if (replay_active_from[0][0] > cycle0 + 4.0 * real'(cycle_ns(0)) + real'(poll_ns))
+      error("node 0 did not enter NORMAL_ACTIVE by the end of its cycle 3");
+  end
 endtask
 
 // Drive a startup frame of node n on its own pads at an action point, so that its guardian

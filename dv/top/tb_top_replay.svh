@@ -17,6 +17,11 @@ bit sample_valid[MaxNodes];
 longint sample_position_mt[MaxNodes];
 realtime sample_at[MaxNodes];
 
+// Wait until a time, or not at all when it has passed
+task automatic wait_until(realtime at_ns);
+  if (at_ns > $realtime) #(at_ns - $realtime);
+endtask
+
 function automatic string startup_name(int sub);
   case (sub)
     0: return "IDLE";
@@ -195,22 +200,94 @@ function automatic int cas_into_active(realtime from_ns);
   return count;
 endfunction
 
+// Return whether node n was in NORMAL_ACTIVE over the whole of an interval, well inside the
+// times that its poll saw
+function automatic bit active_over(int n, realtime from_ns, realtime to_ns);
+  foreach (replay_active_from[n][k]) begin
+    realtime active_end;
+    active_end = k < replay_active_to[n].size() ? replay_active_to[n][k] : $realtime;
+    if (from_ns > replay_active_from[n][k] + real'(poll_ns) &&
+        to_ns < active_end - real'(poll_ns))
+      return 1'b1;
+  end
+  return 1'b0;
+endfunction
+
+// Check every frame that a good node sent on channel A against the schedule of every other
+// good node in NORMAL_ACTIVE at that time. That schedule is taken from the receiver's own last
+// frame before, within one and a half cycles, so a split shows at its first frame even when it
+// ends within the cycle. Returns the number of frames compared.
+function automatic int check_frames_on_schedule(realtime from_ns);
+  int compared;
+  real cycle;
+  real slot;
+  real offset;
+  compared = 0;
+  cycle = real'(cycle_ns(0));
+  slot = real'(node_cfg[0].slot_len) * 1000.0;
+  offset = real'(node_cfg[0].action_point) * 1000.0;
+  foreach (wire_frames[0][i]) begin
+    wire_frame_t f;
+    int sender;
+    f = wire_frames[0][i];
+    if (f.start_ns < from_ns || f.is_symbol || !f.header_crc_ok) continue;
+    sender = -1;
+    for (int n = 0; n < nodes; n++)
+      if (replay_good[n] && int'(f.header[11:6]) == node_cfg[n].node_id) sender = n;
+    if (sender < 0) continue;
+    for (int r = 0; r < nodes; r++) begin
+      int own;
+      int ahead;
+      realtime own_start;
+      realtime due;
+      wire_frame_t g;
+      if (r == sender || !replay_good[r] || !active_over(r, f.start_ns, f.end_ns)) continue;
+
+      // Find the receiver's own last frame
+      own = -1;
+      for (int j = i - 1; j >= 0 && wire_frames[0][j].start_ns > f.start_ns - 1.5 * cycle; j--) begin
+        if (wire_frames[0][j].is_symbol || !wire_frames[0][j].header_crc_ok) continue;
+        if (int'(wire_frames[0][j].header[11:6]) != node_cfg[r].node_id) continue;
+        own = j;
+        break;
+      end
+      if (own < 0) continue;
+      g = wire_frames[0][own];
+
+      // Place the frame's slot and cycle count in the receiver's schedule
+      own_start = g.start_ns - real'(int'(g.header[35:25]) - 1) * slot - offset;
+      ahead = (int'(f.header[24:19]) - int'(g.header[24:19]) + 64) % 64;
+      due = own_start + real'(ahead) * cycle + real'(int'(f.header[35:25]) - 1) * slot + offset;
+      compared++;
+      if (ahead > 2 || magnitude(f.start_ns - due) > real'(ReplaySlackMt) * 1000.0)
+        error($sformatf(
+              "node %0d: frame of slot %0d count %0d at %0.1f us is off the schedule of node %0d in NORMAL_ACTIVE",
+              sender, int'(f.header[35:25]), int'(f.header[24:19]), f.start_ns / 1000.0, r));
+    end
+  end
+  return compared;
+endfunction
+
 // Stop the checks and report what they saw
 task automatic end_replay_checks(string name, realtime from_ns);
   int compared;
   int cas;
+  int frames;
   replay_stop = 1'b1;
   #(real'(3 * poll_ns));
   end_membership_test();
   compared = check_member_agreement(from_ns, $realtime, 1.0e18);
   cas = cas_into_active(from_ns);
+  frames = check_frames_on_schedule(from_ns);
   for (int n = 0; n < nodes; n++)
     if (replay_good[n]) $display("%s: node %0d ends in %s", name, n, last_state[n].name());
   $display("%s: %0d samples, %0d pairs in normal operation compared, %0d splits, %0d nodes late",
            name, replay_samples, replay_pairs, replay_splits, replay_late);
   $display("%s: %0d pairs of M compared, %0d CAS into NORMAL_ACTIVE", name, compared, cas);
+  $display("%s: %0d frames compared with the schedule of an active node", name, frames);
   if (replay_samples == 0) error("the cluster was never sampled");
   if (replay_pairs == 0) error("no two good nodes were ever compared in normal operation");
+  if (frames == 0) error("no frame was compared with the schedule of an active node");
   require_member_registers();
 endtask
 
@@ -621,6 +698,9 @@ task automatic test_finding11_two_voters();
   $display("finding11_two_voters: %0d samples, %0d pairs compared, %0d splits, %0d nodes late",
            replay_samples, replay_pairs, replay_splits, replay_late);
   if (replay_pairs == 0) error("no two good nodes were ever compared in normal operation");
+  compared = check_frames_on_schedule(cycle0);
+  $display("finding11_two_voters: %0d frames compared with the schedule of an active node", compared);
+  if (compared == 0) error("no frame was compared with the schedule of an active node");
   require_member_registers();
 endtask
 
@@ -710,5 +790,191 @@ task automatic test_finding12_lone_voter();
   $display("finding12_lone_voter: %0d samples, %0d pairs compared, %0d splits, %0d nodes late",
            replay_samples, replay_pairs, replay_splits, replay_late);
   if (replay_pairs == 0) error("no two good nodes were ever compared in normal operation");
+  compared = check_frames_on_schedule(cycle0);
+  $display("finding12_lone_voter: %0d frames compared with the schedule of an active node", compared);
+  if (compared == 0) error("no frame was compared with the schedule of an active node");
   require_member_registers();
+endtask
+
+// Send one frame of the faulty node with a membership vector at an action point. Receivers that
+// do not hear it have both receivers held idle around the frame.
+task automatic replay_vector_frame(int sender, int slot, int count, realtime at_ns,
+                                   logic [63:0] vector, bit [MaxNodes-1:0] heard_by);
+  header_t h;
+  byte unsigned payload[$];
+  string heard;
+  if (at_ns - 2000.0 < $realtime)
+    fail_now($sformatf("the faulty frame of slot %0d count %0d is due in the past", slot, count));
+  #(at_ns - 2000.0 - $realtime);
+  heard = "";
+  for (int n = 0; n < nodes; n++) begin
+    if (heard_by[n]) begin
+      heard = {heard, $sformatf(" %0d", n)};
+      continue;
+    end
+    rx_force[n][0] = 2'd2;
+    rx_force[n][1] = 2'd2;
+  end
+  #(at_ns - $realtime);
+  h.sync = 1'b0;
+  h.startup = 1'b0;
+  h.null_frame = 1'b0;
+  h.membership = 1'b1;
+  h.slot_id = 11'(slot);
+  h.cycle = 6'(count);
+  h.length = 4;
+  h.node_id = 6'(node_cfg[sender].node_id);
+  payload = {};
+  for (int i = 0; i < 8; i++) payload.push_back(8'(16 * count + i));
+  $display("%t faulty node %0d: frame slot %0d count %0d with vector %h, heard by node%s",
+           $realtime, sender, slot, count, vector, heard);
+  fork
+    inject_vector_frame(0, h, vector, payload);
+    inject_vector_frame(1, h, vector, payload);
+  join
+  #(3000.0);
+  for (int n = 0; n < nodes; n++) begin
+    if (heard_by[n]) continue;
+    rx_force[n][0] = 2'd0;
+    rx_force[n][1] = 2'd0;
+  end
+endtask
+
+// Return the cycle count of the first frame of node n on channel A after from_ns that carries
+// a vector, or -1
+function automatic int first_vector_count(int n, realtime from_ns);
+  foreach (wire_frames[0][i]) begin
+    wire_frame_t f;
+    f = wire_frames[0][i];
+    if (f.start_ns < from_ns || f.is_symbol || !f.header_crc_ok || !f.header[36]) continue;
+    if (int'(f.header[11:6]) == node_cfg[n].node_id) return int'(f.header[24:19]);
+  end
+  return -1;
+endfunction
+
+// Return the good nodes other than n whose frames reached channel A in cycle k
+function automatic bit [MaxNodes-1:0] senders_in_cycle(int n, realtime cycle0_ns, int k);
+  bit [MaxNodes-1:0] seen;
+  realtime from;
+  seen = '0;
+  from = cycle0_ns + real'(k) * real'(cycle_ns(0));
+  foreach (wire_frames[0][i]) begin
+    wire_frame_t f;
+    f = wire_frames[0][i];
+    if (f.start_ns < from || f.start_ns >= from + real'(cycle_ns(0))) continue;
+    if (f.is_symbol || !f.header_crc_ok) continue;
+    for (int m = 0; m < nodes; m++)
+      if (m != n && replay_good[m] && int'(f.header[11:6]) == node_cfg[m].node_id) seen[m] = 1'b1;
+  end
+  return seen;
+endfunction
+
+// Model findings 13 to 15, a leader that votes before any other good node. The testbench plays
+// the faulty coldstart node 0 of slot 1. The leader runs alone, and the faulty node's startup
+// frames of cycles 2 and 3, heard by the leader alone, pass its consistency check. The other
+// good nodes are run in the NIT of cycle join_cycle, and the faulty node sends one frame with
+// the vector {leader} in cycle vector_cycle, heard by the leader alone, and then falls silent.
+// V(vector_cycle) at the leader then holds the faulty node as the only other voter, which the
+// clique test must never reject, so no good node may go passive. Every good node must be in
+// NORMAL_ACTIVE by bound_cycle, only one schedule may run, and every active node must hold the
+// same M. Once three good nodes vote, M holds exactly the good nodes.
+task automatic replay_lone_leader(string name, int leader, int join_cycle, int vector_cycle,
+                                  int bound_cycle, int end_cycle, output realtime cycle0);
+  localparam int Forged = 0;
+  localparam int Recovery = 2;
+  realtime cycle;
+  realtime ap_ns;
+  logic [63:0] vector;
+  logic [63:0] good_set;
+  replay_cluster("cccp", Forged, Recovery);
+  $display("%s: faulty coldstart node %0d, leader node %0d, the others run in cycle %0d", name,
+           Forged, leader, join_cycle);
+  run_node(leader);
+  start_services();
+  start_member_watch();
+  member_watch_hold[Forged] = 1'b1;
+  replay_cycle0(leader, cycle0);
+  cycle = real'(cycle_ns(0));
+  ap_ns = real'(node_cfg[0].action_point) * 1000.0;
+  start_replay_checks(cycle0 + real'(bound_cycle) * cycle);
+  check_drivers = 1'b1;
+
+  // Startup frames for the leader's consistency check, and the other nodes run
+  for (int k = 1; k <= 3; k++) begin
+    if (k >= 2) replay_frame(Forged, 1'b1, 1, k, cycle0 + real'(k) * cycle + ap_ns, 1 << leader);
+    if (k == join_cycle) begin
+      wait_until(cycle0 + real'(k) * cycle + 4.0 * real'(node_cfg[0].slot_len) * 1000.0);
+      for (int n = 1; n < nodes; n++)
+        if (n != leader) run_node(n);
+    end
+  end
+
+  // One vector of the faulty node to the leader alone
+  vector = '0;
+  vector[node_cfg[leader].node_id] = 1'b1;
+  replay_vector_frame(Forged, 1, vector_cycle, cycle0 + real'(vector_cycle) * cycle + ap_ns,
+                      vector, 1 << leader);
+  $display("%t faulty node silent, every good node must be active by %0.1f us", $realtime,
+           replay_bound_ns / 1000.0);
+  wait_until(cycle0 + real'(end_cycle) * cycle);
+  end_replay_checks(name, cycle0);
+
+  // Nobody went passive, and the last M holds the good nodes
+  good_set = '0;
+  for (int n = 1; n < nodes; n++) good_set[node_cfg[n].node_id] = 1'b1;
+  for (int n = 1; n < nodes; n++) begin
+    int last;
+    last = member_reads[n].size() - 1;
+    $display("%s: node %0d entered NORMAL_PASSIVE %0d times, last M %h", name, n,
+             passive_entries[n], last >= 0 ? member_reads[n][last].members : 'x);
+    if (passive_entries[n] != 0) error($sformatf("node %0d went passive", n));
+    if (last < 0) error($sformatf("node %0d: M was never read", n));
+    else if (!members_unreadable && member_reads[n][last].members !== good_set)
+      error($sformatf("node %0d: the last M is %h, with three good voters it must be %h", n,
+                      member_reads[n][last].members, good_set));
+  end
+endtask
+
+// Model finding 13. Node 1 leads, and nodes 2 and 3 run in cycle 1 and integrate on the
+// leader's frames of cycles 2 and 3. The leader votes from cycle 5 and node 2 from cycle 7. The
+// faulty vector reaches the leader in cycle 6, so in cycle 7 the leader hears node 2, which is
+// in neither M(6) nor V(6), and the faulty node is silent. Node 2 votes in cycle 7 and must be
+// accepted, which outweighs the faulty node whatever it counts.
+task automatic test_finding13_new_voter();
+  realtime cycle0;
+  int first;
+  replay_lone_leader("finding13_new_voter", 1, 1, 6, 8, 12, cycle0);
+  first = first_vector_count(1, cycle0);
+  $display("finding13_new_voter: first vector of node 1 in cycle %0d, of node 2 in cycle %0d",
+           first, first_vector_count(2, cycle0));
+  if (first != 5 || first_vector_count(2, cycle0) != 7)
+    error("the leader must vote from cycle 5 and node 2 from cycle 7 for the case of the finding");
+endtask
+
+// Model finding 14. Node 1 leads and votes from cycle 5, and the faulty vector reaches it in
+// cycle 5. Nodes 2 and 3 run in cycle 3, so node 2 joins in cycles 6 and 7 and sends startup
+// frames without a vector in cycle 6, in which the faulty node is silent.
+task automatic test_finding14_joining();
+  realtime cycle0;
+  bit [MaxNodes-1:0] heard;
+  replay_lone_leader("finding14_joining", 1, 3, 5, 10, 13, cycle0);
+  heard = senders_in_cycle(1, cycle0, 6);
+  $display("finding14_joining: first vector of node 1 in cycle %0d, of node 2 in cycle %0d",
+           first_vector_count(1, cycle0), first_vector_count(2, cycle0));
+  $display("finding14_joining: good senders besides node 1 in cycle 6: %b", heard);
+  if (first_vector_count(1, cycle0) != 5 || heard != 4'b0100 ||
+      first_vector_count(2, cycle0) <= 6)
+    error("node 2 must join without a vector in cycle 6 for the case of the finding");
+endtask
+
+// Model finding 15. Node 2 leads, the faulty vector reaches it in cycle 4, its first full cycle
+// in normal operation, in which it does not vote yet. Nodes 1 and 3 run in cycle 3 and check
+// their integration in cycle 5, so the leader hears no other node in cycle 5.
+task automatic test_finding15_silent_joiner();
+  realtime cycle0;
+  bit [MaxNodes-1:0] heard;
+  replay_lone_leader("finding15_silent_joiner", 2, 3, 4, 10, 13, cycle0);
+  heard = senders_in_cycle(2, cycle0, 5);
+  $display("finding15_silent_joiner: good senders besides node 2 in cycle 5: %b", heard);
+  if (heard != 0) error("the leader must hear no other good node in cycle 5 for the case of the finding");
 endtask
