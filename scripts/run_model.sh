@@ -23,14 +23,15 @@ fi
 
 # Split scenarios 0 and 1 into one run per faulty node, which together cover
 # their whole state space, so that each run stays within the time limit.
-# Scenario 0 runs twice per faulty node: the safety properties with one vector
-# of the faulty node, and every property with neither that vector nor the
-# fifth transmission of the faulty node.
+# Scenario 0 runs three times per faulty node: the safety properties with one
+# vector of the faulty node, in two runs that split its codes in halves, and
+# every property with neither that vector nor the fifth transmission of the
+# faulty node.
 runs=""
 for scenario in $scenarios; do
   if [ "$scenario" = 0 ]; then
     for faulty in $(seq 0 $((nodes - 1))); do
-      runs="$runs $scenario:$faulty:safety $scenario:$faulty:liveness"
+      runs="$runs $scenario:$faulty:safety_low $scenario:$faulty:safety_high $scenario:$faulty:liveness"
     done
   elif [ "$scenario" = 1 ]; then
     for faulty in $(seq 0 $((nodes - 1))); do
@@ -79,10 +80,27 @@ for run in $runs; do
     fi
   fi
 
-  # Leave out the liveness proof, or the faulty node's vector and fifth transmission
-  if [ "$check" = safety ]; then
-    sed -i "s/^  CHECK_PROGRESS: true;/  CHECK_PROGRESS: false;/" "$build/$name.m"
-    grep -q "^  CHECK_PROGRESS: false;" "$build/$name.m" || { echo "model: liveness switch not found in $model"; exit 1; }
+  # Leave out the liveness proof and half the vector codes, or the faulty node's
+  # vector and fifth transmission
+  if [ "$check" = safety_low ] || [ "$check" = safety_high ]; then
+    codes=$(sed -n 's/^  VECTOR_CODES: \([0-9][0-9]*\);$/\1/p' "$model")
+    if [ -z "$codes" ]; then
+      echo "model: vector codes not found in $model"
+      exit 1
+    fi
+    half=$((codes / 2))
+    if [ "$check" = safety_low ]; then
+      range="s/^  VECTOR_LAST: VECTOR_CODES;/  VECTOR_LAST: $half;/"
+      want="^  VECTOR_LAST: $half;"
+    else
+      range="s/^  VECTOR_FIRST: 1;/  VECTOR_FIRST: $((half + 1));/"
+      want="^  VECTOR_FIRST: $((half + 1));"
+    fi
+    sed -i -e "s/^  CHECK_PROGRESS: true;/  CHECK_PROGRESS: false;/" -e "$range" "$build/$name.m"
+    if ! grep -q "^  CHECK_PROGRESS: false;" "$build/$name.m" || ! grep -q "$want" "$build/$name.m"; then
+      echo "model: liveness switch or vector range not found in $model"
+      exit 1
+    fi
   elif [ "$check" = liveness ]; then
     sed -i -e "s/^  COLD_VECTORS: 1;/  COLD_VECTORS: 0;/" -e "s/^  FAULT_BUDGET: 5;/  FAULT_BUDGET: 4;/" "$build/$name.m"
     if ! grep -q "^  COLD_VECTORS: 0;" "$build/$name.m" || ! grep -q "^  FAULT_BUDGET: 4;" "$build/$name.m"; then

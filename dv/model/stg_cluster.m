@@ -59,6 +59,10 @@ const
   -- run, to keep each run within its limit.
   FAULTY_VECTORS: true;
   COLD_VECTORS: 1;
+  -- Vector codes that the faulty node may send in the cold start, which make
+  -- model splits in two halves
+  VECTOR_FIRST: 1;
+  VECTOR_LAST: VECTOR_CODES;
   -- Check that every good node reaches normal operation. Its proof takes several times the
   -- safety check, so scenario 0 runs it only without a vector of the faulty node and with a
   -- FAULT_BUDGET of 4.
@@ -972,11 +976,15 @@ ruleset c: cycle_t; s: boolean do
   end;
 end;
 
+-- In the cold start a vector is sent only on a frame that fits the schedule of a good node,
+-- because no other node reads it, and spending the one vector there only repeats states.
 ruleset v: 0..VECTOR_CODES do
   rule "faulty node picks a vector"
     stage = 1 & (v = 0 | SCENARIO = 1 |
                  (FAULTY_VECTORS & vector_budget > 0 &
-                  (SCENARIO != 0 | !fault_msg.startup)))
+                  (SCENARIO != 0 |
+                   (!fault_msg.startup & v >= VECTOR_FIRST & v <= VECTOR_LAST &
+                    exists g: node_t do good(g) & fits(nodes[g], fault_msg) end))))
   ==>
   var bits: 0..VECTOR_CODES - 1;
   begin
