@@ -14,7 +14,7 @@ The later rows are faults of the built design and its testbench. Rows MA-1 and
 MA-2 were found in the media access by reading its code, rows BG-1 and BG-2 in
 the guardian, rows CR-1 to CR-5 in the configuration check and the POC, rows
 MF-1 to MF-7 in the membership and startup rules, by the model check and by
-reasoning, and rows HT-1 to HT-3 in the host model and the top-level tests.
+reasoning, and rows HT-1 to HT-4 in the host model and the top-level tests.
 Where a row says so, its test failed before the fix.
 
 The last column names the unit and top-level tests that exist, as their test
@@ -458,9 +458,14 @@ verification* describes each test.
      - None. The survivors' V(c - 1) holds one other node, which a node cannot
        tell from the faulty node, and rejecting it lets one faulty vector
        send a lone leader passive (MF-6, MF-7). The case needs a second fault
-       after the crash and is a stated limit.
+       after the crash and is a stated limit. Rejecting such a voter only when
+       it has been in M since the schedule started (ESTABLISHED_REJECTED in
+       the model) would separate the survivors. It passed scenario 1 and the
+       safety run of scenario 0 with faulty node 0, but its other runs were
+       not made and the RTL does not have it.
      - Cluster test member_three_lost, which fails and is marked known. Unit
        testbench membership, test crash3lost (the survivor stays active).
+       ``make model`` with ESTABLISHED_REJECTED, two runs.
    * - MF-3
      - M(c - 1) holds one node while three others voted (after a cycle in
        which three nodes missed one another in a ring and one in which nobody
@@ -518,6 +523,8 @@ verification* describes each test.
        (model findings 14 and 15).
      - ``make model``, scenario 0 with faulty node 0. Unit testbench
        membership, random tests (new voters accepted, lone voter kept).
+       Cluster tests finding13_new_voter, finding14_joining and
+       finding15_silent_joiner, one replay of each finding.
    * - HT-1
      - The host model's write and read tasks read ready, valid and the
        response just after the rising edge, where the value seen depends on
@@ -548,3 +555,16 @@ verification* describes each test.
        part the two channels' slot counts, and host transfers on every node.
      - Top-level test lookahead with ``make planted FAULT=P01``. Cluster test
        dyn_lookahead.
+   * - HT-4
+     - The replays of the model findings compared the positions of the good
+       nodes once per cycle. A node that runs a second schedule for less than
+       a cycle, sends one frame there and then fails its startup check (the
+       end of findings 1, 6 and 10) can fall between two samples, so the
+       replay passes although a frame of a good node reached an active node
+       outside its schedule.
+     - Medium
+     - Every frame of a good node on channel A is placed in the schedule of
+       every other good node in NORMAL_ACTIVE, taken from that node's own
+       last frame, and must start within 3 MT of its slot.
+     - Cluster tests forged_startup, forged_startup_armed and the finding
+       replays from finding6_phase to finding15_silent_joiner.

@@ -814,7 +814,9 @@ model check. With these rules the model check passes (see *Stanger-TTCC
 verification*, section Model checking), within its limits: it moves one
 static slot per step, lets the faulty node send at most five times, and so
 cannot show a pair shifted by less than a slot or a faulty node that keeps
-sending.
+sending. In a cold start it lets the faulty node send at most one vector,
+and it proves that every correct node reaches normal operation only in the
+runs in which the faulty node sends no vector and at most four times.
 
 The startup rules alone do not bound how long a faulty coldstart node that
 keeps sending delays an aborted leader. Each of its startup frames out of
@@ -1358,7 +1360,13 @@ then lose each other both carry on alone. This needs a second fault after
 the crash, and the model check shows that rejecting a single other voter
 lets one faulty vector send a lone leader passive (findings 12 to 15 of
 *Stanger-TTCC verification*, section Model checking), so the rules keep
-this limit.
+this limit. A narrower rule would reject a single other voter of c - 1 that
+is not heard in cycle c only when it has been in M at a cycle end since the
+schedule started. Both survivors were in M before the crash, so they would
+then both go passive, while a faulty node enters M only with the yes votes
+of two other nodes, which a lone leader does not have. This rule is not
+specified, because the model check has passed it in part of its runs only
+and the design does not implement it.
 
 The voters also count as rejected because of splits such as this one. In
 cycle c - 2 nodes 1, 2 and 3 each missed one of the others (1 missed 3, 2

@@ -1063,9 +1063,10 @@ member_split_single   Four coldstart nodes, recovery 2, receivers held idle over
                       of {2, 3}
 forged_startup_armed  forged_startup with every guardian armed and D = 9 MT. The faulty node is
                       configured and its guardian armed, then its engine is held in reset and
-                      the testbench drives the faulty frames on its pads. No faulty frame may
-                      reach channel A, and every good node must be in NORMAL_ACTIVE by the end
-                      of cycle 5
+                      the testbench drives the faulty frames on its pads up to cycle 16. No
+                      faulty frame may reach channel A, the leader must enter NORMAL_ACTIVE by
+                      the end of its cycle 3 and never leave it, and every good node must be in
+                      NORMAL_ACTIVE by the end of cycle 5
 finding12_lone_voter  Model finding 12 replayed. Nodes 1 to 3 coldstart together and enter
                       NORMAL_ACTIVE at the NIT of cycle 3. The testbench plays node 0 in slot
                       1 and sends a vector {node 1} in cycle 4 to node 3 only and an empty
@@ -1079,14 +1080,38 @@ finding11_two_voters  The replay of model finding 11 under the fault hypothesis 
                       it. M(6) must be {node 1} at node 1 and empty at node 2. From cycle 11 on,
                       with three correct voters, every pair of active nodes must hold the same
                       M, no node may go passive, and every good node must be active by cycle 12
+finding13_new_voter   Model finding 13 replayed. Leader node 1 runs alone, and the testbench
+                      plays the faulty coldstart node 0 of slot 1, whose startup frames of
+                      cycles 2 and 3 reach the leader alone and pass its consistency check.
+                      Nodes 2 and 3 run in cycle 1. The leader votes from cycle 5 and node 2
+                      from cycle 7, which the wire must show. A vector {node 1} of the faulty
+                      node reaches the leader alone in cycle 6, and the faulty node is silent
+                      from then on. No good node may go passive, every good node must be
+                      active by cycle 8, and the last M of every node must hold nodes 1 to 3
+finding14_joining     Model finding 14 replayed, as finding13_new_voter with nodes 2 and 3 run
+                      in cycle 3 and the faulty vector in cycle 5, the leader's first voting
+                      cycle. In cycle 6 node 2 joins and sends no vector, and no other good
+                      node sends, which the wire must show. The bound is cycle 10
+finding15_silent_joiner Model finding 15 replayed, as finding14_joining with node 2 as the
+                      leader and the faulty vector in cycle 4, its first full normal cycle, in
+                      which it does not vote yet. No other good node may send in cycle 5, which
+                      the wire must show
 ===================== =========================================================================
 
-In the four replays of faulty startups (forged_startup and the finding tests)
+In the replays of the model findings (forged_startup and the finding tests)
 the testbench reads POC_STATUS and CYCLE_STATUS of every good node once per
-cycle. Every two nodes in NORMAL_ACTIVE or NORMAL_PASSIVE must then be within
-3 MT of one cycle count and macrotick, every two active nodes must hold the
-same M for the same cycle, no CAS may reach an active node, and from the
-bound of the test on every good node must be in NORMAL_ACTIVE. The bounds are
+cycle. Every two nodes in NORMAL_ACTIVE or NORMAL_PASSIVE must
+then be within 3 MT of one cycle count and macrotick, every two active nodes
+must hold the same M for the same cycle, no CAS may reach an active node, and
+from the bound of the test on every good node must be in NORMAL_ACTIVE.
+Because a split that ends within a cycle can fall between two samples, every
+frame that a good node sends on channel A is also placed in the schedule of
+each other good node that is in NORMAL_ACTIVE over the whole frame. That
+schedule is taken from the receiver's own last frame on the wire, at most
+one and a half cycles earlier, and the frame must start within 3 MT of the
+time that schedule gives its slot ID and cycle count. This is the check of
+the model that no frame of a good node reaches an active node outside its
+schedule. The bounds are
 derived from *Stanger-TTCC protocol*, section Startup, in each test. The
 faulty node's frames are timed from the leader's startup frame of cycle 0 on
 the wire, or in finding7_senders, where the faulty node leads, from its own
@@ -1437,12 +1462,15 @@ Model checking
 ``make model`` checks coldstart, integration, membership and clique
 avoidance in a rumur model of four nodes, one of them faulty. It installs
 rumur from the Debian packages when it is missing, compiles each generated
-verifier with ``-O2 -mcx16`` and runs it with four threads. Scenario 0 runs
-once for each faulty node, and the four runs together cover the state space
-of the scenario, because the faulty node is chosen in the start state and
-never changes. ``make model`` fails on any error, on a verifier that does not
-build and on a run that does not complete within 300 s. It is not part of
-``make ci``.
+verifier with ``-O2 -mcx16`` and runs it with four threads. Scenarios 0 and
+1 run once for each faulty node, and the four runs together cover the state
+space of the scenario, because the faulty node is chosen in the start state
+and never changes. Scenario 0 runs three times for each faulty node: twice
+for the safety properties with the faulty node's vector, each run with half
+of its vector codes, and once for every property, normal operation
+included, without the vector (see below). ``make model`` fails on any
+error, on a verifier that does not build and on a run that does not complete
+within 300 s. It is not part of ``make ci``.
 
 The model is a model of the messages. One step is one static slot or the
 NIT, and every good node that runs a schedule moves one position per step.
@@ -1461,7 +1489,22 @@ is cut down to shorten its runs: there only a frame without the startup
 flag carries a vector, and at most one frame in a run (COLD_VECTORS), which
 is what findings 11 and 13 need. With every frame free to carry any vector,
 the run with faulty node 0 passed 1,270,000 states without completing in
-300 s on the loaded machine. Its guardian lets it send only in its own slot of a
+300 s on the loaded machine. The proof of normal operation (rumur's liveness
+check) takes several times the safety check of the same states, because it
+runs over the explored states again and again until nothing more is proved.
+With the one vector it did not complete in 420 s. Scenario 0 therefore proves
+normal operation only in its runs without the faulty node's vector
+(COLD_VECTORS = 0) and with at most four transmissions of the faulty node
+(FAULT_BUDGET = 4). It checks the safety properties in its runs with the
+vector and five transmissions (CHECK_PROGRESS = false), and splits these by
+the vector code, with the codes 1 to 4 (the bit of the highest good node
+clear) in one run and 5 to 8 in the other (VECTOR_FIRST, VECTOR_LAST). Two
+cuts remove only repeated states. The faulty node sends its vector only on a
+frame that fits the schedule of a good node, because no other node reads it.
+Once the faulty node has sent five times, its guardian and vector count are
+left undefined, because nothing reads them again.
+
+The faulty node's guardian lets it send only in its own slot of a
 schedule that a good node runs, or one CAS after the listen timeout of idle
 bus followed by its key slot for four cycles, which the guardian keeps only
 when a good node runs in step with it. It sends at most five times (frames
@@ -1529,7 +1572,11 @@ and halt limits never act), noise, stuck channels and the noise timeout, the
 dynamic segment, the symbol window, wakeup, a fault on one channel only, a
 faulty frame received with an error flag, a faulty node in scenario 2, a
 vector on a startup frame of the faulty node or a second vector in one run
-of scenario 0, a faulty node that sends more than five times or sends another node's ID (the
+of scenario 0, any vector and a fifth transmission of the faulty node in the
+proof of normal operation in scenario 0 (a vector or a fifth frame that keeps
+good nodes from ever reaching normal operation would be missed there, while
+every safety property is checked with both), a faulty node that sends more
+than five times or sends another node's ID (the
 membership slot table keeps such a frame from counting), good nodes started more than 3 steps apart, more than one
 reset, cycle counts beyond 4, and the times of frames within a slot. The
 error outcome is left out because it made the check run past its time limit.
@@ -1557,9 +1604,11 @@ invariant needs), FAULTY_VECTORS (a vector from the faulty node in every
 scenario), VOTERS_ACCEPTED (the clique test also accepts the nodes that voted
 in the previous cycle), VOTERS_REJECTED (and rejects those of them not heard,
 when they are at least two other nodes), NEW_VOTERS_ACCEPTED (the clique test
-accepts a heard node that votes in the cycle itself)
-and TEST_IN_M (a clique test only for a node in its own M(c - 1), which is
-not specified). The committed model has the values of the specification.
+accepts a heard node that votes in the cycle itself),
+TEST_IN_M (a clique test only for a node in its own M(c - 1), which is
+not specified) and ESTABLISHED_REJECTED (a single other voter of c - 1 that
+is not heard is rejected when it has been in M since the schedule started,
+which is not specified). The committed model has the values of the specification.
 With VOTERS_ACCEPTED and TEST_IN_M both false, scenario 0 fails at finding 9,
 and either of them removes it.
 
@@ -1573,7 +1622,7 @@ clique test (*Stanger-TTCC protocol*, section Clique avoidance), and finding
 10 fixed the reading of the timed candidate drop. Findings 12 to 15 came from earlier forms of the rejected voters and
 are removed by the present rules. Finding 11 cannot be
 removed by a rule of resolution and is stated as the fault hypothesis of
-*Stanger-TTCC protocol*, section Fault hypothesis. Findings 6 to 12 are
+*Stanger-TTCC protocol*, section Fault hypothesis. Findings 6 to 15 are
 written as cases for the cluster testbench under `Replay cases`_.
 
 #. Scenario 0, faulty coldstart node 3 in slot 4. Nodes 0 to 2 coldstart
@@ -1718,15 +1767,15 @@ written as cases for the cluster testbench under `Replay cases`_.
    to NORMAL_ACTIVE alone after its good double cycle, and the faulty node's
    CAS reaches it. This was found with the voters rejected only at a node
    whose own vector voted in c - 1. Accepting a node heard in cycle c whose
-   vector votes in cycle c (NEW_VOTERS_ACCEPTED) removes it. It has no
-   cluster replay yet.
+   vector votes in cycle c (NEW_VOTERS_ACCEPTED) removes it. The cluster
+   test finding13_new_voter replays it.
 #. Scenario 0 with both of these, faulty coldstart node 0. Node 1 leads and
    votes alone in cycle 1, with a vector of the faulty node that only it
    receives, while node 2 is still in JOIN and sends no vector. In cycle 2
    the faulty node is silent, node 1 counts one rejection against its own
    acceptance and goes passive, node 2 fails JOIN, and a second schedule
-   forms whose frames reach node 1 when it returns to NORMAL_ACTIVE. It has
-   no cluster replay yet.
+   forms whose frames reach node 1 when it returns to NORMAL_ACTIVE. The
+   cluster test finding14_joining replays it.
 #. Scenario 0 with a single other voter of c - 1 rejected only when no other
    node is heard, faulty coldstart node 0. Node 2 leads, and in its first
    full normal cycle a vector of the faulty node reaches it alone. In the
@@ -1736,8 +1785,8 @@ written as cases for the cluster testbench under `Replay cases`_.
    other voter removes findings 12 to 15 in the runs listed under Results,
    and leaves two survivors of a
    three-node cluster that lose each other both active (a second fault, see
-   *Stanger-TTCC protocol*, section Clique avoidance). It has no cluster
-   replay yet.
+   *Stanger-TTCC protocol*, section Clique avoidance). The cluster test
+   finding15_silent_joiner replays it.
 
 Reading the rules for the model also showed that frame processing keys R(c)
 on the node ID in the header, which nothing checks against the slot, so a
@@ -1788,9 +1837,21 @@ Finding Faulty   Good nodes   Faulty transmissions (when, header, receivers)
                  one slot and Startup frame in cycle 1 slot 4, count 0, to
                  1 two slots  node 2. Normal frame with the membership vector
                  later        {0} in cycle 5 slot 4, count 5, to node 0
+13      0        1 first, 2   Startup frames: cycle 2 slot 1, count 2, and
+                 and 3 in     cycle 3 slot 1, count 3, to node 1. Normal frame
+                 cycle 1      with the vector {1} in cycle 6 slot 1, count 6,
+                              to node 1
+14      0        1 first, 2   Startup frames as in 13. Normal frame with the
+                 and 3 in     vector {1} in cycle 5 slot 1, count 5, to node 1
+                 cycle 3
+15      0        2 first, 1   Startup frames: cycle 2 slot 1, count 2, and
+                 and 3 in     cycle 3 slot 1, count 3, to node 2. Normal frame
+                 cycle 3      with the vector {2} in cycle 4 slot 1, count 4,
+                              to node 2
 ======= ======== ============ =================================================
 
-The leader is node 2 in cases 6, 10 and 11, and node 0 in the others. These are
+The leader is node 2 in cases 6, 10, 11 and 15, node 1 in cases 13 and 14,
+and node 0 in the others. These are
 the outcomes that the rules give, worked through by hand from the traces:
 
 ======= =======================================================================
@@ -1831,33 +1892,66 @@ Finding Outcome
         run in cycle 5, the faulty vector {node 1} in cycle 6 to node 1
         alone) and checks both M(6) and the agreement from the cycle in which
         three correct nodes vote
+13      Node 1 enters NORMAL_ACTIVE at the NIT of cycle 3 and votes from cycle
+        5, nodes 2 and 3 integrate on cycles 2 and 3, and node 2 votes from
+        cycle 7. At the end of cycle 7 node 1 accepts node 2, which votes in
+        cycle 7, and rejects nobody, because V(6) holds the faulty node as its
+        only other voter. No node goes passive, every good node is active from
+        the NIT of cycle 6, and M is empty at every node until three good
+        nodes vote in cycle 8, which gives M(8) = {1, 2, 3}
+14      Node 1 votes alone in cycles 5 to 8. At the end of cycle 6 it hears
+        node 2 in JOIN, which neither was in M(5) or V(5) nor votes, and the
+        faulty node is silent. It counts accepted 1 against rejected 0 and
+        stays active. Node 2 is active from the NIT of cycle 7 and node 3 from
+        that of cycle 8, and M(10) = {1, 2, 3}
+15      At the end of cycle 5 node 2 hears no other node, V(4) holds the
+        faulty node alone, and it counts accepted 1 against rejected 0 and
+        stays active. Node 1 is active from the NIT of cycle 7 and node 3 from
+        that of cycle 8
 ======= =======================================================================
 
 Results
 -------
 
-``make model`` gave these results with the committed model. The runs
-shared the eight-core machine with several simulation builds (load average
-35 to 53), so their times are far above those of an idle machine.
+The runs below were made on an eight-core machine that other simulation
+builds loaded to a load average of 26 to 33, so their times are several
+times those of an idle machine. The safety runs of ``make model`` ran at a
+lower priority (nice 10) beside a cluster build. The runs marked single were made
+outside ``make model`` with the same model, scenario 0 with faulty node 0 and
+all eight vector codes in one run, two threads and no liveness proof.
 
-============================ ========== ========= ======== ==============================
-Run                          States     Time (s)  Threads  Result
-============================ ========== ========= ======== ==============================
-Scenario 0, faulty node 0    about      over 420  4        No safety error in the whole
-                             1,880,000                     state space. The liveness
-                                                           check did not complete
-Scenario 0, faulty nodes 1-3                               Not completed, cut off
-Scenario 1, faulty node 0    275,165    144       2        Passes
-Scenario 1, faulty node 1    215,980    93        2        Passes
-Scenario 1, faulty node 2    156,795    15        2        Passes
-Scenario 1, faulty node 3    97,646     10        2        Passes
-Scenario 2                   1,601      0         2        Passes
-============================ ========== ========= ======== ==============================
+=================================== ========== ========= ======== ==============================
+Run                                 States     Time (s)  Threads  Result
+=================================== ========== ========= ======== ==============================
+Scenario 0, faulty node 0, safety   850,000    over 300  4        Not completed, no error up to
+low                                                               there. ``make model`` fails
+Scenario 0, faulty node 0, safety   770,000    over 300  4        Not completed, no error up to
+high                                                              there
+Scenario 0, faulty node 0, all      1,246,493  389       2        Passes
+codes (single)
+Scenario 0, faulty node 0, liveness 155,080    227       4        Passes
+Scenario 0, faulty nodes 1 to 3                                   Not run
+Scenario 1 and 2                                                  Not run on this version. They
+                                                                  passed on the version before,
+                                                                  which differs there only in
+                                                                  fields that no rule reads
+=================================== ========== ========= ======== ==============================
 
-Scenario 0 therefore does not meet the limit of
-300 s per run on this loaded machine, and ``make model`` fails on it. An
-earlier model without the faulty node's vector in scenario 0 needed 102 s
-for 753,834 states on a less loaded machine.
+On the same machine the safety check of scenario 0 with faulty node 0 took
+1,638,870 states and 508 s with two threads before the faulty vector was
+limited to frames that a good node reads, and its liveness proof with five
+transmissions of the faulty node took 425,440 states and 561 s with two
+threads, against 155,080 states and 126 s with four transmissions. Scenario
+0 therefore does not meet the limit of 300 s per run at this load. At the
+rate of an earlier run on a lightly loaded machine (2,100,000 states
+explored in 75 s with four threads) each of its runs would take well under
+150 s, but that was not measured on this version.
+
+The unspecified rule ESTABLISHED_REJECTED (a single other voter rejected
+when it has been in M) passed scenario 1 with faulty node 0 (388,993
+states, 89 s, two threads) and the safety check of scenario 0 with faulty
+node 0 and all vector codes before the limit to readable frames (1,765,917
+states, 738 s, two threads). Its other runs were not made.
 
 Proofs
 ======

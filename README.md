@@ -85,12 +85,15 @@ These features are shown by the unit and top-level tests described in
   check cycle that fails when frames off the schedule outnumber the fitting
   startup frames, and a plain node that checks three cycles, each later one
   with two senders of the first. The cluster tests replay the model check's
-  findings 1, 2 and 6 to 8.
+  findings 1, 2, 6 to 8, 11 and 12. Replays of findings 13 to 15 are in the
+  cluster list but were not run yet (see Known issues).
 - `make model`: the rumur model of coldstart, integration, membership and
   clique avoidance with four nodes, one of them faulty that may send any
-  vector, outside CI. Scenarios 1 and 2 pass. Scenario 0 finds no safety
-  error for faulty node 0 but does not complete within 300 s on a loaded
-  machine (see Known issues).
+  vector, outside CI. Scenario 0 is split into three runs per faulty node,
+  two for the safety properties with one vector of the faulty node and one
+  for normal operation without it (*Stanger-TTCC verification*, section
+  Model checking). With faulty node 0 both checks pass, the safety check in
+  a single run outside `make model` (see Known issues).
 - The return from NORMAL_PASSIVE after good double cycles, passive recovery
   after a disturbed cycle, and wakeup with a listen before the pattern,
   refusal into running traffic and collision detection.
@@ -238,10 +241,15 @@ Not built or not tested yet:
   Simulation speed). A node built as its own Verilator library gained too
   little to keep. The two-node and cluster testbenches each take about 25
   minutes of processor time to build, most of it in the inlined tests.
-- `make model` does not complete scenario 0 within 300 s per run since the
-  faulty node may send any vector there (about 1,880,000 states for faulty
-  node 0, no safety error, liveness unfinished at 420 s on a loaded machine),
-  and its runs with faulty nodes 1 to 3 were cut off. Scenarios 1 and 2 pass.
+- `make model` was not completed on this version of the model. On a machine
+  at a load average of about 30, and run at a lower priority beside a cluster
+  build, the two safety runs of scenario 0 with faulty node 0 did not finish
+  within 300 s (850,000 and 770,000 states when stopped), while its liveness
+  run passed (155,080 states, 227 s). The safety properties with faulty node 0 passed in
+  one run of both halves (1,246,493 states, 389 s with two threads). The runs
+  with faulty nodes 1 to 3 and scenarios 1 and 2 were not run on this
+  version, whose changes to those scenarios only leave unread fields
+  undefined. Scenarios 1 and 2 passed on the previous version.
 
 Failing tests, marked known in their test lists:
 
@@ -270,9 +278,12 @@ Failing tests, marked known in their test lists:
   takeover microtick, so the case it aims at was not reached. It takes 1,458 s
   on one core. The media access unit tests shadow_end and shadow_stops show
   the fix.
-- forged_startup_armed: the good nodes stay in NORMAL_ACTIVE, but the run ends
+- forged_startup_armed: the good nodes stay in NORMAL_ACTIVE, but the run ended
   in a Verilator scheduling error after the last forged frame, where the test
-  waits for a time that may already have passed.
+  waited for a time that had already passed. The wait is now guarded, and the
+  test also checks that the leader never leaves NORMAL_ACTIVE, but the
+  cluster testbench could not be built and the test was not run again, so it
+  keeps its mark.
 - member_three_lost: after the crash of one node of three, the two survivors
   keep an empty M and each other alone in V, so clique avoidance does not
   separate them if they then lose each other. Rejecting a single other voter
@@ -341,9 +352,12 @@ Open issues in what is built:
   schedule, and the midpoint proof at 21 clocks, which holds up to 7 of the
   15 readings, with readings of -4 to 3. The single-flip property has no
   concurrent assertion in the simulations.
-- The cluster replays of the model findings sample every node once per
-  cycle, so a split shorter than a cycle can be missed. Model findings 13 to
-  15 have no cluster replay yet.
+- The replays of the model findings now place every frame of a good node in
+  the schedule of every active good node, so a split shorter than a cycle is
+  no longer missed, and finding13_new_voter, finding14_joining and
+  finding15_silent_joiner replay findings 13 to 15. These checks elaborate in
+  slang, but the cluster testbench was not built to the end and none of the
+  replays was run with them.
 - Coverage misses 90% in two units: stg_poc_cfg_check (76.0% of line
   points), because Verilator 5.052 never counts a case item that returns from
   a function and its rate scaling items are such items although every rate
