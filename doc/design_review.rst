@@ -524,7 +524,7 @@ verification* describes each test.
      - ``make model``, scenario 0 with faulty node 0. Unit testbench
        membership, random tests (new voters accepted, lone voter kept).
        Cluster tests finding13_new_voter, finding14_joining and
-       finding15_silent_joiner, one replay of each finding.
+       finding15_lone_cycle, one replay of each finding.
    * - HT-1
      - The host model's write and read tasks read ready, valid and the
        response just after the rising edge, where the value seen depends on
@@ -567,4 +567,4 @@ verification* describes each test.
        every other good node in NORMAL_ACTIVE, taken from that node's own
        last frame, and must start within 3 MT of its slot.
      - Cluster tests forged_startup, forged_startup_armed and the finding
-       replays from finding6_phase to finding15_silent_joiner.
+       replays from finding6_phase to finding15_lone_cycle.

@@ -1092,7 +1092,7 @@ finding14_joining     Model finding 14 replayed, as finding13_new_voter with nod
                       in cycle 3 and the faulty vector in cycle 5, the leader's first voting
                       cycle. In cycle 6 node 2 joins and sends no vector, and no other good
                       node sends, which the wire must show. The bound is cycle 10
-finding15_silent_joiner Model finding 15 replayed, as finding14_joining with node 2 as the
+finding15_lone_cycle  Model finding 15 replayed, as finding14_joining with node 2 as the
                       leader and the faulty vector in cycle 4, its first full normal cycle, in
                       which it does not vote yet. No other good node may send in cycle 5, which
                       the wire must show
@@ -1786,7 +1786,7 @@ written as cases for the cluster testbench under `Replay cases`_.
    and leaves two survivors of a
    three-node cluster that lose each other both active (a second fault, see
    *Stanger-TTCC protocol*, section Clique avoidance). The cluster test
-   finding15_silent_joiner replays it.
+   finding15_lone_cycle replays it.
 
 Reading the rules for the model also showed that frame processing keys R(c)
 on the node ID in the header, which nothing checks against the slot, so a

@@ -433,7 +433,7 @@ module tb_top #(
       "finding12_lone_voter": test_finding12_lone_voter();
       "finding13_new_voter": test_finding13_new_voter();
       "finding14_joining": test_finding14_joining();
-      "finding15_silent_joiner": test_finding15_silent_joiner();
+      "finding15_lone_cycle": test_finding15_lone_cycle();
       "lone_plain": test_lone_plain();
       "finding6_phase": test_finding6_phase();
       "finding7_senders": test_finding7_senders();

@@ -970,11 +970,11 @@ endtask
 // Model finding 15. Node 2 leads, the faulty vector reaches it in cycle 4, its first full cycle
 // in normal operation, in which it does not vote yet. Nodes 1 and 3 run in cycle 3 and check
 // their integration in cycle 5, so the leader hears no other node in cycle 5.
-task automatic test_finding15_silent_joiner();
+task automatic test_finding15_lone_cycle();
   realtime cycle0;
   bit [MaxNodes-1:0] heard;
-  replay_lone_leader("finding15_silent_joiner", 2, 3, 4, 10, 13, cycle0);
+  replay_lone_leader("finding15_lone_cycle", 2, 3, 4, 10, 13, cycle0);
   heard = senders_in_cycle(2, cycle0, 5);
-  $display("finding15_silent_joiner: good senders besides node 2 in cycle 5: %b", heard);
+  $display("finding15_lone_cycle: good senders besides node 2 in cycle 5: %b", heard);
   if (heard != 0) error("the leader must hear no other good node in cycle 5 for the case of the finding");
 endtask

@@ -355,7 +355,7 @@ Open issues in what is built:
 - The replays of the model findings now place every frame of a good node in
   the schedule of every active good node, so a split shorter than a cycle is
   no longer missed, and finding13_new_voter, finding14_joining and
-  finding15_silent_joiner replay findings 13 to 15. These checks elaborate in
+  finding15_lone_cycle replay findings 13 to 15. These checks elaborate in
   slang, but the cluster testbench was not built to the end and none of the
   replays was run with them.
 - Coverage misses 90% in two units: stg_poc_cfg_check (76.0% of line
