@@ -1094,8 +1094,8 @@ finding14_joining     Model finding 14 replayed, as finding13_new_voter with nod
                       node sends, which the wire must show. The bound is cycle 10
 finding15_lone_cycle  Model finding 15 replayed, as finding14_joining with node 2 as the
                       leader and the faulty vector in cycle 4, its first full normal cycle, in
-                      which it does not vote yet. No other good node may send in cycle 5, which
-                      the wire must show
+                      which it does not vote yet. The leader must vote from cycle 5, and no
+                      other good node may send in cycle 5, which the wire must show
 ===================== =========================================================================
 
 In the replays of the model findings (forged_startup and the finding tests)

@@ -975,6 +975,8 @@ task automatic test_finding15_lone_cycle();
   bit [MaxNodes-1:0] heard;
   replay_lone_leader("finding15_lone_cycle", 2, 3, 4, 10, 13, cycle0);
   heard = senders_in_cycle(2, cycle0, 5);
+  $display("finding15_lone_cycle: first vector of node 2 in cycle %0d", first_vector_count(2, cycle0));
   $display("finding15_lone_cycle: good senders besides node 2 in cycle 5: %b", heard);
-  if (heard != 0) error("the leader must hear no other good node in cycle 5 for the case of the finding");
+  if (first_vector_count(2, cycle0) != 5 || heard != 0)
+    error("the leader must vote from cycle 5 and hear no other good node in cycle 5 for the case of the finding");
 endtask
