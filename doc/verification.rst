@@ -1916,9 +1916,10 @@ Results
 The runs below were made on an eight-core machine that other simulation
 builds loaded to a load average of 26 to 33, so their times are several
 times those of an idle machine. The safety runs of ``make model`` ran at a
-lower priority (nice 10) beside a cluster build. The runs marked single were made
-outside ``make model`` with the same model, scenario 0 with faulty node 0 and
-all eight vector codes in one run, two threads and no liveness proof.
+lower priority (nice 10) beside a cluster build. The runs with two threads were
+made outside ``make model`` with the same model and the same constants as
+its runs, except the run marked single, which checks scenario 0 with faulty
+node 0 and all eight vector codes in one run without the liveness proof.
 
 =================================== ========== ========= ======== ==============================
 Run                                 States     Time (s)  Threads  Result
@@ -1930,7 +1931,11 @@ high                                                              there
 Scenario 0, faulty node 0, all      1,246,493  389       2        Passes
 codes (single)
 Scenario 0, faulty node 0, liveness 155,080    227       4        Passes
-Scenario 0, faulty nodes 1 to 3                                   Not run
+Scenario 0, faulty node 1, liveness 187,128    218       2        Passes
+Scenario 0, faulty node 2, liveness 204,148    241       2        Passes
+Scenario 0, faulty node 3, liveness 232,127    239       2        Passes
+Scenario 0, faulty nodes 1 to 3,                                  Not run
+safety
 Scenario 1 and 2                                                  Not run on this version. They
                                                                   passed on the version before,
                                                                   which differs there only in

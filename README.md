@@ -245,11 +245,11 @@ Not built or not tested yet:
   at a load average of about 30, and run at a lower priority beside a cluster
   build, the two safety runs of scenario 0 with faulty node 0 did not finish
   within 300 s (850,000 and 770,000 states when stopped), while its liveness
-  run passed (155,080 states, 227 s). The safety properties with faulty node 0 passed in
-  one run of both halves (1,246,493 states, 389 s with two threads). The runs
-  with faulty nodes 1 to 3 and scenarios 1 and 2 were not run on this
-  version, whose changes to those scenarios only leave unread fields
-  undefined. Scenarios 1 and 2 passed on the previous version.
+  run passed (155,080 states, 227 s). The safety properties with faulty node
+  0 passed in one run of both halves (1,246,493 states, 389 s with two
+  threads), and the liveness runs with faulty nodes 1 to 3 passed with two
+  threads in 218 to 241 s. The safety runs with faulty nodes 1 to 3 were not
+  run on this version.
 
 Failing tests, marked known in their test lists:
 
