@@ -1936,10 +1936,11 @@ Scenario 0, faulty node 2, liveness 204,148    241       2        Passes
 Scenario 0, faulty node 3, liveness 232,127    239       2        Passes
 Scenario 0, faulty nodes 1 to 3,                                  Not run
 safety
-Scenario 1 and 2                                                  Not run on this version. They
-                                                                  passed on the version before,
-                                                                  which differs there only in
-                                                                  fields that no rule reads
+Scenario 1, faulty node 0           275,165    67        2        Passes
+Scenario 1, faulty node 1           215,980    59        2        Passes
+Scenario 1, faulty node 2           156,795    56        2        Passes
+Scenario 1, faulty node 3           97,638     48        2        Passes
+Scenario 2                          1,601      1         2        Passes
 =================================== ========== ========= ======== ==============================
 
 On the same machine the safety check of scenario 0 with faulty node 0 took

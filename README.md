@@ -92,8 +92,9 @@ These features are shown by the unit and top-level tests described in
   vector, outside CI. Scenario 0 is split into three runs per faulty node,
   two for the safety properties with one vector of the faulty node and one
   for normal operation without it (*Stanger-TTCC verification*, section
-  Model checking). With faulty node 0 both checks pass, the safety check in
-  a single run outside `make model` (see Known issues).
+  Model checking). Scenarios 1 and 2 pass. In scenario 0 the liveness runs
+  pass for every faulty node and the safety check for faulty node 0, run in
+  one piece outside `make model` (see Known issues).
 - The return from NORMAL_PASSIVE after good double cycles, passive recovery
   after a disturbed cycle, and wakeup with a listen before the pattern,
   refusal into running traffic and collision detection.
@@ -248,8 +249,9 @@ Not built or not tested yet:
   run passed (155,080 states, 227 s). The safety properties with faulty node
   0 passed in one run of both halves (1,246,493 states, 389 s with two
   threads), and the liveness runs with faulty nodes 1 to 3 passed with two
-  threads in 218 to 241 s. The safety runs with faulty nodes 1 to 3 were not
-  run on this version.
+  threads in 218 to 241 s, as did scenarios 1 and 2 (at most 275,165 states
+  and 67 s). The safety runs with faulty nodes 1 to 3 were not run on this
+  version.
 
 Failing tests, marked known in their test lists:
 
