@@ -85,8 +85,7 @@ These features are shown by the unit and top-level tests described in
   check cycle that fails when frames off the schedule outnumber the fitting
   startup frames, and a plain node that checks three cycles, each later one
   with two senders of the first. The cluster tests replay the model check's
-  findings 1, 2, 6 to 8, 11 and 12. Replays of findings 13 to 15 are in the
-  cluster list but were not run yet (see Known issues).
+  findings 1, 2, 6 to 8 and 11 to 15.
 - `make model`: the rumur model of coldstart, integration, membership and
   clique avoidance with four nodes, one of them faulty that may send any
   vector, outside CI. Scenario 0 is split into three runs per faulty node,
@@ -354,12 +353,11 @@ Open issues in what is built:
   schedule, and the midpoint proof at 21 clocks, which holds up to 7 of the
   15 readings, with readings of -4 to 3. The single-flip property has no
   concurrent assertion in the simulations.
-- The replays of the model findings now place every frame of a good node in
-  the schedule of every active good node, so a split shorter than a cycle is
-  no longer missed, and finding13_new_voter, finding14_joining and
-  finding15_lone_cycle replay findings 13 to 15. These checks elaborate in
-  slang, but the cluster testbench was not built to the end and none of the
-  replays was run with them.
+- The replays of the model findings place every frame of a good node in the
+  schedule of every active good node. finding6_phase, finding12_lone_voter
+  and the replays of findings 13 to 15 pass with this check, while
+  forged_startup, finding7_senders, finding8_passive and
+  finding11_two_voters were not run again with it.
 - Coverage misses 90% in two units: stg_poc_cfg_check (76.0% of line
   points), because Verilator 5.052 never counts a case item that returns from
   a function and its rate scaling items are such items although every rate
