@@ -279,12 +279,6 @@ Failing tests, marked known in their test lists:
   takeover microtick, so the case it aims at was not reached. It takes 1,458 s
   on one core. The media access unit tests shadow_end and shadow_stops show
   the fix.
-- forged_startup_armed: the good nodes stay in NORMAL_ACTIVE, but the run ended
-  in a Verilator scheduling error after the last forged frame, where the test
-  waited for a time that had already passed. The wait is now guarded, and the
-  test also checks that the leader never leaves NORMAL_ACTIVE, but the
-  cluster testbench could not be built and the test was not run again, so it
-  keeps its mark.
 - member_three_lost: after the crash of one node of three, the two survivors
   keep an empty M and each other alone in V, so clique avoidance does not
   separate them if they then lose each other. Rejecting a single other voter
@@ -312,8 +306,9 @@ Open issues in what is built:
   the cluster keeps an aborted leader from integrating for as long as it
   sends, because each such frame drops the leader's kept frame
   (forged_startup shows 16 cycles of it). Behind an armed guardian with no
-  accepted cycle start none of these frames should reach the bus, which
-  forged_startup_armed aims at. A faulty engine whose guardian is synchronized
+  accepted cycle start none of these frames reaches the bus, and the leader
+  enters NORMAL_ACTIVE 3.93 cycles after its cycle 0 begins and stays there
+  (forged_startup_armed). A faulty engine whose guardian is synchronized
   can still send them in its own slot with a wrong cycle count, because the
   guardian checks the slot ID of the node's own frames but not their cycle
   count, so the bound is still open there. The model limits the faulty node to
