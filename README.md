@@ -85,12 +85,15 @@ These features are shown by the unit and top-level tests described in
   check cycle that fails when frames off the schedule outnumber the fitting
   startup frames, and a plain node that checks three cycles, each later one
   with two senders of the first. The cluster tests replay the model check's
-  findings 1, 2 and 6 to 8.
+  findings 1, 2, 6 to 8 and 11 to 15.
 - `make model`: the rumur model of coldstart, integration, membership and
   clique avoidance with four nodes, one of them faulty that may send any
-  vector, outside CI. Scenarios 1 and 2 pass. Scenario 0 finds no safety
-  error for faulty node 0 but does not complete within 300 s on a loaded
-  machine (see Known issues).
+  vector, outside CI. Scenario 0 is split into three runs per faulty node,
+  two for the safety properties with one vector of the faulty node and one
+  for normal operation without it (*Stanger-TTCC verification*, section
+  Model checking). Scenarios 1 and 2 pass. In scenario 0 the liveness runs
+  pass for every faulty node and the safety check for faulty node 0, run in
+  one piece outside `make model` (see Known issues).
 - The return from NORMAL_PASSIVE after good double cycles, passive recovery
   after a disturbed cycle, and wakeup with a listen before the pattern,
   refusal into running traffic and collision detection.
@@ -263,10 +266,16 @@ Not built or not tested yet:
   build for both lists costs more than the build it saves. The two-node and
   cluster testbenches each take about 25 minutes of processor time to build,
   most of it in the inlined tests.
-- `make model` does not complete scenario 0 within 300 s per run since the
-  faulty node may send any vector there (about 1,880,000 states for faulty
-  node 0, no safety error, liveness unfinished at 420 s on a loaded machine),
-  and its runs with faulty nodes 1 to 3 were cut off. Scenarios 1 and 2 pass.
+- `make model` was not completed on this version of the model. On a machine
+  at a load average of about 30, and run at a lower priority beside a cluster
+  build, the two safety runs of scenario 0 with faulty node 0 did not finish
+  within 300 s (850,000 and 770,000 states when stopped), while its liveness
+  run passed (155,080 states, 227 s). The safety properties with faulty node
+  0 passed in one run of both halves (1,246,493 states, 389 s with two
+  threads), and the liveness runs with faulty nodes 1 to 3 passed with two
+  threads in 218 to 241 s, as did scenarios 1 and 2 (at most 275,165 states
+  and 67 s). The safety runs with faulty nodes 1 to 3 were not run on this
+  version.
 
 Failing tests, marked known in their test lists:
 
@@ -317,9 +326,6 @@ Failing tests, marked known in their test lists:
   command takes a clock more than *Stanger-TTCC interface* states or the stop
   misses the takeover in that clock. The media access unit tests shadow_end and
   shadow_stops pass, but they do not include the path from the host port.
-- forged_startup_armed: the good nodes stay in NORMAL_ACTIVE, but the run ends
-  in a Verilator scheduling error after the last forged frame, where the test
-  waits for a time that may already have passed.
 - member_three_lost: after the crash of one node of three, the two survivors
   keep an empty M and each other alone in V, so clique avoidance does not
   separate them if they then lose each other. Rejecting a single other voter
@@ -353,12 +359,14 @@ Open issues in what is built:
   the cluster keeps an aborted leader from integrating for as long as it
   sends, because each such frame drops the leader's kept frame
   (forged_startup shows 16 cycles of it). Behind an armed guardian with no
-  accepted cycle start none of these frames should reach the bus, which
-  forged_startup_armed aims at. A faulty engine whose guardian is synchronized
-  has its own frames cut after the header when their slot ID or cycle count is
-  off the schedule (unit tests own_cycle and own_cycle_5m), but no cluster test
-  has run this yet. The model limits the faulty node to five transmissions and
-  cannot show a faulty node that keeps sending.
+  accepted cycle start none of these frames reaches the bus, and the leader
+  enters NORMAL_ACTIVE 3.93 cycles after its cycle 0 begins and stays there
+  (forged_startup_armed, run before the guardian's own-frame check below).
+  A faulty engine whose guardian is synchronized has its own frames cut
+  after the header when their slot ID or cycle count is off the schedule
+  (unit tests own_cycle and own_cycle_5m), but no cluster test has run this
+  yet. The model limits the faulty node to five transmissions and cannot
+  show a faulty node that keeps sending.
 - In cycles of 128 static slots and more, a pair shifted by one slot whose
   sender also drifts toward the kept schedule still passes the timed test of
   the next cycle. Only the schedule fit then catches a node that integrated on
@@ -386,9 +394,11 @@ Open issues in what is built:
   three parts (the lists, the counting step and the clock sync unit with free
   lists at 40 clocks), of which the first two use readings of 4 bits. The
   end-to-end midpoint proof through the real lists reaches 7 readings.
-- The cluster replays of the model findings sample every node once per
-  cycle, so a split shorter than a cycle can be missed. Model findings 13 to
-  15 have no cluster replay yet.
+- The replays of the model findings place every frame of a good node in the
+  schedule of every active good node. finding6_phase, finding12_lone_voter
+  and the replays of findings 13 to 15 pass with this check, while
+  forged_startup, finding7_senders, finding8_passive and
+  finding11_two_voters were not run again with it.
 - In the last full `make coverage`, stg_poc_cfg_check had 76.0% of its line
   points, because Verilator 5.052 counts no hit on a case item that returns
   from a function and its rate scaling items are such items although every
