@@ -53,6 +53,7 @@ module stg_msg_commit
   stg_slot_result_t                   result_q;
   logic             [ NumBuffers-1:0] hits_q;
   logic                               encode_start_q;
+  logic                               lookup_enable;
   logic                               encode_valid;
   logic                               encode_found;
   logic             [       BufW-1:0] encode_index;
@@ -108,18 +109,25 @@ module stg_msg_commit
   assign any_valid = result_q.status_a.valid_frame || result_q.status_b.valid_frame;
 
   // Compare every receive entry with the slot, cycle and channel
+  // The compare and the encoder load only in the clocks whose results the decide state can read,
+  // so that a simulator evaluates them only then. The decide state reads the encoder three clocks
+  // after the compare, and it may wait there, so both keep loading through it.
+  assign lookup_enable = state_q inside {COMMIT_ENCODE, COMMIT_DECIDE};
+
   always_ff @(posedge clk_i) begin
-    for (int i = 0; i < NumBuffers; i++) begin
-      automatic
-      logic
-      channel_ok = any_valid ?
-          (result_q.channel ? entries_i[i].channel_b : entries_i[i].channel_a) :
-          (entries_i[i].channel_a || entries_i[i].channel_b);
-      hits_q[i] <= entries_i[i].enable && !entries_i[i].transmit && !entries_i[i].fifo &&
-                   entries_i[i].slot_id == result_q.slot_id &&
-                   cycle_match(
-          entries_i[i].cycle_base, entries_i[i].repetition, result_q.cycle
-      ) && channel_ok;
+    if (lookup_enable) begin
+      for (int i = 0; i < NumBuffers; i++) begin
+        automatic
+        logic
+        channel_ok = any_valid ?
+            (result_q.channel ? entries_i[i].channel_b : entries_i[i].channel_a) :
+            (entries_i[i].channel_a || entries_i[i].channel_b);
+        hits_q[i] <= entries_i[i].enable && !entries_i[i].transmit && !entries_i[i].fifo &&
+                     entries_i[i].slot_id == result_q.slot_id &&
+                     cycle_match(
+            entries_i[i].cycle_base, entries_i[i].repetition, result_q.cycle
+        ) && channel_ok;
+      end
     end
   end
 
@@ -130,6 +138,7 @@ module stg_msg_commit
       .clk_i   (clk_i),
       .rst_n_i (rst_n_i),
       .valid_i (encode_start_q),
+      .enable_i(lookup_enable),
       .vector_i(hits_q),
       .valid_o (encode_valid),
       .found_o (encode_found),

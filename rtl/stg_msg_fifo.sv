@@ -18,6 +18,13 @@ module stg_msg_fifo
 
   `include "stg_assert.svh"
 
+  function automatic logic [NumBuffers-1:0] members_above(input logic [NumBuffers-1:0] members,
+                                                          input logic [BufW-1:0] pointer);
+    for (int i = 0; i < NumBuffers; i++) begin
+      members_above[i] = members[i] && BufW'(i) > pointer;
+    end
+  endfunction
+
   localparam int unsigned SettleClocks = 4;
 
   logic [NumBuffers-1:0] members_d;
@@ -33,6 +40,8 @@ module stg_msg_fifo
   logic                  restart_q;
   logic                  present_q;
   logic                  settled;
+  logic                  mask_enable;
+  logic                  encode_enable;
   logic                  first_valid;
   logic                  first_found;
   logic                  write_next_valid;
@@ -51,12 +60,22 @@ module stg_msg_fifo
   end
 
   // Mask the members above each pointer
+  // The masks load only when the membership or a pointer has moved. A pointer moves only in a
+  // clock that also loads the settle count, so the masks keep exactly the values that reloading
+  // them every clock would give, and a simulator skips the compares in the other clocks.
+  assign mask_enable = members_d != members_q || settle_q == 3'(SettleClocks);
+
   always_ff @(posedge clk_i) begin
-    for (int i = 0; i < NumBuffers; i++) begin
-      after_write_q[i] <= members_d[i] && BufW'(i) > write_q;
-      after_read_q[i]  <= members_d[i] && BufW'(i) > read_q;
+    if (mask_enable) begin
+      after_write_q <= members_above(members_d, write_q);
+      after_read_q  <= members_above(members_d, read_q);
     end
   end
+
+  // Load the encoders while the ring settles
+  // The pointers take encoder results only once the settle count is zero, four clocks after the
+  // last change of membership or pointers, and the encoders need three of those clocks to load.
+  assign encode_enable = settle_q != '0;
 
   stg_msg_prio_enc #(
       .Width (NumBuffers),
@@ -65,6 +84,7 @@ module stg_msg_fifo
       .clk_i   (clk_i),
       .rst_n_i (rst_n_i),
       .valid_i (1'b1),
+      .enable_i(encode_enable),
       .vector_i(members_q),
       .valid_o (first_valid),
       .found_o (first_found),
@@ -78,6 +98,7 @@ module stg_msg_fifo
       .clk_i   (clk_i),
       .rst_n_i (rst_n_i),
       .valid_i (1'b1),
+      .enable_i(encode_enable),
       .vector_i(after_write_q),
       .valid_o (write_next_valid),
       .found_o (write_next_found),
@@ -91,6 +112,7 @@ module stg_msg_fifo
       .clk_i   (clk_i),
       .rst_n_i (rst_n_i),
       .valid_i (1'b1),
+      .enable_i(encode_enable),
       .vector_i(after_read_q),
       .valid_o (read_next_valid),
       .found_o (read_next_found),

@@ -22,6 +22,17 @@ module stg_msg_match
 
   `include "stg_assert.svh"
 
+  function automatic logic [NumBuffers-1:0] transmit_hits(
+      input stg_buf_entry_t entries[NumBuffers], input logic [SlotW-1:0] slot_id,
+      input logic [CycleW-1:0] cycle, input logic skip, input int channel);
+    for (int i = 0; i < NumBuffers; i++) begin
+      transmit_hits[i] = entries[i].enable && entries[i].transmit &&
+          entries[i].slot_id == slot_id &&
+          cycle_match(entries[i].cycle_base, entries[i].repetition, cycle) &&
+          (channel == ChA ? entries[i].channel_a : entries[i].channel_b) && !skip;
+    end
+  endfunction
+
   // Longest answer in clk_i cycles, counted from the first clock a request is presented
   localparam int unsigned LatencyBound = 128;
   localparam int unsigned AgeW = 8;
@@ -52,26 +63,16 @@ module stg_msg_match
   logic                          active_q;
 
   // Compare every entry with the requested slot and cycle
-  // The hit vectors are built whole and registered whole, because bitwise nonblocking writes
-  // into an array of vectors make a slow simulation model.
-  logic         [NumBuffers-1:0] hits_d         [NumChannels];
-
-  always_comb begin
-    for (int i = 0; i < NumBuffers; i++) begin
-      automatic
-      logic
-      hit = entries_i[i].enable && entries_i[i].transmit &&
-                            entries_i[i].slot_id == slot_id_q &&
-                            cycle_match(
-          entries_i[i].cycle_base, entries_i[i].repetition, cycle_q
-      );
-      hits_d[ChA][i] = hit && entries_i[i].channel_a && !skip_q[ChA];
-      hits_d[ChB][i] = hit && entries_i[i].channel_b && !skip_q[ChB];
-    end
-  end
-
+  // The compare runs inside the register branch of the compare state, the one clock whose result
+  // the encoders take, so that a simulator evaluates it only then. The hit vectors are built
+  // whole and registered whole, because bitwise nonblocking writes into an array of vectors make
+  // a slow simulation model.
   always_ff @(posedge clk_i) begin
-    hits_q <= hits_d;
+    if (state_q == MATCH_COMPARE) begin
+      for (int ch = 0; ch < NumChannels; ch++) begin
+        hits_q[ch] <= transmit_hits(entries_i, slot_id_q, cycle_q, skip_q[ch], ch);
+      end
+    end
   end
 
   // Start the encoders once the compare result is registered
@@ -91,6 +92,7 @@ module stg_msg_match
         .clk_i   (clk_i),
         .rst_n_i (rst_n_i),
         .valid_i (encode_start),
+        .enable_i(state_q == MATCH_ENCODE),
         .vector_i(hits_q[ch]),
         .valid_o (encode_valid[ch]),
         .found_o (encode_found[ch]),
@@ -210,8 +212,7 @@ module stg_msg_match
   assign match_ready_o = active_q && state_q == MATCH_IDLE;
 
   // Hold host locks back until this request and any queued one hold theirs
-  assign hold_o = match_req_i.valid ||
-      state_q inside {MATCH_COMPARE, MATCH_ENCODE, MATCH_LOCK};
+  assign hold_o = match_req_i.valid || state_q inside {MATCH_COMPARE, MATCH_ENCODE, MATCH_LOCK};
 
   // Answer with the pending flags sampled under the lock
   always_comb begin

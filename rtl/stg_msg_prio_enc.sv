@@ -10,6 +10,7 @@ module stg_msg_prio_enc #(
     input  logic              clk_i,
     input  logic              rst_n_i,
     input  logic              valid_i,
+    input  logic              enable_i,
     input  logic [ Width-1:0] vector_i,
     output logic              valid_o,
     output logic              found_o,
@@ -18,52 +19,62 @@ module stg_msg_prio_enc #(
 
   `include "stg_assert.svh"
 
-  logic                   stage_valid_q;
-  logic [     Groups-1:0] group_any_d;
-  logic [     Groups-1:0] group_any_q;
-  logic [GroupIndexW-1:0] group_low_d   [Groups];
-  logic [GroupIndexW-1:0] group_low_q   [Groups];
-  logic                   found_d;
-  logic [     IndexW-1:0] index_d;
+  typedef logic [Groups-1:0][GroupIndexW-1:0] group_low_t;
 
-  // Find the lowest set bit inside each group
-  always_comb begin
+  function automatic logic [Groups-1:0] any_groups(input logic [Width-1:0] vector);
     for (int g = 0; g < Groups; g++) begin
-      group_any_d[g] = |vector_i[g*GroupW+:GroupW];
-      group_low_d[g] = '0;
+      any_groups[g] = |vector[g*GroupW+:GroupW];
+    end
+  endfunction
+
+  function automatic group_low_t lowest_bits(input logic [Width-1:0] vector);
+    lowest_bits = '0;
+    for (int g = 0; g < Groups; g++) begin
       for (int b = GroupW - 1; b >= 0; b--) begin
-        if (vector_i[g*GroupW+b]) begin
-          group_low_d[g] = GroupIndexW'(b);
+        if (vector[g*GroupW+b]) begin
+          lowest_bits[g] = GroupIndexW'(b);
         end
       end
     end
-  end
+  endfunction
 
+  function automatic logic [IndexW-1:0] lowest_index(input logic [Groups-1:0] any,
+                                                     input group_low_t low);
+    lowest_index = '0;
+    for (int g = Groups - 1; g >= 0; g--) begin
+      if (any[g]) begin
+        lowest_index = {(IndexW - GroupIndexW)'(g), low[g]};
+      end
+    end
+  endfunction
+
+  logic                    stage_valid_q;
+  logic       [Groups-1:0] group_any_q;
+  group_low_t              group_low_q;
+
+  // Find the lowest set bit inside each group
+  // Both stages compute inside their enabled register branches rather than in combinational
+  // blocks, so that a simulator evaluates the search only in the clocks that load it. The
+  // registers hold while enable_i is low.
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
       stage_valid_q <= 1'b0;
       group_any_q   <= '0;
     end else begin
       stage_valid_q <= valid_i;
-      group_any_q   <= group_any_d;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    group_low_q <= group_low_d;
-  end
-
-  // Pick the lowest group
-  always_comb begin
-    found_d = |group_any_q;
-    index_d = '0;
-    for (int g = Groups - 1; g >= 0; g--) begin
-      if (group_any_q[g]) begin
-        index_d = {(IndexW - GroupIndexW)'(g), group_low_q[g]};
+      if (enable_i) begin
+        group_any_q <= any_groups(vector_i);
       end
     end
   end
 
+  always_ff @(posedge clk_i) begin
+    if (enable_i) begin
+      group_low_q <= lowest_bits(vector_i);
+    end
+  end
+
+  // Pick the lowest group
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
       valid_o <= 1'b0;
@@ -71,8 +82,10 @@ module stg_msg_prio_enc #(
       index_o <= '0;
     end else begin
       valid_o <= stage_valid_q;
-      found_o <= found_d;
-      index_o <= index_d;
+      if (enable_i) begin
+        found_o <= |group_any_q;
+        index_o <= lowest_index(group_any_q, group_low_q);
+      end
     end
   end
 

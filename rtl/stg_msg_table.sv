@@ -42,7 +42,6 @@ module stg_msg_table
   range_bound_t                     scan_high_q;
   logic                             scan_need_overlap_q;
   logic                             scan_inside_q;
-  logic                             scan_overlap_d;
   logic                             scan_overlap_q;
   logic                             range_done_q;
 
@@ -116,22 +115,24 @@ module stg_msg_table
   ) != '0;
 
   // Compare sixteen entries per clock against the new range
-  always_comb begin
-    scan_overlap_d = scan_overlap_q;
+  function automatic logic step_overlap(
+      input stg_buf_entry_t entries[NumBuffers], input logic [StepW-1:0] step,
+      input logic [BufW-1:0] own_buffer, input range_bound_t low, input range_bound_t high);
+    step_overlap = 1'b0;
     for (int lane = 0; lane < ScanLanes; lane++) begin
-      automatic logic [BufW-1:0] index = BufW'(scan_step_q * ScanLanes + lane);
-      automatic range_bound_t other_low = range_bound_t'(entries_q[index].pointer);
+      automatic logic [BufW-1:0] index = BufW'(step * ScanLanes + lane);
+      automatic range_bound_t other_low = range_bound_t'(entries[index].pointer);
       automatic
       range_bound_t
       other_high = other_low + range_bound_t'(data_words(
-          entries_q[index].length
+          entries[index].length
       ));
-      if (entries_q[index].enable && index != scan_buffer_q && other_high != other_low &&
-          other_low < scan_high_q && scan_low_q < other_high) begin
-        scan_overlap_d = 1'b1;
+      if (entries[index].enable && index != own_buffer && other_high != other_low &&
+          other_low < high && low < other_high) begin
+        step_overlap = 1'b1;
       end
     end
-  end
+  endfunction
 
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
@@ -156,8 +157,10 @@ module stg_msg_table
         scan_inside_q <= !request_need_inside || range_inside(request_pointer, request_length);
         scan_overlap_q <= 1'b0;
       end else if (scan_active_q) begin
-        scan_overlap_q <= scan_overlap_d;
-        scan_step_q    <= scan_step_q + 1'b1;
+        scan_overlap_q <= scan_overlap_q || step_overlap(
+            entries_q, scan_step_q, scan_buffer_q, scan_low_q, scan_high_q
+        );
+        scan_step_q <= scan_step_q + 1'b1;
         if (scan_step_q == StepW'(ScanSteps - 1)) begin
           scan_active_q <= 1'b0;
           range_done_q  <= 1'b1;
