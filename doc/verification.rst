@@ -159,6 +159,26 @@ most of the build.
 Line and user coverage cost 11% of processor time in the ``time_base`` unit
 test ``nominal_10m`` (8.9 s against 8.0 s).
 
+Verilator evaluates every combinational block that follows the registers of a
+clock at every edge of that clock, whatever has changed. The 128-entry
+searches of the message handler (the transmit match, the receive commit, the
+FIFO ring and the range scan of the buffer table, with their six priority
+encoders) were written that way and took the largest share of the clk_i logic
+of every node in a ``perf`` profile of two_nodes_static. They now compute
+inside the enabled branch of the registers that take their results, so they
+run only in the clocks that read them. The module outputs are unchanged
+cycle for cycle, and only internal registers that no port, test or assertion
+reads hold their values in the other clocks. The table gives the processor
+time with STG_COVERAGE=0, the same build flags before and after, on a loaded
+machine.
+
+========================================== ============ ============
+Run                                        Before       After
+========================================== ============ ============
+msg_handler unit test random_a (4 ms)      3.10 s       2.69 s
+msg_handler unit test hot_b (4 ms)         4.94 s       3.26 s
+========================================== ============ ============
+
 ``make synth``, ``make pnr`` and ``make gls`` need the OpenROAD flow scripts
 and the IHP SG13G2 PDK, and are not part of ``make ci``.
 
