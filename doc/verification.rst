@@ -164,18 +164,23 @@ clock at every edge of that clock, whatever has changed. The 128-entry
 searches of the message handler (the transmit match, the receive commit, the
 FIFO ring and the range scan of the buffer table, with their six priority
 encoders) were written that way and took the largest share of the clk_i logic
-of every node in a ``perf`` profile of two_nodes_static built with coverage. They now compute
-inside the enabled branch of the registers that take their results, so they
-run only in the clocks that read them. The module outputs are meant to stay
-the same cycle for cycle, and only internal registers that no port, test or
-assertion reads hold their values in the other clocks. Miters of the old and
-new modules were run in SymbiYosys outside the make targets, with 16 buffers
-(``STG_LAYOUT_BUFFERS``). The match and FIFO miters were proved with abc pdr,
-and the new overlap compare of the table is proved equal to the old one at 32
-and 128 buffers. The commit miter is not proved, because abc pdr reached its
-frame 20 without a counterexample when its 30-minute limit ended it. The table
-gives the processor time with STG_COVERAGE=0, the same build flags before and
-after, on a loaded machine.
+of every node in a ``perf`` profile of two_nodes_static built with coverage.
+They now compute inside the enabled branch of the registers that take their
+results, so they run only in the clocks that read them. The module outputs are
+meant to stay the same cycle for cycle, and only internal registers that no
+port, test or assertion reads hold their values in the other clocks. Miters of
+the old and new modules were run in SymbiYosys outside the make targets, with
+16 buffers (``STG_LAYOUT_BUFFERS``). The match and FIFO miters were proved
+with abc pdr, and the new overlap compare of the table is proved equal to the
+old one at 32 and 128 buffers. The commit miter is not proved, because abc pdr
+reached its frame 20 without a counterexample when its 30-minute limit ended
+it. The table gives the processor time of the ``make test-unit
+UNIT=msg_handler`` testbench with STG_COVERAGE=0, the same build flags before
+and after, on a loaded machine. Before the change, the ``make test-top``
+testbench built the same way ran two_nodes_static with ``+cycles=3`` (13.5 ms
+simulated) in 90.8 s, or 6.7 s per simulated ms for the two nodes. The same
+run after the change has not been measured, and neither have the top-level
+tests.
 
 ========================================== ============ ============
 Run                                        Before       After
