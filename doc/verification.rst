@@ -176,17 +176,16 @@ old one at 32 and 128 buffers. The commit miter is not proved, because abc pdr
 reached its frame 20 without a counterexample when its 30-minute limit ended
 it. The table gives the processor time of the ``make test-unit
 UNIT=msg_handler`` testbench with STG_COVERAGE=0, the same build flags before
-and after, on a loaded machine. Before the change, the ``make test-top``
-testbench built the same way ran two_nodes_static with ``+cycles=3`` (13.5 ms
-simulated) in 90.8 s, or 6.7 s per simulated ms for the two nodes. The same
-run after the change has not been measured, and neither have the top-level
-tests.
+and after, on a loaded machine. The two-node row is the ``make test-top``
+testbench built the same way, with two_nodes_static and ``+cycles=3`` (13.5 ms
+simulated), 6.7 s and 5.6 s per simulated ms for the two nodes.
 
 ========================================== ============ ============
 Run                                        Before       After
 ========================================== ============ ============
 msg_handler unit test random_a (4 ms)      3.10 s       2.69 s
 msg_handler unit test hot_b (4 ms)         4.94 s       3.26 s
+two_nodes_static ``+cycles=3`` (13.5 ms)   90.8 s       76.1 s
 ========================================== ============ ============
 
 ``make synth``, ``make pnr`` and ``make gls`` need the OpenROAD flow scripts
