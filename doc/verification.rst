@@ -172,7 +172,7 @@ same way with bg_clk_i held, passed with the results and simulated times of
 that run, in 57.1 s and 238.7 s against 92.5 s and 293.9 s there (at a
 different load).
 
-=========================================== ========= ============= =============
+=========================================== ========= ============= ======
 Run                                         Simulated bg_clk_i runs bg_clk_i held
 =========================================== ========= ============= =============
 two_nodes_static ``+cycles=3``, two-node    13.5 ms   137.2 s       85.2 s
@@ -241,6 +241,35 @@ single items, and the cluster tests cost about 7 s of processor time per
 node and simulated millisecond in the eight-node build, against about 4.3 s
 in the two-node build, because the idle nodes of the build still take part
 in every time step.
+=======
+Verilator evaluates every combinational block that follows the registers of a
+clock at every edge of that clock, whatever has changed. The 128-entry
+searches of the message handler (the transmit match, the receive commit, the
+FIFO ring and the range scan of the buffer table, with their six priority
+encoders) were written that way and took the largest share of the clk_i logic
+of every node in a ``perf`` profile of two_nodes_static built with coverage.
+They now compute inside the enabled branch of the registers that take their
+results, so they run only in the clocks that read them. The module outputs are
+meant to stay the same cycle for cycle, and only internal registers that no
+port, test or assertion reads hold their values in the other clocks. Miters of
+the old and new modules were run in SymbiYosys outside the make targets, with
+16 buffers (``STG_LAYOUT_BUFFERS``). The match and FIFO miters were proved
+with abc pdr, and the new overlap compare of the table is proved equal to the
+old one at 32 and 128 buffers. The commit miter is not proved, because abc pdr
+reached its frame 20 without a counterexample when its 30-minute limit ended
+it. The table gives the processor time of the ``make test-unit
+UNIT=msg_handler`` testbench with STG_COVERAGE=0, the same build flags before
+and after, on a loaded machine. The two-node row is the ``make test-top``
+testbench built the same way, with two_nodes_static and ``+cycles=3`` (13.5 ms
+simulated), 6.7 s and 5.6 s per simulated ms for the two nodes.
+
+========================================== ============ ============
+Run                                        Before       After
+========================================== ============ ============
+msg_handler unit test random_a (4 ms)      3.10 s       2.69 s
+msg_handler unit test hot_b (4 ms)         4.94 s       3.26 s
+two_nodes_static ``+cycles=3`` (13.5 ms)   90.8 s       76.1 s
+========================================== ============ ============
 
 ``make synth``, ``make pnr`` and ``make gls`` need the OpenROAD flow scripts
 and the IHP SG13G2 PDK, and are not part of ``make ci``.
