@@ -402,7 +402,8 @@ verification* describes each test.
      - With static slots of 8 guardian ticks, a cycle start accepted after
        its deviation scan restarts slot 1 so late that slot 1 ends before the
        slot table read of slot 2 has completed, and slot 2 opens with the
-       code of slot 1 (proof guardian_enable_short).
+       code of slot 1 (found by a proof on 8-tick slots, removed from make formal
+       once arming refused such slots).
      - Low
      - Arming refuses a static slot of fewer than 24 ticks
        (static_slot_len x ticks_per_mt): 20 ticks of start decision, 2 of

@@ -2210,8 +2210,8 @@ The results below come from one run of the whole ``make formal`` with
 ``STG_JOBS=2``, on an eight-core machine that other jobs loaded about three
 and a half times over, so the wall times are several times the processor
 times. The processor time covers the solvers. The run took 551 s of wall time
-and 505 s of processor time for all eight proofs (7 passed,
-guardian_enable_short known).
+and 505 s of processor time for eight proofs (7 passed, and
+guardian_enable_short known, since removed, see guardian_enable below).
 
 ===================== ============================= ============================ ================= ======== ======== ============
 Proof                 Unit and size                 Kind and depth               Engines           Wall (s) CPU (s)  Result
@@ -2221,8 +2221,6 @@ chan_dec_flip         Decoder bit layer, two        Bounded, 230 clocks         
 guardian_window       Guardian window unit          Unbounded                    abc pdr, cover    5        2        Passes
                                                                                  smtbmc yices
 guardian_enable       Guardian, 2 slots of 24 ticks Bounded, 48 ticks            abc bmc3          165      46       Passes
-guardian_enable_short Guardian, 2 slots of 8 ticks  Bounded, 36 ticks            abc bmc3, cover   207      105      Fails at tick
-                                                                                 smtbmc yices                        32 (known)
 clock_sync_mid        Clock sync, up to 15          Selection bounded, 40        smtbmc yices,     174      124      Passes
                       readings a cycle              clocks; end to end bounded,  bitwuzla for the
                                                     21 clocks; limits unbounded  end-to-end task
@@ -2283,10 +2281,10 @@ Guardian enables in the configured windows (guardian_enable)
     shadow window that the slot table gives to its own slot count and
     position, or inside a permitted dynamic segment or symbol window, or in
     PROVISIONAL inside the owner window of the key slot. It is bounded at 48
-    ticks. Cover traces on the 8-tick slots of guardian_enable_short (below)
-    reach an enable in PROVISIONAL at tick 9, in a static slot in SYNC at
-    tick 13 and in the dynamic segment in SYNC at tick 23. No cover trace is
-    run on the 24-tick slots, where SYNC comes later, so how much of SYNC
+    ticks. Cover traces of the same harness on slots of 8 ticks, a schedule
+    that arming now refuses, reached an enable in PROVISIONAL at tick 9, in a
+    static slot in SYNC at tick 13 and in the dynamic segment in SYNC at tick
+    23. No cover trace is run on the 24-tick slots, where SYNC comes later, so how much of SYNC
     the 48 ticks hold there is not shown. An earlier run of the same harness
     at 64 ticks passed 56 of them before it was stopped. It leaves out that the guardian's slot
     and macrotick counts follow the cluster, the register interface, the
@@ -2297,15 +2295,14 @@ Guardian enables in the configured windows (guardian_enable)
     form is the checker stg_guardian_enable_check, bound into stg_guardian,
     which keeps its own copy of the slot table from the table's write port.
 
-    guardian_enable_short runs the same harness with static slots of 8 ticks
-    (4 MT of 2 ticks) and fails, so it is marked known. An accepted cycle
-    start restarts slot 1 as of the tick at which the start was taken, up to
-    20 ticks earlier, so slot 1 can end a few ticks after the restart. The
-    slot table read for slot 2, issued at the start of slot 1, then arrives
-    after slot 2 has begun, and slot 2 opens with the code of slot 1 (in the
-    trace, channel A's owner window in slot 2, the key slot, which the table
-    closes, at tick 32 in PROVISIONAL). A static slot that holds a frame is
-    far longer than this, but no rule states the minimum.
+    The same harness with static slots of 8 ticks (4 MT of 2 ticks) failed,
+    because an accepted cycle start restarts slot 1 as of the tick at which
+    the start was taken, up to 20 ticks earlier, so slot 1 could end before
+    the slot table read for slot 2 arrived, and slot 2 opened with the code
+    of slot 1. Arming now refuses static slots under 24 ticks (*Stanger-TTCC
+    protocol*, Bus guardian, Configuration; guardian unit test arm_slot), so
+    that proof ran on a schedule that cannot be armed and was removed from
+    ``make formal``. guardian_enable runs at the 24-tick minimum.
 
 Clock correction limits and midpoint (clock_sync_mid, clock_sync_sort, clock_sync_select)
     The midpoint bound is shown in three parts, because one proof over 15
