@@ -219,8 +219,10 @@ Not built or not tested yet:
   buffers in groups of 8 and 32 (read_slang refuses 2 buffers). `make formal`
   proves only the lock exclusion that the handoff rests on.
 - `make pnr` has not routed either block to the end, on a machine shared
-  with many other jobs. In the last measurement the guardian was in the first
-  iteration of the detailed router when the measurement ended, and the
+  with many other jobs. The guardian's last run reached the second
+  optimization iteration of the detailed router (8,865 violations after the
+  first, 8,320 at 60% of the second) on 2 cores after about 55 minutes of
+  routing, and was stopped there to free the machine for the CI run, and the
   message handler run was stopped in global routing to give its cores to the
   full-size synthesis of `make gls`. So there is no routed-net, router DRC or
   post-route slack figure, and the sign-off check of `scripts/timing_report.sh
