@@ -470,11 +470,14 @@ verification* describes each test.
        configuration check was not chosen.
      - High
      - With a recovery of 0 active recovery acts at the second silent cycle
-       end. A node with another member in M(c - 1) that hears nobody goes
-       passive at the first, so only a node active alone reaches the second.
-       Passive recovery stays off.
+       end in a node that is not a coldstart node. A node with another member
+       in M(c - 1) that hears nobody goes passive at the first, so only a node
+       active alone reaches the second. A coldstart node alone keeps its
+       schedule, on which the others integrate. Passive recovery stays off.
+       A first form that also restarted coldstart nodes stopped the surviving
+       node of the two-node test reset_clk while its partner was reset.
      - Unit testbench poc, test active_recovery with recoveries of 0, 1 and
-       3 (the case of 0 failed before the fix).
+       3 (the case of 0 failed before the fix), top-level test reset_clk.
    * - MF-1
      - The reception set is keyed on the sender node ID in the header, which
        nothing checks against the slot. A faulty node in slot 1 that sends

@@ -892,9 +892,13 @@ Active recovery
     coldstart node, whose own sync reading keeps its corrections good. Its
     frames restart the listen timeout of every coldstart node, so no cluster
     could form again. With a recovery of 0 active recovery therefore acts at
-    the second consecutive silent cycle end. A node whose M(c-1) holds another
-    node and that hears nobody is sent passive by the clique test at its first
-    silent cycle end, so only a node active alone gets that far.
+    the second consecutive silent cycle end in a node that is not a coldstart
+    node. A node whose M(c-1) holds another node and that hears nobody is sent
+    passive by the clique test at its first silent cycle end, so only a node
+    active alone gets that far. A coldstart node active alone keeps its
+    schedule with a recovery of 0, because its startup frames let the other
+    nodes integrate (in a two-node cluster whose partner restarts, for
+    example).
 
 A node that hears no other node has no sync reading, so each of its
 corrections fails. If it entered NORMAL_PASSIVE at the passive limit, it

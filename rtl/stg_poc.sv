@@ -37,7 +37,8 @@ module stg_poc
   localparam int unsigned SlotCountW = 4;
   localparam logic [PhaseW-1:0] LastJoinCheck = PhaseW'(1);
   localparam logic [PhaseW-1:0] LastPlainCheck = PhaseW'(2);
-  // Silent cycle ends after which a node active alone restarts when recovery is 0
+  // Silent cycle ends after which a node active alone restarts when recovery is 0 and it
+  // cannot coldstart
   localparam logic [3:0] ActiveRecoveryMin = 4'd2;
 
   // Sender of a startup frame in the checked cycle
@@ -146,7 +147,6 @@ module stg_poc
   logic                            heard_now;
   logic                            cycle_closed;
   logic           [           3:0] silent_next;
-  logic           [           3:0] active_limit;
   logic                            recover_active;
   logic           [           3:0] good_next;
   logic                            recover;
@@ -269,12 +269,14 @@ module stg_poc
   assign good_next = (good_q == '1) ? good_q : good_q + 4'd1;
   assign recover = !heard_q && cfg_i.recovery_cycles != '0 && silent_next >= cfg_i.recovery_cycles;
 
-  // Bound the active recovery even with a recovery of 0
+  // Bound the active recovery of a node that cannot coldstart, even with a recovery of 0
   // A node active with a member of M(c-1) that hears nobody is sent passive at its first silent
-  // cycle end, so the second silent cycle end comes only to a node active alone, whose frames
-  // would otherwise hold the coldstart nodes in LISTEN for as long as it sends.
-  assign active_limit = (cfg_i.recovery_cycles == '0) ? ActiveRecoveryMin : cfg_i.recovery_cycles;
-  assign recover_active = !heard_q && silent_next >= active_limit;
+  // cycle end, so the second silent cycle end comes only to a node active alone. A plain node
+  // or a sync node without coldstart would then hold the coldstart nodes in LISTEN for as long
+  // as it sends. A coldstart node alone keeps its schedule, which the others integrate on.
+  assign recover_active = !heard_q && ((cfg_i.recovery_cycles != '0) ?
+      silent_next >= cfg_i.recovery_cycles :
+      !cfg_i.coldstart && silent_next >= ActiveRecoveryMin);
   assign pair_good = pair_q && corr_seen_q && majority_i;
 
   // Next state
