@@ -172,14 +172,12 @@ same way with bg_clk_i held, passed with the results and simulated times of
 that run, in 57.1 s and 238.7 s against 92.5 s and 293.9 s there (at a
 different load).
 
-=========================================== ========= ============= ======
-Run                                         Simulated bg_clk_i runs bg_clk_i held
-=========================================== ========= ============= =============
-two_nodes_static ``+cycles=3``, two-node    13.5 ms   137.2 s       85.2 s
-build
-collision, four nodes in the eight-node     3.6 ms    97.1 s        61.2 s
-build
-=========================================== ========= ============= =============
+=================================================== ========= ============= =============
+Run                                                 Simulated bg_clk_i runs bg_clk_i held
+=================================================== ========= ============= =============
+two_nodes_static ``+cycles=3``, two-node build      13.5 ms   137.2 s       85.2 s
+collision, four nodes in the eight-node build       3.6 ms    97.1 s        61.2 s
+=================================================== ========= ============= =============
 
 One build for both lists was measured and not taken. two_nodes_static
 ``+cycles=3`` took 228.5 s of processor time in the eight-node build against
@@ -234,34 +232,15 @@ Total                                         34,500 s      29,760 s
 On two cores, processor time halved           288 minutes   248 minutes
 ============================================= ============= ===============
 
-The 100 minutes on two cores need about 12,000 s, so about 17,800 s are
-still missing. The noise target with payloads of 0 to 254 bytes (4 parts,
-about 5,700 s) and the two top-level builds (about 4,300 s) are the largest
-single items, and the cluster tests cost about 7 s of processor time per
-node and simulated millisecond in the eight-node build, against about 4.3 s
-in the two-node build, because the idle nodes of the build still take part
-in every time step.
-=======
-Verilator evaluates every combinational block that follows the registers of a
-clock at every edge of that clock, whatever has changed. The 128-entry
-searches of the message handler (the transmit match, the receive commit, the
-FIFO ring and the range scan of the buffer table, with their six priority
-encoders) were written that way and took the largest share of the clk_i logic
-of every node in a ``perf`` profile of two_nodes_static built with coverage.
-They now compute inside the enabled branch of the registers that take their
-results, so they run only in the clocks that read them. The module outputs are
-meant to stay the same cycle for cycle, and only internal registers that no
-port, test or assertion reads hold their values in the other clocks. Miters of
-the old and new modules were run in SymbiYosys outside the make targets, with
-16 buffers (``STG_LAYOUT_BUFFERS``). The match and FIFO miters were proved
-with abc pdr, and the new overlap compare of the table is proved equal to the
-old one at 32 and 128 buffers. The commit miter is not proved, because abc pdr
-reached its frame 20 without a counterexample when its 30-minute limit ended
-it. The table gives the processor time of the ``make test-unit
-UNIT=msg_handler`` testbench with STG_COVERAGE=0, the same build flags before
-and after, on a loaded machine. The two-node row is the ``make test-top``
-testbench built the same way, with two_nodes_static and ``+cycles=3`` (13.5 ms
-simulated), 6.7 s and 5.6 s per simulated ms for the two nodes.
+The whole ``.ci/run`` was then measured on the merged tree, with the
+message handler's enabled searches (below) and the shorter dynamic and shadow
+cluster runs as well: 61.9 minutes on 8 cores and about 23,400 s of processor
+time (time's user and system figures), of which the builds took 6,129 s, the
+two-node list 5,042 s, the cluster list 9,764 s and the unit lists, proofs and
+mutants the rest. The four noise parts took 853 to 864 s each, against about
+1,400 s before. On two cores this gives at least 195 minutes, so the
+100-minute target is missed by about 11,400 s of processor time. A layout
+run on two cores shared the machine for the first 45 minutes of that run.
 
 ========================================== ============ ============
 Run                                        Before       After
@@ -1536,10 +1515,10 @@ Measured coverage
 -----------------
 
 The figures below come from ``make coverage`` after the ``make test`` of a
-``.ci/run`` on 8 cores, with the data of 279 runs in 13 builds. In that run
-the cluster tests precision and three_sync stopped at READY within seconds,
-because their schedules broke the stricter rule 3 (fixed since), so their
-cycles are missing from the data.
+``.ci/run`` on 8 cores, with the data of 293 runs in 13 builds. reset_clk
+failed in that run and left no data file (its failure came from a first form
+of the active recovery rule with a recovery of 0, since narrowed to nodes that
+cannot coldstart), so its cycles are missing from the data.
 
 ==================== ================= ================= ========
 Unit                 Lines             Branches          Excluded
@@ -1562,7 +1541,7 @@ stg_guardian         94.7% (18/19)     100.0% (8/8)      0
 stg_guardian_mon     100.0% (21/21)    100.0% (14/14)    0
 stg_guardian_pulse   100.0% (8/8)      100.0% (2/2)      0
 stg_guardian_regs    99.3% (137/138)   100.0% (60/60)    0
-stg_guardian_sync    96.7% (89/92)     98.3% (57/58)     0
+stg_guardian_sync    97.1% (100/103)   98.4% (63/64)     0
 stg_guardian_time    100.0% (110/110)  96.9% (62/64)     0
 stg_guardian_watch   100.0% (26/26)    100.0% (12/12)    0
 stg_guardian_window  100.0% (18/18)    100.0% (4/4)      0
@@ -1574,69 +1553,43 @@ stg_media_access     98.2% (166/169)   98.8% (79/80)     0
 stg_media_access_dyn 95.5% (64/67)     96.9% (31/32)     0
 stg_membership       100.0% (37/37)    100.0% (38/38)    0
 stg_msg_arbiter      100.0% (7/7)      100.0% (4/4)      0
-stg_msg_commit       100.0% (72/72)    100.0% (46/46)    0
-stg_msg_fetch        100.0% (15/15)    100.0% (10/10)    0
-stg_msg_fifo         100.0% (22/22)    100.0% (20/20)    0
+stg_msg_commit       100.0% (72/72)    100.0% (48/48)    0
+stg_msg_fetch        100.0% (20/20)    100.0% (12/12)    0
+stg_msg_fifo         100.0% (22/22)    100.0% (22/22)    0
 stg_msg_handler      100.0% (11/11)    100.0% (0/0)      0
 stg_msg_host         100.0% (116/116)  95.7% (44/46)     0
 stg_msg_locks        100.0% (42/42)    100.0% (18/18)    0
-stg_msg_match        100.0% (47/47)    100.0% (38/38)    0
-stg_msg_prio_enc     100.0% (13/13)    100.0% (8/8)      0
+stg_msg_match        100.0% (47/47)    100.0% (40/40)    0
+stg_msg_prio_enc     100.0% (13/13)    100.0% (14/14)    0
 stg_msg_table        100.0% (26/26)    100.0% (26/26)    0
 stg_msg_xfer         100.0% (82/82)    100.0% (54/54)    0
-stg_poc              97.8% (133/136)   97.5% (117/120)   1
+stg_poc              97.8% (133/136)   98.4% (120/122)   1
 stg_poc_candidate    100.0% (18/18)    100.0% (22/22)    0
-stg_poc_cfg_check    76.0% (19/25)     100.0% (8/8)      0
+stg_poc_cfg_check    100.0% (29/29)    100.0% (8/8)      0
 stg_poc_wakeup       100.0% (25/25)    100.0% (26/26)    0
 stg_time_base        100.0% (135/135)  100.0% (46/46)    0
 stg_time_base_init   100.0% (47/47)    100.0% (24/24)    0
-stg_ttcc             100.0% (6/6)      75.0% (3/4)       0
-design               98.9% (2219/2243) 99.0% (1351/1364)
+stg_ttcc             100.0% (6/6)      100.0% (4/4)      0
+design               99.2% (2245/2263) 99.2% (1375/1386)
 ==================== ================= ================= ========
 
 Lines count the statement blocks that Verilator instruments and branches its
 branch points, and the excluded column counts the points removed by the
-exclusion file. The design reaches 98.9% of line points and 99.0% of branch
-points. Two figures stay below the 90% target:
+exclusion file. The design reaches 99.2% of line points and 99.2% of branch
+points, and every unit reaches 90% of both. stg_poc_cfg_check reaches all of
+its lines since its rate scaling functions assign a result in each case item
+and return once (Verilator 5.052 counts no hit on a case item that returns
+from a function).
 
-================= ====== ======== =================================================
-Unit              Lines  Branches Not reached
-================= ====== ======== =================================================
-stg_poc_cfg_check 76.0%  100.0%   The rate scaling case items, which every rate
-                                  reaches but Verilator 5.052 never counts,
-                                  because each returns from a function
-stg_ttcc          100.0% 75.0%    One of the four branch points of the top level
-================= ====== ======== =================================================
-
-Of the 126 cover point bins, 117 were hit. The nine others were an SLVERR
-from the message handler region, a header CRC error on channel B, the FIFO,
-receive and transmit interrupt sources, HALT commanded in READY, STARTUP or
-WAKEUP, and a guardian violation of a frame in a foreign slot. The receive and
+All 126 cover point bins were hit. The tests cover_halt and cover_irq reach
+the nine bins that no test reached before: an SLVERR from the message handler
+region, HALT commanded in READY, STARTUP or WAKEUP (cover_halt), a header CRC
+error on channel B, the FIFO, receive and transmit interrupt sources, and a
+guardian violation of a frame in a foreign slot (cover_irq). The receive and
 transmit sources need a buffer with its irq_enable bit set, which no earlier
-test configured.
-
-The tests cover_halt and cover_irq were added after that run for these bins
-and for the branch of stg_ttcc. Their data was read with
-``scripts/coverage.py`` from their own runs on the two-node build with
-``STG_COVERAGE=1``, not from a whole ``make test``:
-
-============ ============================================================ ==========================
-Test         Reached                                                      Result
-============ ============================================================ ==========================
-cover_halt   slverr_x_message, ready_to_halt, startup_to_halt,            Passes, 5 s of processor
-             wakeup_to_halt, and 4 of 4 branch points of stg_ttcc        time
-cover_irq    The interrupts and faults it checks were all seen at the     First run failed on its own
-             host port (rx_done, tx_done and fifo_not_empty in            expectation: the FIFO had
-             IRQ_STATUS, one syntax error on channel B, one guardian      filled before the status
-             violation per node in SYNC)                                  was cleared. The corrected
-                                                                          test was not run
-============ ============================================================ ==========================
-
-A run that fails writes no data file, so the bins of cover_irq were not read
-from data. cover_irq is marked known in the test list, and its five bins
-(header_crc_x_b, fifo_not_empty, rx_done, tx_done and frame_slot) are marked
-in the exclusion file with that reason. When it passes, both marks must go,
-and ``make test`` and ``make coverage`` each fail until they do.
+test configured. cover_irq and the five bins it reaches were still marked
+known in that run, so the run reported them as passing known failures; the
+marks are removed since.
 
 Mutants
 =======

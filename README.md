@@ -139,13 +139,13 @@ These features are shown by the unit and top-level tests described in
 | Power grid of both layouts with their SRAM macros, after clock tree synthesis | every VDD and VSS shape connected, every macro supply pin joined | VDD and VSS connected (check_power_grid). VDD! and VDDARRAY! on VDD, VSS! on VSS, each pin of the six macros reached by 64 to 1,188 Metal4 to Metal5 vias | `make pnr`, both blocks, their `cts` databases read by `syn/signoff_report.tcl` |
 | Routed nets, router DRC violations and slack after routing, per corner and clock | every net routed, no violation, no negative slack | not reached, see Known issues | `make pnr` |
 | Control outputs after reset from unknown state, Icarus with the PDK's cell models, full-size netlist (146,659 cells) | every control output known | 401 samples after reset, none unknown (with the resets left released, all 401 unknown, as the check requires) | the reset check of `make gls` (`dv/gls/tb_gls_reset.sv`) |
-| Line and branch coverage of the RTL (Verilator's statement and branch points), from the runs of `make test` | 90% in every unit | 98.9% of line points and 99.0% of branch points over the design. Two units short: stg_poc_cfg_check 76.0% of line points, stg_ttcc 75.0% of branch points. Missed. The test cover_halt, added since, reaches 4 of 4 branch points of stg_ttcc in its own run | `make coverage` after `make test` |
-| Cover point bins of the test plan | every bin hit | 117 of 126 bins hit. Of the other 9, cover_halt (added since) hits 4 in its own run. cover_irq, written for the other 5, failed its first run on its own FIFO expectation, and its corrected form has not been run. Not measured on a whole `make test` | `make coverage` after `make test` |
-| Proofs | every proof passes | 7 of 7 pass, 505 s of processor time with two proofs at a time (measured with the removed guardian_enable_short included) | `make formal` |
-| Mutants | every row killed or proved equivalent, at most two waived | 27 killed, 3 proved equivalent, none waived, 159 s with 8 jobs | `make mutants` |
-| `.ci/run` on 8 cores (lint, elab, test, coverage, formal, mutants) | at most 30 minutes | 75.5 minutes, 31,819 s of processor time. In that run precision and three_sync stopped at READY within seconds (their schedules broke the stricter NIT rule, fixed since), and a second cluster build ran beside it for its last half hour. Missed | `.ci/run` |
-| `.ci/run` held to two cores (`taskset -c 0,1`, STG_JOBS=2) | at most 100 minutes | Not measured. Computed from the per-test processor times of the last 8-core run and the measured saving of a held bg_clk_i: about 29,800 s, about 250 minutes. Missed | `.ci/run` |
-| Build of the eight-node cluster testbench with coverage, in `make test` on 8 cores | | 1,425 s, 2,515 s of processor time | `make test` |
+| Line and branch coverage of the RTL (Verilator's statement and branch points), from the runs of `make test` | 90% in every unit | 99.2% of line points (2,245 of 2,263) and 99.2% of branch points (1,375 of 1,386) over the design, every unit at 94.7% or more of its lines and 95.7% or more of its branches | `make coverage` after `make test` |
+| Cover point bins of the test plan | every bin hit | 126 of 126 bins hit (five of them marked known in the run, whose marks are removed since) | `make coverage` after `make test` |
+| Proofs | every proof passes | 7 of 7 pass, 387 s of processor time, in parallel with `make test` | `make formal` |
+| Mutants | every row killed or proved equivalent, at most two waived | 26 killed, 3 proved equivalent, none waived, 141 s with 8 jobs. M014 was stale in that run (its line had moved); with its line number corrected it was run alone and killed | `make mutants` |
+| `.ci/run` on 8 cores (lint, elab, test, coverage, formal, mutants) | at most 30 minutes | 61.9 minutes, about 23,400 s of processor time (a two-core layout run shared the machine for its first 45 minutes). Missed | `.ci/run` |
+| `.ci/run` held to two cores (`taskset -c 0,1`, STG_JOBS=2) | at most 100 minutes | Not measured. The processor time of the 8-core run gives at least 195 minutes. Missed | `.ci/run` |
+| Build of the eight-node cluster testbench with coverage, in `make test` on 8 cores | | 1,223 s, 2,888 s of processor time | `make test` |
 
 The precision figure fell from 649.4 ns in the previous measurement of the
 same test. Between the two runs the testbench's line delay model was
@@ -252,22 +252,24 @@ Not built or not tested yet:
   not timed. The message handler's worst setup path after clock tree
   synthesis runs through the block from port tx_release_i to port evt_o,
   with +0.07 ns at the slow corner inside that budget.
-- `.ci/run` takes 75.5 minutes on 8 cores and at least 265 minutes of
-  processor time on 2 cores, against 30 and 100 minutes. With bg_clk_i held in
-  the unarmed tests and two shorter static exchange runs, the processor time
-  computed from the per-test figures of the last full run is about 29,800 s,
-  or about 250 minutes on 2 cores, still about 17,800 s over the 12,000 s that
-  100 minutes need. The rest is the 0 to 254-byte noise target (about
-  5,700 s), the testbench builds (about 5,600 s), the precision and restart
-  targets (about 2,900 s) and the other cluster tests (about 10,000 s). The
-  cost of a cluster time step grows with the square of the node count,
-  because a flat Verilator model samples the assertions and computes the
-  triggers of all eight nodes at every oscillator edge of any of them
-  (*Stanger-TTCC verification*, section Simulation speed). A node built as
-  its own Verilator library gained too little to keep, and one eight-node
-  build for both lists costs more than the build it saves. The two-node and
-  cluster testbenches each take about 25 minutes of processor time to build,
-  most of it in the inlined tests.
+- `.ci/run` takes 61.9 minutes on 8 cores and about 23,400 s of processor
+  time, so at least 195 minutes on 2 cores, against 30 and 100 minutes (CI
+  stops a run at 120 minutes). Since the last figures (75.5 minutes, 31,819 s)
+  the message handler's 128-entry searches run only in the clocks that read
+  them, the unarmed tests hold bg_clk_i, and the static exchange at 5 and
+  2.5 Mbit/s and nine dynamic and shadow cluster tests run fewer cycles with
+  every check kept (*Stanger-TTCC verification*, section Simulation speed).
+  The rest is the testbench builds (6,129 s, the two tb_top builds 4,893 s of
+  it), the cluster list (9,764 s, precision 1,488 s alone), the two-node list
+  (5,042 s, the four parts of the 0 to 254-byte noise target 3,443 s) and the
+  unit lists, proofs and mutants. Cluster tests with three or four nodes cost
+  about 7 s of processor time per node and simulated millisecond in the
+  eight-node build against about 4.3 s in a build of their size, because the
+  idle nodes take part in every time step; a node built as its own Verilator
+  library gained too little to keep, and one eight-node build for both lists
+  costs more than the build it saves. The host register read mux, the
+  configuration fan-out and the per-clock membership loop of the FIFO are the
+  largest remaining clk_i costs of a node.
 - `make model` was not completed on this version of the model. On a machine
   at a load average of about 30, and run at a lower priority beside a cluster
   build, the two safety runs of scenario 0 with faulty node 0 did not finish
@@ -292,35 +294,14 @@ Failing tests, marked known in their test lists:
   figures (11 bits of idle detection and 250 guardian macroticks at -1,500
   ppm) open the window by about 252.6 us, so the allowance alone does not
   explain the missing bit. The cause is not traced yet.
-- guardian_reset_pair: the clk_i reset of a node whose guardian holds an
-  access through the table clear passes its bridge checks, but the reference
-  model then expected the membership flag in the node's first frames after it
-  rejoins, where the node sends none until its second full cycle. The model
-  follows the specification. The test had stopped the node services before
-  the reset, so the model never learned that the node left normal operation.
-  The test now ends the node's live interval in the model at the reset, but it
-  has not been run since, so it stays marked known. The unit tests reset_sweep
-  and reset_sweep_ppm cover the bridge in that sequence.
-- lone_active: the plain node left active alone leaves NORMAL_ACTIVE 0.28
-  cycles after its first sending cycle starts, not at the end of its third
-  silent cycle, and the cluster is back in NORMAL_ACTIVE 8.1 cycles after the
-  crash. The test took a transmit-enable fall that the pin monitor recorded
-  within the first microsecond of the run (about 17 ns, worked back from the
-  reported figures) for the plain node's first frame, and crashed the coldstart nodes before any node had started. It now
-  takes the first fall after the plain node is seen in NORMAL_ACTIVE, but it
-  has not been run since, so it stays marked known. The unit test
+- lone_active: with a recovery of 3, the plain node left active alone after
+  the crash of both coldstart nodes leaves NORMAL_ACTIVE 1.96 cycles after
+  the start of its first sending cycle, not at the end of its third silent
+  cycle, and the cluster is back in NORMAL_ACTIVE 10.1 cycles after the crash.
+  The test now takes the plain node's first frame only after the node is seen
+  in NORMAL_ACTIVE (an earlier form took a transmit-enable fall recorded at
+  time 0). The cause of the early exit is not traced. The unit test
   active_recovery passes.
-- dyn_lookahead: the hosts now rewrite the dynamic buffers in every static
-  segment and the dynamic model predicts every frame. In its last run, with 157
-  bursts in 12 cycles and 28,688 host transfers, no lock came late, no fetch
-  ran under, no node left normal operation, and all 53 predicted frames in the
-  checked cycles were on the wire with their content and timing, but node 2
-  sent its slot 11 frame on five channel-cycles where the prediction had it
-  muted. Those predictions took every burst as muting its victim, while a
-  burst that merges into a frame's TSS or touches only its last bits and end
-  sequence leaves a good frame or a frame CRC error alone, which does not mute.
-  The test now places no burst in those minislots, and that form has not been
-  run yet.
 - media_shadow_stop: both aimed attempts land the FREEZE on the shadow's
   takeover microtick by the write timing of the host port (last handshake one
   clock before it), and the shadow still starts its frame on both channels one
@@ -333,11 +314,6 @@ Failing tests, marked known in their test lists:
   separate them if they then lose each other. Rejecting a single other voter
   would let one faulty vector send a lone leader passive (model findings 12 to
   15), so the rules keep this limit.
-- cover_irq: its first run found every interrupt, error count and guardian
-  violation it checks at the host port, but failed on its own expectation,
-  because node 0's FIFO had filled since startup and stored no frame after
-  the status was cleared. The test now empties the FIFO first. That form is
-  built but was not run, so the test and its five cover bins stay marked.
 - sr1_walk_no_sync (guardian unit), a limit of the specification
   (*Stanger-TTCC protocol*, Bus guardian, Limits). With no sync frame on the
   bus only the prediction is checked, so a faulty engine can walk the windows
@@ -357,12 +333,12 @@ Open issues in what is built:
   (forged_startup shows 16 cycles of it). Behind an armed guardian with no
   accepted cycle start none of these frames reaches the bus, and the leader
   enters NORMAL_ACTIVE 3.93 cycles after its cycle 0 begins and stays there
-  (forged_startup_armed, run before the guardian's own-frame check below).
-  A faulty engine whose guardian is synchronized has its own frames cut
-  after the header when their slot ID or cycle count is off the schedule
-  (unit tests own_cycle and own_cycle_5m), but no cluster test has run this
-  yet. The model limits the faulty node to five transmissions and cannot
-  show a faulty node that keeps sending.
+  (forged_startup_armed). A faulty engine whose guardian is synchronized
+  has its own frames cut after the header when their slot ID or cycle count
+  is off the schedule (unit tests own_cycle and own_cycle_5m). The model
+  limits the faulty node to five transmissions and cannot show a faulty node
+  that keeps sending, and no cluster test has a faulty engine behind a
+  synchronized guardian.
 - In cycles of 128 static slots and more, a pair shifted by one slot whose
   sender also drifts toward the kept schedule still passes the timed test of
   the next cycle. Only the schedule fit then catches a node that integrated on
@@ -390,20 +366,9 @@ Open issues in what is built:
   three parts (the lists, the counting step and the clock sync unit with free
   lists at 40 clocks), of which the first two use readings of 4 bits. The
   end-to-end midpoint proof through the real lists reaches 7 readings.
-- The replays of the model findings place every frame of a good node in the
-  schedule of every active good node. finding6_phase, finding12_lone_voter
-  and the replays of findings 13 to 15 pass with this check, while
-  forged_startup, finding7_senders, finding8_passive and
-  finding11_two_voters were not run again with it.
-- In the last full `make coverage`, stg_poc_cfg_check had 76.0% of its line
-  points, because Verilator 5.052 counts no hit on a case item that returns
-  from a function and its rate scaling items are such items although every
-  rate reaches them. The exclusion file lists it short with that reason.
-  stg_ttcc had 75.0% of its branch points and nine cover point bins had no
-  hit. The tests cover_halt and cover_irq were written for them after that
-  run, and its rate scaling functions now assign a result in each item and
-  return once, so that each item counts. The figures of a whole `make test` with them are not measured
-  yet (see *Stanger-TTCC verification*, section Measured coverage).
+- The replays of the model findings place every frame of a good node on
+  channel A in the schedule of every active good node, but channel B is not
+  checked that way.
 
 SECDED on the message RAM, a second schedule table, selective wakeup, a
 global-time export with a pulse-per-second output and a lockstep copy of the
