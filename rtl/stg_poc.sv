@@ -274,9 +274,9 @@ module stg_poc
   // cycle end, so the second silent cycle end comes only to a node active alone. A plain node
   // or a sync node without coldstart would then hold the coldstart nodes in LISTEN for as long
   // as it sends. A coldstart node alone keeps its schedule, which the others integrate on.
-  assign recover_active = !heard_q && ((cfg_i.recovery_cycles != '0) ?
-      silent_next >= cfg_i.recovery_cycles :
-      !cfg_i.coldstart && silent_next >= ActiveRecoveryMin);
+  assign recover_active = recover ||
+      (!heard_q && cfg_i.recovery_cycles == '0 && !cfg_i.coldstart &&
+       silent_next >= ActiveRecoveryMin);
   assign pair_good = pair_q && corr_seen_q && majority_i;
 
   // Next state
