@@ -173,6 +173,14 @@ module tb_top #(
     assign pad_txd    = babble[n] ? babble_txd[n] : txd;
     assign pad_txen_n = babble[n] ? 2'b00 : txen_n | {2{tx_block[n]}};
 
+    // Ignore the pins until the first clock edge after the reset release. Without this, the
+    // outputs settling at time 0 or during reset can be recorded as a transmit start.
+    bit pins_live;
+    always @(posedge clk[n] or negedge rst_n[n]) begin
+      if (!rst_n[n]) pins_live <= 1'b0;
+      else pins_live <= 1'b1;
+    end
+
     for (genvar ch = 0; ch < 2; ch++) begin : g_chan
       logic bus;
       logic drive;
@@ -205,7 +213,7 @@ module tb_top #(
 
       // Record transmit starts at the pins
       always @(negedge txen_n[ch]) begin
-        if (rst_n[n] && !tx_block[n]) begin
+        if (rst_n[n] && pins_live && !tx_block[n]) begin
           txen_fall[n][ch].push_back($realtime);
           txen_fall_clk[n][ch].push_back(clk_count[n]);
         end
@@ -372,6 +380,7 @@ module tb_top #(
   `include "tb_top_media.svh"
   `include "tb_top_cover.svh"
   `include "tb_top_cover2.svh"
+  `include "tb_top_spec.svh"
 
   // Test selection
   initial begin
@@ -467,6 +476,9 @@ module tb_top #(
       "shadow_lag": test_shadow_lag();
       "mts": test_mts();
       "media_shadow_stop": test_media_shadow_stop();
+      "freeze_sweep": test_freeze_sweep();
+      "lone_recovery": test_lone_recovery();
+      "listen_edge": test_listen_edge();
       "cover_sync": test_cover_sync();
       "cover_host": test_cover_host();
       "cover_halt": test_cover_halt();

@@ -213,81 +213,85 @@ function automatic bit active_over(int n, realtime from_ns, realtime to_ns);
   return 1'b0;
 endfunction
 
-// Check every frame that a good node sent on channel A against the schedule of every other
-// good node in NORMAL_ACTIVE at that time. That schedule is taken from the receiver's own last
-// frame before, within one and a half cycles, so a split shows at its first frame even when it
-// ends within the cycle. Returns the number of frames compared.
-function automatic int check_frames_on_schedule(realtime from_ns);
-  int compared;
+// Check every frame that a good node sent against the schedule of every other good node in
+// NORMAL_ACTIVE at that time, on each channel alone, because each channel carries its own frame
+// of a slot. That schedule is taken from the receiver's own last frame on the same channel,
+// within one and a half cycles, so a split shows at its first frame even when it ends within
+// the cycle. Returns the number of frames compared on each channel.
+function automatic void check_frames_on_schedule(realtime from_ns, output int compared[2]);
   real cycle;
   real slot;
   real offset;
-  compared = 0;
   cycle = real'(cycle_ns(0));
   slot = real'(node_cfg[0].slot_len) * 1000.0;
   offset = real'(node_cfg[0].action_point) * 1000.0;
-  foreach (wire_frames[0][i]) begin
-    wire_frame_t f;
-    int sender;
-    f = wire_frames[0][i];
-    if (f.start_ns < from_ns || f.is_symbol || !f.header_crc_ok) continue;
-    sender = -1;
-    for (int n = 0; n < nodes; n++)
-      if (replay_good[n] && int'(f.header[11:6]) == node_cfg[n].node_id) sender = n;
-    if (sender < 0) continue;
-    for (int r = 0; r < nodes; r++) begin
-      int own;
-      int ahead;
-      realtime own_start;
-      realtime due;
-      wire_frame_t g;
-      if (r == sender || !replay_good[r] || !active_over(r, f.start_ns, f.end_ns)) continue;
+  for (int ch = 0; ch < 2; ch++) begin
+    compared[ch] = 0;
+    foreach (wire_frames[ch][i]) begin
+      wire_frame_t f;
+      int sender;
+      f = wire_frames[ch][i];
+      if (f.start_ns < from_ns || f.is_symbol || !f.header_crc_ok) continue;
+      sender = -1;
+      for (int n = 0; n < nodes; n++)
+        if (replay_good[n] && int'(f.header[11:6]) == node_cfg[n].node_id) sender = n;
+      if (sender < 0) continue;
+      for (int r = 0; r < nodes; r++) begin
+        int own;
+        int ahead;
+        realtime own_start;
+        realtime due;
+        wire_frame_t g;
+        if (r == sender || !replay_good[r] || !active_over(r, f.start_ns, f.end_ns)) continue;
 
-      // Find the receiver's own last frame
-      own = -1;
-      for (int j = i - 1; j >= 0 && wire_frames[0][j].start_ns > f.start_ns - 1.5 * cycle; j--) begin
-        if (wire_frames[0][j].is_symbol || !wire_frames[0][j].header_crc_ok) continue;
-        if (int'(wire_frames[0][j].header[11:6]) != node_cfg[r].node_id) continue;
-        own = j;
-        break;
+        // Find the receiver's own last frame
+        own = -1;
+        for (int j = i - 1; j >= 0 && wire_frames[ch][j].start_ns > f.start_ns - 1.5 * cycle; j--) begin
+          if (wire_frames[ch][j].is_symbol || !wire_frames[ch][j].header_crc_ok) continue;
+          if (int'(wire_frames[ch][j].header[11:6]) != node_cfg[r].node_id) continue;
+          own = j;
+          break;
+        end
+        if (own < 0) continue;
+        g = wire_frames[ch][own];
+
+        // Place the frame's slot and cycle count in the receiver's schedule
+        own_start = g.start_ns - real'(int'(g.header[35:25]) - 1) * slot - offset;
+        ahead = (int'(f.header[24:19]) - int'(g.header[24:19]) + 64) % 64;
+        due = own_start + real'(ahead) * cycle + real'(int'(f.header[35:25]) - 1) * slot + offset;
+        compared[ch]++;
+        if (ahead > 2 || magnitude(f.start_ns - due) > real'(ReplaySlackMt) * 1000.0)
+          error($sformatf(
+                "node %0d: frame of slot %0d count %0d on channel %s at %0.1f us is off the schedule of node %0d in NORMAL_ACTIVE",
+                sender, int'(f.header[35:25]), int'(f.header[24:19]), ch ? "B" : "A",
+                f.start_ns / 1000.0, r));
       end
-      if (own < 0) continue;
-      g = wire_frames[0][own];
-
-      // Place the frame's slot and cycle count in the receiver's schedule
-      own_start = g.start_ns - real'(int'(g.header[35:25]) - 1) * slot - offset;
-      ahead = (int'(f.header[24:19]) - int'(g.header[24:19]) + 64) % 64;
-      due = own_start + real'(ahead) * cycle + real'(int'(f.header[35:25]) - 1) * slot + offset;
-      compared++;
-      if (ahead > 2 || magnitude(f.start_ns - due) > real'(ReplaySlackMt) * 1000.0)
-        error($sformatf(
-              "node %0d: frame of slot %0d count %0d at %0.1f us is off the schedule of node %0d in NORMAL_ACTIVE",
-              sender, int'(f.header[35:25]), int'(f.header[24:19]), f.start_ns / 1000.0, r));
     end
   end
-  return compared;
 endfunction
 
 // Stop the checks and report what they saw
 task automatic end_replay_checks(string name, realtime from_ns);
   int compared;
   int cas;
-  int frames;
+  int frames[2];
   replay_stop = 1'b1;
   #(real'(3 * poll_ns));
   end_membership_test();
   compared = check_member_agreement(from_ns, $realtime, 1.0e18);
   cas = cas_into_active(from_ns);
-  frames = check_frames_on_schedule(from_ns);
+  check_frames_on_schedule(from_ns, frames);
   for (int n = 0; n < nodes; n++)
     if (replay_good[n]) $display("%s: node %0d ends in %s", name, n, last_state[n].name());
   $display("%s: %0d samples, %0d pairs in normal operation compared, %0d splits, %0d nodes late",
            name, replay_samples, replay_pairs, replay_splits, replay_late);
   $display("%s: %0d pairs of M compared, %0d CAS into NORMAL_ACTIVE", name, compared, cas);
-  $display("%s: %0d frames compared with the schedule of an active node", name, frames);
+  $display("%s: %0d frames on channel A and %0d on channel B compared with the schedule of an active node",
+           name, frames[0], frames[1]);
   if (replay_samples == 0) error("the cluster was never sampled");
   if (replay_pairs == 0) error("no two good nodes were ever compared in normal operation");
-  if (frames == 0) error("no frame was compared with the schedule of an active node");
+  if (frames[0] == 0) error("no frame on channel A was compared with the schedule of an active node");
+  if (frames[1] == 0) error("no frame on channel B was compared with the schedule of an active node");
   require_member_registers();
 endtask
 
@@ -608,6 +612,7 @@ task automatic test_finding11_two_voters();
   realtime ap_ns;
   realtime at;
   realtime agree_from;
+  int frames[2];
   header_t h;
   logic [63:0] vector;
   byte unsigned payload[$];
@@ -698,9 +703,11 @@ task automatic test_finding11_two_voters();
   $display("finding11_two_voters: %0d samples, %0d pairs compared, %0d splits, %0d nodes late",
            replay_samples, replay_pairs, replay_splits, replay_late);
   if (replay_pairs == 0) error("no two good nodes were ever compared in normal operation");
-  compared = check_frames_on_schedule(cycle0);
-  $display("finding11_two_voters: %0d frames compared with the schedule of an active node", compared);
-  if (compared == 0) error("no frame was compared with the schedule of an active node");
+  check_frames_on_schedule(cycle0, frames);
+  $display("finding11_two_voters: %0d frames on channel A and %0d on channel B compared with the schedule of an active node",
+           frames[0], frames[1]);
+  if (frames[0] == 0) error("no frame on channel A was compared with the schedule of an active node");
+  if (frames[1] == 0) error("no frame on channel B was compared with the schedule of an active node");
   require_member_registers();
 endtask
 
@@ -718,6 +725,7 @@ task automatic test_finding12_lone_voter();
   realtime slot_ns;
   realtime ap_ns;
   int compared;
+  int frames[2];
   replay_cluster("cccc", Forged, 0);
   $display("finding12_lone_voter: faulty coldstart node %0d, leader node %0d", Forged, Leader);
   for (int n = 1; n < nodes; n++) begin
@@ -790,9 +798,11 @@ task automatic test_finding12_lone_voter();
   $display("finding12_lone_voter: %0d samples, %0d pairs compared, %0d splits, %0d nodes late",
            replay_samples, replay_pairs, replay_splits, replay_late);
   if (replay_pairs == 0) error("no two good nodes were ever compared in normal operation");
-  compared = check_frames_on_schedule(cycle0);
-  $display("finding12_lone_voter: %0d frames compared with the schedule of an active node", compared);
-  if (compared == 0) error("no frame was compared with the schedule of an active node");
+  check_frames_on_schedule(cycle0, frames);
+  $display("finding12_lone_voter: %0d frames on channel A and %0d on channel B compared with the schedule of an active node",
+           frames[0], frames[1]);
+  if (frames[0] == 0) error("no frame on channel A was compared with the schedule of an active node");
+  if (frames[1] == 0) error("no frame on channel B was compared with the schedule of an active node");
   require_member_registers();
 endtask
 
