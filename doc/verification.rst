@@ -1221,11 +1221,13 @@ then be within 3 MT of one cycle count and macrotick, every two active nodes
 must hold the same M for the same cycle, no CAS may reach an active node, and
 from the bound of the test on every good node must be in NORMAL_ACTIVE.
 Because a split that ends within a cycle can fall between two samples, every
-frame that a good node sends on channel A is also placed in the schedule of
-each other good node that is in NORMAL_ACTIVE over the whole frame. That
-schedule is taken from the receiver's own last frame on the wire, at most
-one and a half cycles earlier, and the frame must start within 3 MT of the
-time that schedule gives its slot ID and cycle count. This is the check of
+frame that a good node sends on either channel is also placed in the schedule
+of each other good node that is in NORMAL_ACTIVE over the whole frame. That
+schedule is taken from the receiver's own last frame on the same channel, at
+most one and a half cycles earlier, and the frame must start within 3 MT of
+the time that schedule gives its slot ID and cycle count. Each channel is
+checked alone, because each carries its own frame of a slot, and each must
+have at least one frame compared. This is the check of
 the model that no frame of a good node reaches an active node outside its
 schedule. The bounds are
 derived from *Stanger-TTCC protocol*, section Startup, in each test. The

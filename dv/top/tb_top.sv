@@ -175,7 +175,7 @@ module tb_top #(
 
     // Ignore the pins until the first clock edge after the reset release. Without this, the
     // outputs settling at time 0 or during reset can be recorded as a transmit start.
-    bit pins_live;
+    bit pins_live = 1'b0;
     always @(posedge clk[n] or negedge rst_n[n]) begin
       if (!rst_n[n]) pins_live <= 1'b0;
       else pins_live <= 1'b1;

@@ -366,9 +366,6 @@ Open issues in what is built:
   three parts (the lists, the counting step and the clock sync unit with free
   lists at 40 clocks), of which the first two use readings of 4 bits. The
   end-to-end midpoint proof through the real lists reaches 7 readings.
-- The replays of the model findings place every frame of a good node on
-  channel A in the schedule of every active good node, but channel B is not
-  checked that way.
 
 SECDED on the message RAM, a second schedule table, selective wakeup, a
 global-time export with a pulse-per-second output and a lockstep copy of the
