@@ -513,6 +513,8 @@ endtask
 
 // Guardian listen rule at the oscillator bounds
 
+real cas_low_ns[2];
+
 // Window opening of the startup window after an idle time, as the listen rule gives it
 function automatic int listen_edge_open(int listen_mt, int rate_bound);
   int lag;
@@ -556,10 +558,30 @@ task automatic test_listen_edge();
   watchdog_cycles = longint'(120) * longint'(node_cfg[0].cycle_len) * 80;
   start_nodes(1'b1, 1'b1);
 
-  // Restart every listen with a CAS-long pulse on channel A
+  // Restart every listen with a CAS-long pulse on channel A, and time the leader's next low
+  // phase at its own line output
   #(20_000.0);
   stick_channel(0, $realtime, 3000.0);
   pulse_end = $realtime + 3000.0;
+  cas_low_ns = '{-1.0, -1.0};
+  fork
+    begin
+      realtime fall;
+      #(3000.0);
+      @(negedge node_bus[Leader][0]);
+      fall = $realtime;
+      @(posedge node_bus[Leader][0]);
+      cas_low_ns[0] = $realtime - fall;
+    end
+    begin
+      realtime fall;
+      #(3000.0);
+      @(negedge node_bus[Leader][1]);
+      fall = $realtime;
+      @(posedge node_bus[Leader][1]);
+      cas_low_ns[1] = $realtime - fall;
+    end
+  join_none
   wait_live_normal(40.0 * real'(cycle_ns(0)), all_at);
 
   // The leader's first transmission after the pulse is its CAS
@@ -569,6 +591,19 @@ task automatic test_listen_edge();
   if (cas_ns < 0.0) fail_now("the leader sent nothing after the pulse");
   $display("%t listen_edge: leader's CAS %0.3f us after the pulse ended", $realtime,
            (cas_ns - pulse_end) / 1000.0);
+
+  // Its line output must be low for 30 bits of its own clock, lengthened by the transceiver's
+  // slower rise. A cut of one guardian tick shortens it by 12.5 ns.
+  for (int ch = 0; ch < 2; ch++) begin
+    real want_ns;
+    want_ns = 240.0 * real'(1 << rate) * 12.5 / (1.0 + real'(clk_ppb[Leader]) * 1.0e-9) +
+        real'(tx_rise_ps[Leader][ch] - tx_fall_ps[Leader][ch]) / 1000.0;
+    $display("listen_edge: CAS at the leader's line output on %s, %0.3f ns low, %0.3f ns expected",
+             ch ? "B" : "A", cas_low_ns[ch], want_ns);
+    if (cas_low_ns[ch] < want_ns - 1.0)
+      error($sformatf("the leader's CAS left its transceiver on channel %s %0.3f ns low, 30 bits are %0.3f ns",
+                      ch ? "B" : "A", cas_low_ns[ch], want_ns));
+  end
   symbols = 0;
   for (int ch = 0; ch < 2; ch++) begin
     foreach (wire_frames[ch][i]) begin
@@ -576,11 +611,8 @@ task automatic test_listen_edge();
       f = wire_frames[ch][i];
       if (!f.is_symbol || f.start_ns < cas_ns || f.start_ns > cas_ns + 2000.0) continue;
       symbols++;
-      $display("listen_edge: CAS on %s at %0.3f us, %0d bits low", ch ? "B" : "A",
+      $display("listen_edge: CAS on the star output %s at %0.3f us, %0d bits low", ch ? "B" : "A",
                f.start_ns / 1000.0, f.low_bits);
-      if (f.low_bits < 30)
-        error($sformatf("the leader's CAS reached channel %s with %0d low bits, expected 30",
-                        ch ? "B" : "A", f.low_bits));
     end
   end
   if (symbols != 2) error($sformatf("%0d CAS of the leader on the wire, expected one per channel", symbols));
