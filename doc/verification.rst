@@ -1423,6 +1423,49 @@ offset within 8 uT and no flag. In a late cycle the late readings hold the
 one a cycle, and the node must be in NORMAL_PASSIVE from the second failure
 and in HALT at the sixth.
 
+Stop commands, lone recovery and the listen rule
+------------------------------------------------
+
+These cluster tests in ``dv/top/tb_top_spec.svh`` were written from
+*Stanger-TTCC interface* and *Stanger-TTCC protocol* alone, apart from the
+tests of the units' owners, and predict each outcome from the rules cited.
+
+===================== =========================================================================
+Test                  Stimulus and expected result
+===================== =========================================================================
+freeze_sweep_before   Four nodes with the master's buffer disabled, every oscillator exact.
+                      FREEZE is aimed so that the schedule stops 2, 1 and 0 clocks before the
+                      shadow's takeover microtick, taking the stop one clock after the last
+                      handshake (Host port). The takeover microtick is the key slot transmit
+                      start minus one clock plus the gap to the takeover start, equal in two
+                      cycles. Nothing may start on either channel after the stop, and the
+                      node must be in HALT. Each offset must be hit exactly
+freeze_sweep_after    The same with the stop 1 and 2 clocks after the takeover microtick, where
+                      the frame must start exactly one clock after the microtick on both
+                      channels and nothing after it, then a HALT aimed on the microtick, which
+                      takes effect at the cycle end: the frame starts, nothing follows it up
+                      to and past the next key slot, and the node ends in HALT
+lone_recovery_0 to _3 Two coldstart nodes and a plain node, passive and halt limits of 0 and
+                      the recovery of the name. Both coldstart nodes crash in the NIT in which
+                      the plain node enters NORMAL_ACTIVE. From the vectors of its last startup
+                      cycle on the wire the test predicts, by the clique test and the active
+                      and passive recovery rules, the cycle end at which the plain node leaves
+                      NORMAL_ACTIVE, whether for NORMAL_PASSIVE or STARTUP, and when it returns
+                      to STARTUP, each within 0.05 cycles. The leader is restarted two cycles
+                      after the crash and must send its CAS between L - 1 and L + 5 MT after
+                      the last activity, and every node must be in NORMAL_ACTIVE again within
+                      5.5 cycles after the CAS, or 6.5 cycles after the plain node's return to
+                      STARTUP when that is later. With a recovery of 0 and a minority, the
+                      plain node must stay in NORMAL_PASSIVE
+listen_edge_slow      The leader's engine at +1,500 ppm and its guardian at -1,500 ppm, its
+                      listen timeout the shortest whose L_o covers the cycle, the other nodes'
+                      20 MT longer. A 3 us pulse restarts every listen. The leader's CAS must
+                      leave its transceiver low for 30 bits of its own clock on both channels
+                      (one guardian tick shorter fails), and its startup frame of cycle 0 must
+                      reach the star output whole on both channels
+listen_edge_fast      The same with the engine at -1,500 ppm and the guardian at +1,500 ppm
+===================== =========================================================================
+
 Coverage
 ========
 

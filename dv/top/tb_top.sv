@@ -479,6 +479,7 @@ module tb_top #(
       "freeze_sweep": test_freeze_sweep();
       "lone_recovery": test_lone_recovery();
       "listen_edge": test_listen_edge();
+      "rewrite_random": test_rewrite_random();
       "cover_sync": test_cover_sync();
       "cover_host": test_cover_host();
       "cover_halt": test_cover_halt();

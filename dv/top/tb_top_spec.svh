@@ -652,3 +652,107 @@ task automatic test_listen_edge();
   check_wire(all_at + real'(cycle_ns(0)), $realtime - real'(cycle_ns(0)), frames);
   report_model(lengths);
 endtask
+
+// Random rewrites of a transmit buffer around its slot
+
+// One to three rewrites of node 0's buffer of slot 3 per cycle, issued at random times from
+// 3 us before its lock to the end of its frame. The model takes the content that the buffer
+// held when the lock was granted, which it brackets from the issue and completion times of every
+// rewrite, and node 1 must deliver exactly those bytes on both channels.
+task automatic test_rewrite_random();
+  buffer_t target;
+  buffer_t rx;
+  real slot_us;
+  real frame_us;
+  int cycles;
+  int rewrites;
+  int checked;
+  setup_handoff(32, 4);
+  void'(model.find_buffer(0, 1, target));
+  void'(model.find_buffer(1, 8, rx));
+  slot_us = real'(node_cfg[0].slot_len);
+  frame_us = real'(frame_mt(32, 1'b0, node_cfg[0].tss_len, rate));
+  if (!$value$plusargs("cycles=%d", cycles)) cycles = 24;
+  watchdog_cycles = longint'(4 * cycles + 40) * longint'(node_cfg[0].cycle_len) * 80 * 2;
+  start_cluster(1'b0, 1'b0);
+  wait_all_normal(40);
+  check_drivers = 1'b1;
+  #(2.0 * real'(cycle_ns(0)));
+  rewrites = 0;
+  checked = 0;
+  for (int k = 0; k < cycles; k++) begin
+    realtime start;
+    realtime period;
+    realtime ap;
+    realtime from_ns;
+    realtime to_ns;
+    realtime times[$];
+    int cycle;
+    int count;
+    stg_dv_content c;
+    logic [31:0] header[4];
+    logic [31:0] data[$];
+    wire_view_t seen[2];
+    bit ok;
+
+    // Predict the next action point of slot 3 from the last two frames
+    if (!last_frame(0, 3, node_cfg[0].node_id, start, period, cycle))
+      fail_now("no frames of node 0 in slot 3 on channel A");
+    ap = start - real'(8 * (node_cfg[0].tss_len + 3) * clocks_per_ut(rate)) * 12.5;
+    from_ns = ap - (slot_us + 8.0 + 3.0) * 1000.0;
+    while (from_ns < $realtime + 20_000.0) begin
+      ap += period;
+      from_ns += period;
+    end
+    to_ns = ap + frame_us * 1000.0;
+
+    // Draw the issue times, in order
+    count = 1 + random_below(3);
+    for (int i = 0; i < count; i++)
+      times.push_back(from_ns + real'(random_below(int'((to_ns - from_ns) / 10.0))) * 10.0);
+    times.sort();
+    foreach (times[i]) begin
+      timed_rewrite(0, target, times[i], c);
+      rewrites++;
+      $display("%t rewrite_random: cycle %0d rewrite %0d issued %0.2f us from the action point, done %0.2f us after issue",
+               $realtime, k, c.seq, (c.issued_ns - ap) / 1000.0, (c.done_ns - c.issued_ns) / 1000.0);
+    end
+
+    // Read the frame at the receiver after its slot has ended
+    if (ap + (slot_us - 8.0 + 6.0) * 1000.0 > $realtime) #(ap + (slot_us - 8.0 + 6.0) * 1000.0 - $realtime);
+    host[1].output_transfer(rx.number, (rx.length + 1) / 2, header, data, ok);
+    if (!ok) begin
+      error("node 1: output transfer failed");
+      continue;
+    end
+    cycle = int'(header[2][16:11]);
+    for (int ch = 0; ch < 2; ch++)
+    seen[ch] = wire_view(ch, rx.slot_id, cycle, $realtime, real'(cycle_ns(1)));
+    if (!seen[0].found || !seen[1].found)
+      error($sformatf("no frame of slot 3 cycle %0d on channel %s", cycle, seen[0].found ? "B" : "A"));
+    model.check_receive(1, rx.number, cycle, header, data, seen, lookahead_ns(0, 3));
+    checked++;
+
+    // A rewrite issued after the lock was granted, at most 1.6 us after the previous slot
+    // start, waits for the frame to end, so its bytes must not be delivered
+    if (seen[0].found) begin
+      realtime lock_latest;
+      stg_dv_content versions[$];
+      logic [31:0] words[$];
+      lock_latest = seen[0].start_ns - real'(node_cfg[0].slot_len + node_cfg[0].action_point) * 1000.0 +
+          1600.0 + 1000.0;
+      versions = model.history[model.key(0, target.number)];
+      foreach (versions[v]) begin
+        if (versions[v].issued_ns <= lock_latest) continue;
+        pack_words(versions[v].payload, words);
+        if (words.size() > 0 && data.size() >= words.size() && words == data[0:words.size()-1])
+          error($sformatf("cycle %0d: node 1 delivered rewrite %0d, issued %0.2f us after the latest lock",
+                          cycle, versions[v].seq, (versions[v].issued_ns - lock_latest + 1000.0) / 1000.0));
+      end
+    end
+  end
+  stop_services();
+  $display("rewrite_random: %0d cycles, %0d rewrites, %0d frames checked by the model", cycles,
+           rewrites, model.frames_checked);
+  if (model.frames_checked < cycles) error($sformatf("only %0d frames checked", model.frames_checked));
+endtask
