@@ -1464,7 +1464,24 @@ listen_edge_slow      The leader's engine at +1,500 ppm and its guardian at -1,5
                       (one guardian tick shorter fails), and its startup frame of cycle 0 must
                       reach the star output whole on both channels
 listen_edge_fast      The same with the engine at -1,500 ppm and the guardian at +1,500 ppm
+rewrite_random        Two nodes (top-level list). In each of 24 cycles node 0's buffer of slot
+                      3 is rewritten one to three times, issued at random from 3 us before its
+                      lock to the end of its frame. Node 1 must deliver bytes that equal the
+                      wire and exactly one content that the model allows for the lock, and
+                      never a content issued after the latest lock (1.6 us after the previous
+                      slot start, with 1 us for the line)
 ===================== =========================================================================
+
+With the master silent on every run of freeze_sweep, the sweep measures the
+takeover microtick in cycles without a stop, so it needs exact oscillators,
+and every aimed offset must land on its clock or the test fails. The
+lone_recovery tests read the voters of the plain node's last startup cycle
+from the membership flags on the wire. In the runs so far there were none,
+so the plain node was active alone and only active recovery acted. The
+clique test case with two voters is predicted by the same code but was not
+reached by these seeds. The CAS of listen_edge is timed at the leader's own
+transceiver output, because the star model swallows the first bit of every
+transmission after idle, so a whole CAS shows 29 bits at the star output.
 
 Coverage
 ========
