@@ -306,10 +306,6 @@ module stg_host_if_regs
   logic [1:0] irq_q;
   logic [31:0] slot_status_q;
   stg_poc_state_e poc_state_q;
-  logic cmd_valid_d;
-  logic cmd_valid_q;
-  stg_poc_cmd_e cmd_d;
-  stg_poc_cmd_e cmd_q;
   logic cs_sample;
   logic cs_pending_d;
   logic cs_pending_q;
@@ -415,8 +411,11 @@ module stg_host_if_regs
   assign member_slots_o = member_slots_q;
 
   // Issue commands from byte lane 0
-  assign cmd_valid_d = wr_select[IdxPocCmd] && wr_strb_i[0];
-  assign cmd_d = cmd_valid_d ? stg_poc_cmd_e'(wr_data_i[3:0]) : cmd_q;
+  // The strobe leaves unregistered, so the POC acts on the edge that updates every other register
+  // and a FREEZE stops the schedule in the clock after the last handshake. POC_CMD is never
+  // locked or read-only, so its decode bit stands in for the access check.
+  assign cmd_valid_o = wr_valid_i && aw_select_q[IdxPocCmd] && wr_strb_i[0];
+  assign cmd_o = stg_poc_cmd_e'(wr_data_i[3:0]);
 
   // Take the clock sync flags once per correction
   // The flags hold the last correction, published a few clocks after the static segment ends.
@@ -574,8 +573,6 @@ module stg_host_if_regs
       slot_status_q <= '0;
       poc_state_q <= POC_CONFIG;
       cs_pending_q <= 1'b0;
-      cmd_valid_q <= 1'b0;
-      cmd_q <= CMD_NOP;
       member_hi_q <= '0;
       time_hi_q <= '0;
       wakeup_result_q <= WU_NONE;
@@ -592,8 +589,6 @@ module stg_host_if_regs
       irq_q <= irq_d;
       poc_state_q <= poc_i.state;
       cs_pending_q <= cs_pending_d;
-      cmd_valid_q <= cmd_valid_d;
-      cmd_q <= cmd_d;
       wus_rx_q <= wus_rx_d;
       mts_request_q <= mts_request_d;
       mts_refused_q <= mts_refused_d;
@@ -733,15 +728,14 @@ module stg_host_if_regs
     member_word_new[14:10]
   };
 
-  assign cmd_valid_o = cmd_valid_q;
-  assign cmd_o = cmd_q;
   assign mts_pending_o = mts_request_q;
   assign irq_o = irq_q;
 
   // Check register rules
   `STG_ASSERT(RdSelectOneHot, $onehot0(rd_select_q))
   `STG_ASSERT(AwSelectOneHot, $onehot0(aw_select_q))
-  `STG_ASSERT(CmdStrobeOneClock, cmd_valid_q |=> !cmd_valid_q)
+  `STG_ASSERT(CmdStrobeOneClock, cmd_valid_o |=> !cmd_valid_o)
+  `STG_ASSERT(CmdOnlyOnCommit, cmd_valid_o |-> wr_commit)
   `STG_ASSERT(CfgLockedOutsideConfig, poc_i.state != POC_CONFIG |=> $stable(cfg_o))
   `STG_ASSERT(MemberSlotsLocked, poc_i.state != POC_CONFIG |=> $stable(member_slots_o))
   `STG_ASSERT(MtsOnlyWhenActive, |mts_request_q |-> poc_state_q == POC_NORMAL_ACTIVE)

@@ -535,6 +535,7 @@ module tb_host_if;
   logic rd_sample = 1'b0;
   logic [15:0] rd_sample_addr;
   longint last_write_done_edge = -10;
+  longint cmd_edges[$];
   logic [15:0] last_read_addr = '0;
   logic [15:0] last_write_done_addr;
   expect_t exp_b;
@@ -698,13 +699,6 @@ module tb_host_if;
       end
       if (irq[0]) count_irq_line[0]++;
       if (irq[1]) count_irq_line[1]++;
-      if (cmd_valid !== m_cmd_expect) begin
-        fail($sformatf("cmd_valid_o %b expected %b", cmd_valid, m_cmd_expect));
-      end
-      if (cmd_valid && cmd !== stg_poc_cmd_e'(m_cmd_value)) begin
-        fail($sformatf("cmd_o %0d expected %0d", cmd, m_cmd_value));
-      end
-      m_cmd_expect = 1'b0;
       if (mts_pending !== m_mts_request) begin
         fail($sformatf("mts_pending_o %b expected %b", mts_pending, m_mts_request));
       end
@@ -767,6 +761,16 @@ module tb_host_if;
         end
         wr_apply = 1'b0;
       end
+
+      // Check that a command reaches the POC in the clock its write takes effect
+      if (cmd_valid) cmd_edges.push_back(edge_count);
+      if (cmd_valid !== m_cmd_expect) begin
+        fail($sformatf("cmd_valid_o %b expected %b", cmd_valid, m_cmd_expect));
+      end
+      if (cmd_valid && cmd !== stg_poc_cmd_e'(m_cmd_value)) begin
+        fail($sformatf("cmd_o %0d expected %0d", cmd, m_cmd_value));
+      end
+      m_cmd_expect = 1'b0;
 
       // Collect events of this cycle
       cs_sample = m_correction_seen && (tbv.cycle_start || !tbv.running);
@@ -2274,6 +2278,46 @@ module tb_host_if;
     tbv = '0;
   endtask
 
+  // Every command code in every order of AW and W, with and without byte lane 0, each strobed to
+  // the POC in the clock after the last handshake, the clock in which a write takes effect
+  int count_freeze = 0;
+  int count_cmd_order[3] = '{0, 0, 0};
+  int count_cmd_no_lane = 0;
+
+  task automatic test_command_edge(input int rounds);
+    axi_op_t op;
+    int order;
+    longint due;
+    for (int round = 0; round < rounds; round++) begin
+      wait_idle();
+      cmd_edges.delete();
+      poc.state = stg_poc_state_e'($urandom_range(0, 6));
+      bready_percent = $urandom_range(0, 1) ? 100 : $urandom_range(10, 60);
+      op = make_op(1'b1, 16'h004, 32'($urandom_range(0, 15)), $urandom_range(0, 4) == 0 ?
+                   4'($urandom_range(0, 7)) << 1 : 4'($urandom_range(0, 15)) | 4'b0001);
+      if (round % 4 == 0) op.data = 32'(CMD_FREEZE);
+      order = $urandom_range(0, 2);
+      op.aw_delay = order == 1 ? $urandom_range(1, 4) : 0;
+      op.w_delay = order == 0 ? $urandom_range(1, 4) : 0;
+      write_queue.push_back(op);
+      wait_idle();
+      due = last_write_done_edge + 1;
+      if (op.strb[0]) begin
+        if (cmd_edges.size() != 1 || cmd_edges[0] != due)
+          fail($sformatf("command %0d with the last handshake at edge %0d: strobes at %p, expected at edge %0d",
+                         op.data[3:0], last_write_done_edge, cmd_edges, due));
+        if (op.data[3:0] == 4'(CMD_FREEZE)) count_freeze++;
+        count_cmd_order[order]++;
+      end else begin
+        if (cmd_edges.size() != 0)
+          fail($sformatf("command %0d without byte lane 0 strobed at %p", op.data[3:0], cmd_edges));
+        count_cmd_no_lane++;
+      end
+      if (round % 100 == 0) $display("[%0d] command round %0d", edge_count, round);
+    end
+    bready_percent = 70;
+  endtask
+
   task automatic require(input string name, input int count);
     $display("  %-28s %0d", name, count);
     if (count == 0) fail({"never exercised: ", name});
@@ -2309,6 +2353,7 @@ module tb_host_if;
     else if (test_name == "same_cycle") test_same_cycle(num_ops);
     else if (test_name == "timer_past_cycle_len") test_timer_past_cycle_len();
     else if (test_name == "position_stopped") test_position_stopped();
+    else if (test_name == "command_edge") test_command_edge(num_ops);
     else run_random(num_ops, 1'b1);
     wait_idle();
 
@@ -2338,6 +2383,12 @@ module tb_host_if;
       require("same-cycle forwarded", count_same_forward);
       require("AW before W", count_aw_first);
       require("W before AW", count_w_first);
+    end else if (test_name == "command_edge") begin
+      require("FREEZE commands", count_freeze);
+      require("commands with AW before W", count_cmd_order[0]);
+      require("commands with W before AW", count_cmd_order[1]);
+      require("commands with AW and W together", count_cmd_order[2]);
+      require("commands without byte lane 0", count_cmd_no_lane);
     end else if (test_name == "timer_past_cycle_len" || test_name == "position_stopped") begin
       require("directed reads", reads_done);
     end else begin
