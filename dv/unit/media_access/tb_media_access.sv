@@ -108,6 +108,7 @@ module tb_media_access;
   int unsigned fetch_pct;
   int unsigned nit_stop_pct;
   int unsigned shadow_stop_pct;
+  int unsigned shadow_halt_pct;
   int unsigned underrun_pct;
   bit          shadow_end;
   bit          need_shadow_edges;
@@ -139,6 +140,7 @@ module tb_media_access;
   bit          cas_due;
   int unsigned cycles_done;
   longint      stop_at;
+  longint      halt_at;
   longint      reset_at;
   longint      last_due;
   bit          ending;
@@ -171,6 +173,7 @@ module tb_media_access;
   int unsigned n_null;
   int unsigned n_cas;
   int unsigned n_stops;
+  int unsigned n_shadow_halts;
   int unsigned n_restarts;
   int unsigned n_resets;
   int unsigned n_fetches;
@@ -422,6 +425,10 @@ module tb_media_access;
       n_stops++;
       idle_left = rand_range(50, 3000);
 
+      // Come back from a halt only after any frame has ended, as a restart through CONFIG and a
+      // listen on the channel takes longer than a frame
+      if (halt_at >= 0) idle_left = rand_range(slot_len * ClocksPerMt, slot_len * ClocksPerMt + 3000);
+
       // Integrate again at once now and then, with the run request held high through the stop
       if (!ending && ($urandom % 100) < restart_pct) begin
         quick_restart = 1'b1;
@@ -568,6 +575,7 @@ module tb_media_access;
           want = 1'b0;
           n_shadow_edges++;
         end
+        if (halt_at == now && tb.running) n_shadow_halts++;
         if (tx_go[ch] != want)
           fail($sformatf("slot %0d ch %0d: shadow tx_go %0b, expected %0b (line low since the slot start %0b)",
                          tokens[si].slot, ch, tx_go[ch], want, low_since_slot[ch]));
@@ -614,6 +622,13 @@ module tb_media_access;
           if (shadow_stop_pct > 0 && !ending && stop_at < now &&
               ($urandom % 100) < shadow_stop_pct) begin
             stop_at = shadow_due[ch];
+          end
+
+          // Or halt the POC on it, with the time base running on for a few clocks, as a FREEZE does
+          if (shadow_halt_pct > 0 && !ending && stop_at < now && halt_at < now &&
+              ($urandom % 100) < shadow_halt_pct) begin
+            halt_at = shadow_due[ch];
+            stop_at = halt_at + longint'(rand_range(1, 3));
           end
         end
         if (prepared) begin
@@ -882,6 +897,21 @@ module tb_media_access;
     // Collision resolution follows the CAS, and the POC runs the schedule from the CAS on
     if (!tb.running && cas_start_at >= 0 && now + 100 >= cas_start_at) p.startup = SU_COLLISION_RES;
     p.tb_run = tb.running || cas_start_at >= 0 || quick_restart;
+
+    // Hold HALT from the takeover microtick until the time base has stopped, then draw the flags
+    // afresh for the next start
+    if (halt_at >= 0 && now + 1 >= halt_at && tb.running) begin
+      p.state = POC_HALT;
+      p.startup = SU_IDLE;
+      p.tx_allowed = 1'b0;
+      p.tx_startup = 1'b0;
+      p.tx_sync = 1'b0;
+      p.tb_run = 1'b0;
+    end else if (halt_at >= 0 && now + 1 >= halt_at) begin
+      halt_at = -1;
+      p.tx_allowed = ($urandom % 100) < allowed_pct;
+      p.state = p.tx_allowed ? POC_NORMAL_ACTIVE : POC_STARTUP;
+    end
     poc <= p;
     for (int ch = 0; ch < NumChannels; ch++) begin
       dec_evt[ch] <= dyn_dec[ch];
@@ -922,6 +952,7 @@ module tb_media_access;
     mts_pending = 2'b00;
     last_due = 0;
     stop_at = -1;
+    halt_at = -1;
     idle_left = 0;
     quick_restart = 1'b0;
     epoch++;
@@ -978,6 +1009,7 @@ module tb_media_access;
     if (!$value$plusargs("fetch=%d", fetch_pct)) fetch_pct = 0;
     if (!$value$plusargs("nit_stops=%d", nit_stop_pct)) nit_stop_pct = 0;
     if (!$value$plusargs("shadow_stops=%d", shadow_stop_pct)) shadow_stop_pct = 0;
+    if (!$value$plusargs("shadow_halts=%d", shadow_halt_pct)) shadow_halt_pct = 0;
     if (!$value$plusargs("underrun=%d", underrun_pct)) underrun_pct = 0;
     shadow_end = $test$plusargs("shadow_end");
     need_shadow_edges = $test$plusargs("need_shadow_edges");
@@ -1052,9 +1084,11 @@ module tb_media_access;
           dyn_n_shadow_quiet, dyn_n_mts);
     if ((dyn_noise_pct > 0 || dyn_bad_pct > 0) && dyn_n_muted == 0) fail("no channel was muted");
     if (dyn_mode && dyn_n_go == 0) fail("no dynamic frame was sent");
-    if (shadow_stop_pct > 0 || shadow_end || underrun_pct > 0)
-      $display("edge summary: %0d takeovers on a slot end or stop, %0d underruns, %0d clocks of sent releases held by a fetch",
-               n_shadow_edges, n_underruns, n_underrun_holds);
+    if (shadow_stop_pct > 0 || shadow_halt_pct > 0 || shadow_end || underrun_pct > 0)
+      $display("edge summary: %0d takeovers on a slot end or stop, %0d on a POC halt, %0d underruns, %0d clocks of sent releases held by a fetch",
+               n_shadow_edges, n_shadow_halts, n_underruns, n_underrun_holds);
+    if (shadow_halt_pct > 0 && n_shadow_halts == 0)
+      fail("no POC halt met a takeover microtick");
     if (need_shadow_edges && n_shadow_edges == 0) fail("no takeover met a slot end or a stop");
     if (need_underrun_holds && n_underrun_holds == 0)
       fail("no sent frame's release waited for a fetch");
