@@ -335,11 +335,17 @@ verification* describes each test.
      - The takeover also needs the schedule running, its slot not ended and
        no stop in that clock. An assertion checks that a takeover starts
        inside its slot. At the top level the POC drops transmit permission
-       before the time base stops, and rule 11 of the configuration check
-       ends the takeover a frame and D before the slot end, so only the
-       unit level reaches the case.
+       in the clock in which a command stops the schedule, one clock before
+       the time base stops, and rule 11 of the configuration check ends the
+       takeover a frame and D before the slot end. A FREEZE aimed at the
+       takeover microtick still let the frame start, because the host
+       registers held the POC_CMD strobe for one more clock than any other
+       write. The strobe now reaches the POC in the clock after the last
+       handshake.
      - Unit testbench media_access, tests shadow_end and shadow_stops, which
-       fail before the fix.
+       fail before the fix, and shadow_halts. Unit testbench host_if, test
+       command_edge, and cluster test media_shadow_stop, which fail before
+       the fix of the strobe.
    * - MA-2
      - An encoder underrun ends a frame while the slow fetch that caused it
        is still in flight. The media access releases the buffer's lock one

@@ -244,12 +244,16 @@ The write always answers OKAY. A command is issued only when byte lane 0 is
 enabled. NOP is taken in every state and does nothing. A command that the
 current state does not allow, and any of the codes 8 to 15, changes nothing
 and sets ERROR_FLAGS[0]. A command has been taken, and either acted on or
-refused, before its B response is sent, except READY as below. HALT from a
-running schedule takes effect at the end of the cycle. The room of the
-dynamic segment is derived by shift and add from DYN_CFG and the rate, and
-this ends 13 clk_i cycles after the last write that changes them. A READY
-command issued earlier is held until then and taken at once after, so you
-can read READY in POC_STATUS at the latest 14 cycles after such a write.
+refused, before its B response is sent, except READY as below. Like every
+write, a command takes effect one clock after its last handshake. A FREEZE
+stops the schedule in that clock, so no frame starts at an action point or a
+shadow takeover microtick in it, and every read of POC_STATUS accepted from
+the B handshake on returns HALT with running 0. HALT from a running schedule
+takes effect at the end of the cycle. The room of the dynamic segment is
+derived by shift and add from DYN_CFG and the rate, and this ends 13 clk_i
+cycles after the last write that changes them. A READY command issued earlier
+is held until then and taken at once after, so you can read READY in
+POC_STATUS at the latest 14 cycles after such a write.
 
 **POC_STATUS** (0x0008)
 
@@ -265,7 +269,9 @@ Bits   Field             Access Reset Description
 ====== ================= ====== ===== ===========================================
 
 The startup sub-states are listed in *Stanger-TTCC protocol*, section Startup.
-All four fields come from the POC and change together.
+The state, startup and coldstart_allowed fields come from the POC and change
+together. The running bit follows the time base, which stops one clock after
+the POC drops its run request.
 
 **ERROR_FLAGS** (0x000C)
 

@@ -404,6 +404,10 @@ registers            Byte strobes, locked, read-only, unmapped, unaligned and gu
                      wakeup status and media test symbol requests
 same_cycle           A read and a write of one register accepted together, local, timer and
                      forwarded, with AW and W in either order
+command_edge         400 POC_CMD writes of every code, a quarter of them FREEZE, with AW first,
+                     W first or both together and B backpressure: each command with byte
+                     lane 0 reaches the POC in the clock after its last handshake, and none
+                     without it
 random_a             300,000 random accesses with backpressure, status events, timers firing
                      in a running time base, timer writes in a firing clock and resets
 random_b             The random case with another seed
@@ -467,6 +471,9 @@ shadow_stops         The shadow case with a schedule stop on the takeover microt
 underrun_fetch       About a third of the static frames end by an encoder underrun with a fetch
                      of 2 to 40 clocks still in flight: the sent frame's lock is released only
                      in the clock after that fetch is answered
+shadow_halts         The shadow case with a POC halt on the takeover microtick in about a third
+                     of the shadow slots: transmit permission and the run request fall in
+                     that clock, the time base runs on for 1 to 3 clocks, and no frame starts
 ==================== ==========================================================================
 
 Message handler (msg_handler)
@@ -1361,9 +1368,12 @@ watchdog.
 
 media_shadow_stop aims at the stop through the host port, so it covers the
 command path from POC_CMD to the schedule as well as the media access. It
-fails at present: with the last FREEZE handshake one clock before the takeover
-microtick, the shadow still starts its frame one clock after that microtick in
-both attempts, and the test is marked known. The takeover at the slot end or
+failed while the host registers held the command strobe for one more clock
+than any other write, so that a FREEZE reached the POC two clocks after its
+last handshake and the shadow started its frame in the clock of the aimed
+stop. The host interface test command_edge checks the strobe clock on its
+own and fails on the old strobe, and the media access test shadow_halts puts
+the POC halt itself on the takeover microtick. The takeover at the slot end or
 on a stop inside the media access is shown failing before its fix by the
 media access unit tests shadow_end and shadow_stops.
 

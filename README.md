@@ -160,7 +160,9 @@ before the last change of the POC (the steady set of plain nodes, the timed
 pair and the drift allowance of the next cycle), which adds a 64-bit set
 register and widens one compare, and before the media access held the lock
 of an unsent frame until the encoder's fetch ends, which adds one term to a
-release condition. The same flow on the tree before the timed
+release condition, and before the host registers passed the POC command on
+unregistered, which puts an AND of six flops in front of the POC's command
+logic. The same flow on the tree before the timed
 candidate drop and the clique test voters left +0.10 ns (clk_i) and +0.45 ns
 (bg_clk_i) of setup slack after clock tree synthesis. The worst paths after
 clock tree synthesis run from the time base's running flag to an encoder's
@@ -302,13 +304,6 @@ Failing tests, marked known in their test lists:
   in NORMAL_ACTIVE (an earlier form took a transmit-enable fall recorded at
   time 0). The cause of the early exit is not traced. The unit test
   active_recovery passes.
-- media_shadow_stop: both aimed attempts land the FREEZE on the shadow's
-  takeover microtick by the write timing of the host port (last handshake one
-  clock before it), and the shadow still starts its frame on both channels one
-  clock after that microtick, as if the schedule had not stopped. Either the
-  command takes a clock more than *Stanger-TTCC interface* states or the stop
-  misses the takeover in that clock. The media access unit tests shadow_end and
-  shadow_stops pass, but they do not include the path from the host port.
 - member_three_lost: after the crash of one node of three, the two survivors
   keep an empty M and each other alone in V, so clique avoidance does not
   separate them if they then lose each other. Rejecting a single other voter
