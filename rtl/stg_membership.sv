@@ -47,6 +47,8 @@ module stg_membership
   logic            [MaxNodes-1:0] voted_d;
   logic            [MaxNodes-1:0] last_voted_q;
   logic            [MaxNodes-1:0] last_voted_d;
+  logic            [MaxNodes-1:0] established_q;
+  logic            [MaxNodes-1:0] established_d;
   logic signed     [   VoteW-1:0] balance_q      [  MaxNodes];
   logic signed     [   VoteW-1:0] balance_d      [  MaxNodes];
   logic            [    YesW-1:0] yes_q          [  MaxNodes];
@@ -55,17 +57,17 @@ module stg_membership
   logic            [  CountW-1:0] heard_d;
   logic            [MaxNodes-1:0] accepted_q;
   logic            [MaxNodes-1:0] accepted_d;
-  logic            [  CountW-1:0] heard_members_q;
-  logic            [  CountW-1:0] heard_members_d;
+  logic            [  CountW-1:0] heard_settled_q;
+  logic            [  CountW-1:0] heard_settled_d;
   logic            [  CountW-1:0] heard_reference_q;
   logic            [  CountW-1:0] heard_reference_d;
   logic            [MaxNodes-1:0] members_q;
   logic            [MaxNodes-1:0] members_d;
   logic            [MaxNodes-1:0] tx_vector_q;
   logic            [MaxNodes-1:0] tx_vector_d;
-  logic            [         3:0] member_bytes_q [MaxNodes/8];
+  logic            [         3:0] settled_bytes_q [MaxNodes/8];
   logic            [         3:0] reference_bytes_q [MaxNodes/8];
-  logic            [  CountW-1:0] member_count_q;
+  logic            [  CountW-1:0] settled_count_q;
   logic            [  CountW-1:0] reference_count_q;
   logic                           minority_q;
   logic                           minority_d;
@@ -83,11 +85,11 @@ module stg_membership
   logic            [MaxNodes-1:0] self_bit;
   stg_member_slot_t               sender_slot;
   logic                           owner;
-  logic            [MaxNodes-1:0] others;
+  logic            [MaxNodes-1:0] settled_reference;
   logic            [MaxNodes-1:0] reference;
   logic            [MaxNodes-1:0] other_voters;
   logic                           voters_reject;
-  logic                           minority_members;
+  logic                           minority_settled;
   logic                           minority_reference;
   logic            [MaxNodes-1:0] resolved;
   logic                           tested;
@@ -140,19 +142,21 @@ module stg_membership
   // Accept the heard nodes of M(c - 1), V(c - 1) and the voters of cycle c, and reject the
   // unheard ones of M(c - 1), and of V(c - 1) when it holds two other nodes. The quorum can
   // leave a live node out of M, so a reference of M alone lets two halves of a split cluster
-  // both stay active, while a single other voter in V(c - 1) may be the faulty node.
-  assign others = members_q & ~self_bit;
-  assign reference = (members_q | last_voted_q) & ~self_bit;
+  // both stay active, while a single other voter in V(c - 1) may be the faulty node. Such a
+  // voter is rejected only once it has been in M since the schedule started, which takes the
+  // yes votes of two other nodes.
   assign other_voters = last_voted_q & ~self_bit;
   assign voters_reject = (other_voters & (other_voters - MaxNodes'(1))) != '0;
+  assign reference = (members_q | last_voted_q) & ~self_bit;
+  assign settled_reference = (members_q | (other_voters & established_q)) & ~self_bit;
 
   // Test the clique: accepted 1 + heard against rejected unheard
   assign tested = close && full_q && normal_now;
-  assign minority_members = (CountW + 1)'(heard_q) + (CountW + 1)'(heard_members_q) +
-      (CountW + 1)'(1) <= (CountW + 1)'(member_count_q);
+  assign minority_settled = (CountW + 1)'(heard_q) + (CountW + 1)'(heard_settled_q) +
+      (CountW + 1)'(1) <= (CountW + 1)'(settled_count_q);
   assign minority_reference = (CountW + 1)'(heard_q) + (CountW + 1)'(heard_reference_q) +
       (CountW + 1)'(1) <= (CountW + 1)'(reference_count_q);
-  assign in_minority = voters_reject ? minority_reference : minority_members;
+  assign in_minority = voters_reject ? minority_reference : minority_settled;
 
   // Track cycles, reception, votes and the vector to send
   always_comb begin
@@ -162,11 +166,12 @@ module stg_membership
     rx_d             = rx_q;
     voted_d          = voted_q;
     last_voted_d     = last_voted_q;
+    established_d    = established_q;
     balance_d        = balance_q;
     yes_d            = yes_q;
     heard_d          = heard_q;
     accepted_d       = accepted_q;
-    heard_members_d  = heard_members_q;
+    heard_settled_d  = heard_settled_q;
     heard_reference_d = heard_reference_q;
     members_d        = members_q;
     tx_vector_d      = tx_vector_q;
@@ -196,8 +201,9 @@ module stg_membership
       rx_d              = '0;
       voted_d           = '0;
       last_voted_d      = voted_q;
+      established_d     = established_q | resolved;
       heard_d           = '0;
-      heard_members_d   = '0;
+      heard_settled_d   = '0;
       heard_reference_d = '0;
       accepted_d        = '0;
       balance_d         = '{default: '0};
@@ -210,9 +216,9 @@ module stg_membership
       status_d.members  = resolved;
     end
 
-    // Count reception, the accepted nodes, and the heard nodes of M(c - 1) and of the
-    // reference. A node that votes in this cycle is accepted even outside the reference, so
-    // that one faulty voter alone in V(c - 1) cannot outweigh it.
+    // Count reception, the accepted nodes, and the heard nodes of both references. A node
+    // that votes in this cycle is accepted even outside the reference, so that one faulty
+    // voter alone in V(c - 1) cannot outweigh it.
     if (counted) begin
       rx_d = rx_d | sender_bit;
       if ((reference[sender] || frame_evt_i.header.membership) && !accepted_q[sender] &&
@@ -220,8 +226,8 @@ module stg_membership
         accepted_d[sender] = 1'b1;
         heard_d = heard_d + CountW'(1);
       end
-      if (others[sender] && !rx_q[sender]) begin
-        heard_members_d = heard_members_d + CountW'(1);
+      if (settled_reference[sender] && !rx_q[sender]) begin
+        heard_settled_d = heard_settled_d + CountW'(1);
       end
       if (reference[sender] && !rx_q[sender]) begin
         heard_reference_d = heard_reference_d + CountW'(1);
@@ -253,8 +259,9 @@ module stg_membership
       rx_d           = '0;
       voted_d        = '0;
       last_voted_d   = '0;
+      established_d  = '0;
       heard_d        = '0;
-      heard_members_d = '0;
+      heard_settled_d = '0;
       heard_reference_d = '0;
       accepted_d     = '0;
       balance_d      = '{default: '0};
@@ -272,18 +279,19 @@ module stg_membership
   // Count both sets in two stages, settled long before the next cycle end
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
-      member_bytes_q    <= '{default: '0};
+      settled_bytes_q   <= '{default: '0};
       reference_bytes_q <= '{default: '0};
-      member_count_q    <= '0;
+      settled_count_q   <= '0;
       reference_count_q <= '0;
     end else begin
       for (int unsigned b = 0; b < MaxNodes / 8; b++) begin
-        member_bytes_q[b]    <= 4'($countones(others[8*b+:8]));
+        settled_bytes_q[b]   <= 4'($countones(settled_reference[8*b+:8]));
         reference_bytes_q[b] <= 4'($countones(reference[8*b+:8]));
       end
-      member_count_q <= CountW'(member_bytes_q[0]) + CountW'(member_bytes_q[1]) +
-          CountW'(member_bytes_q[2]) + CountW'(member_bytes_q[3]) + CountW'(member_bytes_q[4]) +
-          CountW'(member_bytes_q[5]) + CountW'(member_bytes_q[6]) + CountW'(member_bytes_q[7]);
+      settled_count_q <= CountW'(settled_bytes_q[0]) + CountW'(settled_bytes_q[1]) +
+          CountW'(settled_bytes_q[2]) + CountW'(settled_bytes_q[3]) +
+          CountW'(settled_bytes_q[4]) + CountW'(settled_bytes_q[5]) +
+          CountW'(settled_bytes_q[6]) + CountW'(settled_bytes_q[7]);
       reference_count_q <= CountW'(reference_bytes_q[0]) + CountW'(reference_bytes_q[1]) +
           CountW'(reference_bytes_q[2]) + CountW'(reference_bytes_q[3]) +
           CountW'(reference_bytes_q[4]) + CountW'(reference_bytes_q[5]) +
@@ -303,10 +311,11 @@ module stg_membership
       rx_q           <= '0;
       voted_q        <= '0;
       last_voted_q   <= '0;
+      established_q  <= '0;
       balance_q      <= '{default: '0};
       yes_q          <= '{default: '0};
       heard_q        <= '0;
-      heard_members_q <= '0;
+      heard_settled_q <= '0;
       heard_reference_q <= '0;
       accepted_q     <= '0;
       members_q      <= '0;
@@ -324,10 +333,11 @@ module stg_membership
       rx_q           <= rx_d;
       voted_q        <= voted_d;
       last_voted_q   <= last_voted_d;
+      established_q  <= established_d;
       balance_q      <= balance_d;
       yes_q          <= yes_d;
       heard_q        <= heard_d;
-      heard_members_q <= heard_members_d;
+      heard_settled_q <= heard_settled_d;
       heard_reference_q <= heard_reference_d;
       accepted_q     <= accepted_d;
       members_q      <= members_d;
@@ -349,9 +359,9 @@ module stg_membership
   // Check the cycle end against the frame events and the counts
   `STG_ASSERT(NoFrameAtClose, !(close && counted))
   `STG_ASSERT(OneCliqueResult, !(minority_o && majority_o))
-  `STG_ASSERT(HeardWithinMembers, heard_members_q <= member_count_q)
+  `STG_ASSERT(HeardWithinSettled, heard_settled_q <= settled_count_q)
   `STG_ASSERT(HeardWithinReference, heard_reference_q <= reference_count_q)
-  `STG_ASSERT(HeardMembersMatch, heard_members_q == CountW'($countones(rx_q & others)))
+  `STG_ASSERT(HeardSettledMatch, heard_settled_q == CountW'($countones(rx_q & settled_reference)))
   `STG_ASSERT(HeardAcceptedMatch, heard_q == CountW'($countones(accepted_q)))
   `STG_ASSERT(AcceptedHeard, (accepted_q & ~rx_q) == '0)
   `STG_ASSERT(ReferenceHeardAccepted, (rx_q & reference & ~accepted_q) == '0)
@@ -359,6 +369,8 @@ module stg_membership
   `STG_ASSERT(VotersOnlyWhenRunning, !running_q |-> last_voted_q == '0)
   `STG_ASSERT(FlagWhileRunning, !tb_i.running |=> !mem_flag_o)
   `STG_ASSERT(MembersOnlyWhenRunning, !running_q |-> members_q == '0)
+  `STG_ASSERT(EstablishedOnlyWhenRunning, !running_q |-> established_q == '0)
+  `STG_ASSERT(MembersEstablished, (members_q & ~established_q) == '0)
   `STG_ASSERT(StatusShowsMembers, status_o.members == members_q)
 `endif
 

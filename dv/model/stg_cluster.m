@@ -76,10 +76,10 @@ const
   -- A node heard in cycle c that votes in cycle c is accepted too, as
   -- specified
   NEW_VOTERS_ACCEPTED: true;
-  -- Not specified: a single other voter of c - 1 that is not heard in cycle c
-  -- is rejected when it has been in M at a cycle end since the schedule
-  -- started
-  ESTABLISHED_REJECTED: false;
+  -- A single other voter of c - 1 that is not heard in cycle c is rejected
+  -- when it has been in M at a cycle end since the schedule started, as
+  -- specified
+  ESTABLISHED_REJECTED: true;
   -- Alternative to VOTERS_ACCEPTED, not specified: a node that is not in its
   -- own M(c - 1) runs no clique test
   TEST_IN_M: false;

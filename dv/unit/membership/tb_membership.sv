@@ -79,6 +79,7 @@ module tb_membership;
   vec_t   m_members;
   vec_t   m_prev_members;
   vec_t   m_prev_voted;
+  vec_t   m_established;
   vec_t   m_tx_vector;
   int     m_normal_cycles;
   bit     m_full;
@@ -143,6 +144,7 @@ module tb_membership;
     m_prev_members = '0;
     m_tx_vector = '0;
     m_prev_voted = '0;
+    m_established = '0;
     m_normal_cycles = 0;
     m_full = 0;
     m_running = 0;
@@ -217,6 +219,9 @@ module tb_membership;
         end else if (m_prev_members[j] || voters_reject) begin
           rejected++;
           if (!m_prev_members[j]) seen["voter outside M rejected"]++;
+        end else if (m_established[j]) begin
+          rejected++;
+          seen["lone voter once in M rejected"]++;
         end else begin
           seen["voter outside M kept"]++;
         end
@@ -234,6 +239,7 @@ module tb_membership;
     if (popcount(resolved) > 32) seen["large membership"]++;
     m_prev_members = resolved;
     m_members = resolved;
+    m_established |= resolved;
     m_tx_vector = m_rx;
     m_prev_voted = m_voted;
     m_rx = '0;
@@ -838,11 +844,11 @@ module tb_membership;
         end
       end
       "crash3lost": begin
-        if (passive_at >= 0) begin
-          fail($sformatf("crash3lost: node went passive at cycle %0d with one other voter",
-                         passive_at));
+        if (passive_at != fault_cycle + 4) begin
+          fail($sformatf("crash3lost: node went passive at cycle %0d, expected %0d", passive_at,
+                         fault_cycle + 4));
         end else begin
-          seen["active after the fault"]++;
+          seen["passive at the loss"]++;
         end
       end
       "split4", "deaf5", "join5", "split4single": begin
@@ -932,13 +938,18 @@ module tb_membership;
                          "edge node member", "deaf cycle", "stray sender",
                          "single vote left out", "voter outside M accepted",
                          "foreign ID refused", "foreign ID counted unchecked", "voter outside M rejected",
-                         "voter outside M kept", "new voter accepted",
+                         "voter outside M kept", "lone voter once in M rejected",
+                         "new voter accepted",
                          "A and B on adjacent clocks"};
       if (test_name == "reset") need.push_back("reset");
       if (clean) begin
         need = '{"majority"};
-        if (test_name inside {"crash3", "lone5", "crash3lost"}) begin
+        if (test_name inside {"crash3", "lone5"}) begin
           need.push_back("active after the fault");
+        end
+        if (test_name == "crash3lost") begin
+          need.push_back("passive at the loss");
+          need.push_back("lone voter once in M rejected");
         end
         if (test_name == "crash3") need.push_back("voter outside M accepted");
         if (test_name inside {"split4", "deaf5", "join5", "split4single"}) begin
