@@ -13,7 +13,7 @@ in the plan and in *Stanger-TTCC protocol* or *Stanger-TTCC interface*.
 The later rows are faults of the built design and its testbench. Rows MA-1 and
 MA-2 were found in the media access by reading its code, rows BG-1 to BG-4 in
 the guardian, rows CR-1 to CR-6 in the configuration check and the POC, rows
-MF-1 to MF-7 in the membership and startup rules, by the model check and by
+MF-1 to MF-8 in the membership and startup rules, by the model check and by
 reasoning, and rows HT-1 to HT-6 in the host model and the testbenches.
 Where a row says so, its test failed before the fix.
 
@@ -498,17 +498,17 @@ verification* describes each test.
        and with V(c - 1) on the accepted side only they never find a
        rejection, so two survivors that lose each other both stay active.
      - High
-     - None. The survivors' V(c - 1) holds one other node, which a node cannot
-       tell from the faulty node, and rejecting it lets one faulty vector
-       send a lone leader passive (MF-6, MF-7). The case needs a second fault
-       after the crash and is a stated limit. Rejecting such a voter only when
-       it has been in M since the schedule started (ESTABLISHED_REJECTED in
-       the model) would separate the survivors. It passed scenario 1 and the
-       safety run of scenario 0 with faulty node 0, but its other runs were
-       not made and the RTL does not have it.
-     - Cluster test member_three_lost, which fails and is marked known. Unit
-       testbench membership, test crash3lost (the survivor stays active).
-       ``make model`` with ESTABLISHED_REJECTED, two runs.
+     - A single other voter of c - 1 that is not heard in cycle c is
+       rejected when it has been in M at a cycle end since the schedule
+       started (the set E of *Stanger-TTCC protocol*, section Clique
+       avoidance). Both survivors were in M before the crash, while a faulty
+       node enters M only on the yes votes of two other nodes. Rejecting
+       every single other voter lets one faulty vector send a lone leader
+       passive (MF-6, MF-7), so the first fix kept this case as a stated
+       limit.
+     - Cluster test member_three_lost. Unit testbench membership, test
+       crash3lost and the random tests (both failed before the fix).
+       ``make model`` with ESTABLISHED_REJECTED in every run.
    * - MF-3
      - M(c - 1) holds one node while three others voted (after a cycle in
        which three nodes missed one another in a ring and one in which nobody
@@ -568,6 +568,22 @@ verification* describes each test.
        membership, random tests (new voters accepted, lone voter kept).
        Cluster tests finding13_new_voter, finding14_joining and
        finding15_lone_cycle, one replay of each finding.
+   * - MF-8
+     - Without a bound on the faulty node's transmissions, a faulty plain
+       node whose guardian runs its key slot one slot ahead of the leader
+       gives one coldstart node a pair of startup frames two cycle counts
+       ahead and jams the leader's frame at that node alone. The node passes
+       JOIN on one fitting slot against one misfit slot, and the cluster
+       enters NORMAL_ACTIVE on two cycle counts (model finding 16, eight
+       transmissions).
+     - High
+     - None in the startup rules. The case needs two windows of the faulty
+       node in one cycle and frames with a cycle count other than its
+       guardian's, which the guardian rules exclude, so startup relies on
+       the guardian here. The model's guardian checks neither, and the
+       model keeps the bound of five transmissions.
+     - ``make model`` with five transmissions passes, a copy without the
+       bound fails. Cluster replay: planned.
    * - HT-1
      - The host model's write and read tasks read ready, valid and the
        response just after the rising edge, where the value seen depends on

@@ -816,7 +816,11 @@ static slot per step, lets the faulty node send at most five times, and so
 cannot show a pair shifted by less than a slot or a faulty node that keeps
 sending. In a cold start it lets the faulty node send at most one vector,
 and it proves that every correct node reaches normal operation only in the
-runs in which the faulty node sends no vector and at most four times.
+runs in which the faulty node sends no vector. Without the bound on its
+transmissions the model check finds a split into two cycle counts (finding
+16), in which the faulty node sends in two windows of one cycle and with
+cycle counts that are not its guardian's. The guardian rules below allow
+neither, so these startup rules rely on the guardian against that case.
 
 The startup rules alone do not bound how long a faulty coldstart node that
 keeps sending delays an aborted leader. Each of its startup frames out of
@@ -1305,15 +1309,18 @@ NORMAL_PASSIVE it counts
     rejected = number of nodes j in M(c - 1) or in W(c - 1) with j not in R(c)
 
 where W(c - 1) is V(c - 1) when it holds at least two nodes other than this
-one, and empty otherwise. In both counts j runs over the other nodes only,
-never the node itself. M(c - 1) is the
+one. When V(c - 1) holds a single other node, W(c - 1) holds that node if it
+is in E, and is empty otherwise. In both counts j runs over the other nodes
+only, never the node itself. M(c - 1) is the
 M of the previous cycle end. It is empty at the first cycle end after the
 schedule starts and after a partial cycle. V(c - 1) holds the senders whose
 vectors voted at this node in cycle c - 1 (see `Resolution`_), whatever those
 vectors held, and is cleared with M. V(c) holds the senders whose vectors
-vote at this node in cycle c itself. With M(c - 1) and V(c - 1) empty the node
-is always in the majority. The counts use reception and not the content of
-the vectors.
+vote at this node in cycle c itself. E holds every node that has been in M at
+a cycle end since the schedule started. Each cycle end adds M(c) to it after
+the clique test, and it is cleared with M when the schedule stops. With
+M(c - 1) and V(c - 1) empty the node is always in the majority. The counts
+use reception and not the content of the vectors.
 
 =================================== ==========================================
 Result                              Consequence
@@ -1339,10 +1346,14 @@ keeps M small. A node whose V(c - 1) holds a single other node, however, may
 hold the faulty node alone there: in its first full normal cycle, or as a
 leader that votes before its joiners do. One vector of the faulty node
 followed by silence towards that node would then send it passive while every
-other node carries on. A single other voter is therefore never rejected,
-because the node cannot tell it from the faulty node. For the same reason a
-node that votes in cycle c is accepted when heard, even outside M(c - 1) and
-V(c - 1). A node sends a vector only from its second full cycle in normal
+other node carries on. A single other voter is therefore rejected only when
+it is in E. A node enters M, and so E, only when two other nodes vote yes on
+it in one cycle. In the cases that the model check found (findings 12 to 15
+of *Stanger-TTCC verification*, section Model checking) the faulty node was
+never in M at the node that it sent passive, and the model check passes with
+this rule. A node that votes in cycle c is accepted when heard, even outside
+M(c - 1) and V(c - 1), so that a faulty voter alone in V(c - 1) cannot
+outweigh it. A node sends a vector only from its second full cycle in normal
 operation, so a node that has just integrated is not in V.
 
 Take a cluster of nodes 1, 2 and 3 in which node 3 crashes at the start of
@@ -1359,6 +1370,9 @@ c + 1     1 and 2, each {1, 2}        empty    Node 2 is not in M(c) = {3} but
                                                is in V(c), so accepted 2,
                                                rejected 1 (node 3)
 c + 2     1 and 2, each {1, 2}        empty    Accepted 2, rejected 0
+c + k     1 alone, {1, 2}             empty    Node 2 is in V(c + k - 1) alone
+                                               and in E, but not heard, so
+                                               accepted 1, rejected 1
 ========= =========================== ======== ================================
 
 In cycle c each of nodes 1 and 2 has a single yes vote, from the other, so
@@ -1366,18 +1380,13 @@ the quorum leaves both out of M(c), while the lagging vectors keep node 3 in
 it. Without V, the test at cycle end c + 1 would count accepted 1 against
 rejected 1, and both nodes would go passive. From cycle c + 1 on M stays
 empty, as in a cluster of two nodes, until node 3 sends a vector again. V
-holds only the other survivor, which adds no rejection, so if nodes 1 and 2
-then lose each other both carry on alone. This needs a second fault after
-the crash, and the model check shows that rejecting a single other voter
-lets one faulty vector send a lone leader passive (findings 12 to 15 of
-*Stanger-TTCC verification*, section Model checking), so the rules keep
-this limit. A narrower rule would reject a single other voter of c - 1 that
-is not heard in cycle c only when it has been in M at a cycle end since the
-schedule started. Both survivors were in M before the crash, so they would
-then both go passive, while a faulty node enters M only with the yes votes
-of two other nodes, which a lone leader does not have. This rule is not
-specified, because the model check has passed it in part of its runs only
-and the design does not implement it.
+holds only the other survivor, which was in M before the crash and so is in
+E. If nodes 1 and 2 then lose each other in a later cycle c + k, each counts
+accepted 1 against rejected 1 and goes passive, and passive recovery brings
+both back through startup. Rejecting every single other voter instead lets
+one faulty vector send a lone leader passive (findings 12 to 15 of
+*Stanger-TTCC verification*, section Model checking), and rejecting none
+leaves both survivors active alone.
 
 The voters also count as rejected because of splits such as this one. In
 cycle c - 2 nodes 1, 2 and 3 each missed one of the others (1 missed 3, 2

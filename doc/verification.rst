@@ -552,8 +552,8 @@ first                Four nodes, only one vector in the first full normal cycle,
                      every other run and lost in the rest: M of that cycle is empty, and holds
                      the whole cluster two cycles later
 crash3lost           crash3, then four cycles later, with M empty, this node and the other
-                     survivor miss each other for one cycle: this node stays in
-                     NORMAL_ACTIVE, because a single other voter adds no rejection
+                     survivor miss each other for one cycle: this node goes passive at the
+                     cycle end of that cycle, because its single other voter has been in M
 split4single         Four nodes. A ring of missed frames among three nodes in cycle k - 2 and
                      the fourth node unheard in k - 1 leave M(k - 1) with the fourth node alone
                      while three nodes voted. The cluster splits two against two in k: this
@@ -1666,26 +1666,42 @@ is cut down to shorten its runs: there only a frame without the startup
 flag carries a vector, and at most one frame in a run (COLD_VECTORS), which
 is what findings 11 and 13 need. With every frame free to carry any vector,
 the run with faulty node 0 passed 1,270,000 states without completing in
-300 s on the loaded machine. The proof of normal operation (rumur's liveness
+300 s on a loaded machine. The proof of normal operation (rumur's liveness
 check) takes several times the safety check of the same states, because it
 runs over the explored states again and again until nothing more is proved.
-With the one vector it did not complete in 420 s. Scenario 0 therefore proves
-normal operation only in its runs without the faulty node's vector
-(COLD_VECTORS = 0) and with at most four transmissions of the faulty node
-(FAULT_BUDGET = 4). It checks the safety properties in its runs with the
-vector and five transmissions (CHECK_PROGRESS = false), and splits these by
-the vector code, with the codes 1 to 4 (the bit of the highest good node
-clear) in one run and 5 to 8 in the other (VECTOR_FIRST, VECTOR_LAST). Two
-cuts remove only repeated states. The faulty node sends its vector only on a
-frame that fits the schedule of a good node, because no other node reads it.
-Once the faulty node has sent five times, its guardian and vector count are
-left undefined, because nothing reads them again.
+With the one vector it did not complete in 420 s on that machine. Scenario 0
+therefore proves normal operation only in its runs without the faulty node's
+vector (COLD_VECTORS = 0). It checks the safety properties in its runs with
+the vector (CHECK_PROGRESS = false), and splits these by the vector code,
+with the codes 1 to 4 (the bit of the highest good node clear) in one run
+and 5 to 8 in the other (VECTOR_FIRST, VECTOR_LAST). The two halves
+together take every code. They share every state in which the faulty node
+has not sent its vector yet, which is most of them, so each half explores
+about four fifths of the states of a run with every code (1,332,117 and
+1,343,001 states against 1,607,212 with faulty node 3), and a finer split by
+the code would shorten a run only a little. Two cuts remove only repeated
+states. The faulty node sends its vector only on a frame that fits the
+schedule of a good node, because no other node reads it. Once the faulty
+node has sent five times, its guardian and vector count are left undefined,
+because nothing reads them again.
 
 The faulty node's guardian lets it send only in its own slot of a
 schedule that a good node runs, or one CAS after the listen timeout of idle
 bus followed by its key slot for four cycles, which the guardian keeps only
-when a good node runs in step with it. It sends at most five times (frames
-and CAS together) in a run.
+when a good node runs in step with it. This guardian checks neither the
+cycle count of a frame nor that only one window opens in a cycle, so it lets
+through more than the guardian of *Stanger-TTCC protocol*, section Bus
+guardian.
+
+The faulty node sends at most five times in every run, frames and CAS
+together (FAULT_BUDGET). A sixth transmission doubles the states of a
+cold start run (3,253,799 against 1,607,212 for the safety properties with
+faulty node 3 and every vector code, 381 s against 190 s with two threads at
+a load average of 13 to 17), which would take a run past the limit. Without
+a bound the check fails (finding 16), in the traced case on frames that only
+the coarse guardian of the model lets through. The bound stays until the
+model's guardian has the windows and the cycle count check of the
+specification.
 
 ================ ==============================================================
 Scenario         Start
@@ -1749,10 +1765,10 @@ and halt limits never act), noise, stuck channels and the noise timeout, the
 dynamic segment, the symbol window, wakeup, a fault on one channel only, a
 faulty frame received with an error flag, a faulty node in scenario 2, a
 vector on a startup frame of the faulty node or a second vector in one run
-of scenario 0, any vector and a fifth transmission of the faulty node in the
-proof of normal operation in scenario 0 (a vector or a fifth frame that keeps
-good nodes from ever reaching normal operation would be missed there, while
-every safety property is checked with both), a faulty node that sends more
+of scenario 0, any vector of the faulty node in the proof of normal
+operation in scenario 0 (a vector that keeps good nodes from ever reaching
+normal operation would be missed there, while every safety property is
+checked with it), a faulty node that sends more
 than five times or sends another node's ID (the
 membership slot table keeps such a frame from counting), good nodes started more than 3 steps apart, more than one
 reset, cycle counts beyond 4, and the times of frames within a slot. The
@@ -1782,10 +1798,10 @@ scenario), VOTERS_ACCEPTED (the clique test also accepts the nodes that voted
 in the previous cycle), VOTERS_REJECTED (and rejects those of them not heard,
 when they are at least two other nodes), NEW_VOTERS_ACCEPTED (the clique test
 accepts a heard node that votes in the cycle itself),
-TEST_IN_M (a clique test only for a node in its own M(c - 1), which is
-not specified) and ESTABLISHED_REJECTED (a single other voter of c - 1 that
-is not heard is rejected when it has been in M since the schedule started,
-which is not specified). The committed model has the values of the specification.
+ESTABLISHED_REJECTED (a single other voter of c - 1 that is not heard is
+rejected when it has been in M since the schedule started) and TEST_IN_M (a
+clique test only for a node in its own M(c - 1), which is not specified).
+The committed model has the values of the specification.
 With VOTERS_ACCEPTED and TEST_IN_M both false, scenario 0 fails at finding 9,
 and either of them removes it.
 
@@ -1799,8 +1815,10 @@ clique test (*Stanger-TTCC protocol*, section Clique avoidance), and finding
 10 fixed the reading of the timed candidate drop. Findings 12 to 15 came from earlier forms of the rejected voters and
 are removed by the present rules. Finding 11 cannot be
 removed by a rule of resolution and is stated as the fault hypothesis of
-*Stanger-TTCC protocol*, section Fault hypothesis. Findings 6 to 15 are
-written as cases for the cluster testbench under `Replay cases`_.
+*Stanger-TTCC protocol*, section Fault hypothesis. Finding 16 lies beyond
+the bound on the faulty node's transmissions and rests on the model's coarse
+guardian. Findings 6 to 15 are written as cases for the cluster testbench
+under `Replay cases`_.
 
 #. Scenario 0, faulty coldstart node 3 in slot 4. Nodes 0 to 2 coldstart
    together, node 0 leads and nodes 1 and 2 integrate. In cycle 1 the faulty
@@ -1959,11 +1977,42 @@ written as cases for the cluster testbench under `Replay cases`_.
    next cycle node 2 hears no other node, because node 1 is only joining,
    rejects the faulty node and goes passive, node 1 fails JOIN, and its CAS
    reaches node 2 when it returns to NORMAL_ACTIVE. Never rejecting a single
-   other voter removes findings 12 to 15 in the runs listed under Results,
-   and leaves two survivors of a
-   three-node cluster that lose each other both active (a second fault, see
-   *Stanger-TTCC protocol*, section Clique avoidance). The cluster test
-   finding15_lone_cycle replays it.
+   other voter removes findings 12 to 15, but leaves two survivors of a
+   three-node cluster that lose each other both active. Rejecting a single
+   other voter only when it has been in M at a cycle end since the schedule
+   started (ESTABLISHED_REJECTED) removes both, because the faulty node of
+   these findings was never in M at the node that it sent passive. The
+   cluster test finding15_lone_cycle replays it.
+#. Scenario 0 without the bound on the faulty node's transmissions, faulty
+   plain node 3, in a copy of the model outside ``make model``. Nodes 0 to 2
+   start together. The faulty node sends its CAS to nodes 0 and 1 only, one
+   slot before node 2's CAS, so its guardian runs the key slot one slot
+   ahead of node 2, which leads. In node 2's cycle 0 a startup frame of the
+   faulty node in slot 4 with cycle count 2 reaches node 0 alone, which keeps
+   it, and node 1 integrates on node 2. One cycle later the faulty node sends
+   count 3 in slot 4 to node 0 alone, and node 0 integrates on this pair two
+   cycle counts ahead of nodes 1 and 2, in step with their slots. In each of
+   the next two cycles the faulty node sends two frames to node 0 alone: one
+   in its guardian's key slot, which is node 2's slot 3, so that node 0 loses
+   node 2's frame in the collision, and a startup frame in slot 4 with node
+   0's cycle count. Node 0 then counts one fitting slot against one misfit
+   slot (node 1) and passes JOIN, while nodes 1 and 2 fit each other against
+   one misfit slot (node 0). All three enter NORMAL_ACTIVE on two cycle
+   counts after eight transmissions of the faulty node, and the check stops
+   on the first property. The case needs two windows of the faulty node in
+   one cycle and frames whose cycle count is not the guardian's, which the
+   guardian of *Stanger-TTCC protocol*, section Bus guardian, does not give
+   (in PROVISIONAL only the key slot opens, and a frame with another cycle
+   count is cut after its header). The model's guardian checks neither, so
+   ``make model`` keeps the bound of five transmissions, with which the check
+   passes. The same copy fails with faulty coldstart node 1 after nine
+   transmissions, in which nodes 0 and 2 integrate and join one slot apart
+   on startup frames of the faulty node sent in two windows of each cycle,
+   and with faulty coldstart node 0 after ten, when plain node 3 enters
+   NORMAL_ACTIVE while both good coldstart nodes have returned to LISTEN and
+   the frames of node 2's new startup reach it off its schedule. These two
+   traces were not followed further, and faulty node 2 was not run without
+   the bound. A replay case for finding 16 is not written yet.
 
 Reading the rules for the model also showed that frame processing keys R(c)
 on the node ID in the header, which nothing checks against the slot, so a

@@ -25,8 +25,7 @@ fi
 # their whole state space, so that each run stays within the time limit.
 # Scenario 0 runs three times per faulty node: the safety properties with one
 # vector of the faulty node, in two runs that split its codes in halves, and
-# every property with neither that vector nor the fifth transmission of the
-# faulty node.
+# every property without that vector.
 runs=""
 for scenario in $scenarios; do
   if [ "$scenario" = 0 ]; then
@@ -81,7 +80,7 @@ for run in $runs; do
   fi
 
   # Leave out the liveness proof and half the vector codes, or the faulty node's
-  # vector and fifth transmission
+  # vector
   if [ "$check" = safety_low ] || [ "$check" = safety_high ]; then
     codes=$(sed -n 's/^  VECTOR_CODES: \([0-9][0-9]*\);$/\1/p' "$model")
     if [ -z "$codes" ]; then
@@ -102,9 +101,9 @@ for run in $runs; do
       exit 1
     fi
   elif [ "$check" = liveness ]; then
-    sed -i -e "s/^  COLD_VECTORS: 1;/  COLD_VECTORS: 0;/" -e "s/^  FAULT_BUDGET: 5;/  FAULT_BUDGET: 4;/" "$build/$name.m"
-    if ! grep -q "^  COLD_VECTORS: 0;" "$build/$name.m" || ! grep -q "^  FAULT_BUDGET: 4;" "$build/$name.m"; then
-      echo "model: vector count or fault budget not found in $model"
+    sed -i -e "s/^  COLD_VECTORS: 1;/  COLD_VECTORS: 0;/" "$build/$name.m"
+    if ! grep -q "^  COLD_VECTORS: 0;" "$build/$name.m"; then
+      echo "model: vector count not found in $model"
       exit 1
     fi
   fi
@@ -113,22 +112,24 @@ for run in $runs; do
   rumur --threads "$threads" --output "$build/$name.c" "$build/$name.m" || { echo "FAIL $label: rumur failed"; status=1; continue; }
   cc -std=gnu11 -O2 -mcx16 -o "$build/$name" "$build/$name.c" -lpthread || { echo "FAIL $label: verifier does not build"; status=1; continue; }
 
-  # Run it, a time-out is a failure
+  # Run it, a time-out is a failure. The load average at its end goes beside the time,
+  # because the machine may be shared.
   echo "== $label: checking with $threads threads (log in $build/$name.log)"
   start=$(date +%s)
   timeout "$limit" stdbuf -oL "$build/$name" >"$build/$name.log" 2>&1
   rc=$?
   seconds=$(($(date +%s) - start))
+  load=$(cut -d ' ' -f 1 /proc/loadavg)
   summary=$(grep -E '^[[:space:]]+[0-9]+ states, [0-9]+ rules fired' "$build/$name.log" | tail -n 1 | sed -e 's/^[[:space:]]*//' -e 's/\.$//')
   if [ "$rc" -eq 124 ]; then
-    echo "FAIL $label: not complete within $limit s"
+    echo "FAIL $label: not complete within $limit s (load $load)"
     status=1
   elif [ "$rc" -ne 0 ] || ! grep -q "No error found" "$build/$name.log"; then
     reason=$(grep -A 2 'error trace for' "$build/$name.log" | tail -n 1 | sed -e 's/^[[:space:]]*//' -e 's/\.$//')
     echo "FAIL $label: ${reason:-verifier exit $rc} ($summary)"
     status=1
   else
-    echo "PASS $label: $summary ($seconds s, $threads threads)"
+    echo "PASS $label: $summary ($seconds s, $threads threads, load $load)"
   fi
 done
 exit $status

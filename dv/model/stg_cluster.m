@@ -13,7 +13,9 @@ const
   START_WINDOW: 3;
   FAULTY_FIRST: 0;
   FAULTY_LAST: NODES - 1;
-  -- Frames and CAS that the faulty node sends at most, which bounds the check
+  -- Frames and CAS that the faulty node sends at most, which bounds the check.
+  -- A budget of six doubles the states of a cold start run, and without a bound the
+  -- coarse guardian below lets the faulty node split the cluster (finding 16).
   FAULT_BUDGET: 5;
   -- Outcomes of a faulty frame at each good receiver: nothing, as sent, and
   -- with an error flag when 3
@@ -64,8 +66,7 @@ const
   VECTOR_FIRST: 1;
   VECTOR_LAST: VECTOR_CODES;
   -- Check that every good node reaches normal operation. Its proof takes several times the
-  -- safety check, so scenario 0 runs it only without a vector of the faulty node and with a
-  -- FAULT_BUDGET of 4.
+  -- safety check, so scenario 0 runs it only without a vector of the faulty node.
   CHECK_PROGRESS: true;
   -- The clique test also accepts a node heard in cycle c that is outside
   -- M(c - 1) but sent a vector in cycle c - 1, as specified
