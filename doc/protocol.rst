@@ -816,11 +816,12 @@ static slot per step, lets the faulty node send at most five times, and so
 cannot show a pair shifted by less than a slot or a faulty node that keeps
 sending. In a cold start it lets the faulty node send at most one vector,
 and it proves that every correct node reaches normal operation only in the
-runs in which the faulty node sends no vector. Without the bound on its
-transmissions the model check finds a split into two cycle counts (finding
-16), in which the faulty node sends in two windows of one cycle and with
-cycle counts that are not its guardian's. The guardian rules below allow
-neither, so these startup rules rely on the guardian against that case.
+runs in which the faulty node sends no vector and at most four times.
+Without the bound on its transmissions the model check finds a split into
+two cycle counts (finding 16), in which the faulty node sends in two windows
+of one cycle and with cycle counts that are not its guardian's. The guardian
+rules below allow neither, so these startup rules rely on the guardian
+against that case.
 
 The startup rules alone do not bound how long a faulty coldstart node that
 keeps sending delays an aborted leader. Each of its startup frames out of

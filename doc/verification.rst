@@ -1671,8 +1671,10 @@ check) takes several times the safety check of the same states, because it
 runs over the explored states again and again until nothing more is proved.
 With the one vector it did not complete in 420 s on that machine. Scenario 0
 therefore proves normal operation only in its runs without the faulty node's
-vector (COLD_VECTORS = 0). It checks the safety properties in its runs with
-the vector (CHECK_PROGRESS = false), and splits these by the vector code,
+vector (COLD_VECTORS = 0) and with at most four transmissions of the faulty
+node (FAULT_BUDGET = 4). It checks the safety properties in its runs with the
+vector and five transmissions (CHECK_PROGRESS = false), and splits these by
+the vector code,
 with the codes 1 to 4 (the bit of the highest good node clear) in one run
 and 5 to 8 in the other (VECTOR_FIRST, VECTOR_LAST). The two halves
 together take every code. They share every state in which the faulty node
@@ -1694,7 +1696,12 @@ through more than the guardian of *Stanger-TTCC protocol*, section Bus
 guardian.
 
 The faulty node sends at most five times in every run, frames and CAS
-together (FAULT_BUDGET). A sixth transmission doubles the states of a
+together (FAULT_BUDGET), and four times in the proof of normal operation.
+That proof also passed with five transmissions in copies outside ``make
+model`` run with two threads (434,406 states in 232 s with faulty node 0 and
+611,756 states in 174 s with faulty node 3, at a load average of 13), which
+is too close to the limit to put into ``make model``. A sixth transmission
+doubles the states of a
 cold start run (3,253,799 against 1,607,212 for the safety properties with
 faulty node 3 and every vector code, 381 s against 190 s with two threads at
 a load average of 13 to 17), which would take a run past the limit. Without
@@ -1765,10 +1772,10 @@ and halt limits never act), noise, stuck channels and the noise timeout, the
 dynamic segment, the symbol window, wakeup, a fault on one channel only, a
 faulty frame received with an error flag, a faulty node in scenario 2, a
 vector on a startup frame of the faulty node or a second vector in one run
-of scenario 0, any vector of the faulty node in the proof of normal
-operation in scenario 0 (a vector that keeps good nodes from ever reaching
-normal operation would be missed there, while every safety property is
-checked with it), a faulty node that sends more
+of scenario 0, any vector and a fifth transmission of the faulty node in the
+proof of normal operation in scenario 0 (a vector or a fifth frame that keeps
+good nodes from ever reaching normal operation would be missed there, while
+every safety property is checked with both), a faulty node that sends more
 than five times or sends another node's ID (the
 membership slot table keeps such a frame from counting), good nodes started more than 3 steps apart, more than one
 reset, cycle counts beyond 4, and the times of frames within a slot. The
@@ -2139,51 +2146,48 @@ Finding Outcome
 Results
 -------
 
-The runs below were made on an eight-core machine that other simulation
-builds loaded to a load average of 26 to 33, so their times are several
-times those of an idle machine. The safety runs of ``make model`` ran at a
-lower priority (nice 10) beside a cluster build. The runs with two threads were
-made outside ``make model`` with the same model and the same constants as
-its runs, except the run marked single, which checks scenario 0 with faulty
-node 0 and all eight vector codes in one run without the liveness proof.
+The runs below are one ``make model`` on an eight-core machine shared with
+other simulation builds, run at a lower priority (nice 10) with four threads
+and a time limit raised to 900 s so that a slow run would still give its
+time. No run came near 300 s. The load average is the one-minute figure at
+the end of each run, sampled every 20 s.
 
-=================================== ========== ========= ======== ==============================
-Run                                 States     Time (s)  Threads  Result
-=================================== ========== ========= ======== ==============================
-Scenario 0, faulty node 0, safety   850,000    over 300  4        Not completed, no error up to
-low                                                               there. ``make model`` fails
-Scenario 0, faulty node 0, safety   770,000    over 300  4        Not completed, no error up to
-high                                                              there
-Scenario 0, faulty node 0, all      1,246,493  389       2        Passes
-codes (single)
-Scenario 0, faulty node 0, liveness 155,080    227       4        Passes
-Scenario 0, faulty node 1, liveness 187,128    218       2        Passes
-Scenario 0, faulty node 2, liveness 204,148    241       2        Passes
-Scenario 0, faulty node 3, liveness 232,127    239       2        Passes
-Scenario 0, faulty nodes 1 to 3,                                  Not run
-safety
-Scenario 1, faulty node 0           275,165    67        2        Passes
-Scenario 1, faulty node 1           215,980    59        2        Passes
-Scenario 1, faulty node 2           156,795    56        2        Passes
-Scenario 1, faulty node 3           97,638     48        2        Passes
-Scenario 2                          1,601      1         2        Passes
-=================================== ========== ========= ======== ==============================
+=================================== ========== ========= ============ ========
+Run                                 States     Time (s)  Load average Result
+=================================== ========== ========= ============ ========
+Scenario 0, faulty node 0, safety   1,082,204  21        2.5          Passes
+low
+Scenario 0, faulty node 0, safety   1,082,624  62        10.0         Passes
+high
+Scenario 0, faulty node 0, liveness 156,554    64        15.4         Passes
+Scenario 0, faulty node 1, safety   1,266,673  47        13.4         Passes
+low
+Scenario 0, faulty node 1, safety   1,266,963  88        16.6         Passes
+high
+Scenario 0, faulty node 1, liveness 187,933    28        16.2         Passes
+Scenario 0, faulty node 2, safety   1,314,289  65        14.8         Passes
+low
+Scenario 0, faulty node 2, safety   1,314,449  69        14.8         Passes
+high
+Scenario 0, faulty node 2, liveness 204,999    37        13.3         Passes
+Scenario 0, faulty node 3, safety   1,332,117  87        13.9         Passes
+low
+Scenario 0, faulty node 3, safety   1,343,001  93        14.9         Passes
+high
+Scenario 0, faulty node 3, liveness 233,038    41        14.0         Passes
+Scenario 1, faulty node 0           388,993    31        14.0         Passes
+Scenario 1, faulty node 1           305,336    24        14.8         Passes
+Scenario 1, faulty node 2           221,679    20        14.5         Passes
+Scenario 1, faulty node 3           138,062    17        14.2         Passes
+Scenario 2                          2,093      0         14.2         Passes
+=================================== ========== ========= ============ ========
 
-On the same machine the safety check of scenario 0 with faulty node 0 took
-1,638,870 states and 508 s with two threads before the faulty vector was
-limited to frames that a good node reads, and its liveness proof with five
-transmissions of the faulty node took 425,440 states and 561 s with two
-threads, against 155,080 states and 126 s with four transmissions. Scenario
-0 therefore does not meet the limit of 300 s per run at this load. At the
-rate of an earlier run on a lightly loaded machine (2,100,000 states
-explored in 75 s with four threads) each of its runs would take well under
-150 s, but that was not measured on this version.
-
-The unspecified rule ESTABLISHED_REJECTED (a single other voter rejected
-when it has been in M) passed scenario 1 with faulty node 0 (388,993
-states, 89 s, two threads) and the safety check of scenario 0 with faulty
-node 0 and all vector codes before the limit to readable frames (1,765,917
-states, 738 s, two threads). Its other runs were not made.
+Times vary with the load by a factor of three or more for the same states
+(21 s and 62 s for the two safety halves of faulty node 0). A previous
+version of the model at a load average of about 30 did not complete the
+safety halves of faulty node 0 in 300 s, so the limit holds with a margin
+of about three at a load of 15 and may still fail on a machine loaded twice
+as much.
 
 Proofs
 ======

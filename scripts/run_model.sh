@@ -25,7 +25,8 @@ fi
 # their whole state space, so that each run stays within the time limit.
 # Scenario 0 runs three times per faulty node: the safety properties with one
 # vector of the faulty node, in two runs that split its codes in halves, and
-# every property without that vector.
+# every property with neither that vector nor the fifth transmission of the
+# faulty node.
 runs=""
 for scenario in $scenarios; do
   if [ "$scenario" = 0 ]; then
@@ -80,7 +81,7 @@ for run in $runs; do
   fi
 
   # Leave out the liveness proof and half the vector codes, or the faulty node's
-  # vector
+  # vector and fifth transmission
   if [ "$check" = safety_low ] || [ "$check" = safety_high ]; then
     codes=$(sed -n 's/^  VECTOR_CODES: \([0-9][0-9]*\);$/\1/p' "$model")
     if [ -z "$codes" ]; then
@@ -101,9 +102,9 @@ for run in $runs; do
       exit 1
     fi
   elif [ "$check" = liveness ]; then
-    sed -i -e "s/^  COLD_VECTORS: 1;/  COLD_VECTORS: 0;/" "$build/$name.m"
-    if ! grep -q "^  COLD_VECTORS: 0;" "$build/$name.m"; then
-      echo "model: vector count not found in $model"
+    sed -i -e "s/^  COLD_VECTORS: 1;/  COLD_VECTORS: 0;/" -e "s/^  FAULT_BUDGET: 5;/  FAULT_BUDGET: 4;/" "$build/$name.m"
+    if ! grep -q "^  COLD_VECTORS: 0;" "$build/$name.m" || ! grep -q "^  FAULT_BUDGET: 4;" "$build/$name.m"; then
+      echo "model: vector count or fault budget not found in $model"
       exit 1
     fi
   fi

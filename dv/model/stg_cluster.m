@@ -66,7 +66,8 @@ const
   VECTOR_FIRST: 1;
   VECTOR_LAST: VECTOR_CODES;
   -- Check that every good node reaches normal operation. Its proof takes several times the
-  -- safety check, so scenario 0 runs it only without a vector of the faulty node.
+  -- safety check, so scenario 0 runs it only without a vector of the faulty node and with a
+  -- FAULT_BUDGET of 4.
   CHECK_PROGRESS: true;
   -- The clique test also accepts a node heard in cycle c that is outside
   -- M(c - 1) but sent a vector in cycle c - 1, as specified

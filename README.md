@@ -79,7 +79,8 @@ These features are shown by the unit and top-level tests described in
   previous cycle, and the membership vector and error counters in host
   registers, in clusters of four and five nodes with
   crashed, cut-off, deaf and returning nodes, and in a cluster of three that
-  survives the crash of one node.
+  survives the crash of one node and whose survivors go passive when they
+  then lose each other.
 - Startup checks against a faulty coldstart node: an integration candidate
   dropped by startup frames off its schedule in slot, cycle count or time, a
   check cycle that fails when frames off the schedule outnumber the fitting
@@ -88,12 +89,11 @@ These features are shown by the unit and top-level tests described in
   findings 1, 2, 6 to 8 and 11 to 15.
 - `make model`: the rumur model of coldstart, integration, membership and
   clique avoidance with four nodes, one of them faulty that may send any
-  vector, outside CI. Scenario 0 is split into three runs per faulty node,
-  two for the safety properties with one vector of the faulty node and one
-  for normal operation without it (*Stanger-TTCC verification*, section
-  Model checking). Scenarios 1 and 2 pass. In scenario 0 the liveness runs
-  pass for every faulty node and the safety check for faulty node 0, run in
-  one piece outside `make model` (see Known issues).
+  vector and at most five times, outside CI. Scenario 0 is split into three
+  runs per faulty node, two for the safety properties with one vector of the
+  faulty node and one for normal operation without it (*Stanger-TTCC
+  verification*, section Model checking). All 17 runs pass, the longest in
+  93 s with four threads at a load average of about 15.
 - The return from NORMAL_PASSIVE after good double cycles, passive recovery
   after a disturbed cycle, and wakeup with a listen before the pattern,
   refusal into running traffic and collision detection.
@@ -270,16 +270,11 @@ Not built or not tested yet:
   costs more than the build it saves. The host register read mux, the
   configuration fan-out and the per-clock membership loop of the FIFO are the
   largest remaining clk_i costs of a node.
-- `make model` was not completed on this version of the model. On a machine
-  at a load average of about 30, and run at a lower priority beside a cluster
-  build, the two safety runs of scenario 0 with faulty node 0 did not finish
-  within 300 s (850,000 and 770,000 states when stopped), while its liveness
-  run passed (155,080 states, 227 s). The safety properties with faulty node
-  0 passed in one run of both halves (1,246,493 states, 389 s with two
-  threads), and the liveness runs with faulty nodes 1 to 3 passed with two
-  threads in 218 to 241 s, as did scenarios 1 and 2 (at most 275,165 states
-  and 67 s). The safety runs with faulty nodes 1 to 3 were not run on this
-  version.
+- `make model` stays within its limit of 300 s per run with a margin of
+  about three at a load average of 15. On a machine loaded twice as much an
+  earlier version of the model ran past the limit, and a run that does not
+  finish fails. The proof of normal operation in a cold start allows the
+  faulty node four transmissions, not five, and no vector.
 
 Failing tests, marked known in their test lists:
 
@@ -310,10 +305,10 @@ Failing tests, marked known in their test lists:
   misses the takeover in that clock. The media access unit tests shadow_end and
   shadow_stops pass, but they do not include the path from the host port.
 - member_three_lost: after the crash of one node of three, the two survivors
-  keep an empty M and each other alone in V, so clique avoidance does not
-  separate them if they then lose each other. Rejecting a single other voter
-  would let one faulty vector send a lone leader passive (model findings 12 to
-  15), so the rules keep this limit.
+  must both go passive when they then lose each other. The rule that does
+  this (a single other voter that has been in M is rejected) is built and
+  passes the unit test crash3lost and `make model`, but the cluster test has
+  not been rerun on it yet, so its mark stays until it passes.
 - sr1_walk_no_sync (guardian unit), a limit of the specification
   (*Stanger-TTCC protocol*, Bus guardian, Limits). With no sync frame on the
   bus only the prediction is checked, so a faulty engine can walk the windows
@@ -339,6 +334,13 @@ Open issues in what is built:
   limits the faulty node to five transmissions and cannot show a faulty node
   that keeps sending, and no cluster test has a faulty engine behind a
   synchronized guardian.
+- Without the bound on the faulty node's transmissions the model check splits
+  the cluster into two cycle counts (finding 16 of *Stanger-TTCC
+  verification*, section Model checking), with a faulty node that sends in
+  two windows of one cycle and with cycle counts other than its guardian's.
+  The specified guardian allows neither, but the model's guardian checks
+  neither, so `make model` keeps five transmissions, and no cluster test
+  replays the case yet.
 - In cycles of 128 static slots and more, a pair shifted by one slot whose
   sender also drifts toward the kept schedule still passes the timed test of
   the next cycle. Only the schedule fit then catches a node that integrated on
