@@ -1168,8 +1168,8 @@ member_three_lost     Three coldstart nodes, recovery 2. One crashes after its s
                       cycles later, with M empty, the two survivors each miss the other's slot
                       for one cycle. Neither may be active 1.5 and 2.5 cycles after the start
                       of that cycle, both must have gone passive, and passive recovery must
-                      bring both back to NORMAL_ACTIVE within 40 cycles. The rules keep both
-                      active (a stated limit), so the test is marked known
+                      bring both back to NORMAL_ACTIVE within 40 cycles. Each survivor
+                      rejects the other, which has been in M since its schedule started
 member_split_single   Four coldstart nodes, recovery 2, receivers held idle over chosen slots:
                       in cycle k - 2 node 0 misses node 2, node 1 misses node 0 and node 2
                       misses node 1, in k - 1 every node misses node 3, in k and k + 1 nodes

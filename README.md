@@ -304,11 +304,6 @@ Failing tests, marked known in their test lists:
   command takes a clock more than *Stanger-TTCC interface* states or the stop
   misses the takeover in that clock. The media access unit tests shadow_end and
   shadow_stops pass, but they do not include the path from the host port.
-- member_three_lost: after the crash of one node of three, the two survivors
-  must both go passive when they then lose each other. The rule that does
-  this (a single other voter that has been in M is rejected) is built and
-  passes the unit test crash3lost and `make model`, but the cluster test has
-  not been rerun on it yet, so its mark stays until it passes.
 - sr1_walk_no_sync (guardian unit), a limit of the specification
   (*Stanger-TTCC protocol*, Bus guardian, Limits). With no sync frame on the
   bus only the prediction is checked, so a faulty engine can walk the windows
