@@ -1674,10 +1674,9 @@ therefore proves normal operation only in its runs without the faulty node's
 vector (COLD_VECTORS = 0) and with at most four transmissions of the faulty
 node (FAULT_BUDGET = 4). It checks the safety properties in its runs with the
 vector and five transmissions (CHECK_PROGRESS = false), and splits these by
-the vector code,
-with the codes 1 to 4 (the bit of the highest good node clear) in one run
-and 5 to 8 in the other (VECTOR_FIRST, VECTOR_LAST). The two halves
-together take every code. They share every state in which the faulty node
+the vector code, with the codes 1 to 4 (the bit of the highest good node
+clear) in one run and 5 to 8 in the other (VECTOR_FIRST, VECTOR_LAST). The
+two halves together take every code. They share every state in which the faulty node
 has not sent its vector yet, which is most of them, so each half explores
 about four fifths of the states of a run with every code (1,332,117 and
 1,343,001 states against 1,607,212 with faulty node 3), and a finer split by
@@ -1701,10 +1700,10 @@ That proof also passed with five transmissions in copies outside ``make
 model`` run with two threads (434,406 states in 232 s with faulty node 0 and
 611,756 states in 174 s with faulty node 3, at a load average of 13), which
 is too close to the limit to put into ``make model``. A sixth transmission
-doubles the states of a
-cold start run (3,253,799 against 1,607,212 for the safety properties with
-faulty node 3 and every vector code, 381 s against 190 s with two threads at
-a load average of 13 to 17), which would take a run past the limit. Without
+doubles the states of a cold start run (3,253,799 against 1,607,212 for the
+safety properties with faulty node 3 and every vector code, 381 s against
+190 s with two threads at a load average of 13 to 17), which would take a
+run past the limit. Without
 a bound the check fails (finding 16), in the traced case on frames that only
 the coarse guardian of the model lets through. The bound stays until the
 model's guardian has the windows and the cycle count check of the
@@ -1996,13 +1995,13 @@ under `Replay cases`_.
    slot before node 2's CAS, so its guardian runs the key slot one slot
    ahead of node 2, which leads. In node 2's cycle 0 a startup frame of the
    faulty node in slot 4 with cycle count 2 reaches node 0 alone, which keeps
-   it, and node 1 integrates on node 2. One cycle later the faulty node sends
-   count 3 in slot 4 to node 0 alone, and node 0 integrates on this pair two
-   cycle counts ahead of nodes 1 and 2, in step with their slots. In each of
-   the next two cycles the faulty node sends two frames to node 0 alone: one
-   in its guardian's key slot, which is node 2's slot 3, so that node 0 loses
-   node 2's frame in the collision, and a startup frame in slot 4 with node
-   0's cycle count. Node 0 then counts one fitting slot against one misfit
+   it. In cycle 1 node 1 integrates on node 2's pair, and the faulty node
+   sends count 3 in slot 4 to node 0 alone, so node 0 integrates on this
+   pair two cycle counts ahead of nodes 1 and 2, in step with their slots.
+   From cycle 1 to cycle 3 the faulty node also sends a frame in its
+   guardian's key slot, which is node 2's slot 3, to node 0 alone, so that
+   node 0 loses node 2's frame in the collision, and in cycles 2 and 3 a
+   startup frame in slot 4 with node 0's cycle count. Node 0 then counts one fitting slot against one misfit
    slot (node 1) and passes JOIN, while nodes 1 and 2 fit each other against
    one misfit slot (node 0). All three enter NORMAL_ACTIVE on two cycle
    counts after eight transmissions of the faulty node, and the check stops
