@@ -559,8 +559,8 @@ first                Four nodes, only one vector in the first full normal cycle,
                      every other run and lost in the rest: M of that cycle is empty, and holds
                      the whole cluster two cycles later
 crash3lost           crash3, then four cycles later, with M empty, this node and the other
-                     survivor miss each other for one cycle: this node stays in
-                     NORMAL_ACTIVE, because a single other voter adds no rejection
+                     survivor miss each other for one cycle: this node goes passive at the
+                     cycle end of that cycle, because its single other voter has been in M
 split4single         Four nodes. A ring of missed frames among three nodes in cycle k - 2 and
                      the fourth node unheard in k - 1 leave M(k - 1) with the fourth node alone
                      while three nodes voted. The cluster splits two against two in k: this
@@ -1175,8 +1175,8 @@ member_three_lost     Three coldstart nodes, recovery 2. One crashes after its s
                       cycles later, with M empty, the two survivors each miss the other's slot
                       for one cycle. Neither may be active 1.5 and 2.5 cycles after the start
                       of that cycle, both must have gone passive, and passive recovery must
-                      bring both back to NORMAL_ACTIVE within 40 cycles. The rules keep both
-                      active (a stated limit), so the test is marked known
+                      bring both back to NORMAL_ACTIVE within 40 cycles. Each survivor
+                      rejects the other, which has been in M since its schedule started
 member_split_single   Four coldstart nodes, recovery 2, receivers held idle over chosen slots:
                       in cycle k - 2 node 0 misses node 2, node 1 misses node 0 and node 2
                       misses node 1, in k - 1 every node misses node 3, in k and k + 1 nodes
@@ -1738,26 +1738,48 @@ is cut down to shorten its runs: there only a frame without the startup
 flag carries a vector, and at most one frame in a run (COLD_VECTORS), which
 is what findings 11 and 13 need. With every frame free to carry any vector,
 the run with faulty node 0 passed 1,270,000 states without completing in
-300 s on the loaded machine. The proof of normal operation (rumur's liveness
+300 s on a loaded machine. The proof of normal operation (rumur's liveness
 check) takes several times the safety check of the same states, because it
 runs over the explored states again and again until nothing more is proved.
-With the one vector it did not complete in 420 s. Scenario 0 therefore proves
-normal operation only in its runs without the faulty node's vector
-(COLD_VECTORS = 0) and with at most four transmissions of the faulty node
-(FAULT_BUDGET = 4). It checks the safety properties in its runs with the
+With the one vector it did not complete in 420 s on that machine. Scenario 0
+therefore proves normal operation only in its runs without the faulty node's
+vector (COLD_VECTORS = 0) and with at most four transmissions of the faulty
+node (FAULT_BUDGET = 4). It checks the safety properties in its runs with the
 vector and five transmissions (CHECK_PROGRESS = false), and splits these by
 the vector code, with the codes 1 to 4 (the bit of the highest good node
-clear) in one run and 5 to 8 in the other (VECTOR_FIRST, VECTOR_LAST). Two
-cuts remove only repeated states. The faulty node sends its vector only on a
-frame that fits the schedule of a good node, because no other node reads it.
-Once the faulty node has sent five times, its guardian and vector count are
-left undefined, because nothing reads them again.
+clear) in one run and 5 to 8 in the other (VECTOR_FIRST, VECTOR_LAST). The
+two halves together take every code. They share every state in which the faulty node
+has not sent its vector yet, which is most of them, so each half explores
+about four fifths of the states of a run with every code (1,332,117 and
+1,343,001 states against 1,607,212 with faulty node 3), and a finer split by
+the code would shorten a run only a little. Two cuts remove only repeated
+states. The faulty node sends its vector only on a frame that fits the
+schedule of a good node, because no other node reads it. Once the faulty
+node has sent five times, its guardian and vector count are left undefined,
+because nothing reads them again.
 
 The faulty node's guardian lets it send only in its own slot of a
 schedule that a good node runs, or one CAS after the listen timeout of idle
 bus followed by its key slot for four cycles, which the guardian keeps only
-when a good node runs in step with it. It sends at most five times (frames
-and CAS together) in a run.
+when a good node runs in step with it. This guardian checks neither the
+cycle count of a frame nor that only one window opens in a cycle, so it lets
+through more than the guardian of *Stanger-TTCC protocol*, section Bus
+guardian.
+
+The faulty node sends at most five times in every run, frames and CAS
+together (FAULT_BUDGET), and four times in the proof of normal operation.
+That proof also passed with five transmissions in copies outside ``make
+model`` run with two threads (434,406 states in 232 s with faulty node 0 and
+611,756 states in 174 s with faulty node 3, at a load average of 13), which
+is too close to the limit to put into ``make model``. A sixth transmission
+doubles the states of a cold start run (3,253,799 against 1,607,212 for the
+safety properties with faulty node 3 and every vector code, 381 s against
+190 s with two threads at a load average of 13 to 17), which would take a
+run past the limit. Without
+a bound the check fails (finding 16), in the traced case on frames that only
+the coarse guardian of the model lets through. The bound stays until the
+model's guardian has the windows and the cycle count check of the
+specification.
 
 ================ ==============================================================
 Scenario         Start
@@ -1854,10 +1876,10 @@ scenario), VOTERS_ACCEPTED (the clique test also accepts the nodes that voted
 in the previous cycle), VOTERS_REJECTED (and rejects those of them not heard,
 when they are at least two other nodes), NEW_VOTERS_ACCEPTED (the clique test
 accepts a heard node that votes in the cycle itself),
-TEST_IN_M (a clique test only for a node in its own M(c - 1), which is
-not specified) and ESTABLISHED_REJECTED (a single other voter of c - 1 that
-is not heard is rejected when it has been in M since the schedule started,
-which is not specified). The committed model has the values of the specification.
+ESTABLISHED_REJECTED (a single other voter of c - 1 that is not heard is
+rejected when it has been in M since the schedule started) and TEST_IN_M (a
+clique test only for a node in its own M(c - 1), which is not specified).
+The committed model has the values of the specification.
 With VOTERS_ACCEPTED and TEST_IN_M both false, scenario 0 fails at finding 9,
 and either of them removes it.
 
@@ -1871,8 +1893,10 @@ clique test (*Stanger-TTCC protocol*, section Clique avoidance), and finding
 10 fixed the reading of the timed candidate drop. Findings 12 to 15 came from earlier forms of the rejected voters and
 are removed by the present rules. Finding 11 cannot be
 removed by a rule of resolution and is stated as the fault hypothesis of
-*Stanger-TTCC protocol*, section Fault hypothesis. Findings 6 to 15 are
-written as cases for the cluster testbench under `Replay cases`_.
+*Stanger-TTCC protocol*, section Fault hypothesis. Finding 16 lies beyond
+the bound on the faulty node's transmissions and rests on the model's coarse
+guardian. Findings 6 to 15 are written as cases for the cluster testbench
+under `Replay cases`_.
 
 #. Scenario 0, faulty coldstart node 3 in slot 4. Nodes 0 to 2 coldstart
    together, node 0 leads and nodes 1 and 2 integrate. In cycle 1 the faulty
@@ -2031,11 +2055,42 @@ written as cases for the cluster testbench under `Replay cases`_.
    next cycle node 2 hears no other node, because node 1 is only joining,
    rejects the faulty node and goes passive, node 1 fails JOIN, and its CAS
    reaches node 2 when it returns to NORMAL_ACTIVE. Never rejecting a single
-   other voter removes findings 12 to 15 in the runs listed under Results,
-   and leaves two survivors of a
-   three-node cluster that lose each other both active (a second fault, see
-   *Stanger-TTCC protocol*, section Clique avoidance). The cluster test
-   finding15_lone_cycle replays it.
+   other voter removes findings 12 to 15, but leaves two survivors of a
+   three-node cluster that lose each other both active. Rejecting a single
+   other voter only when it has been in M at a cycle end since the schedule
+   started (ESTABLISHED_REJECTED) removes both, because the faulty node of
+   these findings was never in M at the node that it sent passive. The
+   cluster test finding15_lone_cycle replays it.
+#. Scenario 0 without the bound on the faulty node's transmissions, faulty
+   plain node 3, in a copy of the model outside ``make model``. Nodes 0 to 2
+   start together. The faulty node sends its CAS to nodes 0 and 1 only, one
+   slot before node 2's CAS, so its guardian runs the key slot one slot
+   ahead of node 2, which leads. In node 2's cycle 0 a startup frame of the
+   faulty node in slot 4 with cycle count 2 reaches node 0 alone, which keeps
+   it. In cycle 1 node 1 integrates on node 2's pair, and the faulty node
+   sends count 3 in slot 4 to node 0 alone, so node 0 integrates on this
+   pair two cycle counts ahead of nodes 1 and 2, in step with their slots.
+   From cycle 1 to cycle 3 the faulty node also sends a frame in its
+   guardian's key slot, which is node 2's slot 3, to node 0 alone, so that
+   node 0 loses node 2's frame in the collision, and in cycles 2 and 3 a
+   startup frame in slot 4 with node 0's cycle count. Node 0 then counts one fitting slot against one misfit
+   slot (node 1) and passes JOIN, while nodes 1 and 2 fit each other against
+   one misfit slot (node 0). All three enter NORMAL_ACTIVE on two cycle
+   counts after eight transmissions of the faulty node, and the check stops
+   on the first property. The case needs two windows of the faulty node in
+   one cycle and frames whose cycle count is not the guardian's, which the
+   guardian of *Stanger-TTCC protocol*, section Bus guardian, does not give
+   (in PROVISIONAL only the key slot opens, and a frame with another cycle
+   count is cut after its header). The model's guardian checks neither, so
+   ``make model`` keeps the bound of five transmissions, with which the check
+   passes. The same copy fails with faulty coldstart node 1 after nine
+   transmissions, in which nodes 0 and 2 integrate and join one slot apart
+   on startup frames of the faulty node sent in two windows of each cycle,
+   and with faulty coldstart node 0 after ten, when plain node 3 enters
+   NORMAL_ACTIVE while both good coldstart nodes have returned to LISTEN and
+   the frames of node 2's new startup reach it off its schedule. These two
+   traces were not followed further, and faulty node 2 was not run without
+   the bound. A replay case for finding 16 is not written yet.
 
 Reading the rules for the model also showed that frame processing keys R(c)
 on the node ID in the header, which nothing checks against the slot, so a
@@ -2162,51 +2217,48 @@ Finding Outcome
 Results
 -------
 
-The runs below were made on an eight-core machine that other simulation
-builds loaded to a load average of 26 to 33, so their times are several
-times those of an idle machine. The safety runs of ``make model`` ran at a
-lower priority (nice 10) beside a cluster build. The runs with two threads were
-made outside ``make model`` with the same model and the same constants as
-its runs, except the run marked single, which checks scenario 0 with faulty
-node 0 and all eight vector codes in one run without the liveness proof.
+The runs below are one ``make model`` on an eight-core machine shared with
+other simulation builds, run at a lower priority (nice 10) with four threads
+and a time limit raised to 900 s so that a slow run would still give its
+time. No run came near 300 s. The load average is the one-minute figure at
+the end of each run, sampled every 20 s.
 
-=================================== ========== ========= ======== ==============================
-Run                                 States     Time (s)  Threads  Result
-=================================== ========== ========= ======== ==============================
-Scenario 0, faulty node 0, safety   850,000    over 300  4        Not completed, no error up to
-low                                                               there. ``make model`` fails
-Scenario 0, faulty node 0, safety   770,000    over 300  4        Not completed, no error up to
-high                                                              there
-Scenario 0, faulty node 0, all      1,246,493  389       2        Passes
-codes (single)
-Scenario 0, faulty node 0, liveness 155,080    227       4        Passes
-Scenario 0, faulty node 1, liveness 187,128    218       2        Passes
-Scenario 0, faulty node 2, liveness 204,148    241       2        Passes
-Scenario 0, faulty node 3, liveness 232,127    239       2        Passes
-Scenario 0, faulty nodes 1 to 3,                                  Not run
-safety
-Scenario 1, faulty node 0           275,165    67        2        Passes
-Scenario 1, faulty node 1           215,980    59        2        Passes
-Scenario 1, faulty node 2           156,795    56        2        Passes
-Scenario 1, faulty node 3           97,638     48        2        Passes
-Scenario 2                          1,601      1         2        Passes
-=================================== ========== ========= ======== ==============================
+=================================== ========== ========= ============ ========
+Run                                 States     Time (s)  Load average Result
+=================================== ========== ========= ============ ========
+Scenario 0, faulty node 0, safety   1,082,204  21        2.5          Passes
+low
+Scenario 0, faulty node 0, safety   1,082,624  62        10.0         Passes
+high
+Scenario 0, faulty node 0, liveness 156,554    64        15.4         Passes
+Scenario 0, faulty node 1, safety   1,266,673  47        13.4         Passes
+low
+Scenario 0, faulty node 1, safety   1,266,963  88        16.6         Passes
+high
+Scenario 0, faulty node 1, liveness 187,933    28        16.2         Passes
+Scenario 0, faulty node 2, safety   1,314,289  65        14.8         Passes
+low
+Scenario 0, faulty node 2, safety   1,314,449  69        14.8         Passes
+high
+Scenario 0, faulty node 2, liveness 204,999    37        13.3         Passes
+Scenario 0, faulty node 3, safety   1,332,117  87        13.9         Passes
+low
+Scenario 0, faulty node 3, safety   1,343,001  93        14.9         Passes
+high
+Scenario 0, faulty node 3, liveness 233,038    41        14.0         Passes
+Scenario 1, faulty node 0           388,993    31        14.0         Passes
+Scenario 1, faulty node 1           305,336    24        14.8         Passes
+Scenario 1, faulty node 2           221,679    20        14.5         Passes
+Scenario 1, faulty node 3           138,062    17        14.2         Passes
+Scenario 2                          2,093      0         14.2         Passes
+=================================== ========== ========= ============ ========
 
-On the same machine the safety check of scenario 0 with faulty node 0 took
-1,638,870 states and 508 s with two threads before the faulty vector was
-limited to frames that a good node reads, and its liveness proof with five
-transmissions of the faulty node took 425,440 states and 561 s with two
-threads, against 155,080 states and 126 s with four transmissions. Scenario
-0 therefore does not meet the limit of 300 s per run at this load. At the
-rate of an earlier run on a lightly loaded machine (2,100,000 states
-explored in 75 s with four threads) each of its runs would take well under
-150 s, but that was not measured on this version.
-
-The unspecified rule ESTABLISHED_REJECTED (a single other voter rejected
-when it has been in M) passed scenario 1 with faulty node 0 (388,993
-states, 89 s, two threads) and the safety check of scenario 0 with faulty
-node 0 and all vector codes before the limit to readable frames (1,765,917
-states, 738 s, two threads). Its other runs were not made.
+Times vary with the load by a factor of three or more for the same states
+(21 s and 62 s for the two safety halves of faulty node 0). A previous
+version of the model at a load average of about 30 did not complete the
+safety halves of faulty node 0 in 300 s, so the limit holds with a margin
+of about three at a load of 15 and may still fail on a machine loaded twice
+as much.
 
 Proofs
 ======

@@ -113,22 +113,24 @@ for run in $runs; do
   rumur --threads "$threads" --output "$build/$name.c" "$build/$name.m" || { echo "FAIL $label: rumur failed"; status=1; continue; }
   cc -std=gnu11 -O2 -mcx16 -o "$build/$name" "$build/$name.c" -lpthread || { echo "FAIL $label: verifier does not build"; status=1; continue; }
 
-  # Run it, a time-out is a failure
+  # Run it, a time-out is a failure. The load average at its end goes beside the time,
+  # because the machine may be shared.
   echo "== $label: checking with $threads threads (log in $build/$name.log)"
   start=$(date +%s)
   timeout "$limit" stdbuf -oL "$build/$name" >"$build/$name.log" 2>&1
   rc=$?
   seconds=$(($(date +%s) - start))
+  load=$(cut -d ' ' -f 1 /proc/loadavg)
   summary=$(grep -E '^[[:space:]]+[0-9]+ states, [0-9]+ rules fired' "$build/$name.log" | tail -n 1 | sed -e 's/^[[:space:]]*//' -e 's/\.$//')
   if [ "$rc" -eq 124 ]; then
-    echo "FAIL $label: not complete within $limit s"
+    echo "FAIL $label: not complete within $limit s (load $load)"
     status=1
   elif [ "$rc" -ne 0 ] || ! grep -q "No error found" "$build/$name.log"; then
     reason=$(grep -A 2 'error trace for' "$build/$name.log" | tail -n 1 | sed -e 's/^[[:space:]]*//' -e 's/\.$//')
     echo "FAIL $label: ${reason:-verifier exit $rc} ($summary)"
     status=1
   else
-    echo "PASS $label: $summary ($seconds s, $threads threads)"
+    echo "PASS $label: $summary ($seconds s, $threads threads, load $load)"
   fi
 done
 exit $status

@@ -13,7 +13,9 @@ const
   START_WINDOW: 3;
   FAULTY_FIRST: 0;
   FAULTY_LAST: NODES - 1;
-  -- Frames and CAS that the faulty node sends at most, which bounds the check
+  -- Frames and CAS that the faulty node sends at most, which bounds the check.
+  -- A budget of six doubles the states of a cold start run, and without a bound the
+  -- coarse guardian below lets the faulty node split the cluster (finding 16).
   FAULT_BUDGET: 5;
   -- Outcomes of a faulty frame at each good receiver: nothing, as sent, and
   -- with an error flag when 3
@@ -76,10 +78,10 @@ const
   -- A node heard in cycle c that votes in cycle c is accepted too, as
   -- specified
   NEW_VOTERS_ACCEPTED: true;
-  -- Not specified: a single other voter of c - 1 that is not heard in cycle c
-  -- is rejected when it has been in M at a cycle end since the schedule
-  -- started
-  ESTABLISHED_REJECTED: false;
+  -- A single other voter of c - 1 that is not heard in cycle c is rejected
+  -- when it has been in M at a cycle end since the schedule started, as
+  -- specified
+  ESTABLISHED_REJECTED: true;
   -- Alternative to VOTERS_ACCEPTED, not specified: a node that is not in its
   -- own M(c - 1) runs no clique test
   TEST_IN_M: false;
