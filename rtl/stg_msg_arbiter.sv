@@ -3,7 +3,9 @@
 module stg_msg_arbiter
   import stg_pkg::*;
   import stg_msg_pkg::*;
-(
+#(
+    parameter int unsigned RamWords = MsgRamWords
+) (
     input  logic                             clk_i,
     input  logic                             rst_n_i,
     input  stg_ram_req_t                     req_i  [NumRamClients],
@@ -13,8 +15,8 @@ module stg_msg_arbiter
 
   `include "stg_assert.svh"
 
-  localparam int unsigned BankWords = MsgRamWords / 2;
-  localparam int unsigned BankAddrW = MsgRamAddrW - 1;
+  localparam int unsigned BankWords = RamWords / 2;
+  localparam int unsigned BankAddrW = $clog2(BankWords);
 
   stg_ram_req_t        access;
   logic                bank_q;
@@ -40,7 +42,7 @@ module stg_msg_arbiter
         .Width(32)
     ) u_ram (
         .clk_i  (clk_i),
-        .en_i   (access.req && access.addr[MsgRamAddrW-1] == 1'(b)),
+        .en_i   (access.req && access.addr[BankAddrW] == 1'(b)),
         .we_i   (access.write),
         .addr_i (access.addr[BankAddrW-1:0]),
         .wdata_i(access.wdata),
@@ -52,7 +54,7 @@ module stg_msg_arbiter
     if (!rst_n_i) begin
       bank_q <= 1'b0;
     end else if (access.req && !access.write) begin
-      bank_q <= access.addr[MsgRamAddrW-1];
+      bank_q <= access.addr[BankAddrW];
     end
   end
 

@@ -3,16 +3,20 @@
 module stg_msg_commit
   import stg_pkg::*;
   import stg_msg_pkg::*;
-(
+#(
+    parameter int unsigned Buffers = NumBuffers,
+    parameter int unsigned PayloadWords = TbufWords,
+    localparam int unsigned TbufIndexW = $clog2(PayloadWords)
+) (
     input  logic                               clk_i,
     input  logic                               rst_n_i,
     input  stg_tbuf_wr_t                       tbuf_wr_i           [NumChannels],
     input  stg_slot_result_t                   slot_result_i,
     input  logic                               slot_result_valid_i,
     output logic                               slot_result_ready_o,
-    input  stg_buf_entry_t                     entries_i           [ NumBuffers],
-    input  logic             [ NumBuffers-1:0] new_data_i,
-    input  logic             [ NumBuffers-1:0] pending_i,
+    input  stg_buf_entry_t                     entries_i           [    Buffers],
+    input  logic             [    Buffers-1:0] new_data_i,
+    input  logic             [    Buffers-1:0] pending_i,
     input  logic                               table_wr_i,
     input  logic             [      SlotW-1:0] filter_value_i,
     input  logic             [      SlotW-1:0] filter_mask_i,
@@ -51,7 +55,7 @@ module stg_msg_commit
   commit_state_e                      state_q;
   commit_state_e                      state_d;
   stg_slot_result_t                   result_q;
-  logic             [ NumBuffers-1:0] hits_q;
+  logic             [    Buffers-1:0] hits_q;
   logic                               encode_start_q;
   logic                               lookup_enable;
   logic                               encode_valid;
@@ -71,7 +75,7 @@ module stg_msg_commit
   stg_slot_status_t                   slot_status;
 
   logic                               tbuf_read_en      [NumChannels];
-  logic             [  TbufAddrW-1:0] tbuf_read_addr;
+  logic             [ TbufIndexW-1:0] tbuf_read_addr;
   logic             [           31:0] tbuf_rdata        [NumChannels];
   logic                               tbuf_collision;
   logic                               active_q;
@@ -89,13 +93,13 @@ module stg_msg_commit
   // Transient buffers, written by frame processing and read by the copy
   for (genvar ch = 0; ch < NumChannels; ch++) begin : g_tbuf
     stg_ram_2p #(
-        .Depth(TbufWords),
+        .Depth(PayloadWords),
         .Width(32)
     ) u_tbuf (
         .clk_i    (clk_i),
         .a_en_i   (tbuf_wr_i[ch].valid),
         .a_we_i   (1'b1),
-        .a_addr_i (tbuf_wr_i[ch].addr),
+        .a_addr_i (tbuf_wr_i[ch].addr[TbufIndexW-1:0]),
         .a_wdata_i(tbuf_wr_i[ch].data),
         .a_rdata_o(tbuf_unused[ch]),
         .b_en_i   (tbuf_read_en[ch]),
@@ -116,7 +120,7 @@ module stg_msg_commit
 
   always_ff @(posedge clk_i) begin
     if (lookup_enable) begin
-      for (int i = 0; i < NumBuffers; i++) begin
+      for (int i = 0; i < Buffers; i++) begin
         automatic
         logic
         channel_ok = any_valid ?
@@ -132,8 +136,9 @@ module stg_msg_commit
   end
 
   stg_msg_prio_enc #(
-      .Width (NumBuffers),
-      .GroupW(8)
+      .Width (Buffers),
+      .GroupW(8),
+      .IndexW(BufW)
   ) u_encoder (
       .clk_i   (clk_i),
       .rst_n_i (rst_n_i),
@@ -222,9 +227,9 @@ module stg_msg_commit
     end
   end
 
-  assign tbuf_read_addr = index_d[TbufAddrW-1:0];
+  assign tbuf_read_addr = index_d[TbufIndexW-1:0];
   assign tbuf_collision = tbuf_wr_i[result_q.channel].valid &&
-                          tbuf_wr_i[result_q.channel].addr == tbuf_read_addr;
+                          tbuf_wr_i[result_q.channel].addr[TbufIndexW-1:0] == tbuf_read_addr;
 
   for (genvar ch = 0; ch < NumChannels; ch++) begin : g_read
     assign tbuf_read_en[ch] = state_q == COMMIT_COPY && result_q.channel == 1'(ch) &&
@@ -364,7 +369,7 @@ module stg_msg_commit
   assign tbuf_overrun_o = state_q == COMMIT_COPY && tbuf_wr_i[result_q.channel].valid;
 
   `STG_ASSERT(result_held, slot_result_valid_i && !slot_result_ready_o |=> slot_result_valid_i)
-  `STG_ASSERT(copy_inside_tbuf, state_q != COMMIT_COPY || words_q <= WordCountW'(TbufWords))
+  `STG_ASSERT(copy_inside_tbuf, state_q != COMMIT_COPY || words_q <= WordCountW'(PayloadWords))
   `STG_ASSERT(delivered_is_valid,
               !(slot_result_valid_i && slot_result_i.delivered && slot_result_i.header.null_frame))
 

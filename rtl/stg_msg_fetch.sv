@@ -3,12 +3,14 @@
 module stg_msg_fetch
   import stg_pkg::*;
   import stg_msg_pkg::*;
-(
+#(
+    parameter int unsigned Buffers = NumBuffers
+) (
     input  logic                  clk_i,
     input  logic                  rst_n_i,
     input  stg_fetch_req_t        fetch_req_i[NumChannels],
     output stg_fetch_rsp_t        fetch_rsp_o[NumChannels],
-    input  stg_buf_entry_t        entries_i  [ NumBuffers],
+    input  stg_buf_entry_t        entries_i  [    Buffers],
     input  stg_buf_sel_t          tx_held_i  [NumChannels][2],
     output stg_ram_req_t          ram_req_o,
     input  logic                  ram_gnt_i,

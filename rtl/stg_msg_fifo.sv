@@ -3,10 +3,12 @@
 module stg_msg_fifo
   import stg_pkg::*;
   import stg_msg_pkg::*;
-(
+#(
+    parameter int unsigned Buffers = NumBuffers
+) (
     input  logic                      clk_i,
     input  logic                      rst_n_i,
-    input  stg_buf_entry_t            entries_i     [NumBuffers],
+    input  stg_buf_entry_t            entries_i     [Buffers],
     input  logic                      push_i,
     input  logic                      pop_i,
     output logic                      ready_o,
@@ -18,43 +20,43 @@ module stg_msg_fifo
 
   `include "stg_assert.svh"
 
-  function automatic logic [NumBuffers-1:0] members_above(input logic [NumBuffers-1:0] members,
-                                                          input logic [BufW-1:0] pointer);
-    for (int i = 0; i < NumBuffers; i++) begin
+  function automatic logic [Buffers-1:0] members_above(input logic [Buffers-1:0] members,
+                                                       input logic [BufW-1:0] pointer);
+    for (int i = 0; i < Buffers; i++) begin
       members_above[i] = members[i] && BufW'(i) > pointer;
     end
   endfunction
 
   localparam int unsigned SettleClocks = 4;
 
-  logic [NumBuffers-1:0] members_d;
-  logic [NumBuffers-1:0] members_q;
-  logic [NumBuffers-1:0] after_write_q;
-  logic [NumBuffers-1:0] after_read_q;
-  logic [      BufW-1:0] write_q;
-  logic [      BufW-1:0] read_q;
-  logic [           7:0] count_q;
-  logic [           2:0] settle_q;
-  logic                  advance_write_q;
-  logic                  advance_read_q;
-  logic                  restart_q;
-  logic                  present_q;
-  logic                  settled;
-  logic                  mask_enable;
-  logic                  encode_enable;
-  logic                  first_valid;
-  logic                  first_found;
-  logic                  write_next_valid;
-  logic                  read_next_valid;
-  logic [      BufW-1:0] first_index;
-  logic                  write_next_found;
-  logic [      BufW-1:0] write_next_index;
-  logic                  read_next_found;
-  logic [      BufW-1:0] read_next_index;
+  logic [Buffers-1:0] members_d;
+  logic [Buffers-1:0] members_q;
+  logic [Buffers-1:0] after_write_q;
+  logic [Buffers-1:0] after_read_q;
+  logic [   BufW-1:0] write_q;
+  logic [   BufW-1:0] read_q;
+  logic [        7:0] count_q;
+  logic [        2:0] settle_q;
+  logic               advance_write_q;
+  logic               advance_read_q;
+  logic               restart_q;
+  logic               present_q;
+  logic               settled;
+  logic               mask_enable;
+  logic               encode_enable;
+  logic               first_valid;
+  logic               first_found;
+  logic               write_next_valid;
+  logic               read_next_valid;
+  logic [   BufW-1:0] first_index;
+  logic               write_next_found;
+  logic [   BufW-1:0] write_next_index;
+  logic               read_next_found;
+  logic [   BufW-1:0] read_next_index;
 
   // Collect enabled receive buffers with the FIFO flag
   always_comb begin
-    for (int i = 0; i < NumBuffers; i++) begin
+    for (int i = 0; i < Buffers; i++) begin
       members_d[i] = entries_i[i].enable && entries_i[i].fifo && !entries_i[i].transmit;
     end
   end
@@ -78,8 +80,9 @@ module stg_msg_fifo
   assign encode_enable = settle_q != '0;
 
   stg_msg_prio_enc #(
-      .Width (NumBuffers),
-      .GroupW(8)
+      .Width (Buffers),
+      .GroupW(8),
+      .IndexW(BufW)
   ) u_first (
       .clk_i   (clk_i),
       .rst_n_i (rst_n_i),
@@ -92,8 +95,9 @@ module stg_msg_fifo
   );
 
   stg_msg_prio_enc #(
-      .Width (NumBuffers),
-      .GroupW(8)
+      .Width (Buffers),
+      .GroupW(8),
+      .IndexW(BufW)
   ) u_write_next (
       .clk_i   (clk_i),
       .rst_n_i (rst_n_i),
@@ -106,8 +110,9 @@ module stg_msg_fifo
   );
 
   stg_msg_prio_enc #(
-      .Width (NumBuffers),
-      .GroupW(8)
+      .Width (Buffers),
+      .GroupW(8),
+      .IndexW(BufW)
   ) u_read_next (
       .clk_i   (clk_i),
       .rst_n_i (rst_n_i),
@@ -187,6 +192,6 @@ module stg_msg_fifo
   `STG_ASSERT(single_push, !(push_i && advance_write_q))
   `STG_ASSERT(single_pop, !(pop_i && advance_read_q))
   `STG_ASSERT(no_underflow, !(pop_i && count_q == '0))
-  `STG_ASSERT(no_count_overflow, !(push_i && count_q == 8'(NumBuffers)))
+  `STG_ASSERT(no_count_overflow, !(push_i && count_q == 8'(Buffers)))
 
 endmodule

@@ -3,7 +3,13 @@
 module stg_msg_handler
   import stg_pkg::*;
   import stg_msg_pkg::*;
-(
+#(
+    parameter int unsigned Buffers = NumBuffers,
+    parameter int unsigned RamWords = MsgRamWords,
+    parameter int unsigned PayloadBytes = MaxPayloadBytes,
+    localparam int unsigned PayloadWords = 2 ** $clog2((PayloadBytes + 3) / 4),
+    localparam int unsigned HostRamAddrW = $clog2(PayloadWords) + 2
+) (
     input  logic             clk_i,
     input  logic             rst_n_i,
     input  stg_poc_ctrl_t    poc_i,
@@ -26,10 +32,13 @@ module stg_msg_handler
 
   `include "stg_assert.svh"
 
+  // Place the data section after the four header words of every buffer
+  localparam int unsigned DataBase = 4 * Buffers;
+
   // Buffer table and flags
-  stg_buf_entry_t                      entries             [   NumBuffers];
-  logic            [   NumBuffers-1:0] new_data;
-  logic            [   NumBuffers-1:0] pending;
+  stg_buf_entry_t                      entries             [      Buffers];
+  logic            [      Buffers-1:0] new_data;
+  logic            [      Buffers-1:0] pending;
   stg_table_wr_t                       table_wr;
   stg_buf_sel_t                        set_new_data;
   stg_buf_sel_t                        clear_new_data;
@@ -88,7 +97,11 @@ module stg_msg_handler
   logic                                rx_done;
   logic                                tbuf_overrun;
 
-  stg_msg_table u_table (
+  stg_msg_table #(
+      .Buffers (Buffers),
+      .RamWords(RamWords),
+      .DataBase(DataBase)
+  ) u_table (
       .clk_i           (clk_i),
       .rst_n_i         (rst_n_i),
       .table_wr_i      (table_wr),
@@ -106,7 +119,9 @@ module stg_msg_handler
       .pending_o       (pending)
   );
 
-  stg_msg_arbiter u_arbiter (
+  stg_msg_arbiter #(
+      .RamWords(RamWords)
+  ) u_arbiter (
       .clk_i  (clk_i),
       .rst_n_i(rst_n_i),
       .req_i  (ram_req),
@@ -132,7 +147,9 @@ module stg_msg_handler
       .commit_release_i(commit_lock_release)
   );
 
-  stg_msg_fetch u_fetch (
+  stg_msg_fetch #(
+      .Buffers(Buffers)
+  ) u_fetch (
       .clk_i      (clk_i),
       .rst_n_i    (rst_n_i),
       .fetch_req_i(fetch_req_i),
@@ -144,7 +161,9 @@ module stg_msg_handler
       .ram_rdata_i(ram_rdata)
   );
 
-  stg_msg_match u_match (
+  stg_msg_match #(
+      .Buffers(Buffers)
+  ) u_match (
       .clk_i        (clk_i),
       .rst_n_i      (rst_n_i),
       .match_req_i  (match_req_i),
@@ -161,7 +180,10 @@ module stg_msg_handler
       .length_i     (ram_rdata[LengthW-1:0])
   );
 
-  stg_msg_host u_host (
+  stg_msg_host #(
+      .Buffers     (Buffers),
+      .PayloadWords(PayloadWords)
+  ) u_host (
       .clk_i               (clk_i),
       .rst_n_i             (rst_n_i),
       .poc_i               (poc_i),
@@ -193,7 +215,10 @@ module stg_msg_handler
       .dyn_evt_i           (dyn_evt_i)
   );
 
-  stg_msg_xfer u_xfer (
+  stg_msg_xfer #(
+      .Buffers     (Buffers),
+      .PayloadWords(PayloadWords)
+  ) u_xfer (
       .clk_i           (clk_i),
       .rst_n_i         (rst_n_i),
       .ibf_cmd_i       (ibf_cmd),
@@ -225,7 +250,9 @@ module stg_msg_handler
       .obf_hdr_wr_o    (obf_hdr_wr)
   );
 
-  stg_msg_fifo u_fifo (
+  stg_msg_fifo #(
+      .Buffers(Buffers)
+  ) u_fifo (
       .clk_i         (clk_i),
       .rst_n_i       (rst_n_i),
       .entries_i     (entries),
@@ -238,7 +265,10 @@ module stg_msg_handler
       .count_o       (fifo_count)
   );
 
-  stg_msg_commit u_commit (
+  stg_msg_commit #(
+      .Buffers     (Buffers),
+      .PayloadWords(PayloadWords)
+  ) u_commit (
       .clk_i               (clk_i),
       .rst_n_i             (rst_n_i),
       .tbuf_wr_i           (tbuf_wr_i),

@@ -3,7 +3,12 @@
 module stg_msg_host
   import stg_pkg::*;
   import stg_msg_pkg::*;
-(
+#(
+    parameter int unsigned Buffers = NumBuffers,
+    parameter int unsigned PayloadWords = TbufWords,
+    localparam int unsigned DataWordW = $clog2(PayloadWords),
+    localparam int unsigned HostRamAddrW = DataWordW + 2
+) (
     input  logic                               clk_i,
     input  logic                               rst_n_i,
     /* verilator lint_off UNUSEDSIGNAL */
@@ -11,8 +16,8 @@ module stg_msg_host
     /* verilator lint_on UNUSEDSIGNAL */
     input  stg_rbus_req_t                      rbus_req_i,
     output stg_rbus_rsp_t                      rbus_rsp_o,
-    input  logic            [  NumBuffers-1:0] new_data_i,
-    input  logic            [  NumBuffers-1:0] pending_i,
+    input  logic            [  Buffers-1:0] new_data_i,
+    input  logic            [  Buffers-1:0] pending_i,
     input  logic            [             7:0] fifo_count_i,
     input  logic                               fifo_overflow_i,
     output logic            [       SlotW-1:0] filter_value_o,
@@ -108,7 +113,7 @@ module stg_msg_host
   stg_buf_ptr_t                    ibf_ptr_host;
 
   stg_ram_2p #(
-      .Depth(HostRamWords),
+      .Depth(4 * PayloadWords),
       .Width(32)
   ) u_host_ram (
       .clk_i    (clk_i),
@@ -166,12 +171,21 @@ module stg_msg_host
   assign is_config  = poc_i.state == POC_CONFIG;
   assign data_index = rbus_req_i.addr[DataWordW+1:2];
 
+  // Fill the four status words, buffers past the configured count read 0
+  localparam int unsigned StatusBits = 4 * 32;
+
+  logic [StatusBits-1:0] new_data_all;
+  logic [StatusBits-1:0] pending_all;
+
+  assign new_data_all = StatusBits'(new_data_i);
+  assign pending_all  = StatusBits'(pending_i);
+
   // Read values
   always_comb begin
     read_value = '0;
     unique case (target)
-      REG_NEW_DATA:    read_value = new_data_i[rbus_req_i.addr[3:2]*32+:32];
-      REG_TX_PENDING:  read_value = pending_i[rbus_req_i.addr[3:2]*32+:32];
+      REG_NEW_DATA:    read_value = new_data_all[rbus_req_i.addr[3:2]*32+:32];
+      REG_TX_PENDING:  read_value = pending_all[rbus_req_i.addr[3:2]*32+:32];
       REG_FIFO_STATUS: read_value = {23'd0, overflow_q, fifo_count_i};
       REG_FIFO_FILTER: read_value = filter_q;
       REG_FIFO_CFG:    read_value = {29'd0, fifo_cfg_q};

@@ -3,29 +3,31 @@
 module stg_msg_match
   import stg_pkg::*;
   import stg_msg_pkg::*;
-(
-    input  logic                            clk_i,
-    input  logic                            rst_n_i,
-    input  stg_match_req_t                  match_req_i,
-    output logic                            match_ready_o,
-    output stg_match_rsp_t                  match_rsp_o,
-    output logic                            hold_o,
-    input  stg_buf_entry_t                  entries_i    [ NumBuffers],
-    input  logic           [NumBuffers-1:0] pending_i,
-    input  logic                            table_wr_i,
-    output stg_buf_sel_t                    lock_req_o   [NumChannels],
-    input  logic                            lock_gnt_i,
-    output stg_ram_req_t                    ram_req_o,
-    input  logic                            ram_gnt_i,
-    input  logic           [   LengthW-1:0] length_i
+#(
+    parameter int unsigned Buffers = NumBuffers
+) (
+    input  logic                         clk_i,
+    input  logic                         rst_n_i,
+    input  stg_match_req_t               match_req_i,
+    output logic                         match_ready_o,
+    output stg_match_rsp_t               match_rsp_o,
+    output logic                         hold_o,
+    input  stg_buf_entry_t               entries_i    [    Buffers],
+    input  logic           [Buffers-1:0] pending_i,
+    input  logic                         table_wr_i,
+    output stg_buf_sel_t                 lock_req_o   [NumChannels],
+    input  logic                         lock_gnt_i,
+    output stg_ram_req_t                 ram_req_o,
+    input  logic                         ram_gnt_i,
+    input  logic           [LengthW-1:0] length_i
 );
 
   `include "stg_assert.svh"
 
-  function automatic logic [NumBuffers-1:0] transmit_hits(
-      input stg_buf_entry_t entries[NumBuffers], input logic [SlotW-1:0] slot_id,
+  function automatic logic [Buffers-1:0] transmit_hits(
+      input stg_buf_entry_t entries[Buffers], input logic [SlotW-1:0] slot_id,
       input logic [CycleW-1:0] cycle, input logic skip, input int channel);
-    for (int i = 0; i < NumBuffers; i++) begin
+    for (int i = 0; i < Buffers; i++) begin
       transmit_hits[i] = entries[i].enable && entries[i].transmit &&
           entries[i].slot_id == slot_id &&
           cycle_match(entries[i].cycle_base, entries[i].repetition, cycle) &&
@@ -47,20 +49,20 @@ module stg_msg_match
     MATCH_RESPOND
   } match_state_e;
 
-  match_state_e                  state_q;
-  match_state_e                  state_d;
-  logic         [     SlotW-1:0] slot_id_q;
-  logic         [    CycleW-1:0] cycle_q;
-  logic         [           1:0] skip_q;
-  logic         [NumBuffers-1:0] hits_q         [NumChannels];
-  logic                          encode_start;
-  logic                          encode_valid   [NumChannels];
-  logic                          encode_found   [NumChannels];
-  logic         [      BufW-1:0] encode_index   [NumChannels];
-  stg_tx_desc_t                  desc_q         [NumChannels];
-  logic                          changed_q;
-  logic                          read_channel_q;
-  logic                          active_q;
+  match_state_e               state_q;
+  match_state_e               state_d;
+  logic         [  SlotW-1:0] slot_id_q;
+  logic         [ CycleW-1:0] cycle_q;
+  logic         [        1:0] skip_q;
+  logic         [Buffers-1:0] hits_q         [NumChannels];
+  logic                       encode_start;
+  logic                       encode_valid   [NumChannels];
+  logic                       encode_found   [NumChannels];
+  logic         [   BufW-1:0] encode_index   [NumChannels];
+  stg_tx_desc_t               desc_q         [NumChannels];
+  logic                       changed_q;
+  logic                       read_channel_q;
+  logic                       active_q;
 
   // Compare every entry with the requested slot and cycle
   // The compare runs inside the register branch of the compare state, the one clock whose result
@@ -86,8 +88,9 @@ module stg_msg_match
 
   for (genvar ch = 0; ch < NumChannels; ch++) begin : g_encoder
     stg_msg_prio_enc #(
-        .Width (NumBuffers),
-        .GroupW(8)
+        .Width (Buffers),
+        .GroupW(8),
+        .IndexW(BufW)
     ) u_encoder (
         .clk_i   (clk_i),
         .rst_n_i (rst_n_i),

@@ -11,10 +11,7 @@ package stg_msg_pkg;
   localparam int unsigned RamHost = 2;
   localparam int unsigned RamCommit = 3;
 
-  // Host buffer RAM, four halves of 64 words
-  localparam int unsigned HostRamWords = 256;
-  localparam int unsigned HostRamAddrW = 8;
-  localparam int unsigned DataWordW = 6;
+  // Data word count of a payload, up to 64
   localparam int unsigned WordCountW = 7;
 
   // Header words of a buffer
@@ -145,14 +142,6 @@ package stg_msg_pkg;
                                        input logic [2:0] repetition,
                                        input logic [CycleW-1:0] cycle);
     return ({2'b00, cycle ^ cycle_base} & ((8'd1 << repetition) - 8'd1)) == 8'd0;
-  endfunction
-
-  // Data range lies inside the data section
-  function automatic logic range_inside(input logic [MsgRamAddrW-1:0] pointer,
-                                        input logic [LengthW-1:0] length);
-    logic [MsgRamAddrW:0] range_end;
-    range_end = (MsgRamAddrW + 1)'(pointer) + (MsgRamAddrW + 1)'(data_words(length));
-    return pointer >= MsgRamAddrW'(MsgDataBase) && range_end <= (MsgRamAddrW + 1)'(MsgRamWords);
   endfunction
 
 endpackage

@@ -3,8 +3,10 @@
 module stg_msg_prio_enc #(
     parameter int unsigned Width = 128,
     parameter int unsigned GroupW = 8,
-    localparam int unsigned IndexW = $clog2(Width),
-    localparam int unsigned Groups = Width / GroupW,
+    parameter int unsigned IndexW = $clog2(Width),
+    localparam int unsigned Groups = (Width + GroupW - 1) / GroupW,
+    localparam int unsigned PaddedW = Groups * GroupW,
+    localparam int unsigned PaddedIndexW = $clog2(PaddedW),
     localparam int unsigned GroupIndexW = $clog2(GroupW)
 ) (
     input  logic              clk_i,
@@ -21,13 +23,18 @@ module stg_msg_prio_enc #(
 
   typedef logic [Groups-1:0][GroupIndexW-1:0] group_low_t;
 
-  function automatic logic [Groups-1:0] any_groups(input logic [Width-1:0] vector);
+  // Pad a vector that does not fill its last group with zeros
+  logic [PaddedW-1:0] padded;
+
+  assign padded = PaddedW'(vector_i);
+
+  function automatic logic [Groups-1:0] any_groups(input logic [PaddedW-1:0] vector);
     for (int g = 0; g < Groups; g++) begin
       any_groups[g] = |vector[g*GroupW+:GroupW];
     end
   endfunction
 
-  function automatic group_low_t lowest_bits(input logic [Width-1:0] vector);
+  function automatic group_low_t lowest_bits(input logic [PaddedW-1:0] vector);
     lowest_bits = '0;
     for (int g = 0; g < Groups; g++) begin
       for (int b = GroupW - 1; b >= 0; b--) begin
@@ -40,12 +47,14 @@ module stg_msg_prio_enc #(
 
   function automatic logic [IndexW-1:0] lowest_index(input logic [Groups-1:0] any,
                                                      input group_low_t low);
-    lowest_index = '0;
+    logic [PaddedIndexW-1:0] index;
+    index = '0;
     for (int g = Groups - 1; g >= 0; g--) begin
       if (any[g]) begin
-        lowest_index = {(IndexW - GroupIndexW)'(g), low[g]};
+        index = PaddedIndexW'(g * GroupW + int'(low[g]));
       end
     end
+    return IndexW'(index);
   endfunction
 
   logic                    stage_valid_q;
@@ -63,14 +72,14 @@ module stg_msg_prio_enc #(
     end else begin
       stage_valid_q <= valid_i;
       if (enable_i) begin
-        group_any_q <= any_groups(vector_i);
+        group_any_q <= any_groups(padded);
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (enable_i) begin
-      group_low_q <= lowest_bits(vector_i);
+      group_low_q <= lowest_bits(padded);
     end
   end
 
@@ -89,6 +98,6 @@ module stg_msg_prio_enc #(
     end
   end
 
-  `STG_ASSERT_INIT(group_fits, Width % GroupW == 0)
+  `STG_ASSERT_INIT(index_fits, IndexW >= $clog2(Width))
 
 endmodule

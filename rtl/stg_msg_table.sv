@@ -3,37 +3,42 @@
 module stg_msg_table
   import stg_pkg::*;
   import stg_msg_pkg::*;
-(
-    input  logic                            clk_i,
-    input  logic                            rst_n_i,
-    input  stg_table_wr_t                   table_wr_i,
-    input  stg_buf_sel_t                    set_new_data_i,
-    input  stg_buf_sel_t                    clear_new_data_i,
-    input  stg_buf_sel_t                    set_pending_i,
-    input  stg_buf_sel_t                    clear_flags_i,
-    input  stg_buf_sel_t                    tx_sent_i       [NumChannels],
-    input  logic                            tx_dynamic_i    [NumChannels],
-    input  stg_range_req_t                  range_req_i,
-    output logic                            range_done_o,
-    output logic                            range_ok_o,
-    output stg_buf_entry_t                  entries_o       [ NumBuffers],
-    output logic           [NumBuffers-1:0] new_data_o,
-    output logic           [NumBuffers-1:0] pending_o
+#(
+    parameter int unsigned Buffers  = NumBuffers,
+    parameter int unsigned RamWords = MsgRamWords,
+    parameter int unsigned DataBase = MsgDataBase
+) (
+    input  logic                         clk_i,
+    input  logic                         rst_n_i,
+    input  stg_table_wr_t                table_wr_i,
+    input  stg_buf_sel_t                 set_new_data_i,
+    input  stg_buf_sel_t                 clear_new_data_i,
+    input  stg_buf_sel_t                 set_pending_i,
+    input  stg_buf_sel_t                 clear_flags_i,
+    input  stg_buf_sel_t                 tx_sent_i       [NumChannels],
+    input  logic                         tx_dynamic_i    [NumChannels],
+    input  stg_range_req_t               range_req_i,
+    output logic                         range_done_o,
+    output logic                         range_ok_o,
+    output stg_buf_entry_t               entries_o       [    Buffers],
+    output logic           [Buffers-1:0] new_data_o,
+    output logic           [Buffers-1:0] pending_o
 );
 
   `include "stg_assert.svh"
 
-  localparam int unsigned ScanLanes = 16;
-  localparam int unsigned ScanSteps = NumBuffers / ScanLanes;
-  localparam int unsigned StepW = $clog2(ScanSteps);
+  // Scan at most sixteen entries per clock, all of them when there are fewer
+  localparam int unsigned ScanLanes = Buffers < 16 ? Buffers : 16;
+  localparam int unsigned ScanSteps = Buffers / ScanLanes;
+  localparam int unsigned StepW = ScanSteps > 1 ? $clog2(ScanSteps) : 1;
 
   typedef logic [MsgRamAddrW:0] range_bound_t;
 
-  stg_buf_entry_t                   entries_q            [NumBuffers];
-  logic           [ NumBuffers-1:0] new_data_d;
-  logic           [ NumBuffers-1:0] new_data_q;
-  logic           [ NumBuffers-1:0] pending_d;
-  logic           [ NumBuffers-1:0] pending_q;
+  stg_buf_entry_t                   entries_q            [Buffers];
+  logic           [    Buffers-1:0] new_data_d;
+  logic           [    Buffers-1:0] new_data_q;
+  logic           [    Buffers-1:0] pending_d;
+  logic           [    Buffers-1:0] pending_q;
 
   logic                             scan_active_q;
   logic           [      StepW-1:0] scan_step_q;
@@ -53,7 +58,7 @@ module stg_msg_table
   // Write entries when a configuration transfer commits
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
-      for (int i = 0; i < NumBuffers; i++) begin
+      for (int i = 0; i < Buffers; i++) begin
         entries_q[i] <= '0;
       end
     end else if (table_wr_i.valid) begin
@@ -114,9 +119,18 @@ module stg_msg_table
       request_length
   ) != '0;
 
+  // Check that a data range lies inside the data section
+  function automatic logic range_inside(input logic [MsgRamAddrW-1:0] pointer,
+                                        input logic [LengthW-1:0] length);
+    range_bound_t range_end;
+    range_end = range_bound_t'(pointer) + range_bound_t'(data_words(length));
+    return range_bound_t'(pointer) >= range_bound_t'(DataBase) &&
+        range_end <= range_bound_t'(RamWords);
+  endfunction
+
   // Compare sixteen entries per clock against the new range
   function automatic logic step_overlap(
-      input stg_buf_entry_t entries[NumBuffers], input logic [StepW-1:0] step,
+      input stg_buf_entry_t entries[Buffers], input logic [StepW-1:0] step,
       input logic [BufW-1:0] own_buffer, input range_bound_t low, input range_bound_t high);
     step_overlap = 1'b0;
     for (int lane = 0; lane < ScanLanes; lane++) begin

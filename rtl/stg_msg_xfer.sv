@@ -3,14 +3,19 @@
 module stg_msg_xfer
   import stg_pkg::*;
   import stg_msg_pkg::*;
-(
+#(
+    parameter int unsigned Buffers = NumBuffers,
+    parameter int unsigned PayloadWords = TbufWords,
+    localparam int unsigned DataWordW = $clog2(PayloadWords),
+    localparam int unsigned HostRamAddrW = DataWordW + 2
+) (
     input  logic                               clk_i,
     input  logic                               rst_n_i,
     input  stg_ibf_cmd_t                       ibf_cmd_i,
     input  stg_obf_cmd_t                       obf_cmd_i,
-    input  stg_buf_entry_t                     entries_i       [NumBuffers],
-    input  logic            [  NumBuffers-1:0] new_data_i,
-    input  logic            [  NumBuffers-1:0] pending_i,
+    input  stg_buf_entry_t                     entries_i       [Buffers],
+    input  logic            [     Buffers-1:0] new_data_i,
+    input  logic            [     Buffers-1:0] pending_i,
     input  logic            [             7:0] fifo_count_i,
     input  logic                               fifo_ready_i,
     input  logic            [        BufW-1:0] fifo_buffer_i,
@@ -323,6 +328,6 @@ module stg_msg_xfer
 
   `STG_ASSERT(one_input_waiting, !(ibf_cmd_i.valid && ibf_wait_q.valid))
   `STG_ASSERT(one_output_waiting, !(obf_cmd_i.valid && obf_wait_q.valid))
-  `STG_ASSERT(data_inside_half, words_q <= WordCountW'(TbufWords))
+  `STG_ASSERT(data_inside_half, words_q <= WordCountW'(PayloadWords))
 
 endmodule

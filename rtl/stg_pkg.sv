@@ -4,12 +4,7 @@ package stg_pkg;
 
   // Sizes
   localparam int unsigned NumChannels = 2;
-  // A layout of reduced size sets STG_LAYOUT_BUFFERS (32 or a larger multiple of 32)
-`ifdef STG_LAYOUT_BUFFERS
-  localparam int unsigned NumBuffers = `STG_LAYOUT_BUFFERS;
-`else
   localparam int unsigned NumBuffers = 128;
-`endif
   localparam int unsigned BufW = 7;
   localparam int unsigned NodeW = 6;
   localparam int unsigned NumNodes = 64;

@@ -2,7 +2,9 @@
 
 module stg_ttcc
   import stg_pkg::*;
-(
+#(
+  parameter int unsigned MsgBuffers = NumBuffers
+) (
   input  logic        clk_i,
   input  logic        rst_n_i,
   input  logic        bg_clk_i,
@@ -325,7 +327,9 @@ module stg_ttcc
   );
 
   // Message handler
-  stg_msg_handler u_msg_handler (
+  stg_msg_handler #(
+    .Buffers(MsgBuffers)
+  ) u_msg_handler (
     .clk_i              (clk_i),
     .rst_n_i            (rst_n),
     .poc_i              (poc),

@@ -9,15 +9,16 @@ export STG_BLOCK ?= full
 export DESIGN_NICKNAME = stg_ttcc
 export PLATFORM = ihp-sg13g2
 
-STG_LAYOUT_DEFINES =
+# The flow passes VERILOG_TOP_PARAMS to read_slang as -G, which sets the buffer count of the
+# top module.
 ifeq ($(STG_BLOCK),guardian)
   export DESIGN_NAME = stg_guardian
 else ifeq ($(STG_BLOCK),msg_handler)
   export DESIGN_NAME = stg_msg_handler
-  STG_LAYOUT_DEFINES = -D STG_LAYOUT_BUFFERS=32
+  export VERILOG_TOP_PARAMS = Buffers 32
 else ifeq ($(STG_BLOCK),reduced)
   export DESIGN_NAME = stg_ttcc
-  STG_LAYOUT_DEFINES = -D STG_LAYOUT_BUFFERS=32
+  export VERILOG_TOP_PARAMS = MsgBuffers 32
 else
   export DESIGN_NAME = stg_ttcc
 endif
@@ -26,7 +27,7 @@ endif
 export SYNTH_HDL_FRONTEND = slang
 export VERILOG_FILES = $(shell sed -e '/^+incdir/d' -e 's#$${STG_ROOT}#$(STG_ROOT)#' $(STG_ROOT)/rtl/stg_ttcc.f)
 export VERILOG_INCLUDE_DIRS = $(STG_ROOT)/rtl
-export VERILOG_DEFINES = -D SYNTHESIS -D STG_SRAM_MACRO $(STG_LAYOUT_DEFINES)
+export VERILOG_DEFINES = -D SYNTHESIS -D STG_SRAM_MACRO
 export SDC_FILE = $(STG_ROOT)/syn/constraints.sdc
 
 # Synthesis
