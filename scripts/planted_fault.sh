@@ -40,6 +40,19 @@ PY
   exit 1
 fi
 
+# Run a proof in the copy and look for the failed assertion in its log
+if [ "$suite" = formal ]; then
+  BUILD=$work/build bash "$work/src/scripts/formal.sh" "$test"
+  log=$work/build/formal/$test.log
+  if grep -q "Assert failed.*$assertion" "$log"; then
+    echo "CAUGHT planted $id: $assertion failed in proof $test"
+    grep -m1 "Assert failed.*$assertion" "$log"
+    exit 0
+  fi
+  echo "FAIL planted $id: $assertion did not fail in proof $test, log $log"
+  exit 1
+fi
+
 # Build the testbench of the suite in the copy
 case $suite in
   top) dir=dv/top ;;

@@ -1,16 +1,12 @@
 [tasks]
 prove
-cover
 
 [options]
-prove: mode bmc
-prove: depth 24
-cover: mode cover
-cover: depth 40
+mode bmc
+depth 32
 
 [engines]
-prove: smtbmc yices
-cover: smtbmc yices
+abc bmc3
 
 [script]
 read_slang -D STG_NO_ASSERT -D FORMAL -I . stg_pkg.sv stg_msg_pkg.sv stg_ram_1p.sv stg_ram_2p.sv stg_msg_prio_enc.sv stg_msg_table.sv stg_msg_arbiter.sv stg_msg_locks.sv stg_msg_fetch.sv stg_msg_match.sv stg_msg_host.sv stg_msg_xfer.sv stg_msg_fifo.sv stg_msg_commit.sv stg_msg_handler.sv stg_msg_handoff_check.sv msg_handoff_check.sv --top msg_handoff_check

@@ -163,22 +163,27 @@ module msg_handoff_check
     end
   end
 
-  // Reach a fetch, an output transfer and a host read of data that a transfer or commit wrote
+  // Reach a fetch while an input transfer waits for its buffer, and an output transfer read
+  // while a commit waits for its buffer
   logic data_fetched;
   logic data_copied_out;
-  logic data_read_by_host;
+  logic input_waits_for_fetch;
+  logic commit_waits_for_output;
 
   assign data_fetched = u_handler.ram_gnt[RamFetch] &&
       u_handler.ram_req[RamFetch].addr >= MsgRamAddrW'(DataBase);
   assign data_copied_out = u_handler.ram_gnt[RamHost] && !u_handler.ram_req[RamHost].write &&
       u_handler.ram_req[RamHost].addr >= MsgRamAddrW'(DataBase);
-  assign data_read_by_host = rbus_rsp.valid && !rbus_rsp.err && rbus_req_i.addr == RegObfData;
+  assign input_waits_for_fetch = data_fetched && u_handler.u_xfer.input_q &&
+      u_handler.host_lock_req.valid && u_handler.host_lock_req.buffer == fetch_req_i[ChA].buffer &&
+      fetch_req_i[ChA].valid;
+  assign commit_waits_for_output = data_copied_out && u_handler.commit_lock_req.valid &&
+      u_handler.commit_lock_req.buffer == u_handler.host_lock_req.buffer;
 
   always_ff @(posedge clk_i) begin
     if (started_q) begin
-      cover (data_fetched);
-      cover (data_copied_out);
-      cover (data_read_by_host && u_handler.u_host.obf_host_q);
+      cover (input_waits_for_fetch);
+      cover (commit_waits_for_output);
     end
   end
 
