@@ -41,7 +41,7 @@ verification* describes each test.
      - Top-level test host_rewrite, which issues the rewrite at offsets from
        3 us before the lock to the frame end, and checks that the receiver
        gets the old or the new content whole. Unit testbench msg_handler, test
-       sweep. Formal proof of atomic handoff: planned.
+       sweep. Proof msg_handoff (``make formal``), bounded at 32 clocks.
    * - DR-02
      - An output transfer of a receive buffer is in flight when the slot-end
        commit into it starts at higher priority, and the host reads the old
@@ -50,7 +50,8 @@ verification* describes each test.
      - Output transfers hold the buffer lock and the commit waits. The commit
        has the lowest RAM priority, which its margin allows.
      - Unit testbench msg_handler, tests sweep, hot_a, hot_b and hot_c.
-       Top-level test host_read.
+       Top-level test host_read. Proof msg_handoff (``make formal``),
+       bounded at 32 clocks.
    * - DR-03
      - With the wrong sign a node ahead by 10 microticks moves a further 10
        ahead every cycle, and the rate loop diverges the same way. An expected

@@ -474,6 +474,8 @@ Message handler (msg_handler)
 
 The model keeps every version of every buffer with the cycles in which it was
 current, so it can judge any order that the locks allow and no mixed one.
+The handoff checker of `Proofs`_ (stg_msg_handoff_check) is bound into the
+handler in every test.
 
 ==================== ==========================================================================
 Test                 Checks
@@ -2183,6 +2185,8 @@ clock_sync_sort       Extreme-reading lists, depth  Unbounded, any number of    
 clock_sync_select     Counting step, 1 to 15        Single step                  abc bmc3, cover   25       9        Passes
                       readings of 4 bits                                         smtbmc yices
 msg_lock              Buffer locks, 4 buffers       Unbounded                    abc pdr           8        3        Passes
+msg_handoff           Message handler, 2 buffers,   Bounded, 32 clocks           abc bmc3          489      162      Passes
+                      payloads of 2 words
 ===================== ============================= ============================ ================= ======== ======== ============
 
 Single flipped sample (chan_dec_flip)
@@ -2341,12 +2345,70 @@ Buffer locks (msg_lock)
     keeps its own record of the locks each transaction holds from the grants
     and releases, and the proof (abc pdr, unbounded) shows that no buffer is
     ever held by two of the host, the commit and a transmitter. This is the
-    rule that *Stanger-TTCC interface* builds the atomic handoff on, but the
-    proof leaves out that every transaction keeps its RAM accesses inside its
-    lock, so it is not yet the proof of atomic handoff itself (see
-    `Planned`_). The concurrent forms are the assertions
+    rule that *Stanger-TTCC interface* builds the atomic handoff on, and
+    msg_handoff below shows the handoff itself. The concurrent forms are the
+    assertions
     host_commit_exclusive, host_transmit_exclusive and
     commit_transmit_exclusive in stg_msg_locks.
+
+Atomic buffer handoff (msg_handoff)
+    The whole message handler (stg_msg_handler) with 2 buffers, a maximum
+    payload of 8 bytes (2 data words) and a message RAM of 16 words, of
+    which words 8 to 15 are the data section. The host side (register
+    accesses and commands) and the protocol side (match requests, transmit
+    lock releases, encoder fetches, transient buffer writes and slot results)
+    are free, except for the rules that the units around the handler keep:
+    every request is held until it is answered, a release names a lock that
+    its channel holds and never comes while a fetch of that buffer waits, a
+    fetch names a buffer that its channel holds, media access asks for a
+    match only while each channel holds at most one lock, and a delivered
+    frame is never a null frame. The size is narrowed as well. Commands name
+    buffer 0 or 1, a configuration write gives buffer b the pointer 8 + 2b and
+    a length of at most 4, and a fetch addresses data word 0 or 1. The data
+    ranges therefore never overlap, which the range check of *Stanger-TTCC
+    interface* enforces only between enabled buffers.
+
+    The proof marks words instead of tagging data. It marks every message RAM
+    word that an input transfer or a commit writes until that transaction
+    releases its lock, and gives every lock holder at its grant the marked
+    words, adding every word written while it holds the lock. A read of a word
+    in that set, or a message RAM access by a client that holds no lock,
+    fails the proof, so a sent frame and an output transfer see the message
+    RAM exactly as it stood at their lock grant, made of whole transactions
+    only. The same marking on the host buffer halves shows that an input
+    transfer never reads a word that the host wrote after its command, and
+    that the host never reads a word of the output half that was written
+    after the half was handed to it. Because the handler never branches on
+    the contents of the message RAM or the host buffer RAM, the data values
+    play no part in the proof.
+
+    The proof is bounded at 32 clocks (abc bmc3). A cover run of the same
+    harness (``msg_handoff_cover.sby``, outside ``make formal``, 755 s wall
+    and 223 s of processor time) reaches at clock 24 a fetch of a data word
+    of a buffer that a complete input transfer configured, while a second
+    input transfer to that buffer waits for its lock, and, in another trace,
+    an output transfer of 2 data words while a commit into the same buffer
+    waits. In both traces the configuring transfer writes the header words
+    only. A transfer that also writes 2 data words takes about 7 clocks
+    more, so a collision after it lies near the bound, and no cover trace
+    shows one. A run of abc pdr on the same harness proved 4 of the 11
+    assertions without a bound and had not closed the other 7 after 1,500 s,
+    when it was stopped. The times in the table come from ``make formal
+    PROOF=msg_handoff`` run alone, at a load of about 14 on eight cores, and
+    not from the whole run above. With the commit releasing its lock when
+    its copy ends, before it writes the received header and the status word
+    (planted fault P02, ``make planted FAULT=P02``), the proof fails on
+    handoff_commit_write_locked at clock 26, and the msg_handler unit test
+    basic fails on the same assertion when the fault is applied to a scratch
+    copy.
+
+    It leaves out buffers past the second, payloads past 2 words, the
+    output header registers, which the transfer writes only in the shadow
+    half by construction, and overlapping data ranges of disabled buffers,
+    which the host must avoid. The concurrent form is the checker
+    stg_msg_handoff_check itself, with the same eleven properties as
+    assertions, bound into stg_msg_handler in the msg_handler unit testbench
+    and in the top-level and cluster builds.
 
 Layout and gate-level checks
 ============================
@@ -2431,18 +2493,6 @@ Membership
     A faulty sender received by half the cluster and a partition by a star
     fault.
 
-
-Atomic buffer handoff
-    The proof that the host never reads a half-updated buffer and that a
-    sent frame never mixes two host writes, on the whole message handler with
-    a generation tag on every host write, and the same property as a checker
-    bound into the simulations. The checker keeps a copy of what the host and
-    the receive commit last completed and compares every fetch response and
-    every host read of the message RAM with it. The proof needs the message
-    handler at a small size (2 buffers, payloads of 2 words). Its payload and
-    message RAM sizes are package constants, and it does not elaborate below
-    32 buffers, where the priority encoder and the host's status words group
-    the buffers by 8 and 32. `Proofs`_ covers the lock unit alone.
 
 Transmit lock
     An assertion that no transmit lock is late in a legal configuration.

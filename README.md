@@ -109,8 +109,12 @@ These features are shown by the unit and top-level tests described in
   sample never changes a decoded byte, that the guardian enables only inside
   the windows of its own slot table and schedule, that every clock
   correction lies within its limit and the offset midpoint between the good
-  readings for 1 to 15 readings with up to k faulty, and that no buffer lock
-  is held by two transactions. Their sizes and results are in *Stanger-TTCC verification*,
+  readings for 1 to 15 readings with up to k faulty, that no buffer lock
+  is held by two transactions, and that buffer handoff is atomic on the
+  whole message handler with 2 buffers, bounded at 32 clocks: a sent frame
+  and an output transfer see the message RAM as it stood at their lock
+  grant, and the host reads an output half only after its transfer has
+  ended. Their sizes and results are in *Stanger-TTCC verification*,
   section Proofs.
 - AXI4-Lite register access with full backpressure, SLVERR rules, the
   configuration lock, two absolute timers and one relative timer, interrupt
@@ -184,9 +188,10 @@ path shape of the buffer logic (match, commit, FIFO, host transfer) at a
 quarter of the table. The message RAM read word of the encoder fetch is
 registered before fetch_rsp_o, because without that register the block
 missed setup by 1.47 ns at the slow corner on the path from a RAM bank
-through the bank read mux to that port. The 32 buffers are set by the define
-STG_LAYOUT_BUFFERS, which `syn/config.mk` passes to synthesis and which the
-package reads in place of 128. The SRAM macros get a Metal5 grid over their
+through the bank read mux to that port. The 32 buffers are set by the top-level
+parameter of the block (Buffers of stg_msg_handler, MsgBuffers of stg_ttcc
+for the reduced controller), which `syn/config.mk` passes to synthesis
+through the flow's VERILOG_TOP_PARAMS. The SRAM macros get a Metal5 grid over their
 Metal4 supply bars, with VDD! and VDDARRAY! on VDD and VSS! on VSS
 (`syn/pdn.tcl`). After the flow's final report, `syn/signoff_report.tcl`
 writes the nets left without wires, the worst setup and hold path of each
@@ -212,12 +217,6 @@ bind to RTL modules, and the tests that read internal registers
 
 Not built or not tested yet:
 
-- The SymbiYosys proof of atomic buffer handoff on the whole message
-  handler, and its bound checker in the simulations. The handler's payload
-  and message RAM sizes are package constants, and its buffer count cannot go
-  below 32, because the priority encoder and the host's status words take the
-  buffers in groups of 8 and 32 (read_slang refuses 2 buffers). `make formal`
-  proves only the lock exclusion that the handoff rests on.
 - `make pnr` has not routed either block to the end, on a machine shared
   with many other jobs. The guardian's last run reached the second
   optimization iteration of the detailed router (8,865 violations after the
@@ -238,9 +237,6 @@ Not built or not tested yet:
   base to an encoder, runs between these units, so no layout block contains
   it. The encoder registers taken off the start strobe, which are to remove
   the worst clk_i path, were timed neither in a layout nor by `make synth`.
-- The buffer count of the layout is a define read by the package
-  (STG_LAYOUT_BUFFERS), not a top-level parameter, because NumBuffers is a
-  package constant used by every message handler unit.
 - The top-level test of `make gls` on the netlist in Verilator has never
   run to its end. In the last measurement the reset check passed on the
   full-size netlist, and the flattening and Verilator build of the netlist
@@ -366,6 +362,10 @@ Open issues in what is built:
   three parts (the lists, the counting step and the clock sync unit with free
   lists at 40 clocks), of which the first two use readings of 4 bits. The
   end-to-end midpoint proof through the real lists reaches 7 readings.
+  The atomic handoff proof runs the message handler with 2 buffers,
+  payloads of at most 2 words and data ranges that never overlap, bounded
+  at 32 clocks, and abc pdr closed only 4 of its 11 assertions without a
+  bound.
 - The replays of the model findings place every frame of a good node on
   channel A in the schedule of every active good node, but channel B is not
   checked that way.
