@@ -128,7 +128,7 @@ module stg_msg_table
         range_end <= range_bound_t'(RamWords);
   endfunction
 
-  // Compare sixteen entries per clock against the new range
+  // Compare one step of entries per clock against the new range
   function automatic logic step_overlap(
       input stg_buf_entry_t entries[Buffers], input logic [StepW-1:0] step,
       input logic [BufW-1:0] own_buffer, input range_bound_t low, input range_bound_t high);

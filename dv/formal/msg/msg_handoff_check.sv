@@ -33,7 +33,7 @@ module msg_handoff_check
   stg_rbus_rsp_t  rbus_rsp;
   logic           match_ready;
   stg_match_rsp_t match_rsp;
-  stg_fetch_rsp_t fetch_rsp          [NumChannels];
+  stg_fetch_rsp_t fetch_rsp         [NumChannels];
   logic           slot_result_ready;
   stg_mh_evt_t    evt;
 
@@ -105,14 +105,14 @@ module msg_handoff_check
   end
 
   // Requests as the host interface, media access, the encoders and frame processing make them
-  logic             rbus_wait_q = 1'b0;
-  logic             match_wait_q = 1'b0;
-  logic             result_wait_q = 1'b0;
-  logic [NumChannels-1:0] fetch_wait_q = '0;
-  stg_rbus_req_t    rbus_req_q;
-  stg_match_req_t   match_req_q;
-  stg_slot_result_t result_q;
-  stg_fetch_req_t   fetch_req_q[NumChannels];
+  logic                               rbus_wait_q = 1'b0;
+  logic                               match_wait_q = 1'b0;
+  logic                               result_wait_q = 1'b0;
+  logic             [NumChannels-1:0] fetch_wait_q = '0;
+  stg_rbus_req_t                      rbus_req_q;
+  stg_match_req_t                     match_req_q;
+  stg_slot_result_t                   result_q;
+  stg_fetch_req_t                     fetch_req_q          [NumChannels];
 
   always_ff @(posedge clk_i) begin
     rbus_wait_q   <= started_q && rbus_req_i.valid && !rbus_rsp.valid;

@@ -14,10 +14,8 @@ module stg_msg_handoff_check
     input logic                                rst_n_i,
     input stg_ram_req_t                        ram_req            [NumRamClients],
     input logic            [NumRamClients-1:0] ram_gnt,
-    input stg_buf_sel_t                        host_lock_req,
     input logic                                host_lock_gnt,
     input logic                                host_lock_release,
-    input stg_buf_sel_t                        commit_lock_req,
     input logic                                commit_lock_gnt,
     input logic                                commit_lock_release,
     input stg_buf_sel_t                        match_lock_req     [  NumChannels],
@@ -25,7 +23,8 @@ module stg_msg_handoff_check
     input stg_tx_release_t                     tx_release_i       [  NumChannels],
     input stg_fetch_req_t                      fetch_req_i        [  NumChannels],
     input stg_buf_entry_t                      entries            [      Buffers],
-    input stg_ibf_cmd_t                        ibf_cmd,
+    input logic                                input_command,
+    input logic                                input_half,
     input logic                                obf_host,
     input logic                                transfer_ram_en,
     input logic                                transfer_ram_we,
@@ -65,8 +64,8 @@ module stg_msg_handoff_check
   end
 
   // Record the locks from their grants and releases
-  stg_buf_sel_t host_q;
-  stg_buf_sel_t commit_q;
+  logic host_held_q;
+  logic commit_held_q;
   stg_buf_sel_t tx_q[NumChannels][2];
   stg_buf_sel_t tx_d[NumChannels][2];
 
@@ -114,8 +113,8 @@ module stg_msg_handoff_check
 
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
-      host_q           <= '0;
-      commit_q         <= '0;
+      host_held_q      <= 1'b0;
+      commit_held_q    <= 1'b0;
       transfer_dirty_q <= '0;
       commit_dirty_q   <= '0;
       transfer_stale_q <= '0;
@@ -127,23 +126,22 @@ module stg_msg_handoff_check
       end
     end else begin
       if (host_lock_gnt) begin
-        host_q <= host_lock_req;
+        host_held_q <= 1'b1;
       end else if (host_lock_release) begin
-        host_q <= '0;
+        host_held_q <= 1'b0;
       end
       if (commit_lock_gnt) begin
-        commit_q <= commit_lock_req;
+        commit_held_q <= 1'b1;
       end else if (commit_lock_release) begin
-        commit_q <= '0;
+        commit_held_q <= 1'b0;
       end
-      tx_q       <= tx_d;
+      tx_q <= tx_d;
       tx_stale_q <= tx_stale_d;
 
       // Clear the dirty words of a transaction as it releases its lock
       transfer_dirty_q <= host_lock_release ? '0 :
           transfer_dirty_q | (transfer_write ? written : '0);
-      commit_dirty_q <= commit_lock_release ? '0 :
-          commit_dirty_q | (commit_write ? written : '0);
+      commit_dirty_q <= commit_lock_release ? '0 : commit_dirty_q | (commit_write ? written : '0);
 
       // Mark for a new holder the words it must not read
       transfer_stale_q <= (host_lock_gnt ? dirty : transfer_stale_q) | written;
@@ -154,14 +152,14 @@ module stg_msg_handoff_check
   logic transfer_write_locked;
   logic commit_write_locked;
 
-  assign transfer_write_locked = !transfer_write || host_q.valid;
-  assign commit_write_locked   = !commit_write || commit_q.valid;
+  assign transfer_write_locked = !transfer_write || host_held_q;
+  assign commit_write_locked   = !commit_write || commit_held_q;
 
   // Output transfer reads stay inside the lock and see only whole transactions
   logic transfer_read_locked;
   logic transfer_read_whole;
 
-  assign transfer_read_locked = !transfer_read || host_q.valid;
+  assign transfer_read_locked = !transfer_read || host_held_q;
   assign transfer_read_whole  = !transfer_read || !transfer_stale_q[ram_req[RamHost].addr];
 
   // Take a fetch read as the request of each channel whose word it addresses
@@ -206,8 +204,9 @@ module stg_msg_handoff_check
     header_read_whole = 1'b1;
     for (int ch = 0; ch < NumChannels; ch++) begin
       for (int i = 0; i < 2; i++) begin
-        if (tx_q[ch][i].valid &&
-            header_addr(tx_q[ch][i].buffer, 2'(HdrPtr)) == ram_req[RamHeader].addr) begin
+        if (tx_q[ch][i].valid && header_addr(
+                tx_q[ch][i].buffer, 2'(HdrPtr)
+            ) == ram_req[RamHeader].addr) begin
           held = 1'b1;
           if (tx_stale_q[ch][i][ram_req[RamHeader].addr]) begin
             header_read_whole = !header_read;
@@ -256,8 +255,8 @@ module stg_msg_handoff_check
       obf_host_q     <= 1'b0;
     end else begin
       obf_host_q <= obf_host;
-      if (ibf_cmd.valid) begin
-        input_fresh_q[ibf_cmd.half] <= '0;
+      if (input_command) begin
+        input_fresh_q[input_half] <= '0;
       end else if (host_ram_en && host_ram_we && !host_ram_out) begin
         input_fresh_q[host_ram_half][host_ram_word] <= 1'b1;
       end
@@ -311,10 +310,8 @@ bind stg_msg_handler stg_msg_handoff_check #(
     .rst_n_i            (rst_n_i),
     .ram_req            (ram_req),
     .ram_gnt            (ram_gnt),
-    .host_lock_req      (host_lock_req),
     .host_lock_gnt      (host_lock_gnt),
     .host_lock_release  (host_lock_release),
-    .commit_lock_req    (commit_lock_req),
     .commit_lock_gnt    (commit_lock_gnt),
     .commit_lock_release(commit_lock_release),
     .match_lock_req     (match_lock_req),
@@ -322,7 +319,8 @@ bind stg_msg_handler stg_msg_handoff_check #(
     .tx_release_i       (tx_release_i),
     .fetch_req_i        (fetch_req_i),
     .entries            (entries),
-    .ibf_cmd            (ibf_cmd),
+    .input_command      (ibf_cmd.valid),
+    .input_half         (ibf_cmd.half),
     .obf_host           (u_host.obf_host_q),
     .transfer_ram_en    (hram_en),
     .transfer_ram_we    (hram_we),
