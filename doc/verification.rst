@@ -2185,7 +2185,7 @@ clock_sync_sort       Extreme-reading lists, depth  Unbounded, any number of    
 clock_sync_select     Counting step, 1 to 15        Single step                  abc bmc3, cover   25       9        Passes
                       readings of 4 bits                                         smtbmc yices
 msg_lock              Buffer locks, 4 buffers       Unbounded                    abc pdr           8        3        Passes
-msg_handoff           Message handler, 2 buffers,   Bounded, 32 clocks           abc bmc3          489      162      Passes
+msg_handoff           Message handler, 2 buffers,   Bounded, 32 clocks           abc bmc3          216      89       Passes
                       payloads of 2 words
 ===================== ============================= ============================ ================= ======== ======== ============
 
@@ -2394,7 +2394,7 @@ Atomic buffer handoff (msg_handoff)
     shows one. A run of abc pdr on the same harness proved 4 of the 11
     assertions without a bound and had not closed the other 7 after 1,500 s,
     when it was stopped. The times in the table come from ``make formal
-    PROOF=msg_handoff`` run alone, at a load of about 14 on eight cores, and
+    PROOF=msg_handoff`` run alone, at a load of about 12 on eight cores, and
     not from the whole run above. With the commit releasing its lock when
     its copy ends, before it writes the received header and the status word
     (planted fault P02, ``make planted FAULT=P02``), the proof fails on
