@@ -2358,11 +2358,12 @@ Atomic buffer handoff (msg_handoff)
     accesses and commands) and the protocol side (match requests, transmit
     lock releases, encoder fetches, transient buffer writes and slot results)
     are free, except for the rules that the units around the handler keep:
-    every request is held until it is answered, a release names a lock that
-    its channel holds and never comes while a fetch of that buffer waits, a
-    fetch names a buffer that its channel holds, media access asks for a
-    match only while each channel holds at most one lock, and a delivered
-    frame is never a null frame. The size is narrowed as well. Commands name
+    every request is held until it is answered, a release or a fetch names a
+    lock of its channel that a match answer has reported (media access and
+    the encoders learn of a lock only from that answer), a release never
+    comes while a fetch of that buffer waits, media access asks for a match
+    only while each channel holds at most one lock, and a delivered frame is
+    never a null frame. The size is narrowed as well. Commands name
     buffer 0 or 1, a configuration write gives buffer b the pointer 8 + 2b and
     a length of at most 4, and a fetch addresses data word 0 or 1. The data
     ranges therefore never overlap, which the range check of *Stanger-TTCC
@@ -2389,9 +2390,19 @@ Atomic buffer handoff (msg_handoff)
     input transfer to that buffer waits for its lock, and, in another trace,
     an output transfer of 2 data words while a commit into the same buffer
     waits. In both traces the configuring transfer writes the header words
-    only. A transfer that also writes 2 data words takes about 7 clocks
-    more, so a collision after it lies near the bound, and no cover trace
-    shows one. A run of abc pdr on the same harness proved 4 of the 11
+    only. A run of abc bmc3 on a scratch copy of the harness that asserted
+    the opposite found, at clock 26, a fetch of a data word that an input
+    transfer had written while a second input transfer to that buffer
+    waits. The same kind of run for an output transfer that collides with
+    a commit after an earlier commit had written the buffer's data found no
+    such trace within 35 clocks, so that case lies past the bound. At clock
+    36 that run failed handoff_header_read_locked instead, because the
+    harness then let media access release a lock that the match unit had
+    granted but not yet reported, and the match unit read the header of the
+    released buffer. Media access cannot release a lock it has not been
+    told of, so the harness now states that rule, and the failure says
+    nothing about the RTL.
+    A run of abc pdr on the same harness proved 4 of the 11
     assertions without a bound and had not closed the other 7 after 1,500 s,
     when it was stopped. The times in the table come from ``make formal
     PROOF=msg_handoff`` run alone, at a load of about 12 on eight cores, and

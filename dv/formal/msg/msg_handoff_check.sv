@@ -61,18 +61,26 @@ module msg_handoff_check
       .evt_o              (evt)
   );
 
-  // Own record of the transmit locks, from the grants and releases
+  // Own record of the transmit locks, from the grants and releases, with a mark on each lock
+  // that a match answer has reported to media access
   stg_buf_sel_t tx_q[NumChannels][2];
-  logic [NumChannels-1:0] release_held;
-  logic [NumChannels-1:0] fetch_held;
+  logic [1:0] reported_q[NumChannels];
+  logic [NumChannels-1:0] release_reported;
+  logic [NumChannels-1:0] fetch_reported;
   logic [NumChannels-1:0] channel_full;
 
+  // Media access and the encoders know a lock only from the match answer, and a release takes
+  // the older of two locks on one buffer
   always_comb begin
     for (int ch = 0; ch < NumChannels; ch++) begin
-      release_held[ch] = (tx_q[ch][0].valid && tx_q[ch][0].buffer == tx_release_i[ch].buffer) ||
-          (tx_q[ch][1].valid && tx_q[ch][1].buffer == tx_release_i[ch].buffer);
-      fetch_held[ch] = (tx_q[ch][0].valid && tx_q[ch][0].buffer == fetch_req_i[ch].buffer) ||
-          (tx_q[ch][1].valid && tx_q[ch][1].buffer == fetch_req_i[ch].buffer);
+      logic release_old;
+      logic fetch_old;
+      release_old = tx_q[ch][0].valid && tx_q[ch][0].buffer == tx_release_i[ch].buffer;
+      fetch_old = tx_q[ch][0].valid && tx_q[ch][0].buffer == fetch_req_i[ch].buffer;
+      release_reported[ch] = release_old ? reported_q[ch][0] :
+          tx_q[ch][1].valid && tx_q[ch][1].buffer == tx_release_i[ch].buffer && reported_q[ch][1];
+      fetch_reported[ch] = (fetch_old && reported_q[ch][0]) ||
+          (tx_q[ch][1].valid && tx_q[ch][1].buffer == fetch_req_i[ch].buffer && reported_q[ch][1]);
       channel_full[ch] = tx_q[ch][1].valid;
     end
   end
@@ -82,24 +90,38 @@ module msg_handoff_check
       for (int ch = 0; ch < NumChannels; ch++) begin
         tx_q[ch][0] <= '0;
         tx_q[ch][1] <= '0;
+        reported_q[ch] <= '0;
       end
     end else begin
       for (int ch = 0; ch < NumChannels; ch++) begin
         stg_buf_sel_t held[2];
+        logic [1:0] reported;
         held = tx_q[ch];
+        reported = reported_q[ch];
         if (tx_release_i[ch].valid) begin
           if (held[0].valid && held[0].buffer == tx_release_i[ch].buffer) begin
-            held[0] = held[1];
-            held[1] = '0;
+            held[0]  = held[1];
+            held[1]  = '0;
+            reported = {1'b0, reported[1]};
           end else if (held[1].valid && held[1].buffer == tx_release_i[ch].buffer) begin
             held[1] = '0;
+            reported[1] = 1'b0;
           end
         end
         if (u_handler.match_lock_gnt && u_handler.match_lock_req[ch].valid) begin
-          if (!held[0].valid) held[0] = u_handler.match_lock_req[ch];
-          else held[1] = u_handler.match_lock_req[ch];
+          if (!held[0].valid) begin
+            held[0] = u_handler.match_lock_req[ch];
+            reported[0] = 1'b0;
+          end else begin
+            held[1] = u_handler.match_lock_req[ch];
+            reported[1] = 1'b0;
+          end
+        end
+        if (match_rsp.valid) begin
+          reported = {held[1].valid, held[0].valid};
         end
         tx_q[ch] <= held;
+        reported_q[ch] <= reported;
       end
     end
   end
@@ -151,11 +173,11 @@ module msg_handoff_check
     for (int ch = 0; ch < NumChannels; ch++) begin
       if (fetch_wait_q[ch]) assume (fetch_req_i[ch] == fetch_req_q[ch]);
       if (fetch_req_i[ch].valid) begin
-        assume (fetch_held[ch]);
+        assume (fetch_reported[ch]);
         assume (fetch_req_i[ch].word < TbufAddrW'(PayloadWords));
       end
       if (tx_release_i[ch].valid) begin
-        assume (release_held[ch]);
+        assume (release_reported[ch]);
         assume (!(fetch_req_i[ch].valid && !fetch_rsp[ch].valid &&
                   fetch_req_i[ch].buffer == tx_release_i[ch].buffer));
       end
