@@ -2185,7 +2185,7 @@ clock_sync_sort       Extreme-reading lists, depth  Unbounded, any number of    
 clock_sync_select     Counting step, 1 to 15        Single step                  abc bmc3, cover   25       9        Passes
                       readings of 4 bits                                         smtbmc yices
 msg_lock              Buffer locks, 4 buffers       Unbounded                    abc pdr           8        3        Passes
-msg_handoff           Message handler, 2 buffers,   Bounded, 32 clocks           abc bmc3          216      89       Passes
+msg_handoff           Message handler, 2 buffers,   Bounded, 32 clocks           abc bmc3          96       94       Passes
                       payloads of 2 words
 ===================== ============================= ============================ ================= ======== ======== ============
 
@@ -2384,34 +2384,38 @@ Atomic buffer handoff (msg_handoff)
     play no part in the proof.
 
     The proof is bounded at 32 clocks (abc bmc3). A cover run of the same
-    harness (``msg_handoff_cover.sby``, outside ``make formal``, 755 s wall
-    and 223 s of processor time) reaches at clock 24 a fetch of a data word
+    harness (``msg_handoff_cover.sby``, outside ``make formal``, 570 s wall
+    and 449 s of processor time) reaches at clock 27 a fetch of a data word
     of a buffer that a complete input transfer configured, while a second
-    input transfer to that buffer waits for its lock, and, in another trace,
-    an output transfer of 2 data words while a commit into the same buffer
-    waits. In both traces the configuring transfer writes the header words
-    only. A run of abc bmc3 on a scratch copy of the harness that asserted
-    the opposite found, at clock 26, a fetch of a data word that an input
-    transfer had written while a second input transfer to that buffer
-    waits. The same kind of run for an output transfer that collides with
-    a commit after an earlier commit had written the buffer's data found no
-    such trace within 35 clocks, so that case lies past the bound. At clock
-    36 that run failed handoff_header_read_locked instead, because the
-    harness then let media access release a lock that the match unit had
-    granted but not yet reported, and the match unit read the header of the
-    released buffer. Media access cannot release a lock it has not been
-    told of, so the harness now states that rule, and the failure says
-    nothing about the RTL.
-    A run of abc pdr on the same harness proved 4 of the 11
-    assertions without a bound and had not closed the other 7 after 1,500 s,
-    when it was stopped. The times in the table come from ``make formal
-    PROOF=msg_handoff`` run alone, at a load of about 12 on eight cores, and
-    not from the whole run above. With the commit releasing its lock when
-    its copy ends, before it writes the received header and the status word
-    (planted fault P02, ``make planted FAULT=P02``), the proof fails on
-    handoff_commit_write_locked at clock 26, and the msg_handler unit test
-    basic fails on the same assertion when the fault is applied to a scratch
-    copy.
+    input transfer to that buffer waits for its lock, and at clock 24, in
+    another trace, an output transfer of 2 data words while a commit into
+    the same buffer waits. In both traces the configuring transfer writes
+    the header words only. A run of abc bmc3 on a scratch copy of the
+    harness that asserted the opposite found, at clock 29, a fetch of a data
+    word that an input transfer had written while a second input transfer
+    to that buffer waits. The same kind of run for an output transfer that
+    meets a commit after an earlier commit had written the buffer's data
+    found no such trace within 35 clocks, so that case lies past the bound.
+    The times in the table come from ``make formal PROOF=msg_handoff`` run
+    alone, at a load of about 13 on eight cores, and not from the whole run
+    above.
+
+    The runs past the bound showed one gap of the harness. At clock 36 the
+    scratch run above failed handoff_header_read_locked, because the harness
+    then let media access release a lock that the match unit had granted
+    but not yet reported, and the match unit read the header of the released
+    buffer. Media access learns of a lock only from the match answer, so the
+    harness now states that rule, and the failure says nothing about the
+    RTL. With the rule, a run of the proof to 40 clocks passed 36
+    clocks before it was stopped. A run of abc pdr, on the harness before
+    the rule, proved 4 of the 11 assertions without a bound and had not
+    closed the other 7 after 1,500 s, when it was stopped.
+
+    With the commit releasing its lock when its copy ends, before it writes
+    the received header and the status word (planted fault P02, ``make
+    planted FAULT=P02``), the proof fails on handoff_commit_write_locked at
+    clock 26, and the msg_handler unit test basic fails on the same
+    assertion when the fault is applied to a scratch copy.
 
     It leaves out buffers past the second, payloads past 2 words, the
     output header registers, which the transfer writes only in the shadow
