@@ -1848,6 +1848,70 @@ module tb_poc;
     end
   endtask
 
+  // A coldstart node active alone with a recovery of 0 keeps its schedule only while it sends
+  // startup frames. Without the coldstart allowance, or with it given only after integration,
+  // it enters NORMAL_ACTIVE as a plain node and must restart at its second silent cycle end.
+  task automatic test_active_recovery_coldstart();
+    string cases[3] = '{"never allowed", "allowed after integration", "allowed"};
+    foreach (cases[k]) begin
+      int silent;
+      bit sends_startup;
+      stg_startup_e restart_sub;
+      sends_startup = k == 2;
+      restart_sub = k == 0 ? SU_INTEGRATION_LISTEN : SU_LISTEN;
+
+      // Integrate node 0 on the phantom senders of slots 1 and 3
+      reset_all();
+      bring_ready(0, cluster_cfg(1, 1'b1, 2));
+      check(cfg[0].recovery_cycles == '0, "recovery of 0");
+      phantom_send[1] = 1'b1;
+      phantom_send[3] = 1'b1;
+      phantom_on = 1'b1;
+      if (k == 2) command_ok(0, CMD_ALLOW_COLDSTART);
+      command_ok(0, CMD_RUN);
+      if (k == 1) begin
+        wait_sub(0, SU_INTEGRATION_CONSISTENCY, 4 * cycle_clocks(0));
+        command_ok(0, CMD_ALLOW_COLDSTART);
+      end
+      wait_state(0, POC_NORMAL_ACTIVE, 8 * cycle_clocks(0));
+      check(poc[0].tx_startup == sends_startup, $sformatf(
+            "%s: startup frames %0b in NORMAL_ACTIVE, expected %0b", cases[k], poc[0].tx_startup,
+            sends_startup));
+      close_cycles[0] = 1'b1;
+      repeat (2) begin
+        while (!tb[0].cycle_end) tick();
+        tick();
+      end
+      check(poc[0].state == POC_NORMAL_ACTIVE, $sformatf(
+            "%s: left NORMAL_ACTIVE while hearing others", cases[k]));
+
+      // Silence the others after the static segment and count the silent cycle ends
+      while (!tb[0].nit_start) tick();
+      foreach (phantom_send[s]) phantom_send[s] = 1'b0;
+      while (!tb[0].cycle_end) tick();
+      tick();
+      silent = 0;
+      while (silent < 6 && poc[0].state == POC_NORMAL_ACTIVE) begin
+        while (!tb[0].cycle_end) tick();
+        silent++;
+        repeat (2) tick();
+      end
+      if (sends_startup) begin
+        check(silent == 6 && poc[0].state == POC_NORMAL_ACTIVE && poc[0].tb_run, $sformatf(
+              "%s: %s after %0d silent cycles, expected NORMAL_ACTIVE after 6", cases[k],
+              state_name(poc[0].state), silent));
+      end else begin
+        check(silent == 2 && poc[0].state == POC_STARTUP && !poc[0].tb_run &&
+              poc[0].startup == restart_sub, $sformatf(
+              "%s: %s %s after %0d silent cycles, running %0b, expected %s after 2", cases[k],
+              state_name(poc[0].state), sub_name(poc[0].startup), silent, poc[0].tb_run,
+              sub_name(restart_sub)));
+      end
+      $display("[%0t] coldstart node %s: %s after %0d silent cycles", $time, cases[k],
+               state_name(poc[0].state), silent);
+    end
+  endtask
+
   // HALT waits for the cycle end, FREEZE does not
   task automatic test_halt_freeze();
     longint at;
@@ -1925,6 +1989,7 @@ module tb_poc;
       "join_misfit_tie": test_join_misfit(1);
       "corr_fail": test_corr_fail();
       "active_recovery": test_active_recovery();
+      "active_recovery_coldstart": test_active_recovery_coldstart();
       "halt_freeze": test_halt_freeze();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
