@@ -38,7 +38,7 @@ module stg_poc
   localparam logic [PhaseW-1:0] LastJoinCheck = PhaseW'(1);
   localparam logic [PhaseW-1:0] LastPlainCheck = PhaseW'(2);
   // Silent cycle ends after which a node active alone restarts when recovery is 0 and it
-  // cannot coldstart
+  // sends no startup frames
   localparam logic [3:0] ActiveRecoveryMin = 4'd2;
 
   // Sender of a startup frame in the checked cycle
@@ -269,13 +269,13 @@ module stg_poc
   assign good_next = (good_q == '1) ? good_q : good_q + 4'd1;
   assign recover = !heard_q && cfg_i.recovery_cycles != '0 && silent_next >= cfg_i.recovery_cycles;
 
-  // Bound the active recovery of a node that cannot coldstart, even with a recovery of 0
-  // A node active with a member of M(c-1) that hears nobody is sent passive at its first silent
-  // cycle end, so the second silent cycle end comes only to a node active alone. A plain node
-  // or a sync node without coldstart would then hold the coldstart nodes in LISTEN for as long
-  // as it sends. A coldstart node alone keeps its schedule, which the others integrate on.
+  // Bound the active recovery of a node that sends no startup frames, even with a recovery of 0
+  // Only a node active alone reaches its second silent cycle end, and without startup frames it
+  // would hold the coldstart nodes in LISTEN for as long as it sends. The test is on the startup
+  // frames and not on the coldstart bit, because a coldstart node that integrated before its
+  // coldstart allowance sends none.
   assign recover_active = recover ||
-      (!heard_q && cfg_i.recovery_cycles == '0 && !cfg_i.coldstart &&
+      (!heard_q && cfg_i.recovery_cycles == '0 && !startup_tx_q &&
        silent_next >= ActiveRecoveryMin);
   assign pair_good = pair_q && corr_seen_q && majority_i;
 
