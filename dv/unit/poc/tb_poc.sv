@@ -1851,7 +1851,7 @@ module tb_poc;
   // A coldstart node active alone with a recovery of 0 keeps its schedule only while it sends
   // startup frames. Without the coldstart allowance, or with it given only after integration,
   // it enters NORMAL_ACTIVE as a plain node and must restart at its second silent cycle end.
-  task automatic test_active_recovery_coldstart();
+  task automatic test_recovery_coldstart();
     string cases[3] = '{"never allowed", "allowed after integration", "allowed"};
     foreach (cases[k]) begin
       int silent;
@@ -1910,6 +1910,28 @@ module tb_poc;
       $display("[%0t] coldstart node %s: %s after %0d silent cycles", $time, cases[k],
                state_name(poc[0].state), silent);
     end
+  endtask
+
+  // A passive node that hears nobody keeps its schedule and sends nothing with a recovery of 0
+  task automatic test_passive_no_recovery();
+    int ends;
+    goto_state(POC_NORMAL_PASSIVE);
+    check(cfg[0].recovery_cycles == '0, "recovery of 0");
+    close_cycles[0] = 1'b1;
+    while (!tb[0].nit_start) tick();
+    foreach (phantom_send[s]) phantom_send[s] = 1'b0;
+    ends = 0;
+    while (ends < 8) begin
+      while (!tb[0].cycle_end) tick();
+      ends++;
+      repeat (2) tick();
+      check(poc[0].state == POC_NORMAL_PASSIVE && poc[0].tb_run && !poc[0].tx_allowed &&
+            !poc[0].tx_startup, $sformatf(
+            "%s after %0d silent cycle ends, running %0b, sending %0b", state_name(poc[0].state),
+            ends, poc[0].tb_run, poc[0].tx_allowed));
+    end
+    $display("[%0t] passive node with a recovery of 0: %s after %0d silent cycle ends", $time,
+             state_name(poc[0].state), ends);
   endtask
 
   // HALT waits for the cycle end, FREEZE does not
@@ -1989,7 +2011,8 @@ module tb_poc;
       "join_misfit_tie": test_join_misfit(1);
       "corr_fail": test_corr_fail();
       "active_recovery": test_active_recovery();
-      "active_recovery_coldstart": test_active_recovery_coldstart();
+      "recovery_coldstart": test_recovery_coldstart();
+      "passive_no_recovery": test_passive_no_recovery();
       "halt_freeze": test_halt_freeze();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
