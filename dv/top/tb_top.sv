@@ -449,7 +449,8 @@ module tb_top #(
       "wakeup_channel_b": test_wakeup_channel_b();
       "cfg_recovery": test_cfg_recovery();
       "cfg_rules": test_cfg_rules();
-      "lone_active": test_lone_active();
+      "lone_active": test_lone_active(1'b0);
+      "lone_active_entry": test_lone_active(1'b1);
       "deaf_sync_node": test_deaf_sync_node();
       "passive_halt": test_passive_halt();
       "timer_abs": test_timer_abs();

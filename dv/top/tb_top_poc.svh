@@ -1361,21 +1361,76 @@ task automatic test_cfg_rules();
   end
 endtask
 
-// A plain node goes active, and both coldstart nodes crash in the slot of its first frame. Their
-// vectors so far carry the reception sets of the startup cycles, which lack the plain node, so
-// its M stays empty and clique avoidance never sends it passive. The passive and halt limits are
-// 0. The coldstart nodes restart and listen. With a recovery of 3 the plain node must return to
-// startup at the cycle end of its third silent cycle, and the cluster must form again.
-task automatic test_lone_active();
+// Senders other than node n with a valid frame in a static slot of one cycle on the wire, and
+// those of them whose frames carry a vector
+function automatic void wire_senders(int n, int cycle, realtime from_ns, realtime to_ns,
+                                     output logic [63:0] heard, output logic [63:0] voters);
+  heard = '0;
+  voters = '0;
+  for (int ch = 0; ch < 2; ch++) begin
+    foreach (wire_frames[ch][i]) begin
+      wire_frame_t f;
+      int id;
+      int slot;
+      f = wire_frames[ch][i];
+      if (f.start_ns < from_ns || f.start_ns >= to_ns || !frame_valid(f)) continue;
+      id = int'(f.header[11:6]);
+      slot = int'(f.header[35:25]);
+      if (int'(f.header[24:19]) != cycle || slot < 1 || slot > node_cfg[n].static_slots ||
+          id == node_cfg[n].node_id)
+        continue;
+      heard[id] = 1'b1;
+      if (f.header[36] && f.bytes.size() >= 15) voters[id] = 1'b1;
+    end
+  end
+endfunction
+
+// Clique test of one cycle end at node ID self: accepted counts the node and every other node of
+// M(c - 1), V(c - 1) or V(c) heard in cycle c, rejected every other node of M(c - 1) or W(c - 1)
+// not heard, where W(c - 1) is V(c - 1) when it holds two other nodes
+function automatic bit clique_minority(int self, logic [63:0] members_before,
+                                       logic [63:0] voters_before, logic [63:0] voters_now,
+                                       logic [63:0] heard);
+  logic [63:0] others;
+  logic [63:0] watched;
+  int accepted;
+  int rejected;
+  others = ~(64'd1 << self);
+  watched = members_before;
+  if ($countones(voters_before & others) >= 2) watched |= voters_before;
+  accepted = 1 + $countones((members_before | voters_before | voters_now) & heard & others);
+  rejected = $countones(watched & ~heard & others);
+  return accepted <= rejected;
+endfunction
+
+// A plain node goes active, and both coldstart nodes crash in the slot of its first frame, or on
+// entry, in the NIT before its first sending cycle. No vector on the wire holds the plain node,
+// so its M stays empty. The passive and halt limits are 0, the recovery is 3, and the coldstart
+// nodes restart two cycles after the crash. The plain node must leave normal operation at the
+// cycle ends that clique avoidance and recovery give for the traffic on the wire, and the
+// cluster must form again. When both coldstart nodes voted in the last cycle heard, the clique
+// test sends the plain node passive at the end of its first silent cycle and passive recovery
+// restarts it at the end of the third after that. When they did not, the node is active alone
+// and active recovery restarts it at the end of its third silent cycle.
+task automatic test_lone_active(bit on_entry);
   realtime crash_ns;
   realtime first_ns;
   realtime active_ns;
   realtime start_ns;
   realtime cycle_start_ns;
+  realtime passive_at;
   realtime left_at;
   realtime again_at;
+  real length_ns;
+  logic [63:0] members_before;
+  logic [63:0] voters_before;
   int plain;
   int recovery;
+  int first_cycle;
+  int passive_index;
+  int restart_index;
+  int silent;
+  bit active;
   plain = 2;
   recovery = 3;
   poc_setup("ccp");
@@ -1400,15 +1455,18 @@ task automatic test_lone_active();
   wait fork;
   start_services();
   start_views();
+  length_ns = cycle_length_ns();
 
-  // Crash both coldstart nodes in the slot of the first frame of the plain node
+  // Crash both coldstart nodes in the slot of the first frame of the plain node, or as soon as it
+  // is seen in NORMAL_ACTIVE
   // Take only a transmit start after the plain node was seen in NORMAL_ACTIVE, because a plain
   // node sends nothing before, and the pin monitor can record a fall as the model settles at
   // time 0.
   active_ns = -1.0;
   first_ns = -1.0;
+  crash_ns = -1.0;
   start_ns = $realtime;
-  while (first_ns < 0.0 && $realtime - start_ns < 20.0 * cycle_length_ns()) begin
+  while (first_ns < 0.0 && $realtime - start_ns < 20.0 * length_ns) begin
     #(real'(poll_ns));
     if (active_ns < 0.0) begin
       foreach (state_log[plain][i])
@@ -1419,6 +1477,18 @@ task automatic test_lone_active();
       foreach (txen_fall[plain][0][i])
       if (first_ns < 0.0 && txen_fall[plain][0][i] > active_ns) first_ns = txen_fall[plain][0][i];
     end
+    if (crash_ns < 0.0 && (first_ns >= 0.0 || (on_entry && active_ns >= 0.0))) begin
+      crash_ns = $realtime;
+      foreach (wire_frames[0][i])
+      if (frame_valid(wire_frames[0][i]) && wire_frames[0][i].header[36] &&
+          frame_vector(wire_frames[0][i])[node_cfg[plain].node_id])
+        error("a vector on the wire before the crash holds the plain node");
+      for (int n = 0; n < plain; n++) begin
+        crash_node(n, CrashReset);
+        model_live(n, 1'b0, crash_ns);
+      end
+      $display("%t lone_active: coldstart nodes crashed", $realtime);
+    end
   end
   if (first_ns < 0.0) begin
     end_poc_test();
@@ -1426,54 +1496,126 @@ task automatic test_lone_active();
   end
   $display("%t lone_active: plain node active at %0.3f us, first frame at %0.3f us", $realtime,
            active_ns / 1000.0, first_ns / 1000.0);
-  crash_ns = $realtime;
-  for (int n = 0; n < plain; n++) begin
-    crash_node(n, CrashReset);
-    model_live(n, 1'b0, crash_ns);
-  end
   cycle_start_ns = first_ns -
       real'((node_cfg[plain].key_slot - 1) * node_cfg[plain].slot_len +
             node_cfg[plain].action_point) * 1000.0;
-  foreach (wire_frames[0][i])
-  if (frame_valid(wire_frames[0][i]) && wire_frames[0][i].header[36] &&
-      frame_vector(wire_frames[0][i])[node_cfg[plain].node_id])
-    error("a vector on the wire before the crash holds the plain node, so its M may not be empty");
 
-  // Restart the coldstart nodes two cycles later, while the plain node still sends
-  #(2.0 * cycle_length_ns());
+  // Restart the coldstart nodes two cycles after the crash, while the plain node still sends
+  #(crash_ns + 2.0 * length_ns - $realtime);
   for (int n = 0; n < plain; n++) restart_node(n, 0, 0, 1, recovery);
 
-  // Find the plain node leaving NORMAL_ACTIVE, then every node active again
+  // Find the plain node leaving NORMAL_ACTIVE and stopping its schedule, then every node active
+  passive_at = -1;
   left_at = -1;
   again_at = -1;
-  while (again_at < 0 && $realtime - crash_ns < 30.0 * cycle_length_ns()) begin
+  while (again_at < 0 && $realtime - crash_ns < 30.0 * length_ns) begin
     bit all;
     #(real'(poll_ns));
-    if (left_at < 0) begin
-      foreach (state_log[plain][i])
-      if (left_at < 0 && state_log[plain][i].at_ns > crash_ns &&
-          (state_log[plain][i].state != PocNormalActive || !state_log[plain][i].running))
-        left_at = state_log[plain][i].at_ns;
+    foreach (state_log[plain][i]) begin
+      state_seen_t e;
+      e = state_log[plain][i];
+      if (e.at_ns <= crash_ns) continue;
+      if (passive_at < 0 && e.state == PocNormalPassive && e.running) passive_at = e.at_ns;
+      if (left_at < 0 && (e.state != PocNormalActive || !e.running) &&
+          (e.state != PocNormalPassive || !e.running))
+        left_at = e.at_ns;
     end
     all = left_at >= 0;
     for (int n = 0; n < nodes; n++) begin
-      bit active;
-      active = 1'b0;
+      bit active_now;
+      active_now = 1'b0;
       foreach (state_log[n][i])
       if (state_log[n][i].at_ns > crash_ns)
-        active = state_log[n][i].state == PocNormalActive && state_log[n][i].running;
-      if (!active) all = 1'b0;
+        active_now = state_log[n][i].state == PocNormalActive && state_log[n][i].running;
+      if (!active_now) all = 1'b0;
     end
     if (all) again_at = $realtime;
   end
   end_poc_test();
-  if (left_at < 0) fail_now("the plain node stayed in NORMAL_ACTIVE alone for 30 cycles");
-  $display("%t plain node left NORMAL_ACTIVE %0.3f cycles after the start of its first sending cycle",
-           $realtime, (left_at - cycle_start_ns) / cycle_length_ns());
-  if (left_at < cycle_start_ns + 3.95 * cycle_length_ns() ||
-      left_at > cycle_start_ns + 4.1 * cycle_length_ns())
-    error("the plain node did not leave NORMAL_ACTIVE at the cycle end of its third silent cycle");
+
+  // Predict the plain node's cycle ends from the frames on the wire, starting with M and V of
+  // the cycle before its first sending cycle
+  first_cycle = -1;
+  foreach (wire_frames[0][i])
+  if (first_cycle < 0 && frame_valid(wire_frames[0][i]) &&
+      int'(wire_frames[0][i].header[11:6]) == node_cfg[plain].node_id &&
+      wire_frames[0][i].start_ns >= first_ns - 1000.0)
+    first_cycle = int'(wire_frames[0][i].header[24:19]);
+  if (first_cycle < 0) fail_now("the first frame of the plain node is not on channel A");
+  begin
+    logic [63:0] heard;
+    void'(wire_members((first_cycle + 63) % 64, cycle_start_ns, members_before));
+    wire_senders(plain, (first_cycle + 63) % 64, cycle_start_ns - length_ns, cycle_start_ns, heard,
+                 voters_before);
+  end
+  passive_index = -1;
+  restart_index = -1;
+  active = 1'b1;
+  silent = 0;
+  for (int i = 1; i <= 12 && restart_index < 0; i++) begin
+    logic [63:0] heard;
+    logic [63:0] voters_now;
+    logic [63:0] members_now;
+    int cycle;
+    realtime from_ns;
+    cycle = (first_cycle + i - 1) % 64;
+    from_ns = cycle_start_ns + real'(i - 1) * length_ns;
+    wire_senders(plain, cycle, from_ns, from_ns + length_ns, heard, voters_now);
+    void'(wire_members(cycle, from_ns + length_ns, members_now));
+    silent = heard != '0 ? 0 : silent + 1;
+    if (silent >= recovery) begin
+      restart_index = i;
+    end else if (active && clique_minority(node_cfg[plain].node_id, members_before, voters_before,
+                                           voters_now, heard)) begin
+      active = 1'b0;
+      passive_index = i;
+      silent = 0;
+    end
+    $display("cycle %0d: heard %h, voters %h, M %h, silent %0d, %s", cycle, heard, voters_now,
+             members_now, silent, restart_index == i ? "restart" : passive_index == i ?
+             "minority" : active ? "active" : "passive");
+    members_before = members_now;
+    voters_before = voters_now;
+  end
+  if (restart_index < 0) fail_now("the rules predict no restart of the plain node in 12 cycles");
+
+  // Check each change at its cycle end, which lies the NIT before the next cycle start
+  if (passive_index >= 0) begin
+    realtime want;
+    want = cycle_start_ns + real'(passive_index * node_cfg[plain].cycle_len -
+                                  node_cfg[plain].nit_len) * 1000.0;
+    if (passive_at < 0) error("the plain node never entered NORMAL_PASSIVE");
+    else if (passive_at < want - 0.02 * length_ns || passive_at > want + 0.03 * length_ns)
+      error($sformatf("plain node passive at %0.3f us, its minority cycle end at %0.3f us",
+                      passive_at / 1000.0, want / 1000.0));
+    foreach (views[plain][i]) begin
+      cycle_view_t v;
+      bit at_minority;
+      v = views[plain][i];
+      if (v.at_ns <= crash_ns) continue;
+      at_minority = magnitude(v.next_start_ns - cycle_start_ns - real'(passive_index) * length_ns) <
+          0.3 * length_ns;
+      if (v.irq[IrqMinority] != at_minority)
+        error($sformatf("plain node: minority interrupt %0d in the view of cycle %0d",
+                        v.irq[IrqMinority], v.cycle));
+    end
+  end else if (passive_at >= 0) begin
+    error($sformatf("plain node passive at %0.3f us, the rules predict no minority",
+                    passive_at / 1000.0));
+  end
+  if (left_at < 0) fail_now("the plain node kept its schedule for 30 cycles");
+  $display("%t plain node: passive %0.3f and stopped %0.3f cycles after its first sending cycle started, predicted at the ends of cycles %0d and %0d",
+           $realtime, passive_at < 0 ? -1.0 : (passive_at - cycle_start_ns) / length_ns,
+           (left_at - cycle_start_ns) / length_ns, passive_index, restart_index);
+  begin
+    realtime want;
+    want = cycle_start_ns + real'(restart_index * node_cfg[plain].cycle_len -
+                                  node_cfg[plain].nit_len) * 1000.0;
+    if (left_at < want - 0.02 * length_ns || left_at > want + 0.03 * length_ns)
+      error($sformatf("plain node stopped at %0.3f us, its recovery cycle end at %0.3f us",
+                      left_at / 1000.0, want / 1000.0));
+  end
   if (again_at < 0) fail_now("the cluster was not back in NORMAL_ACTIVE within 30 cycles");
   $display("lone_active: cluster back in NORMAL_ACTIVE %0.2f cycles after the crash",
-           (again_at - crash_ns) / cycle_length_ns());
+           (again_at - crash_ns) / length_ns);
 endtask
