@@ -460,7 +460,10 @@ verification* describes each test.
      - High
      - An active node that hears no other node for recovery cycle ends
        returns to startup, as a passive node does.
-     - Unit testbench poc, test active_recovery. Cluster test lone_active.
+     - Unit testbench poc, test active_recovery. Cluster test
+       lone_active_entry. In lone_active the plain node has received both
+       vectors, so the clique test sends it passive and passive recovery
+       restarts it.
    * - CR-6
      - With a recovery of 0, the active recovery of CR-5 never acts, so a
        plain node with passive and halt limits of 0, or a sync node that is
@@ -470,14 +473,19 @@ verification* describes each test.
        configuration check was not chosen.
      - High
      - With a recovery of 0 active recovery acts at the second silent cycle
-       end in a node that is not a coldstart node. A node with another member
-       in M(c - 1) that hears nobody goes passive at the first, so only a node
-       active alone reaches the second. A coldstart node alone keeps its
-       schedule, on which the others integrate. Passive recovery stays off.
-       A first form that also restarted coldstart nodes stopped the surviving
-       node of the two-node test reset_clk while its partner was reset.
+       end in a node that sends no startup frames. A node with another member
+       in M(c - 1) or W(c - 1) that hears nobody goes passive at the first, so
+       only a node active alone reaches the second. A node that sends startup
+       frames keeps its schedule, on which the others integrate. Passive
+       recovery stays off. A first form that also restarted coldstart nodes
+       stopped the surviving node of the two-node test reset_clk while its
+       partner was reset. A second form tested the coldstart bit, which
+       spared a coldstart node that integrated before ALLOW_COLDSTART and
+       sends no startup frames.
      - Unit testbench poc, test active_recovery with recoveries of 0, 1 and
-       3 (the case of 0 failed before the fix), top-level test reset_clk.
+       3 (the case of 0 failed before the fix) and recovery_coldstart
+       (its two cases without startup frames failed with the second form),
+       top-level test reset_clk.
    * - MF-1
      - The reception set is keyed on the sender node ID in the header, which
        nothing checks against the slot. A faulty node in slot 1 that sends

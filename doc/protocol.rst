@@ -886,19 +886,34 @@ Active recovery
     reaches recovery, the node returns to the start of startup exactly as in
     passive recovery, and this takes precedence over the clique test of the
     same cycle end. The count starts at 0 on every entry into NORMAL_ACTIVE.
-    A node that became active alone, with an empty M, is never sent passive
-    by the clique test, and a plain node with passive and halt limits of 0
-    would otherwise keep sending, as would a sync node that is not a
-    coldstart node, whose own sync reading keeps its corrections good. Its
-    frames restart the listen timeout of every coldstart node, so no cluster
-    could form again. With a recovery of 0 active recovery therefore acts at
-    the second consecutive silent cycle end in a node that is not a coldstart
-    node. A node whose M(c-1) holds another node and that hears nobody is sent
-    passive by the clique test at its first silent cycle end, so only a node
-    active alone gets that far. A coldstart node active alone keeps its
-    schedule with a recovery of 0, because its startup frames let the other
-    nodes integrate (in a two-node cluster whose partner restarts, for
-    example).
+
+    A node that stops hearing the others is usually sent passive by the
+    clique test at its first silent cycle end, because M(c - 1) or W(c - 1)
+    holds a node that is no longer heard (see `Clique avoidance`_). Passive
+    recovery then restarts it, and its count starts at that cycle end. For
+    example, a plain node whose first sending cycle still held the vectors of
+    both coldstart nodes before they crashed goes passive at the end of the
+    next cycle, and with a recovery of 3 it restarts at the end of the third
+    cycle after that. With a recovery of 0 such a node stays in
+    NORMAL_PASSIVE, where it sends nothing, until the return to active, the
+    halt limit or a host command moves it.
+
+    The clique test never stops a node active alone, whose M(c - 1) is empty
+    and whose V(c - 1) holds at most one other node, such as a plain node that
+    became active while the coldstart nodes crashed, before it received
+    their vectors. With passive and halt limits of 0 it would keep sending,
+    as would a sync node that is not a coldstart node, whose own sync reading
+    keeps its corrections good. Its frames restart the listen timeout of
+    every coldstart node, so no cluster could form again. With a recovery of
+    0 active recovery therefore acts at the second consecutive silent cycle
+    end in a node that sends no startup frames. Only a node active alone
+    gets that far. A node that sends startup frames keeps its schedule with a
+    recovery of 0, because the other nodes can integrate on them (in a
+    two-node cluster whose partner restarts, for example). A coldstart node
+    sends startup frames in normal operation only when it reached it through
+    COLDSTART_CAS or JOIN. One that integrated before ALLOW_COLDSTART passes
+    INTEGRATION_CONSISTENCY like any other node and sends none, so the bound
+    applies to it.
 
 A node that hears no other node has no sync reading, so each of its
 corrections fails. If it entered NORMAL_PASSIVE at the passive limit, it
@@ -1393,9 +1408,10 @@ accept 2 (itself and node 2) against 1 (node 4) and node 3 would accept 2
 The model check of these rules (see *Stanger-TTCC verification*, section
 Model checking) found a limit that these rules do not remove. A node that is
 active alone, with an empty M and an empty V, never finds a rejection, so
-clique avoidance cannot stop it. It leaves normal operation only through
-failed clock corrections, and a lone sync node has its own reading, so its
-corrections do not fail.
+clique avoidance cannot stop it. Failed clock corrections do not stop a lone
+sync node either, because it has its own reading. Such a node leaves normal
+operation through active recovery, which with a recovery of 0 spares a node
+that sends startup frames (see `Error handling`_).
 
 Note that the vectors lag reception by one cycle. A node that goes passive at
 the cycle end of cycle c is still in M(c) and M(c + 1), so the others count it

@@ -625,6 +625,14 @@ active_recovery      An active node that stops hearing the phantom senders resta
                      INTEGRATION_LISTEN at its first silent cycle end with a recovery of
                      1, at the third with a recovery of 3, and at the second with a
                      recovery of 0, staying active before
+recovery_coldstart   With a recovery of 0, a coldstart node that integrated without
+                     ALLOW_COLDSTART, or got it only after integration, sends no startup
+                     frames and restarts at its second silent cycle end, to
+                     INTEGRATION_LISTEN or LISTEN. One that joined with the allowance
+                     sends startup frames and stays active for 6 silent cycles
+passive_no_recovery  With a recovery of 0, a passive node that hears nobody stays in
+                     NORMAL_PASSIVE with its schedule running and sends nothing for 8
+                     silent cycle ends
 halt_freeze          HALT waits for the cycle end, FREEZE does not
 cluster_late_joiner  A joiner that hears only part of the first startup
 ==================== ==========================================================================
@@ -1154,10 +1162,18 @@ three_node_crash      Three coldstart nodes, one crashed just after its slot. Fo
 lone_active           Two coldstart nodes and a plain node with passive and halt limits of 0
                       and a recovery of 3. Both coldstart nodes crash in the slot of the plain
                       node's first frame, when no vector on the wire holds it yet, so its M
-                      stays empty, and they restart two cycles later. The plain node must
-                      leave NORMAL_ACTIVE 3.95 to 4.1 cycles after the start of that cycle,
-                      at the end of its third silent cycle, and all three nodes must be in
-                      NORMAL_ACTIVE again within 30 cycles of the crash
+                      stays empty, and they restart two cycles later. The test predicts the
+                      plain node's cycle ends from the frames on the wire by the rules of
+                      clique avoidance and recovery. Both coldstart nodes voted in that cycle,
+                      so the plain node must enter NORMAL_PASSIVE with the minority interrupt
+                      at the end of its first silent cycle and stop its schedule at the end
+                      of the third cycle after that, each within 2% of a cycle before and 3%
+                      after the cycle end. All three nodes must be in NORMAL_ACTIVE again
+                      within 30 cycles of the crash
+lone_active_entry     As lone_active, with the crash in the NIT in which the plain node
+                      enters NORMAL_ACTIVE. No coldstart node voted in that cycle, so the
+                      plain node is active alone, must stay in NORMAL_ACTIVE and must stop
+                      its schedule at the end of its third silent cycle
 member_foreign_id     Nodes 1 to 3 and the membership slot table in every node. The testbench
                       plays node 0 in slot 1 from cycle 12 to 23: in odd cycles under node ID
                       9, which no node has, with a vector that holds it, and in even cycles
@@ -1235,7 +1251,7 @@ CAS. A node that must not hear one of them has both receivers held idle
 around it.
 
 The tests membership_each_cycle, passive_return, recovery_noise,
-deaf_sync_node, passive_halt, three_node_crash and lone_active read POC_STATUS every 2 us, and once early in the static
+deaf_sync_node, passive_halt, three_node_crash, lone_active and lone_active_entry read POC_STATUS every 2 us, and once early in the static
 segment of every cycle they read MEMBERSHIP_LO, MEMBERSHIP_HI, IRQ_STATUS,
 ERROR_COUNT and POC_STATUS, then clear the membership and minority interrupt
 bits. A cycle without such a read is an error. M from the wire is resolved by

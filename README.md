@@ -95,8 +95,9 @@ These features are shown by the unit and top-level tests described in
   pass for every faulty node and the safety check for faulty node 0, run in
   one piece outside `make model` (see Known issues).
 - The return from NORMAL_PASSIVE after good double cycles, passive recovery
-  after a disturbed cycle, and wakeup with a listen before the pattern,
-  refusal into running traffic and collision detection.
+  after a disturbed cycle, active recovery of a node left alone, and wakeup
+  with a listen before the pattern, refusal into running traffic and
+  collision detection.
 - The local bus guardian on its own clock: rate learning, checked
   resynchronization to cycle starts against bus evidence, provisional start,
   static, shadow, dynamic and startup windows, stuck and babble detection,
@@ -294,14 +295,6 @@ Failing tests, marked known in their test lists:
   figures (11 bits of idle detection and 250 guardian macroticks at -1,500
   ppm) open the window by about 252.6 us, so the allowance alone does not
   explain the missing bit. The cause is not traced yet.
-- lone_active: with a recovery of 3, the plain node left active alone after
-  the crash of both coldstart nodes leaves NORMAL_ACTIVE 1.96 cycles after
-  the start of its first sending cycle, not at the end of its third silent
-  cycle, and the cluster is back in NORMAL_ACTIVE 10.1 cycles after the crash.
-  The test now takes the plain node's first frame only after the node is seen
-  in NORMAL_ACTIVE (an earlier form took a transmit-enable fall recorded at
-  time 0). The cause of the early exit is not traced. The unit test
-  active_recovery passes.
 - media_shadow_stop: both aimed attempts land the FREEZE on the shadow's
   takeover microtick by the write timing of the host port (last handshake one
   clock before it), and the shadow still starts its frame on both channels one
@@ -354,6 +347,12 @@ Open issues in what is built:
   runs. The unarmed precision test keeps payloads and D = 4 MT.
 - A node that integrates inside the dynamic segment has no dynamic slots in
   that cycle.
+- With a recovery of 0, a node that the clique test sends passive after the
+  rest of its cluster crashed stays in NORMAL_PASSIVE on its old schedule,
+  because passive recovery is off. It sends nothing, so the others can start
+  again, but it leaves only through the return to active, the halt limit or
+  a host command. The unit test passive_no_recovery shows this, and no
+  cluster test runs it.
 - The time base spreads a negative offset correction over at most half of the
   NIT, so the configuration check demands a NIT of at least twice the offset
   correction limit plus 2 MT.
