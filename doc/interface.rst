@@ -530,7 +530,7 @@ Bits   Field         Reset Description
 15:12  recovery      0     Cycles without a valid frame from another node
                            after which an active or passive node restarts.
                            0 turns passive recovery off, and an active node
-                           that is not a coldstart node then restarts after 2
+                           that sends no startup frames then restarts after 2
 16     wakeup_ch     0     Channel that WAKEUP wakes, 0 A, 1 B. WAKEUP is
                            refused when LINE_CFG does not enable it
 ====== ============= ===== ===================================================
