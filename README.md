@@ -293,13 +293,6 @@ Failing tests, marked known in their test lists:
   bus only the prediction is checked, so a faulty engine can walk the windows
   by just under the tolerance every cycle, and a two-faced sync node can drag
   them by twice the tolerance (tr3_two_faced_follow).
-- freeze_sweep_before: a FREEZE whose write takes effect on the clock of the
-  shadow's takeover microtick (last handshake one clock before it) still
-  starts the shadow frame one clock after that microtick on both channels,
-  while *Stanger-TTCC interface* has the write take effect one clock after
-  its last handshake and *Stanger-TTCC protocol* lets no takeover start on
-  the clock in which the schedule stops. Stops one and two clocks earlier
-  start nothing, and freeze_sweep_after passes.
 
 Open issues in what is built:
 
