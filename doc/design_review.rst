@@ -14,7 +14,7 @@ The later rows are faults of the built design and its testbench. Rows MA-1 and
 MA-2 were found in the media access by reading its code, rows BG-1 to BG-4 in
 the guardian, rows CR-1 to CR-6 in the configuration check and the POC, rows
 MF-1 to MF-7 in the membership and startup rules, by the model check and by
-reasoning, and rows HT-1 to HT-6 in the host model and the testbenches.
+reasoning, and rows HT-1 to HT-7 in the host model and the testbenches.
 Where a row says so, its test failed before the fix.
 
 The last column names the unit and top-level tests that exist, as their test
@@ -383,7 +383,8 @@ verification* describes each test.
      - Unit testbench guardian, tests listen_link_10m and listen_link_2m5,
        with the CAS at the engine's earliest point after a frame end. Cluster
        tests guardian_listen_bound, at the shortest listen timeout that
-       arming accepts, and guardian_listen_past, one macrotick shorter.
+       arming accepts, where the leader's guardian enables it from 3.2 us
+       before its CAS, and guardian_listen_past, one macrotick shorter.
    * - BG-3
      - A faulty engine whose guardian is synchronized to the running cluster
        sends startup frames in its own key slot, on time, with another cycle
@@ -631,3 +632,18 @@ verification* describes each test.
        last frame, and must start within 3 MT of its slot.
      - Cluster tests forged_startup, forged_startup_armed and the finding
        replays from finding6_phase to finding15_lone_cycle.
+   * - HT-7
+     - guardian_listen_bound expected the leader's CAS to reach the star
+       output 30 bits long. The star model swallows the first bit of every
+       transmission after idle, as activity detection does, and the leader's
+       clock is 1,500 ppm fast, so a whole CAS measures 29 bits there. The
+       test failed although the leader's guardian had enabled the channel
+       3.2 us before the CAS started, which was taken for a missing term of
+       the listen rule.
+     - Low
+     - The test checks at the leader's pins that bgen_n_o is low over the
+       whole CAS, and at the star output that the low phase is 30 bits of
+       the leader's clock less the swallowed bit, plus the transmitter's edge
+       asymmetry, within 1 ns. The guardian and the listen rule are
+       unchanged.
+     - Cluster test guardian_listen_bound.

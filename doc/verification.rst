@@ -1019,9 +1019,13 @@ guardian_sr1             The plain node's clk_i held for 250 MT in normal operat
                          nodes is delivered to each of them
 guardian_listen_bound    The leader's engine at +1,500 ppm and its guardian at -1,500 ppm,
                          every listen timeout at the shortest that the guardians accept. A
-                         3 us pulse on A after RUN restarts every listen and idle timer. The
-                         leader's next CAS must reach the wire with 30 low bits, and the
-                         cluster must reach normal operation with every guardian in SYNC
+                         3 us pulse on A after RUN restarts every listen and idle timer. On
+                         each channel the leader's bgen_n_o must be low from before its next
+                         CAS starts at txen_n_o until the CAS ends, and the CAS must reach
+                         the star output whole, low for 30 bits of the leader's clock less
+                         the bit that the star swallows, plus the transmitter's edge
+                         asymmetry, within 1 ns. The cluster must then reach normal
+                         operation with every guardian in SYNC
 guardian_listen_past     The listen timeout one macrotick short of that bound: arming answers
                          SLVERR and the guardian stays UNARMED. At the bound it arms
 guardian_tr2             The plain node's engine configured as a coldstart node with a listen

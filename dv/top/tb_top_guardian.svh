@@ -796,10 +796,50 @@ function automatic int guardian_listen_min(int rate_bound);
   return listen_mt;
 endfunction
 
+// Node that leads the coldstart in guardian_listen_bound
+localparam int ListenLeader = 0;
+
+// Times at which the leader's guardian enable fell and rose at its pins
+realtime leader_enable_fall[2][$];
+realtime leader_enable_rise[2][$];
+
+task automatic record_leader_enables();
+  fork
+    begin
+      logic [1:0] was;
+      was = g_node[ListenLeader].bgen_n;
+      forever begin
+        @(g_node[ListenLeader].bgen_n);
+        for (int ch = 0; ch < 2; ch++) begin
+          if (was[ch] && !g_node[ListenLeader].bgen_n[ch])
+            leader_enable_fall[ch].push_back($realtime);
+          if (!was[ch] && g_node[ListenLeader].bgen_n[ch])
+            leader_enable_rise[ch].push_back($realtime);
+        end
+        was = g_node[ListenLeader].bgen_n;
+      end
+    end
+  join_none
+endtask
+
+// Time since which the leader's guardian has held a channel enabled at a given time, or -1
+function automatic realtime leader_enabled_since(int ch, realtime at);
+  realtime since;
+  since = -1.0;
+  foreach (leader_enable_fall[ch][i]) if (leader_enable_fall[ch][i] <= at) since = leader_enable_fall[ch][i];
+  if (since < 0.0) return -1.0;
+  foreach (leader_enable_rise[ch][i])
+    if (leader_enable_rise[ch][i] > since && leader_enable_rise[ch][i] <= at) return -1.0;
+  return since;
+endfunction
+
 // The leader's engine 1,500 ppm fast and its guardian 1,500 ppm slow, every listen timeout at
 // the shortest that arming accepts. A CAS-long pulse after RUN starts the listen of every node
 // and the idle time of every guardian together, and the leader's CAS must pass its guardian
-// whole.
+// whole. The star swallows the first bit of every transmission after idle, so a whole CAS is
+// checked twice: the leader's bgen_n_o must be low from before its txen_n_o falls to the end of
+// the CAS, and the low phase at the star must last the 30 bits of the leader's clock less the
+// swallowed bit plus the transceiver's edge asymmetry.
 task automatic test_guardian_listen_bound();
   int frames;
   int lengths;
@@ -809,7 +849,7 @@ task automatic test_guardian_listen_bound();
   realtime pulse_at;
   realtime cas_at;
   realtime all_at;
-  leader = 0;
+  leader = ListenLeader;
   set_roles("ccsp");
   spread_oscillators(500, 40);
   clk_ppb[leader] = 1_500_000;
@@ -826,31 +866,61 @@ task automatic test_guardian_listen_bound();
   // Restart every listen with a CAS-long pulse on channel A
   #(20_000.0);
   pulse_at = $realtime;
+  record_leader_enables();
   $display("%t guardian_listen_bound: 3 us pulse on channel A", $realtime);
   stick_channel(0, pulse_at, 3000.0);
   wait_live_normal(40.0 * real'(cycle_ns(0)), all_at);
 
-  // The leader's first CAS after the pulse must be whole on the wire
-  cas_at = -1.0;
-  foreach (txen_fall[leader][0][i]) begin
-    if (txen_fall[leader][0][i] > pulse_at + 3000.0) begin
-      cas_at = txen_fall[leader][0][i];
-      break;
-    end
-  end
-  if (cas_at < 0.0) fail_now("the leader sent nothing after the pulse");
-  $display("%t guardian_listen_bound: leader's CAS %0.3f us after the pulse ended", $realtime,
-           (cas_at - pulse_at - 3000.0) / 1000.0);
+  // The leader's first CAS after the pulse must be whole on every channel it uses
   cas_symbols = 0;
-  foreach (wire_frames[0][i]) begin
-    wire_frame_t f;
-    f = wire_frames[0][i];
-    if (!f.is_symbol || f.start_ns < cas_at || f.start_ns > cas_at + 2000.0) continue;
-    cas_symbols++;
-    $display("guardian_listen_bound: symbol on A at %0t, %0d bits low", f.start_ns, f.low_bits);
-    if (f.low_bits < 30) error($sformatf("the leader's CAS reached the wire with %0d low bits", f.low_bits));
+  for (int ch = 0; ch < 2; ch++) begin
+    realtime cas_ns;
+    realtime since;
+    realtime wire_ns;
+    real expect_ns;
+    int symbols;
+    cas_at = -1.0;
+    foreach (txen_fall[leader][ch][i]) begin
+      if (txen_fall[leader][ch][i] > pulse_at + 3000.0) begin
+        cas_at = txen_fall[leader][ch][i];
+        break;
+      end
+    end
+    if (cas_at < 0.0) begin
+      if (ch == 0) error("the leader sent nothing on channel A after the pulse");
+      continue;
+    end
+    cas_ns = real'(30 * 8 * clocks_per_ut(rate)) * clk_period_ns(leader);
+    since = leader_enabled_since(ch, cas_at);
+    $display("%t guardian_listen_bound: leader's CAS on %s %0.3f us after the pulse ended, enabled %0.3f us before",
+             $realtime, ch ? "B" : "A", (cas_at - pulse_at - 3000.0) / 1000.0,
+             since < 0.0 ? -1.0 : (cas_at - since) / 1000.0);
+    if (since < 0.0 || leader_enabled_since(ch, cas_at + cas_ns) != since)
+      error($sformatf("the leader's guardian did not enable channel %s over its whole CAS",
+                      ch ? "B" : "A"));
+
+    // Expect the low phase of the whole CAS at the star output
+    expect_ns = cas_ns - real'(star_truncate_bits[ch] * star_bit_ps) / 1000.0 +
+        real'(tx_rise_ps[leader][ch] - tx_fall_ps[leader][ch]) / 1000.0;
+    symbols = 0;
+    foreach (wire_frames[ch][i]) begin
+      wire_frame_t f;
+      f = wire_frames[ch][i];
+      if (!f.is_symbol || f.start_ns < cas_at || f.start_ns > cas_at + 2000.0) continue;
+      symbols++;
+      wire_ns = f.end_ns - f.start_ns;
+      $display("guardian_listen_bound: symbol on %s at %0t, %0.1f ns low (%0d bits), a whole CAS gives %0.1f ns",
+               ch ? "B" : "A", f.start_ns, wire_ns, f.low_bits, expect_ns);
+      if (magnitude(wire_ns - expect_ns) > 1.0)
+        error($sformatf("the leader's CAS reached channel %s %0.1f ns low, a whole one is %0.1f ns",
+                        ch ? "B" : "A", wire_ns, expect_ns));
+    end
+    if (symbols != 1)
+      error($sformatf("%0d symbols on %s at the leader's CAS, expected 1", symbols,
+                      ch ? "B" : "A"));
+    cas_symbols += symbols;
   end
-  if (cas_symbols != 1) error($sformatf("%0d symbols on A at the leader's CAS, expected 1", cas_symbols));
+  if (cas_symbols == 0) error("no CAS of the leader on the wire");
   check_drivers = 1'b1;
   #(6.0 * real'(cycle_ns(0)));
   check_guardians("normal operation", 2'b00);
@@ -892,3 +962,4 @@ task automatic test_guardian_listen_past();
       error("arming refused with the listen timeout at the bound");
   end
 endtask
+

@@ -283,17 +283,6 @@ Not built or not tested yet:
 
 Failing tests, marked known in their test lists:
 
-- guardian_listen_bound: at the shortest listen timeout that arming accepts,
-  with the leader's guardian 1,500 ppm slow and its engine 1,500 ppm fast, the
-  leader's CAS reaches the wire 29 bits long instead of 30. The guardian's
-  startup window opens a fraction of a bit after the CAS starts, so the
-  allowance of the listen rule (*Stanger-TTCC protocol*, Bus guardian) is
-  short by about one bit. guardian_listen_past passes, and the unit tests
-  listen_link_10m and listen_link_2m5 pass. In a rerun on the current RTL the
-  leader's CAS started 254.084 us after the pulse ended, while the rule's
-  figures (11 bits of idle detection and 250 guardian macroticks at -1,500
-  ppm) open the window by about 252.6 us, so the allowance alone does not
-  explain the missing bit. The cause is not traced yet.
 - lone_active: with a recovery of 3, the plain node left active alone after
   the crash of both coldstart nodes leaves NORMAL_ACTIVE 1.96 cycles after
   the start of its first sending cycle, not at the end of its third silent
