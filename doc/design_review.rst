@@ -398,7 +398,10 @@ verification* describes each test.
        check, until the next slot start, so the frame is never good.
      - Unit testbench guardian, tests own_cycle and own_cycle_5m (failed
        before the fix, nothing was cut) and tr3_forged, whose forged slot IDs
-       are now cut. Cluster test forged_startup_armed: not run on the fix.
+       are now cut. Cluster tests forged_startup_armed, and guardian_own_cut,
+       in which a plain node's engine sends its key slot frames of two cycles
+       with a wrong cycle count and a foreign slot ID behind its synchronized
+       guardian.
    * - BG-4
      - With static slots of 8 guardian ticks, a cycle start accepted after
        its deviation scan restarts slot 1 so late that slot 1 ends before the

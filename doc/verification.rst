@@ -1037,6 +1037,18 @@ guardian_tr2             The plain node's engine configured as a coldstart node 
                          operation, and no forged frame and no frame of the node outside its
                          key slot may reach the wire before good nodes have sent startup
                          frames in two consecutive cycles
+guardian_own_cut         In two cycles of normal operation the engine of the plain node sends
+                         its key slot frame with the cycle count two ahead on one channel and
+                         with the key slot of node 0 as its slot ID on the other, swapped in
+                         the second cycle. Each of the 4 frames must reach the wire cut after
+                         its header CRC (good header CRC, at most 8 bytes, no frame end), its
+                         guardian must stay in SYNC and count exactly 4 violations, and
+                         SLOT_STATUS of every good node must show the slot with activity and
+                         a syntax error and without a valid frame on both channels, and
+                         nothing delivered. The good nodes must stay in NORMAL_ACTIVE and read
+                         the same M in every cycle, and M of the second forged cycle and of
+                         the cycle after it must hold exactly the good nodes. From the fault
+                         on, the model checks leave out the forging node's frames and slot
 ======================== ======================================================================
 
 guardian_sr1 holds the engine's clock rather than forcing the cycle start
@@ -1048,6 +1060,12 @@ to send late only in those cycles. guardian_tr2 drives the forged frames at
 the pads, where the transceiver still gates them with bgen_n_o, because an
 engine that keeps to its configuration sends only startup frames before a
 cluster is formed. The guardian does not see these frames on txen_n_o.
+guardian_own_cut forces the header fields at the inputs of the node's
+encoders, so that its engine sends whole frames with correct CRCs on its own
+txen_n_o, which the guardian must see to take a frame as its own. The test
+moves the forged frames out of the wire record once it has read the slot
+results, because the reference model finds the frame of a slot by the slot
+ID in its header and would take a forged slot ID for that slot's frame.
 
 Membership and wakeup in the cluster
 ------------------------------------

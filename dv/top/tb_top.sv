@@ -422,6 +422,7 @@ module tb_top #(
       "guardian_tr2": test_guardian_tr2();
       "guardian_listen_bound": test_guardian_listen_bound();
       "guardian_listen_past": test_guardian_listen_past();
+      "guardian_own_cut": test_guardian_own_cut();
       "membership_agree": test_membership_agree();
       "membership_crash": test_membership_crash();
       "membership_passive": test_membership_passive();

@@ -963,3 +963,248 @@ task automatic test_guardian_listen_past();
   end
 endtask
 
+// Node whose engine forges headers in guardian_own_cut. It is node 1, which the two-node build
+// also has, so that the forces below elaborate in both builds.
+localparam int ForgedNode = 1;
+logic [5:0] forged_cycle;
+logic [10:0] forged_slot;
+wire_frame_t forged_wire[2][$];
+
+// Force a wrong cycle count on one channel and a foreign slot ID on the other at the encoder
+// inputs of the forging node, so that its encoders send whole frames with correct CRCs
+task automatic force_forged_headers(bit cycle_on_b);
+  if (!cycle_on_b) begin
+    force g_node[ForgedNode].u_dut.tx_req[0].header.cycle = forged_cycle;
+    force g_node[ForgedNode].u_dut.tx_req[1].header.slot_id = forged_slot;
+  end else begin
+    force g_node[ForgedNode].u_dut.tx_req[0].header.slot_id = forged_slot;
+    force g_node[ForgedNode].u_dut.tx_req[1].header.cycle = forged_cycle;
+  end
+endtask
+
+task automatic release_forged_headers();
+  release g_node[ForgedNode].u_dut.tx_req[0].header.cycle;
+  release g_node[ForgedNode].u_dut.tx_req[0].header.slot_id;
+  release g_node[ForgedNode].u_dut.tx_req[1].header.cycle;
+  release g_node[ForgedNode].u_dut.tx_req[1].header.slot_id;
+endtask
+
+// The last frame of a node on channel A that the wire monitor has decoded, or -1
+function automatic int last_wire_cycle(int n);
+  for (int i = wire_frames[0].size() - 1; i >= 0; i--) begin
+    if (wire_frames[0][i].is_symbol || !wire_frames[0][i].header_crc_ok) continue;
+    if (int'(wire_frames[0][i].header[11:6]) == node_cfg[n].node_id)
+      return int'(wire_frames[0][i].header[24:19]);
+  end
+  return -1;
+endfunction
+
+// A faulty engine behind a synchronized guardian. In two cycles of normal operation the plain
+// node's engine sends its key slot frame with the cycle count two ahead on one channel and with
+// the key slot of another node as its slot ID on the other. Its guardian must stay in SYNC, cut
+// each of these frames after the header CRC and count one violation per frame. No good node may
+// take one as a valid frame, every good node stays in NORMAL_ACTIVE, and the good nodes hold the
+// same M, which loses the forging node.
+task automatic test_guardian_own_cut();
+  int frames;
+  int lengths;
+  int victim;
+  int tx_before;
+  int last_cycle;
+  int cycle_of[2];
+  int checked;
+  int compared;
+  int member_checks;
+  logic [31:0] status;
+  logic [31:0] status_before;
+  logic [63:0] good_set;
+  realtime all_at;
+  realtime fault_at;
+  realtime sent_at[2];
+  victim = ForgedNode;
+  set_roles("cpcs");
+  spread_oscillators(500, 40);
+  setup_cluster(4, 250, 8, 1'b1);
+  watchdog_cycles = longint'(80) * longint'(node_cfg[0].cycle_len) * 80;
+  start_nodes(1'b1, 1'b1);
+  start_member_watch();
+  wait_live_normal(40.0 * real'(cycle_ns(0)), all_at);
+  check_drivers = 1'b1;
+  #(3.0 * real'(cycle_ns(0)));
+  check_guardians("before the fault", 2'b00);
+  show_guardian(victim, "before the fault", status_before);
+
+  // Take the cycle count from the victim's frame of this cycle
+  tx_before = txen_fall[victim][0].size();
+  wait_tx_starts(victim, tx_before + 1);
+  #(real'(frame_mt(node_cfg[victim].static_payload, 1'b1, 5, rate) + 2) * 1000.0);
+  last_cycle = last_wire_cycle(victim);
+  if (last_cycle < 0) fail_now("no frame of the forging node on the wire before the fault");
+
+  // From here the victim is faulty, and the receive checks leave its slot to this test
+  fault_at = $realtime;
+  faulty[victim] = 1'b1;
+  checked_apart[victim] = 1'b1;
+  model.normal[victim] = 1'b0;
+  model.set_live(victim, 1'b0, fault_at, real'(cycle_ns(victim)));
+  unchecked_slot[node_cfg[victim].key_slot] = 1'b1;
+  good_set = '0;
+  for (int n = 0; n < nodes; n++) if (n != victim) good_set[node_cfg[n].node_id] = 1'b1;
+
+  // Forge the headers of the next two key slot frames
+  forged_slot = 11'(node_cfg[0].key_slot);
+  for (int k = 0; k < 2; k++) begin
+    realtime slot_end;
+    cycle_of[k] = (last_cycle + 1 + k) % 64;
+    forged_cycle = 6'((cycle_of[k] + 2) % 64);
+    force_forged_headers(k == 1);
+    $display("%t guardian_own_cut: node %0d sends cycle %0d as cycle %0d on %s and as slot %0d on %s",
+             $realtime, victim, cycle_of[k], forged_cycle, k ? "B" : "A", forged_slot,
+             k ? "A" : "B");
+    tx_before = txen_fall[victim][0].size();
+    wait_tx_starts(victim, tx_before + 1);
+    sent_at[k] = txen_fall[victim][0][tx_before];
+
+    // Read the result of the victim's slot at every good node in the middle of the next slot
+    slot_end = sent_at[k] +
+        real'(node_cfg[victim].slot_len - node_cfg[victim].action_point) * 1000.0;
+    #(slot_end + 0.5 * real'(node_cfg[victim].slot_len) * 1000.0 - $realtime);
+    release_forged_headers();
+    for (int n = 0; n < nodes; n++) begin
+      logic [31:0] value;
+      int slot_id;
+      slot_status_t s;
+      if (n == victim) continue;
+      host[n].read_ok(RegSlotStatus, value);
+      s = decode_slot_status_reg(value, slot_id);
+      $display("%t guardian_own_cut: node %0d SLOT_STATUS %08h (slot %0d, cycle %0d, A %s, B %s)",
+               $realtime, n, value, slot_id, s.cycle, chan_status_str(s.chan[0]),
+               chan_status_str(s.chan[1]));
+      if (slot_id != node_cfg[victim].key_slot || s.cycle != cycle_of[k]) begin
+        error($sformatf("node %0d: SLOT_STATUS names slot %0d cycle %0d, expected slot %0d cycle %0d",
+                        n, slot_id, s.cycle, node_cfg[victim].key_slot, cycle_of[k]));
+        continue;
+      end
+      if (s.delivered) error($sformatf("node %0d delivered a forged frame of cycle %0d", n, s.cycle));
+      for (int ch = 0; ch < 2; ch++) begin
+        if (s.chan[ch].valid_frame)
+          error($sformatf("node %0d: forged frame on channel %s taken as valid", n,
+                          ch ? "B" : "A"));
+        if (!s.chan[ch].activity || !s.chan[ch].syntax_err)
+          error($sformatf("node %0d: channel %s status %s, expected activity and a syntax error",
+                          n, ch ? "B" : "A", chan_status_str(s.chan[ch])));
+      end
+    end
+
+    // Move the forged frames out of the wire record before the receive checks of this cycle,
+    // because the model looks up the frame of a slot by the slot ID in its header
+    for (int ch = 0; ch < 2; ch++) begin
+      for (int i = wire_frames[ch].size() - 1; i >= 0; i--) begin
+        if (wire_frames[ch][i].start_ns < sent_at[k] - 1000.0) break;
+        if (wire_frames[ch][i].start_ns > sent_at[k] + 5000.0) continue;
+        forged_wire[ch].push_back(wire_frames[ch][i]);
+        wire_frames[ch].delete(i);
+      end
+    end
+  end
+
+  // Let the membership settle on the good nodes
+  #(4.0 * real'(cycle_ns(0)));
+  show_guardian(victim, "after the forged frames", status);
+  if (int'(status[2:0]) != GuardianSync)
+    error($sformatf("node %0d guardian in state %0d behind the forging engine, expected SYNC",
+                    victim, status[2:0]));
+  if (status[11:10] != 2'b00) error("the forging node's guardian flagged babble");
+  if (status[31:16] - status_before[31:16] != 16'd4)
+    error($sformatf("%0d guardian violations for the 4 forged frames",
+                    status[31:16] - status_before[31:16]));
+  check_guardians("after the forged frames", 2'b00, victim);
+  member_watch_stop = 1'b1;
+  stop_services();
+
+  // Every forged frame reaches the wire cut after its header CRC
+  checked = 0;
+  for (int k = 0; k < 2; k++) begin
+    for (int ch = 0; ch < 2; ch++) begin
+      int found;
+      bit forged_cycle_here;
+      found = 0;
+      forged_cycle_here = (ch == k);
+      foreach (forged_wire[ch][i]) begin
+        wire_frame_t f;
+        f = forged_wire[ch][i];
+        if (f.is_symbol || f.start_ns < sent_at[k] - 1000.0 || f.start_ns > sent_at[k] + 5000.0)
+          continue;
+        found++;
+        $display("guardian_own_cut: channel %s at %0t, header %010h, %0d bytes, complete %0d",
+                 ch ? "B" : "A", f.start_ns, f.header, f.bytes.size(), f.complete);
+        if (!f.header_crc_ok || int'(f.header[11:6]) != node_cfg[victim].node_id) begin
+          error($sformatf("channel %s at %0t: not the forged header of node %0d", ch ? "B" : "A",
+                          f.start_ns, victim));
+          continue;
+        end
+        if (forged_cycle_here && (int'(f.header[24:19]) != (cycle_of[k] + 2) % 64 ||
+                                  int'(f.header[35:25]) != node_cfg[victim].key_slot))
+          error($sformatf("channel %s at %0t: header %010h, expected cycle %0d in slot %0d",
+                          ch ? "B" : "A", f.start_ns, f.header, (cycle_of[k] + 2) % 64,
+                          node_cfg[victim].key_slot));
+        if (!forged_cycle_here && (int'(f.header[24:19]) != cycle_of[k] ||
+                                   int'(f.header[35:25]) != forged_slot))
+          error($sformatf("channel %s at %0t: header %010h, expected cycle %0d in slot %0d",
+                          ch ? "B" : "A", f.start_ns, f.header, cycle_of[k], forged_slot));
+        if (f.complete || f.bytes.size() > 8)
+          error($sformatf("channel %s at %0t: forged frame not cut after its header (%0d bytes, complete %0d)",
+                          ch ? "B" : "A", f.start_ns, f.bytes.size(), f.complete));
+        checked++;
+      end
+      if (found != 1)
+        error($sformatf("%0d frames on channel %s at the forged frame of %0t, expected 1", found,
+                        ch ? "B" : "A", sent_at[k]));
+    end
+  end
+
+  // Check that the good nodes stay active and agree on M, and that M of the second forged cycle
+  // and of the cycle after it holds exactly the good nodes
+  compared = 0;
+  member_checks = 0;
+  for (int n = 0; n < nodes; n++) begin
+    if (n == victim) continue;
+    if (normal_since[n] < 0) error($sformatf("node %0d left normal operation", n));
+    foreach (member_reads[n][i]) begin
+      member_read_t a;
+      a = member_reads[n][i];
+      if (a.at_ns < fault_at || !a.has_members) continue;
+      if (a.state != PocNormalActive)
+        error($sformatf("node %0d in POC state %s after the fault", n, a.state.name()));
+      if (a.cycle == cycle_of[1] || a.cycle == (cycle_of[1] + 1) % 64) begin
+        member_checks++;
+        if (a.members !== good_set)
+          error($sformatf("node %0d: M of cycle %0d is %h, expected %h", n, a.cycle, a.members,
+                          good_set));
+      end
+      for (int m = n + 1; m < nodes; m++) begin
+        if (m == victim) continue;
+        foreach (member_reads[m][j]) begin
+          member_read_t b;
+          b = member_reads[m][j];
+          if (b.cycle != a.cycle || !b.has_members || b.at_ns < fault_at) continue;
+          if (magnitude(b.at_ns - a.at_ns) > 0.5 * real'(cycle_ns(0))) continue;
+          compared++;
+          if (a.members !== b.members)
+            error($sformatf("cycle %0d: node %0d holds M %h, node %0d holds %h", a.cycle, n,
+                            a.members, m, b.members));
+        end
+      end
+    end
+  end
+  require_member_registers();
+  check_wire(all_at + real'(cycle_ns(0)), $realtime - real'(cycle_ns(0)), frames);
+  report_model(lengths);
+  $display(
+      "guardian_own_cut: %0d forged frames cut on the wire, %0d pairs of M compared, %0d reads of M checked against the good nodes, %0d frames checked on the wire",
+      checked, compared, member_checks, frames);
+  if (checked != 4) error($sformatf("%0d forged frames found cut, expected 4", checked));
+  if (compared < 6) error($sformatf("only %0d pairs of M compared", compared));
+  if (member_checks < 6) error($sformatf("only %0d reads of M checked", member_checks));
+  if (model.frames_checked == 0) error("no delivered frame was checked");
+endtask

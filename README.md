@@ -324,10 +324,10 @@ Open issues in what is built:
   enters NORMAL_ACTIVE 3.93 cycles after its cycle 0 begins and stays there
   (forged_startup_armed). A faulty engine whose guardian is synchronized
   has its own frames cut after the header when their slot ID or cycle count
-  is off the schedule (unit tests own_cycle and own_cycle_5m). The model
-  limits the faulty node to five transmissions and cannot show a faulty node
-  that keeps sending, and no cluster test has a faulty engine behind a
-  synchronized guardian.
+  is off the schedule (unit tests own_cycle and own_cycle_5m, and the cluster
+  test guardian_own_cut with two cycles of such frames from a plain node).
+  The model limits the faulty node to five transmissions and cannot show a
+  faulty node that keeps sending.
 - In cycles of 128 static slots and more, a pair shifted by one slot whose
   sender also drifts toward the kept schedule still passes the timed test of
   the next cycle. Only the schedule fit then catches a node that integrated on
