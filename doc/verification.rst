@@ -1036,9 +1036,13 @@ guardian_sr1             The plain node's clk_i held for 250 MT in normal operat
                          nodes is delivered to each of them
 guardian_listen_bound    The leader's engine at +1,500 ppm and its guardian at -1,500 ppm,
                          every listen timeout at the shortest that the guardians accept. A
-                         3 us pulse on A after RUN restarts every listen and idle timer. The
-                         leader's next CAS must reach the wire with 30 low bits, and the
-                         cluster must reach normal operation with every guardian in SYNC
+                         3 us pulse on A after RUN restarts every listen and idle timer. On
+                         each channel the leader's bgen_n_o must be low from before its next
+                         CAS starts at txen_n_o until the CAS ends, and the CAS must reach
+                         the star output whole, low for 30 bits of the leader's clock less
+                         the bit that the star swallows, plus the transmitter's edge
+                         asymmetry, within 1 ns. The cluster must then reach normal
+                         operation with every guardian in SYNC
 guardian_listen_past     The listen timeout one macrotick short of that bound: arming answers
                          SLVERR and the guardian stays UNARMED. At the bound it arms
 guardian_tr2             The plain node's engine configured as a coldstart node with a listen
@@ -1050,6 +1054,18 @@ guardian_tr2             The plain node's engine configured as a coldstart node 
                          operation, and no forged frame and no frame of the node outside its
                          key slot may reach the wire before good nodes have sent startup
                          frames in two consecutive cycles
+guardian_own_cut         In two cycles of normal operation the engine of the plain node sends
+                         its key slot frame with the cycle count two ahead on one channel and
+                         with the key slot of node 0 as its slot ID on the other, swapped in
+                         the second cycle. Each of the 4 frames must reach the wire cut after
+                         its header CRC (good header CRC, at most 8 bytes, no frame end), its
+                         guardian must stay in SYNC and count exactly 4 violations, and
+                         SLOT_STATUS of every good node must show the slot with activity and
+                         a syntax error and without a valid frame on both channels, and
+                         nothing delivered. The good nodes must stay in NORMAL_ACTIVE and read
+                         the same M in every cycle, and M of the second forged cycle and of
+                         the cycle after it must hold exactly the good nodes. From the fault
+                         on, the model checks leave out the forging node's frames and slot
 ======================== ======================================================================
 
 guardian_sr1 holds the engine's clock rather than forcing the cycle start
@@ -1061,6 +1077,12 @@ to send late only in those cycles. guardian_tr2 drives the forged frames at
 the pads, where the transceiver still gates them with bgen_n_o, because an
 engine that keeps to its configuration sends only startup frames before a
 cluster is formed. The guardian does not see these frames on txen_n_o.
+guardian_own_cut forces the header fields at the inputs of the node's
+encoders, so that its engine sends whole frames with correct CRCs on its own
+txen_n_o, which the guardian must see to take a frame as its own. The test
+moves the forged frames out of the wire record once it has read the slot
+results, because the reference model finds the frame of a slot by the slot
+ID in its header and would take a forged slot ID for that slot's frame.
 
 Membership and wakeup in the cluster
 ------------------------------------

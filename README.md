@@ -277,17 +277,6 @@ Not built or not tested yet:
 
 Failing tests, marked known in their test lists:
 
-- guardian_listen_bound: at the shortest listen timeout that arming accepts,
-  with the leader's guardian 1,500 ppm slow and its engine 1,500 ppm fast, the
-  leader's CAS reaches the wire 29 bits long instead of 30. The guardian's
-  startup window opens a fraction of a bit after the CAS starts, so the
-  allowance of the listen rule (*Stanger-TTCC protocol*, Bus guardian) is
-  short by about one bit. guardian_listen_past passes, and the unit tests
-  listen_link_10m and listen_link_2m5 pass. In a rerun on the current RTL the
-  leader's CAS started 254.084 us after the pulse ended, while the rule's
-  figures (11 bits of idle detection and 250 guardian macroticks at -1,500
-  ppm) open the window by about 252.6 us, so the allowance alone does not
-  explain the missing bit. The cause is not traced yet.
 - sr1_walk_no_sync (guardian unit), a limit of the specification
   (*Stanger-TTCC protocol*, Bus guardian, Limits). With no sync frame on the
   bus only the prediction is checked, so a faulty engine can walk the windows
@@ -309,10 +298,10 @@ Open issues in what is built:
   enters NORMAL_ACTIVE 3.93 cycles after its cycle 0 begins and stays there
   (forged_startup_armed). A faulty engine whose guardian is synchronized
   has its own frames cut after the header when their slot ID or cycle count
-  is off the schedule (unit tests own_cycle and own_cycle_5m). The model
-  limits the faulty node to five transmissions and cannot show a faulty node
-  that keeps sending, and no cluster test has a faulty engine behind a
-  synchronized guardian.
+  is off the schedule (unit tests own_cycle and own_cycle_5m, and the cluster
+  test guardian_own_cut with two cycles of such frames from a plain node).
+  The model limits the faulty node to five transmissions and cannot show a
+  faulty node that keeps sending.
 - Without the bound on the faulty node's transmissions the model check splits
   the cluster into two cycle counts (finding 16 of *Stanger-TTCC
   verification*, section Model checking), with a faulty node that sends in
