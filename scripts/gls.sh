@@ -107,7 +107,7 @@ grep -v -e '/dv/common/stg_dv_cover' -e '/dv/formal/' "$root/dv/top/files.f" >"$
 echo "== build tb_top on the netlist"
 obj=$out/obj
 if ! verilator --cc --exe --main --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-    --x-assign unique --x-initial unique -O1 -DFUNCTIONAL \
+    --x-assign unique --x-initial unique -O1 -DFUNCTIONAL -DSTG_NETLIST \
     -Mdir "$obj" --top-module tb_top -o tb_top +incdir+"$root/dv/gls/include" \
     "$out/stg_ttcc_flat.v" "${sram_models[@]}" -f "$out/files.f" \
     >"$out/build.log" 2>&1; then

@@ -973,6 +973,9 @@ wire_frame_t forged_wire[2][$];
 // Force a wrong cycle count on one channel and a foreign slot ID on the other at the encoder
 // inputs of the forging node, so that its encoders send whole frames with correct CRCs
 task automatic force_forged_headers(bit cycle_on_b);
+`ifdef STG_NETLIST
+  fail_now("guardian_own_cut forces the encoder requests, which a netlist does not keep");
+`else
   if (!cycle_on_b) begin
     force g_node[ForgedNode].u_dut.tx_req[0].header.cycle = forged_cycle;
     force g_node[ForgedNode].u_dut.tx_req[1].header.slot_id = forged_slot;
@@ -980,13 +983,16 @@ task automatic force_forged_headers(bit cycle_on_b);
     force g_node[ForgedNode].u_dut.tx_req[0].header.slot_id = forged_slot;
     force g_node[ForgedNode].u_dut.tx_req[1].header.cycle = forged_cycle;
   end
+`endif
 endtask
 
 task automatic release_forged_headers();
+`ifndef STG_NETLIST
   release g_node[ForgedNode].u_dut.tx_req[0].header.cycle;
   release g_node[ForgedNode].u_dut.tx_req[0].header.slot_id;
   release g_node[ForgedNode].u_dut.tx_req[1].header.cycle;
   release g_node[ForgedNode].u_dut.tx_req[1].header.slot_id;
+`endif
 endtask
 
 // The last frame of a node on channel A that the wire monitor has decoded, or -1
