@@ -374,6 +374,7 @@ module tb_top #(
   `include "tb_top_targets.svh"
   `include "tb_top_membership.svh"
   `include "tb_top_replay.svh"
+  `include "tb_top_replay16.svh"
   `include "tb_top_poc.svh"
   `include "tb_top_timers.svh"
   `include "tb_top_guardian.svh"
@@ -444,6 +445,7 @@ module tb_top #(
       "finding13_new_voter": test_finding13_new_voter();
       "finding14_joining": test_finding14_joining();
       "finding15_lone_cycle": test_finding15_lone_cycle();
+      "finding16": test_finding16();
       "lone_plain": test_lone_plain();
       "finding6_phase": test_finding6_phase();
       "finding7_senders": test_finding7_senders();

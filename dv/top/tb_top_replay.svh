@@ -17,6 +17,19 @@ bit sample_valid[MaxNodes];
 longint sample_position_mt[MaxNodes];
 realtime sample_at[MaxNodes];
 
+// A test that predicts a split sets replay_split_allowed, and the checks then log each split
+// and each frame off an active node's schedule for the test to judge, instead of failing
+typedef struct {
+  realtime at_ns;
+  int first;
+  int second;
+  longint diff_mt;
+} replay_split_t;
+
+bit replay_split_allowed;
+replay_split_t replay_split_log[$];
+replay_split_t replay_off_schedule_log[$];
+
 // Wait until a time, or not at all when it has passed
 task automatic wait_until(realtime at_ns);
   if (at_ns > $realtime) #(at_ns - $realtime);
@@ -131,7 +144,8 @@ task automatic sample_clusters();
         if (diff > wrap / 2) diff -= wrap;
         if (diff > ReplaySlackMt || diff < -ReplaySlackMt) begin
           replay_splits++;
-          error($sformatf("two clusters: node %0d is %0d MT from node %0d", a, diff, b));
+          if (replay_split_allowed) replay_split_log.push_back('{$realtime, a, b, diff});
+          else error($sformatf("two clusters: node %0d is %0d MT from node %0d", a, diff, b));
         end
       end
     end
@@ -156,6 +170,8 @@ task automatic start_replay_checks(realtime bound_ns);
   replay_pairs = 0;
   replay_splits = 0;
   replay_late = 0;
+  replay_split_log.delete();
+  replay_off_schedule_log.delete();
   for (int n = 0; n < nodes; n++) begin
     replay_good[n] = !faulty[n];
     replay_active_from[n].delete();
@@ -260,7 +276,9 @@ function automatic void check_frames_on_schedule(realtime from_ns, output int co
         ahead = (int'(f.header[24:19]) - int'(g.header[24:19]) + 64) % 64;
         due = own_start + real'(ahead) * cycle + real'(int'(f.header[35:25]) - 1) * slot + offset;
         compared[ch]++;
-        if (ahead > 2 || magnitude(f.start_ns - due) > real'(ReplaySlackMt) * 1000.0)
+        if (ahead <= 2 && magnitude(f.start_ns - due) <= real'(ReplaySlackMt) * 1000.0) continue;
+        if (replay_split_allowed) replay_off_schedule_log.push_back('{f.start_ns, sender, r, ahead});
+        else
           error($sformatf(
                 "node %0d: frame of slot %0d count %0d on channel %s at %0.1f us is off the schedule of node %0d in NORMAL_ACTIVE",
                 sender, int'(f.header[35:25]), int'(f.header[24:19]), ch ? "B" : "A",
