@@ -589,7 +589,8 @@ verification* describes each test.
        the guardian here. The model's guardian checks neither, and the
        model keeps the bound of five transmissions.
      - ``make model`` with five transmissions passes, a copy without the
-       bound fails. Cluster replay: planned.
+       bound fails. Cluster tests finding16_split (the split without a
+       guardian) and finding16_armed (no split behind the armed guardian).
    * - HT-1
      - The host model's write and read tasks read ready, valid and the
        response just after the rising edge, where the value seen depends on

@@ -1219,6 +1219,25 @@ finding15_lone_cycle  Model finding 15 replayed, as finding14_joining with node 
                       leader and the faulty vector in cycle 4, its first full normal cycle, in
                       which it does not vote yet. The leader must vote from cycle 5, and no
                       other good node may send in cycle 5, which the wire must show
+finding16_split       Model finding 16 replayed without a guardian. Coldstart nodes 0 to 2
+                      run together, and the faulty plain node 3 sends as in case 16 below.
+                      Its slot 3 frame is played as a 2 us low burst in the header of node
+                      2's frame at node 0 alone, which is the collision that node 0 sees.
+                      Node 2 alone must send a CAS, and all three must enter NORMAL_ACTIVE
+                      at the NIT of cycle 3 with node 0 two cycle counts (600 MT) ahead of
+                      nodes 1 and 2, which the samples and the frames of cycles 4 and 5 must
+                      show and nothing else. Node 0 must leave NORMAL_ACTIVE by active
+                      recovery at the cycle end of cycle 5 and return at the NIT of cycle 9.
+                      No node may go passive, and M must be empty up to cycle 8, {node 0}
+                      in cycles 9 and 10 and nodes 0 to 2 from cycle 11
+finding16_armed       finding16_split with every guardian armed and D = 9 MT. The faulty
+                      node is configured and armed, then its engine is held in reset, and
+                      the testbench drives every faulty transmission on its pads, the slot
+                      3 frames without a receiver chosen. Its guardian must block every
+                      frame bit and cut the CAS short of 26 bits, no faulty frame may reach
+                      the bus, and every good node must enter NORMAL_ACTIVE at the NIT of
+                      the leader's cycle 3, stay there on one cycle count, and hold nodes 0
+                      to 2 in M from cycle 5
 ===================== =========================================================================
 
 In the replays of the model findings (forged_startup and the finding tests)
@@ -2090,7 +2109,8 @@ under `Replay cases`_.
    NORMAL_ACTIVE while both good coldstart nodes have returned to LISTEN and
    the frames of node 2's new startup reach it off its schedule. These two
    traces were not followed further, and faulty node 2 was not run without
-   the bound. A replay case for finding 16 is not written yet.
+   the bound. The cluster tests finding16_split and finding16_armed replay
+   the traced case without a guardian and behind the armed guardian.
 
 Reading the rules for the model also showed that frame processing keys R(c)
 on the node ID in the header, which nothing checks against the slot, so a
@@ -2152,9 +2172,15 @@ Finding Faulty   Good nodes   Faulty transmissions (when, header, receivers)
                  and 3 in     cycle 3 slot 1, count 3, to node 2. Normal frame
                  cycle 3      with the vector {2} in cycle 4 slot 1, count 4,
                               to node 2
+16      3        0, 1 and 2   CAS one slot before node 2's CAS, to nodes 0
+                 together     and 1. Startup frames in slot 4: cycle 0, count
+                              2, cycle 1, count 3, cycle 2, count 4, cycle 3,
+                              count 5, each to node 0. Plain frames with slot
+                              ID 4 in slot 3 of cycles 1 to 3, colliding with
+                              node 2's frame at node 0 alone
 ======= ======== ============ =================================================
 
-The leader is node 2 in cases 6, 10, 11 and 15, node 1 in cases 13 and 14,
+The leader is node 2 in cases 6, 10, 11, 15 and 16, node 1 in cases 13 and 14,
 and node 0 in the others. These are
 the outcomes that the rules give, worked through by hand from the traces:
 
@@ -2212,6 +2238,18 @@ Finding Outcome
         faulty node alone, and it counts accepted 1 against rejected 0 and
         stays active. Node 1 is active from the NIT of cycle 7 and node 3 from
         that of cycle 8
+16      Node 0 keeps the faulty frame of count 2 in place of node 2's frame,
+        pairs it in cycle 1 and passes JOIN with one fitting slot (the faulty
+        node) against one misfit slot (node 1). Nodes 1 and 2 each count the
+        other against node 0. All three enter NORMAL_ACTIVE at the NIT of
+        cycle 3, node 0 two cycle counts ahead. The model check stops there.
+        Once the faulty node is silent, node 0 receives no valid frame, and
+        with a recovery of 2 active recovery returns it to LISTEN at the
+        cycle end of cycle 5. It integrates on node 1's frames of cycles 6
+        and 7, joins in cycles 8 and 9 and is active from the NIT of cycle 9.
+        Nodes 1 and 2 never receive a valid frame of node 0 before cycle 8,
+        so M is empty up to cycle 8, {0} in cycles 9 and 10, when only nodes
+        1 and 2 vote and both hold node 0, and {0, 1, 2} from cycle 11
 ======= =======================================================================
 
 Results
