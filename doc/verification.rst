@@ -1237,7 +1237,9 @@ finding16_armed       finding16_split with every guardian armed and D = 9 MT. Th
                       frame bit and cut the CAS short of 26 bits, no faulty frame may reach
                       the bus, and every good node must enter NORMAL_ACTIVE at the NIT of
                       the leader's cycle 3, stay there on one cycle count, and hold nodes 0
-                      to 2 in M from cycle 5
+                      to 2 in M from cycle 5. The test accepts any leader, although the cut
+                      CAS closes the startup windows of the guardians of nodes 0 and 1, so
+                      that node 2 leads (it did in the run)
 ===================== =========================================================================
 
 In the replays of the model findings (forged_startup and the finding tests)

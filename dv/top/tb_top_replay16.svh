@@ -220,10 +220,11 @@ endfunction
 //
 // With +arm_guardians the faulty node sends the same on its pads behind its armed guardian,
 // with its engine in reset. Its startup window is open when the CAS starts, and the CAS on the
-// line closes it, so the CAS is cut within a few bits, and nothing opens after it. Which node
-// leads then depends on how the cut CAS decodes, but no faulty frame may reach the bus, and
-// every good node must be in NORMAL_ACTIVE from the NIT of the leader's cycle 3 on, on one
-// cycle count.
+// line closes it, so the CAS is cut within a few bits, and nothing opens after it. The cut CAS
+// also closes the startup windows of the guardians of nodes 0 and 1, so node 2 leads whether or
+// not their engines take it for a frame start. The test accepts any leader. No faulty frame may
+// reach the bus, and every good node must be in NORMAL_ACTIVE from the NIT of the leader's
+// cycle 3 on, on one cycle count.
 task automatic test_finding16();
   localparam int Leader = 2;
   realtime run_at;

@@ -336,8 +336,10 @@ Open issues in what is built:
   verification*, section Model checking), with a faulty node that sends in
   two windows of one cycle and with cycle counts other than its guardian's.
   The specified guardian allows neither, but the model's guardian checks
-  neither, so `make model` keeps five transmissions, and no cluster test
-  replays the case yet.
+  neither, so `make model` keeps five transmissions. The cluster test
+  finding16_split shows the split without a guardian, which ends when active
+  recovery restarts the node that is ahead, and finding16_armed shows none
+  behind the armed guardian.
 - In cycles of 128 static slots and more, a pair shifted by one slot whose
   sender also drifts toward the kept schedule still passes the timed test of
   the next cycle. Only the schedule fit then catches a node that integrated on
