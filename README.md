@@ -332,6 +332,11 @@ Open issues in what is built:
   again, but it leaves only through the return to active, the halt limit or
   a host command. The unit test passive_no_recovery shows this, and no
   cluster test runs it.
+- A data write through a disabled buffer is checked against the data
+  section only, so a disabled buffer whose range overlaps an enabled one
+  writes into that buffer's data without taking its lock, and a frame sent
+  from the enabled buffer can then mix two writes (*Stanger-TTCC interface*,
+  Buffer range). The handoff proof and its checker leave such ranges out.
 - The time base spreads a negative offset correction over at most half of the
   NIT, so the configuration check demands a NIT of at least twice the offset
   correction limit plus 2 MT.
