@@ -142,7 +142,8 @@ These features are shown by the unit and top-level tests described in
 | The same after global routing and the flow's repair, global route parasitics, slow corner | no negative slack | setup +0.08 ns (bg_clk_i, guardian time base), no hold violation | `make pnr`, block guardian, the repair_timing lines of its global route log |
 | Layout of the message handler alone with 32 buffers (19,228 cells, five SRAM macros), worst slack after clock tree synthesis and the flow's repair, placement parasitics | no negative slack | setup: slow +0.07 ns (port tx_release_i to port evt_o), fast +2.81 ns. Hold: slow +0.24 ns, fast +0.20 ns (clk_i only) | `make pnr`, block msg_handler, its `cts` database read by `syn/signoff_report.tcl` |
 | Power grid of both layouts with their SRAM macros, after clock tree synthesis | every VDD and VSS shape connected, every macro supply pin joined | VDD and VSS connected (check_power_grid). VDD! and VDDARRAY! on VDD, VSS! on VSS, each pin of the six macros reached by 64 to 1,188 Metal4 to Metal5 vias | `make pnr`, both blocks, their `cts` databases read by `syn/signoff_report.tcl` |
-| Routed nets, router DRC violations and slack after routing, per corner and clock | every net routed, no violation, no negative slack | not reached, see Known issues | `make pnr` |
+| Layout of the guardian alone, routed, slack after routing per corner and clock | every net routed, no violation, no negative slack | 21,831 signal nets, none unrouted, 0 router DRC violations. Setup: slow +1.339 ns (bg_clk_i), +5.617 ns (clk_i), fast +7.812 ns (bg_clk_i), +7.405 ns (clk_i). Hold: slow +0.212 ns (bg_clk_i), +0.371 ns (clk_i), fast +0.100 ns (bg_clk_i, a data pin of the SRAM macro), +0.196 ns (clk_i). Recovery and removal of the reset synchronizer outputs: slow +7.629 ns and +0.733 ns, fast +10.436 ns and +0.279 ns. Supply grid and macro supply pins connected. Passed | `make pnr PNR_CORES=2`, block guardian, `scripts/timing_report.sh --signoff` on its final report |
+| Layout of the message handler with 32 buffers, routed | every net routed, no violation, no negative slack | not reached, see Known issues | `make pnr` |
 | Control outputs after reset from unknown state, Icarus with the PDK's cell models, full-size netlist (146,659 cells) | every control output known | 401 samples after reset, none unknown (with the resets left released, all 401 unknown, as the check requires) | the reset check of `make gls` (`dv/gls/tb_gls_reset.sv`) |
 | Line and branch coverage of the RTL (Verilator's statement and branch points), from the runs of `make test` | 90% in every unit | 99.2% of line points (2,245 of 2,263) and 99.2% of branch points (1,375 of 1,386) over the design, every unit at 94.7% or more of its lines and 95.7% or more of its branches | `make coverage` after `make test` |
 | Cover point bins of the test plan | every bin hit | 126 of 126 bins hit (five of them marked known in the run, whose marks are removed since) | `make coverage` after `make test` |
@@ -220,19 +221,17 @@ bind to RTL modules, and the tests that read internal registers
 
 Not built or not tested yet:
 
-- `make pnr` has not routed either block to the end, on a machine shared
-  with many other jobs. The guardian's last run reached the second
-  optimization iteration of the detailed router (8,865 violations after the
-  first, 8,320 at 60% of the second) on 2 cores after about 55 minutes of
-  routing, and was stopped there to free the machine for the CI run, and the
-  message handler run was stopped in global routing to give its cores to the
-  full-size synthesis of `make gls`. So there is no routed-net, router DRC or
-  post-route slack figure, and the sign-off check of `scripts/timing_report.sh
-  --signoff` has not run on a routed block. The best figures are the
-  guardian's after global routing (setup +0.08 ns on bg_clk_i at the slow
-  corner) and the message handler's after clock tree synthesis (setup
-  +0.07 ns at the slow corner), both in Measured results. The power grid and
-  macro supply checks were run on the clock tree databases only.
+- `make pnr` has routed the guardian to the end and passed its sign-off
+  check, but not the message handler. The guardian run took 11,913 s on 2
+  cores (9,799 s of it in detailed routing), beside other jobs, and was made
+  on the tree before the host port issued POC commands unregistered and the
+  message handler took its sizes as parameters, neither of which touches the
+  guardian. The fast-corner hold slack of the guardian after routing is
+  +0.100 ns on bg_clk_i, positive but under the flow's repair margin of
+  0.2 ns. The message handler run had not finished when these figures were
+  written, so its best figure stays the setup slack after clock tree
+  synthesis (+0.07 ns at the slow corner, measured before its sizes became
+  parameters).
 - The protocol engine outside the message handler (time base, clock sync,
   POC, membership, media access, frame processing, encoders, decoders and host
   interface, about 82,000 cells with 32 buffers) is not laid out. The worst
