@@ -145,12 +145,12 @@ These features are shown by the unit and top-level tests described in
 | Layout of the guardian alone, routed, slack after routing per corner and clock | every net routed, no violation, no negative slack | 21,831 signal nets, none unrouted, 0 router DRC violations. Setup: slow +1.339 ns (bg_clk_i), +5.617 ns (clk_i), fast +7.812 ns (bg_clk_i), +7.405 ns (clk_i). Hold: slow +0.212 ns (bg_clk_i), +0.371 ns (clk_i), fast +0.100 ns (bg_clk_i, a data pin of the SRAM macro), +0.196 ns (clk_i). Recovery and removal of the reset synchronizer outputs: slow +7.629 ns and +0.733 ns, fast +10.436 ns and +0.279 ns. Supply grid and macro supply pins connected. Passed | `make pnr PNR_CORES=2`, block guardian, `scripts/timing_report.sh --signoff` on its final report |
 | Layout of the message handler with 32 buffers, routed | every net routed, no violation, no negative slack | not reached, see Known issues | `make pnr` |
 | Control outputs after reset from unknown state, Icarus with the PDK's cell models, full-size netlist (146,659 cells) | every control output known | 401 samples after reset, none unknown (with the resets left released, all 401 unknown, as the check requires) | the reset check of `make gls` (`dv/gls/tb_gls_reset.sv`) |
-| Line and branch coverage of the RTL (Verilator's statement and branch points), from the runs of `make test` | 90% in every unit | 99.2% of line points (2,245 of 2,263) and 99.2% of branch points (1,375 of 1,386) over the design, every unit at 94.7% or more of its lines and 95.7% or more of its branches | `make coverage` after `make test` |
-| Cover point bins of the test plan | every bin hit | 126 of 126 bins hit (five of them marked known in the run, whose marks are removed since) | `make coverage` after `make test` |
-| Proofs | every proof passes | 7 of 7 pass, 387 s of processor time, in parallel with `make test` | `make formal` |
-| Mutants | every row killed or proved equivalent, at most two waived | 26 killed, 3 proved equivalent, none waived, 141 s with 8 jobs. M014 was stale in that run (its line had moved); with its line number corrected it was run alone and killed | `make mutants` |
-| `.ci/run` on 8 cores (lint, elab, test, coverage, formal, mutants) | at most 30 minutes | 61.9 minutes, about 23,400 s of processor time (a two-core layout run shared the machine for its first 45 minutes). Missed | `.ci/run` |
-| `.ci/run` held to two cores (`taskset -c 0,1`, STG_JOBS=2) | at most 100 minutes | Not measured. The processor time of the 8-core run gives at least 195 minutes. Missed | `.ci/run` |
+| Line and branch coverage of the RTL (Verilator's statement and branch points), from the runs of `make test` | 90% in every unit | 99.2% of line points (2,252 of 2,270) and 99.2% of branch points (1,371 of 1,382) over the design, every unit at 94.7% or more of its lines and 95.7% or more of its branches | `make coverage` after `make test` |
+| Cover point bins of the test plan | every bin hit | 126 of 126 bins hit | `make coverage` after `make test` |
+| Proofs | every proof passes | 8 of 8 pass, 441 s of processor time, in parallel with `make test` | `make formal` |
+| Mutants | every row killed or proved equivalent, at most two waived | 27 killed, 3 proved equivalent, none waived, 456 s with 8 jobs beside the end of `make formal` | `make mutants` |
+| `.ci/run` on 8 cores (lint, elab, test, coverage, formal, mutants) | at most 30 minutes | 64.8 minutes, about 25,000 s of processor time (builds 5,234 s, test runs 16,204 s, proofs 441 s, mutant runs 3,201 s of wall time over the 30 rows), with a two-core layout run and a three-job testbench build sharing the machine. Missed | `.ci/run` |
+| `.ci/run` held to two cores (`taskset -c 0,1`, STG_JOBS=2) | at most 100 minutes | Not measured. The processor time of the 8-core run gives at least 205 minutes. Missed | `.ci/run` |
 | Build of the eight-node cluster testbench with coverage, in `make test` on 8 cores | | 1,223 s, 2,888 s of processor time | `make test` |
 
 The precision figure fell from 649.4 ns in the previous measurement of the
@@ -250,15 +250,17 @@ Not built or not tested yet:
   not timed. The message handler's worst setup path after clock tree
   synthesis runs through the block from port tx_release_i to port evt_o,
   with +0.07 ns at the slow corner inside that budget.
-- `.ci/run` takes 61.9 minutes on 8 cores and about 23,400 s of processor
-  time, so at least 195 minutes on 2 cores, against 30 and 100 minutes (CI
-  stops a run at 120 minutes). Since the last figures (75.5 minutes, 31,819 s)
-  the message handler's 128-entry searches run only in the clocks that read
-  them, the unarmed tests hold bg_clk_i, and the static exchange at 5 and
-  2.5 Mbit/s and nine dynamic and shadow cluster tests run fewer cycles with
-  every check kept (*Stanger-TTCC verification*, section Simulation speed).
-  The rest is the testbench builds (6,129 s, the two tb_top builds 4,893 s of
-  it), the cluster list (9,764 s, precision 1,488 s alone), the two-node list
+- `.ci/run` takes 64.8 minutes on 8 cores and about 25,000 s of processor
+  time, so at least 205 minutes on 2 cores, against 30 and 100 minutes (CI
+  stops a run at 120 minutes). The last run had 315 test runs, 15 more than
+  the run before it, and the bound handoff checker in every message handler.
+  Earlier work ran the message handler's 128-entry searches only in the
+  clocks that read them, held bg_clk_i in the unarmed tests and shortened
+  the static exchange at 5 and 2.5 Mbit/s and nine dynamic and shadow
+  cluster tests with every check kept (*Stanger-TTCC verification*, section
+  Simulation speed). In the run before the last one (61.9 minutes)
+  the cost was the testbench builds (6,129 s, the two tb_top builds 4,893 s
+  of it), the cluster list (9,764 s, precision 1,488 s alone), the two-node list
   (5,042 s, the four parts of the 0 to 254-byte noise target 3,443 s) and the
   unit lists, proofs and mutants. Cluster tests with three or four nodes cost
   about 7 s of processor time per node and simulated millisecond in the
