@@ -115,7 +115,10 @@ module stg_msg_table
                                (range_req_i.write_data && data_words(
       request_length
   ) != '0);
-  assign request_need_overlap = range_req_i.write_cfg && range_req_i.enable && data_words(
+  // Refuse a data write through a disabled buffer into an enabled buffer's data, which would
+  // bypass that buffer's lock. An enabled buffer never overlaps another, so its writes pass.
+  assign request_need_overlap = ((range_req_i.write_cfg && range_req_i.enable) ||
+                                 range_req_i.write_data) && data_words(
       request_length
   ) != '0;
 
