@@ -2,12 +2,17 @@
 
 # Block to build
 # full is the whole controller, synthesized and timed after floorplan (make synth). The
-# layout (make pnr) runs on the guardian and on the message handler with 32 buffers, and
-# reduced is the whole controller with 32 buffers, see the README.
+# layout (make pnr) runs on the guardian, on the message handler with 32 buffers and on each
+# unit of the protocol engine, and reduced is the whole controller with 32 buffers, see the
+# README.
 export STG_BLOCK ?= full
 
 export DESIGN_NICKNAME = stg_ttcc
 export PLATFORM = ihp-sg13g2
+
+# Units of the protocol engine, each laid out alone at full size with its submodules
+STG_ENGINE_UNITS = time_base clock_sync media_access poc membership frame_proc chan_dec \
+  chan_enc host_if
 
 # The flow passes VERILOG_TOP_PARAMS to read_slang as -G, which sets the buffer count of the
 # top module.
@@ -16,6 +21,8 @@ ifeq ($(STG_BLOCK),guardian)
 else ifeq ($(STG_BLOCK),msg_handler)
   export DESIGN_NAME = stg_msg_handler
   export VERILOG_TOP_PARAMS = Buffers 32
+else ifneq ($(filter $(STG_BLOCK),$(STG_ENGINE_UNITS)),)
+  export DESIGN_NAME = stg_$(STG_BLOCK)
 else ifeq ($(STG_BLOCK),reduced)
   export DESIGN_NAME = stg_ttcc
   export VERILOG_TOP_PARAMS = MsgBuffers 32
