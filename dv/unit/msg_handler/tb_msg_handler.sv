@@ -302,8 +302,9 @@ module tb_msg_handler;
       int n = words_of(length);
       bit enable = cfg[CfgEnable];
       bit need_inside = (write_cfg && enable) || (write_data && n != 0);
+      bit need_overlap = ((write_cfg && enable) || write_data) && n != 0;
       if (need_inside && !(pointer >= DataBase && pointer + n <= RamWords)) return 1'b1;
-      if (write_cfg && enable && n != 0) begin
+      if (need_overlap) begin
         for (int j = 0; j < 128; j++) begin
           int other = ptr_of(j);
           int other_n = words_of(length_of(j));
@@ -1694,6 +1695,143 @@ module tb_msg_handler;
       bus_gap_max = 3;
     endtask
 
+    // Words of the message RAM as the RAM model holds them
+    function void peek_ram(output logic [31:0] words[RamWords]);
+      for (int i = 0; i < RamWords / 2; i++) begin
+        words[i] = dut.u_arbiter.g_bank[0].u_ram.mem[i];
+        words[RamWords/2+i] = dut.u_arbiter.g_bank[1].u_ram.mem[i];
+      end
+    endfunction
+
+    // Issue one input command that the model refuses, and check that nothing changed
+    task refused_input(input string what, input int b, input bit write_cfg, input bit write_data,
+                       input logic [31:0] cfg, input logic [31:0] ptr);
+      logic [31:0] ram_before[RamWords];
+      logic [31:0] ram_after[RamWords];
+      logic [31:0] flags_before[8];
+      logic [31:0] flags_after[8];
+      logic [31:0] status;
+      int refused_before = seen_ibf_refused;
+      bit accepted;
+      if (!range_refused(b, write_cfg, write_data, cfg, write_cfg ? ptr : m_ptr[b]))
+        fail({what, ": the model accepts this command"});
+      wait_input_idle();
+      repeat (4) @(negedge vif.clk);
+      peek_ram(ram_before);
+      for (int r = 0; r < 4; r++) begin
+        read_ok(RegNewData0 + 16'(4 * r), flags_before[r]);
+        read_ok(RegTxPending0 + 16'(4 * r), flags_before[4+r]);
+      end
+      host_input(b, write_cfg, write_data, 1'b0, cfg, ptr, accepted);
+      if (accepted) fail({what, ": accepted"});
+      read_ok(RegIbfStatus, status);
+      if (status[0]) fail({what, ": an input transfer started"});
+      repeat (40) @(negedge vif.clk);
+      if (seen_ibf_refused != refused_before + 1) begin
+        fail($sformatf("%s: %0d refusal events", what, seen_ibf_refused - refused_before));
+      end
+      peek_ram(ram_after);
+      for (int i = 0; i < RamWords; i++) begin
+        if (ram_after[i] !== ram_before[i]) begin
+          fail($sformatf(
+               "%s: message RAM word %0d changed from %08x to %08x",
+               what,
+               i,
+               ram_before[i],
+               ram_after[i]
+               ));
+        end
+      end
+      for (int r = 0; r < 4; r++) begin
+        read_ok(RegNewData0 + 16'(4 * r), flags_after[r]);
+        read_ok(RegTxPending0 + 16'(4 * r), flags_after[4+r]);
+      end
+      if (flags_after != flags_before) fail({what, ": NEW_DATA or TX_PENDING changed"});
+      $display("[%0d] %s: SLVERR, no RAM word and no flag changed", vif.cycle, what);
+    endtask
+
+    // Issue one input command that the model accepts and wait for its transfer
+    task accepted_input(input string what, input int b, input bit write_cfg, input bit write_data,
+                        input logic [31:0] cfg, input logic [31:0] ptr);
+      bit accepted;
+      if (range_refused(b, write_cfg, write_data, cfg, write_cfg ? ptr : m_ptr[b]))
+        fail({what, ": the model refuses this command"});
+      host_input(b, write_cfg, write_data, 1'b0, cfg, ptr, accepted);
+      if (!accepted) fail({what, ": refused"});
+      wait_input_idle();
+      $display("[%0d] %s: accepted", vif.cycle, what);
+    endtask
+
+    // Data writes through disabled buffers against the ranges of enabled ones
+    task test_overlap();
+      TxDesc desc[2];
+      longint duration;
+      logic [31:0] off;
+      vif.poc.state <= POC_CONFIG;
+      next_pointer = DataBase;
+      off = make_cfg(0, 0, 0, 0, 1, 0, 1, 0, 0, 6);
+
+      // Enabled transmit buffer 10 on words 512 to 521, receive buffer 11 on 522 to 525
+      $display("[%0d] configure", vif.cycle);
+      config_buffer(10, make_cfg(1, 0, 0, 1, 1, 0, 1, 0, 0, 3), 20, 1'b1, 1'b1);
+      config_buffer(11, make_cfg(1, 0, 0, 0, 0, 0, 1, 0, 0, 5), 8, 1'b0, 1'b0);
+      tx_buffers = '{10};
+      rx_buffers = '{11};
+
+      // Disabled buffers, over the enabled ranges, over nothing, and over a disabled range only
+      accepted_input("disabled buffer 20 over buffers 10 and 11", 20, 1'b1, 1'b0, off, make_ptr(
+                     DataBase + 6, 10));
+      accepted_input("disabled buffer 21 over nothing", 21, 1'b1, 1'b0, off, make_ptr(
+                     DataBase + 100, 6));
+      accepted_input("disabled buffer 22 over buffer 21", 22, 1'b1, 1'b0, off, make_ptr(
+                     DataBase + 102, 8));
+      accepted_input("disabled buffer 23 over nothing", 23, 1'b1, 1'b0, off, make_ptr(
+                     DataBase + 200, 4));
+      rebuild_ring();
+      vif.poc.state <= POC_NORMAL_ACTIVE;
+      slot_end(5, 1, 0, 0, 8, duration);
+      quiet_check("after configuration");
+
+      // Refuse data writes that would reach an enabled buffer's data
+      $display("[%0d] refusals", vif.cycle);
+      refused_input("data through disabled buffer 20", 20, 1'b0, 1'b1, '0, '0);
+      refused_input("configuration and data leaving buffer 23 disabled over buffer 11", 23, 1'b1,
+                    1'b1, off, make_ptr(DataBase + 11, 4));
+      refused_input("configuration and data leaving buffer 21 disabled over buffer 10", 21, 1'b1,
+                    1'b1, off, make_ptr(DataBase + 9, 2));
+      host_output(23, 1'b1, 1'b0, 1'b0);
+      host_output(21, 1'b1, 1'b1, 1'b0);
+      quiet_check("after refusals");
+
+      // The enabled buffers still hold their own content
+      $display("[%0d] enabled buffers after the refusals", vif.cycle);
+      match_slot(3, 0, desc);
+      if (!desc[0].hit || desc[0].buffer != 10) fail("slot 3 match");
+      run_frame(desc);
+      host_output(10, 1'b1, 1'b1, 1'b0);
+      host_output(11, 1'b1, 1'b1, 1'b0);
+
+      // Accept data writes that reach no enabled buffer
+      $display("[%0d] writes through disabled buffers", vif.cycle);
+      accepted_input("data through disabled buffer 21", 21, 1'b0, 1'b1, '0, '0);
+      host_output(21, 1'b1, 1'b1, 1'b0);
+      accepted_input("data through disabled buffer 22 over disabled buffer 21", 22, 1'b0, 1'b1, '0,
+                     '0);
+      host_output(22, 1'b1, 1'b1, 1'b0);
+      accepted_input("configuration and data leaving buffer 23 disabled over buffer 22", 23, 1'b1,
+                     1'b1, off, make_ptr(DataBase + 104, 3));
+      host_output(23, 1'b1, 1'b1, 1'b0);
+      accepted_input("configuration and data of length 0 leaving buffer 20 over buffer 10", 20,
+                     1'b1, 1'b1, off, make_ptr(DataBase + 2, 0));
+      accepted_input("data of length 0 through disabled buffer 20", 20, 1'b0, 1'b1, '0, '0);
+      accepted_input("data through enabled buffer 10", 10, 1'b0, 1'b1, '0, '0);
+      match_slot(3, 1, desc);
+      run_frame(desc);
+      slot_end(5, 2, 0, 0, 8, duration);
+      host_output(11, 1'b1, 1'b1, 1'b0);
+      quiet_check("after accepted writes");
+    endtask
+
     task run();
       string test_name;
       int seed;
@@ -1734,6 +1872,7 @@ module tb_msg_handler;
         "random": test_random(ops, hot != 0);
         "reset": test_reset();
         "sweep": test_sweep();
+        "overlap": test_overlap();
         default: fail({"unknown test ", test_name});
       endcase
 
