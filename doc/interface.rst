@@ -1066,17 +1066,32 @@ Buffer range
 ------------
 
 IBF_CMD checks the data range of the buffer before it accepts a command that
-writes a configuration or data. A command that fails answers SLVERR, sets
-ERROR_FLAGS[10], does not swap the halves and changes nothing.
+writes a configuration or data. The range starts at the pointer and takes
+ceil(length / 2) words, with the pointer and length of the command when it
+also writes the configuration, and otherwise with those stored in the buffer.
+A command that fails answers SLVERR, sets ERROR_FLAGS[10], does not swap the
+halves and changes nothing.
 
 * A configuration write that enables the buffer needs a pointer of at least
-  512 and pointer + ceil(length / 2) <= 2,048. When the length is not 0, the
-  range must not overlap the range of any other enabled buffer with a length
-  that is not 0.
+  512 and pointer + ceil(length / 2) <= 2,048.
 * A data write with a length that is not 0 needs the range inside the data
-  section, with the pointer and length of the same command when it also
-  writes the configuration, and otherwise with those stored in the buffer.
-* A configuration write that leaves the buffer disabled is not checked.
+  section in the same way.
+* A configuration write that enables the buffer, and every data write, must
+  not overlap the range of any other enabled buffer when the length is not 0.
+  Two ranges overlap when they share a word, and a range of length 0 overlaps
+  nothing.
+* A command that leaves the buffer disabled and writes no data is not
+  checked.
+
+The overlap test holds whether the target buffer is enabled or not, so a data
+write through a disabled buffer, alone or together with its configuration,
+never reaches the data of an enabled buffer, which only a transfer holding
+that buffer's lock may write. The ranges of disabled buffers are not compared,
+so a data write can cover words that another disabled buffer points to. The
+range of an enabled buffer never overlaps that of another enabled buffer, so
+the overlap test never refuses a data write alone through an enabled buffer.
+A command is checked only while the shadow half is free, so the check sees
+the configuration that every earlier command wrote.
 
 A busy shadow half is tested first, so a command that finds the shadow busy is
 refused for that reason whatever its range.
