@@ -498,6 +498,18 @@ reset                A reset in mid-traffic and an access on every port in the f
                      after it
 sweep                A host transfer swept across the match and across the commit of its
                      buffer, and reconfiguration against both
+overlap              Data writes through disabled buffers. A range over an enabled buffer's
+                     data, alone or with a configuration that leaves the buffer disabled,
+                     answers SLVERR with one refusal event, starts no transfer and changes no
+                     message RAM word and no NEW_DATA or TX_PENDING bit. A range over
+                     nothing, over another disabled buffer only or of length 0 is written,
+                     and the enabled buffers then send and read back their own content
+overlap_read         A known failure. A data read through a disabled buffer whose range
+                     covers an enabled receive buffer, swept across commits into that buffer,
+                     must return one frame whole, and the bound handoff checker must pass. It
+                     fails on handoff_transfer_read_whole, because OBF_CMD checks no range, so
+                     the output transfer holds the lock of the disabled buffer only and reads
+                     words that the commit is writing
 random_a             Host, media access and frame processing traffic at once on many buffers
 random_b             The random case with another seed
 random_c             The random case with another seed

@@ -1832,6 +1832,62 @@ module tb_msg_handler;
       quiet_check("after accepted writes");
     endtask
 
+    // Read through a disabled buffer over an enabled receive buffer while commits into it run
+    task test_overlap_read();
+      longint duration;
+      int mixed = 0;
+      vif.poc.state <= POC_CONFIG;
+      next_pointer = DataBase;
+      config_buffer(11, make_cfg(1, 0, 0, 0, 0, 0, 1, 0, 0, 5), 127, 1'b0, 1'b0);
+      rx_buffers = '{11};
+      accepted_input("disabled buffer 20 over buffer 11", 20, 1'b1, 1'b0, make_cfg(
+                     0, 0, 0, 0, 0, 0, 1, 0, 0, 6), make_ptr(DataBase, 127));
+      rebuild_ring();
+      vif.poc.state <= POC_NORMAL_ACTIVE;
+      slot_end(5, 0, 0, 0, 127, duration);
+      bus_gap_max = 0;
+      for (int offset = 0; offset < 120; offset += 2) begin
+        OutputCmd cmd;
+        logic [31:0] words[64];
+        if (offset % 20 == 0) $display("[%0d] offset %0d", vif.cycle, offset);
+        handoff_hold = 1'b1;
+        handoff_go   = 1'b0;
+        tbuf_written = 1'b0;
+        fork
+          slot_end(5, offset % 64, 0, 0, 127, duration);
+          begin
+            while (!tbuf_written) @(negedge vif.clk);
+            fork
+              begin
+                repeat (offset / 2) @(negedge vif.clk);
+                issue_output(20, 1'b0, 1'b1, 1'b0, cmd);
+                if (cmd == null) fail("output refused");
+              end
+              begin
+                repeat (60 - offset / 2) @(negedge vif.clk);
+                handoff_go = 1'b1;
+              end
+            join
+          end
+        join
+        handoff_hold = 1'b0;
+        wait_output_done(cmd);
+        for (int i = 0; i < 64; i++) read_ok(RegObfData + 16'(4 * i), words[i]);
+
+        // Expect the payload of one frame, old or new, in every word
+        for (int i = 1; i < 64; i++) begin
+          if (words[i][27:6] != words[0][27:6]) begin
+            $display("[%0d] offset %0d: word %0d %08x, word 0 %08x", vif.cycle, offset, i,
+                     words[i], words[0]);
+            mixed++;
+            break;
+          end
+        end
+      end
+      bus_gap_max = 3;
+      if (mixed != 0) fail($sformatf("%0d reads through buffer 20 mixed two frames", mixed));
+    endtask
+
     task run();
       string test_name;
       int seed;
@@ -1873,6 +1929,7 @@ module tb_msg_handler;
         "reset": test_reset();
         "sweep": test_sweep();
         "overlap": test_overlap();
+        "overlap_read": test_overlap_read();
         default: fail({"unknown test ", test_name});
       endcase
 
