@@ -163,10 +163,8 @@ module msg_handoff_check
     // Name only the buffers of the reduced size
     if (rbus_command) assume (rbus_req_i.wdata[BufW-1:0] < BufW'(Buffers));
 
-    // Give each buffer its own data range of the largest payload
+    // Keep lengths to the largest payload and leave the pointer free, so that ranges can overlap
     if (u_handler.ibf_cmd.valid && u_handler.ibf_cmd.write_cfg) begin
-      assume (u_handler.ibf_cmd.ptr.pointer ==
-              MsgRamAddrW'(DataBase + PayloadWords * u_handler.ibf_cmd.buffer));
       assume (u_handler.ibf_cmd.ptr.length <= LengthW'(2 * PayloadWords));
     end
 
@@ -174,7 +172,9 @@ module msg_handoff_check
       if (fetch_wait_q[ch]) assume (fetch_req_i[ch] == fetch_req_q[ch]);
       if (fetch_req_i[ch].valid) begin
         assume (fetch_reported[ch]);
-        assume (fetch_req_i[ch].word < TbufAddrW'(PayloadWords));
+        assume (WordCountW'(fetch_req_i[ch].word) < data_words(
+            u_handler.entries[fetch_req_i[ch].buffer].length
+        ));
       end
       if (tx_release_i[ch].valid) begin
         assume (release_reported[ch]);
@@ -185,12 +185,14 @@ module msg_handoff_check
     end
   end
 
-  // Reach a fetch while an input transfer waits for its buffer, and an output transfer read
-  // while a commit waits for its buffer
+  // Reach a fetch while an input transfer waits for its buffer, an output transfer read while a
+  // commit waits for its buffer, and a data write through a disabled buffer refused for its
+  // overlap with an enabled one
   logic data_fetched;
   logic data_copied_out;
   logic input_waits_for_fetch;
   logic commit_waits_for_output;
+  logic overlap_refused;
 
   assign data_fetched = u_handler.ram_gnt[RamFetch] &&
       u_handler.ram_req[RamFetch].addr >= MsgRamAddrW'(DataBase);
@@ -201,11 +203,15 @@ module msg_handoff_check
       fetch_req_i[ChA].valid;
   assign commit_waits_for_output = data_copied_out && u_handler.commit_lock_req.valid &&
       u_handler.commit_lock_req.buffer == u_handler.host_lock_req.buffer;
+  assign overlap_refused = u_handler.range_done && !u_handler.range_ok &&
+      u_handler.u_table.scan_inside_q && !u_handler.range_req.write_cfg &&
+      !u_handler.entries[u_handler.range_req.buffer].enable;
 
   always_ff @(posedge clk_i) begin
     if (started_q) begin
       cover (input_waits_for_fetch);
       cover (commit_waits_for_output);
+      cover (overlap_refused);
     end
   end
 

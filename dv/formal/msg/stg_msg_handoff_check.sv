@@ -14,8 +14,10 @@ module stg_msg_handoff_check
     input logic                                rst_n_i,
     input stg_ram_req_t                        ram_req            [NumRamClients],
     input logic            [NumRamClients-1:0] ram_gnt,
+    input stg_buf_sel_t                        host_lock_req,
     input logic                                host_lock_gnt,
     input logic                                host_lock_release,
+    input stg_buf_sel_t                        commit_lock_req,
     input logic                                commit_lock_gnt,
     input logic                                commit_lock_release,
     input stg_buf_sel_t                        match_lock_req     [  NumChannels],
@@ -36,8 +38,16 @@ module stg_msg_handoff_check
 
   `include "stg_assert.svh"
 
+  localparam int unsigned RamAddrW = $clog2(RamWords);
+
   typedef logic [RamWords-1:0] word_set_t;
   typedef logic [1:0][PayloadWords-1:0] half_set_t;
+  typedef logic [MsgRamAddrW:0] range_bound_t;
+
+  // Mark words by the RAM word that an address reaches, because a range past the end wraps
+  function automatic logic [RamAddrW-1:0] word_of(input logic [MsgRamAddrW-1:0] addr);
+    return addr[RamAddrW-1:0];
+  endfunction
 
   // Message RAM accesses of this clock
   logic      transfer_write;
@@ -56,16 +66,18 @@ module stg_msg_handoff_check
   always_comb begin
     written = '0;
     if (transfer_write) begin
-      written[ram_req[RamHost].addr] = 1'b1;
+      written[word_of(ram_req[RamHost].addr)] = 1'b1;
     end
     if (commit_write) begin
-      written[ram_req[RamCommit].addr] = 1'b1;
+      written[word_of(ram_req[RamCommit].addr)] = 1'b1;
     end
   end
 
   // Record the locks from their grants and releases
   logic host_held_q;
   logic commit_held_q;
+  logic [BufW-1:0] host_buffer_q;
+  logic [BufW-1:0] commit_buffer_q;
   stg_buf_sel_t tx_q[NumChannels][2];
   stg_buf_sel_t tx_d[NumChannels][2];
 
@@ -115,6 +127,8 @@ module stg_msg_handoff_check
     if (!rst_n_i) begin
       host_held_q      <= 1'b0;
       commit_held_q    <= 1'b0;
+      host_buffer_q    <= '0;
+      commit_buffer_q  <= '0;
       transfer_dirty_q <= '0;
       commit_dirty_q   <= '0;
       transfer_stale_q <= '0;
@@ -126,12 +140,14 @@ module stg_msg_handoff_check
       end
     end else begin
       if (host_lock_gnt) begin
-        host_held_q <= 1'b1;
+        host_held_q   <= 1'b1;
+        host_buffer_q <= host_lock_req.buffer;
       end else if (host_lock_release) begin
         host_held_q <= 1'b0;
       end
       if (commit_lock_gnt) begin
-        commit_held_q <= 1'b1;
+        commit_held_q   <= 1'b1;
+        commit_buffer_q <= commit_lock_req.buffer;
       end else if (commit_lock_release) begin
         commit_held_q <= 1'b0;
       end
@@ -155,12 +171,42 @@ module stg_msg_handoff_check
   assign transfer_write_locked = !transfer_write || host_held_q;
   assign commit_write_locked   = !commit_write || commit_held_q;
 
+  // Writes reach the data of an enabled buffer only under that buffer's lock
+  function automatic logic in_other_data(input stg_buf_entry_t entries_in[Buffers],
+                                         input logic [MsgRamAddrW-1:0] addr,
+                                         input logic [BufW-1:0] owner);
+    in_other_data = 1'b0;
+    for (int b = 0; b < Buffers; b++) begin
+      automatic range_bound_t low = range_bound_t'(entries_in[b].pointer);
+      automatic range_bound_t high = low + range_bound_t'(data_words(entries_in[b].length));
+      if (entries_in[b].enable && BufW'(b) != owner && range_bound_t'(addr) >= low &&
+          range_bound_t'(addr) < high) begin
+        in_other_data = 1'b1;
+      end
+    end
+  endfunction
+
+  logic transfer_write_owned;
+  logic commit_write_owned;
+
+  // Search the table only in a clock that writes
+  always_comb begin
+    transfer_write_owned = 1'b1;
+    commit_write_owned   = 1'b1;
+    if (transfer_write) begin
+      transfer_write_owned = !in_other_data(entries, ram_req[RamHost].addr, host_buffer_q);
+    end
+    if (commit_write) begin
+      commit_write_owned = !in_other_data(entries, ram_req[RamCommit].addr, commit_buffer_q);
+    end
+  end
+
   // Output transfer reads stay inside the lock and see only whole transactions
   logic transfer_read_locked;
   logic transfer_read_whole;
 
   assign transfer_read_locked = !transfer_read || host_held_q;
-  assign transfer_read_whole  = !transfer_read || !transfer_stale_q[ram_req[RamHost].addr];
+  assign transfer_read_whole  = !transfer_read || !transfer_stale_q[word_of(ram_req[RamHost].addr)];
 
   // Take a fetch read as the request of each channel whose word it addresses
   logic [NumChannels-1:0] fetch_hit;
@@ -176,9 +222,9 @@ module stg_msg_handoff_check
       fetch_whole[ch] = 1'b1;
       if (fetch_hit[ch]) begin
         if (tx_q[ch][0].valid && tx_q[ch][0].buffer == fetch_req_i[ch].buffer) begin
-          fetch_whole[ch] = !tx_stale_q[ch][0][ram_req[RamFetch].addr];
+          fetch_whole[ch] = !tx_stale_q[ch][0][word_of(ram_req[RamFetch].addr)];
         end else if (tx_q[ch][1].valid && tx_q[ch][1].buffer == fetch_req_i[ch].buffer) begin
-          fetch_whole[ch] = !tx_stale_q[ch][1][ram_req[RamFetch].addr];
+          fetch_whole[ch] = !tx_stale_q[ch][1][word_of(ram_req[RamFetch].addr)];
         end else begin
           fetch_locked[ch] = 1'b0;
         end
@@ -208,7 +254,7 @@ module stg_msg_handoff_check
                 tx_q[ch][i].buffer, 2'(HdrPtr)
             ) == ram_req[RamHeader].addr) begin
           held = 1'b1;
-          if (tx_stale_q[ch][i][ram_req[RamHeader].addr]) begin
+          if (tx_stale_q[ch][i][word_of(ram_req[RamHeader].addr)]) begin
             header_read_whole = !header_read;
           end
         end
@@ -274,6 +320,8 @@ module stg_msg_handoff_check
     if (rst_n_i) begin
       handoff_transfer_write_locked : assert (transfer_write_locked);
       handoff_commit_write_locked : assert (commit_write_locked);
+      handoff_transfer_write_owned : assert (transfer_write_owned);
+      handoff_commit_write_owned : assert (commit_write_owned);
       handoff_transfer_read_locked : assert (transfer_read_locked);
       handoff_transfer_read_whole : assert (transfer_read_whole);
       handoff_fetch_read_requested : assert (fetch_read_requested);
@@ -288,6 +336,8 @@ module stg_msg_handoff_check
 `else
   `STG_ASSERT(handoff_transfer_write_locked, transfer_write_locked)
   `STG_ASSERT(handoff_commit_write_locked, commit_write_locked)
+  `STG_ASSERT(handoff_transfer_write_owned, transfer_write_owned)
+  `STG_ASSERT(handoff_commit_write_owned, commit_write_owned)
   `STG_ASSERT(handoff_transfer_read_locked, transfer_read_locked)
   `STG_ASSERT(handoff_transfer_read_whole, transfer_read_whole)
   `STG_ASSERT(handoff_fetch_read_requested, fetch_read_requested)
@@ -310,8 +360,10 @@ bind stg_msg_handler stg_msg_handoff_check #(
     .rst_n_i            (rst_n_i),
     .ram_req            (ram_req),
     .ram_gnt            (ram_gnt),
+    .host_lock_req      (host_lock_req),
     .host_lock_gnt      (host_lock_gnt),
     .host_lock_release  (host_lock_release),
+    .commit_lock_req    (commit_lock_req),
     .commit_lock_gnt    (commit_lock_gnt),
     .commit_lock_release(commit_lock_release),
     .match_lock_req     (match_lock_req),
