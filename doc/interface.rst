@@ -1351,6 +1351,10 @@ software must accept both.
      - The order is free. The output transfer returns the buffer wholly before
        or wholly after the input transfer. Wait for IRQ_STATUS[6] before the
        output command if you need the new content.
+   * - Data write through a disabled buffer whose range covers words of an
+       enabled buffer, and a transmission, commit or transfer of that buffer
+     - The command answers SLVERR and sets ERROR_FLAGS[10] (`Buffer range`_),
+       so the enabled buffer's data change only under its own lock.
    * - A second IBF_CMD, or a second OBF_CMD, while the shadow is busy
      - The second command answers SLVERR and sets ERROR_FLAGS[10] or [11].
        Nothing else changes, and the first transfer completes.
