@@ -2399,7 +2399,7 @@ clock_sync_sort       Extreme-reading lists, depth  Unbounded, any number of    
 clock_sync_select     Counting step, 1 to 15        Single step                  abc bmc3, cover   25       9        Passes
                       readings of 4 bits                                         smtbmc yices
 msg_lock              Buffer locks, 4 buffers       Unbounded                    abc pdr           8        3        Passes
-msg_handoff           Message handler, 2 buffers,   Bounded, 32 clocks           abc bmc3          96       94       Passes
+msg_handoff           Message handler, 2 buffers,   Bounded, 32 clocks           abc bmc3          59       40       Passes
                       payloads of 2 words
 ===================== ============================= ============================ ================= ======== ======== ============
 
@@ -2576,12 +2576,15 @@ Atomic buffer handoff (msg_handoff)
     lock of its channel that a match answer has reported (media access and
     the encoders learn of a lock only from that answer), a release never
     comes while a fetch of that buffer waits, media access asks for a match
-    only while each channel holds at most one lock, and a delivered frame is
-    never a null frame. The size is narrowed as well. Commands name
-    buffer 0 or 1, a configuration write gives buffer b the pointer 8 + 2b and
-    a length of at most 4, and a fetch addresses data word 0 or 1. The data
-    ranges therefore never overlap, which the range check of *Stanger-TTCC
-    interface* enforces only between enabled buffers.
+    only while each channel holds at most one lock, a delivered frame is
+    never a null frame, and an encoder fetches only data words inside the
+    length that the match answer reported. The size is narrowed as well.
+    Commands name buffer 0 or 1, and a configuration write gives any pointer
+    and a length of at most 4, the largest payload of this size. The two
+    data ranges can therefore overlap each other or lie outside the data
+    section wherever the range check of *Stanger-TTCC interface* lets them,
+    so data writes and reads through a disabled buffer over an enabled
+    buffer's range are part of the proof.
 
     The proof marks words instead of tagging data. It marks every message RAM
     word that an input transfer or a commit writes until that transaction
@@ -2590,7 +2593,12 @@ Atomic buffer handoff (msg_handoff)
     in that set, or a message RAM access by a client that holds no lock,
     fails the proof, so a sent frame and an output transfer see the message
     RAM exactly as it stood at their lock grant, made of whole transactions
-    only. The same marking on the host buffer halves shows that an input
+    only. A write by an input transfer or a commit into the data range of an
+    enabled buffer other than the one whose lock it holds also fails the
+    proof, so no write reaches an enabled buffer's data without that
+    buffer's lock. Words are marked by the RAM word that an address reaches,
+    so a range that runs past the last word is marked where it wraps to.
+    The same marking on the host buffer halves shows that an input
     transfer never reads a word that the host wrote after its command, and
     that the host never reads a word of the output half that was written
     after the half was handed to it. Because the handler never branches on
@@ -2598,23 +2606,32 @@ Atomic buffer handoff (msg_handoff)
     play no part in the proof.
 
     The proof is bounded at 32 clocks (abc bmc3). A cover run of the same
-    harness (``msg_handoff_cover.sby``, outside ``make formal``, 570 s wall
-    and 449 s of processor time) reaches at clock 27 a fetch of a data word
-    of a buffer that a complete input transfer configured, while a second
-    input transfer to that buffer waits for its lock, and at clock 24, in
-    another trace, an output transfer of 2 data words while a commit into
-    the same buffer waits. In both traces the configuring transfer writes
-    the header words only. A run of abc bmc3 on a scratch copy of the
-    harness that asserted the opposite found, at clock 29, a fetch of a data
-    word that an input transfer had written while a second input transfer
-    to that buffer waits. The same kind of run for an output transfer that
-    meets a commit after an earlier commit had written the buffer's data
-    found no such trace within 35 clocks, so that case lies past the bound.
+    harness (``msg_handoff_cover.sby``, outside ``make formal``, 328 s wall
+    and 285 s of processor time at a load of about 14) reaches at clock 24
+    an output transfer that reads a data word while a commit into the same
+    buffer waits for its lock, at clock 27 a fetch of a data word of a buffer that a complete
+    input transfer configured while a second input transfer to that buffer
+    waits for its lock, and at clock 31 a data write through a disabled
+    buffer that is refused because its range overlaps an enabled buffer. On
+    the harness with a fixed data range for each buffer, a run of abc bmc3
+    on a scratch copy that asserted the opposite of the fetch cover found
+    such a fetch of a data word that an input transfer had written, at
+    clock 29. The same kind of run for an output transfer that meets a
+    commit after an earlier commit had written the buffer's data found no
+    such trace within 35 clocks, so that case lies past the bound.
     The times in the table come from ``make formal PROOF=msg_handoff`` run
-    alone, at a load of about 13 on eight cores, and not from the whole run
+    alone, at a load of about 16 on eight cores, and not from the whole run
     above.
 
-    The runs past the bound showed one gap of the harness. At clock 36 the
+    Leaving the pointer free showed a gap of the harness. At clock 27 the
+    proof failed handoff_fetch_read_whole, because the harness then let an
+    encoder fetch data word 1 of a buffer of length 0, which read a header
+    word that an input transfer was writing. The encoder fetches only
+    ceil(length / 2) words of the length in the match answer, so the harness
+    now states that rule, and the failure says nothing about the RTL.
+
+    The runs past the bound, all on the harness with a fixed data range for
+    each buffer, showed one more gap of the harness. At clock 36 the
     scratch run above failed handoff_header_read_locked, because the harness
     then let media access release a lock that the match unit had granted
     but not yet reported, and the match unit read the header of the released
@@ -2631,11 +2648,36 @@ Atomic buffer handoff (msg_handoff)
     clock 26, and the msg_handler unit test basic fails on the same
     assertion when the fault is applied to a scratch copy.
 
-    It leaves out buffers past the second, payloads past 2 words, the
-    output header registers, which the transfer writes only in the shadow
-    half by construction, and overlapping data ranges of disabled buffers,
-    which the host must avoid. The concurrent form is the checker
-    stg_msg_handoff_check itself, with the same eleven properties as
+    With the range rule from before the overlap test covered data writes
+    (planted fault P03, ``make planted FAULT=P03``), the proof fails on
+    handoff_transfer_write_owned at clock 29. Once one buffer is enabled, a
+    configuration and data write that leaves the other buffer disabled over
+    the first buffer's range writes a data word under the lock of the
+    disabled buffer. A run of the same copy with the two ownership
+    assertions removed failed on handoff_fetch_read_whole at clock 30,
+    where a frame of an enabled buffer
+    fetched a word that such a write through the other, disabled buffer had
+    written after the frame's lock grant. On a copy with the old rule the
+    msg_handler unit test overlap fails at its first refusal, where the
+    command answers OKAY.
+
+    OBF_CMD checks no range, so an output transfer through a disabled buffer
+    whose range covers an enabled receive buffer holds the lock of the
+    disabled buffer only, and it can read words while a commit into the
+    receive buffer writes them. This breaks handoff_transfer_read_whole, and
+    the msg_handler unit test overlap_read, a known failure, shows it. A
+    scratch run of the proof to 44 clocks failed on it at clock 32, one
+    clock past the bound, where an output transfer through disabled buffer 0
+    read a word that a commit into enabled buffer 1 had written and still
+    held under its lock. The case needs two configuring transfers and a
+    commit before the read, so the proof of ``make formal``, which stops at
+    32 clocks, passes without reaching it.
+
+    It leaves out buffers past the second, payloads past 2 words and
+    lengths past 4, and the output header registers, which the transfer
+    writes only in the shadow half by construction. The concurrent form is
+    the checker stg_msg_handoff_check itself, with the same thirteen
+    properties as
     assertions, bound into stg_msg_handler in the msg_handler unit testbench
     and in the top-level and cluster builds.
 
