@@ -1767,16 +1767,22 @@ testbenches and the scripts to ``build/planted/<id>``, applies the fault
 there, builds the testbench of the row's suite and runs its test. It passes
 only when the named assertion fires, and it fails when the fault does not
 apply, the testbench does not build, or the test passes or fails otherwise.
-``TEST=<test>`` runs another line of the suite's list. It is not part of
+``TEST=<test>`` runs another line of the suite's list. A row whose suite is
+formal runs its proof instead of a testbench. P03 puts back a defect that is
+fixed, to show that the widened handoff proof finds it. It is not part of
 ``make ci``.
 
-==== ====================================== ================ =======================
+==== ====================================== ================ ============================
 ID   Fault                                  Test             Assertion
-==== ====================================== ================ =======================
+==== ====================================== ================ ============================
 P01  An input transfer writes a data word   lookahead        match_latency_bound
      only every other clock, so it holds
      its buffer's lock for twice as long
-==== ====================================== ================ =======================
+P03  The range check compares a data write  msg_handoff      handoff_transfer_write_owned
+     through a disabled buffer with the     (proof)
+     data section only, as before the
+     overlap test covered data writes
+==== ====================================== ================ ============================
 
 Model checking
 ==============
