@@ -1769,8 +1769,8 @@ only when the named assertion fires, and it fails when the fault does not
 apply, the testbench does not build, or the test passes or fails otherwise.
 ``TEST=<test>`` runs another line of the suite's list. A row whose suite is
 formal runs its proof instead of a testbench. P03 puts back a defect that is
-fixed, to show that the widened handoff proof finds it. It is not part of
-``make ci``.
+fixed, to show that the widened handoff proof finds it. ``make planted`` is
+not part of ``make ci``.
 
 ==== ====================================== ================ ============================
 ID   Fault                                  Test             Assertion
