@@ -1271,7 +1271,13 @@ A header read moves the four header words. A data read moves ceil(length / 2)
 words, with length from word 1, and clears the buffer's new-data bit in the
 same locked transaction. Data words past that count, and header words that the
 command did not read, keep what that half held before, which is not the
-previous result. OBF_SLOT_STATUS returns word 3 with bits 31 and 30 taken from
+previous result.
+
+Data is moved only through a buffer that is enabled when the transfer takes
+its lock. Through a disabled buffer a data read moves no data words, because
+the transfer holds only that buffer's lock, which does not keep a commit out
+of a range that an enabled buffer shares. All data words of the half then keep
+what they held before, and the new-data bit is cleared as usual. OBF_SLOT_STATUS returns word 3 with bits 31 and 30 taken from
 the buffer's new-data and pending bits as they stood when the header was read,
 ahead of the clear. The first data read after a commit therefore shows
 new_data = 1, and a second read of the same frame shows 0.
@@ -1355,6 +1361,10 @@ software must accept both.
        enabled buffer, and a transmission, commit or transfer of that buffer
      - The command answers SLVERR and sets ERROR_FLAGS[10] (`Buffer range`_),
        so the enabled buffer's data change only under its own lock.
+   * - Data read through a disabled buffer whose range covers words of an
+       enabled buffer, and a commit or transfer of that buffer
+     - The output transfer moves no data words (`Reading a buffer`_), so the
+       host never reads a mix of two frames.
    * - A second IBF_CMD, or a second OBF_CMD, while the shadow is busy
      - The second command answers SLVERR and sets ERROR_FLAGS[10] or [11].
        Nothing else changes, and the first transfer completes.

@@ -504,12 +504,12 @@ overlap              Data writes through disabled buffers. A range over an enabl
                      message RAM word and no NEW_DATA or TX_PENDING bit. A range over
                      nothing, over another disabled buffer only or of length 0 is written,
                      and the enabled buffers then send and read back their own content
-overlap_read         A known failure. A data read through a disabled buffer whose range
-                     covers an enabled receive buffer, swept across commits into that buffer,
-                     must return one frame whole, and the bound handoff checker must pass. It
-                     fails on handoff_transfer_read_whole, because OBF_CMD checks no range, so
-                     the output transfer holds the lock of the disabled buffer only and reads
-                     words that the commit is writing
+overlap_read         A data read through a disabled buffer whose range covers an enabled
+                     receive buffer, swept across commits into that buffer. Both output
+                     halves first hold whole frames of the receive buffer, and every read
+                     through the disabled buffer must leave the data words of its half as
+                     they were two transfers before. Fails on the earlier RTL, which moved
+                     the words and could return two frames mixed
 random_a             Host, media access and frame processing traffic at once on many buffers
 random_b             The random case with another seed
 random_c             The random case with another seed
@@ -2667,17 +2667,16 @@ Atomic buffer handoff (msg_handoff)
     msg_handler unit test overlap fails at its first refusal, where the
     command answers OKAY.
 
-    OBF_CMD checks no range, so an output transfer through a disabled buffer
-    whose range covers an enabled receive buffer holds the lock of the
-    disabled buffer only, and it can read words while a commit into the
-    receive buffer writes them. This breaks handoff_transfer_read_whole, and
-    the msg_handler unit test overlap_read, a known failure, shows it. A
-    scratch run of the proof to 44 clocks failed on it at clock 32, one
+    An output transfer moves data words only through a buffer that is
+    enabled when it takes its lock. Before that rule, an output transfer
+    through a disabled buffer whose range covered an enabled receive buffer
+    held the lock of the disabled buffer only and could read words while a
+    commit into the receive buffer wrote them. A scratch run of the proof to
+    44 clocks on that RTL failed handoff_transfer_read_whole at clock 32, one
     clock past the bound, where an output transfer through disabled buffer 0
     read a word that a commit into enabled buffer 1 had written and still
-    held under its lock. The case needs two configuring transfers and a
-    commit before the read, so the proof of ``make formal``, which stops at
-    32 clocks, passes without reaching it.
+    held under its lock. The msg_handler unit test overlap_read fails on
+    that RTL.
 
     It leaves out buffers past the second, payloads past 2 words and
     lengths past 4, and the output header registers, which the transfer

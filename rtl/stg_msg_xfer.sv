@@ -217,7 +217,10 @@ module stg_msg_xfer
           words_q   <= ibf_q.write_data ? data_words(ibf_q.ptr.length) : '0;
         end else begin
           pointer_q <= entries_i[buffer_q].pointer;
-          words_q <= (input_q ? ibf_q.write_data : obf_q.read_data) ? data_words(
+          // Read data only through an enabled buffer, because only its lock keeps commits out
+          // of the range
+          words_q <= (input_q ? ibf_q.write_data : obf_q.read_data && entries_i[buffer_q].enable) ?
+              data_words(
               entries_i[buffer_q].length
           ) : '0;
         end

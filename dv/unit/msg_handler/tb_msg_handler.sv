@@ -650,7 +650,8 @@ module tb_msg_handler;
           for (int w = 0; w < 3; w++) match &= same(header[w], v.header[w]);
           match &= same(header[3], v.header[3], 32'h3FFF_FFFF);
         end
-        if (match && read_data) begin
+        // Data is read only through an enabled buffer
+        if (match && read_data && v.header[0][31]) begin
           for (int i = 0; i < n; i++) match &= same(data[i], v.data[i]);
         end
         if (match) found = k;
@@ -1835,7 +1836,8 @@ module tb_msg_handler;
     // Read through a disabled buffer over an enabled receive buffer while commits into it run
     task test_overlap_read();
       longint duration;
-      int mixed = 0;
+      logic [31:0] seen[$][64];
+      int stale = 0;
       vif.poc.state <= POC_CONFIG;
       next_pointer = DataBase;
       config_buffer(11, make_cfg(1, 0, 0, 0, 0, 0, 1, 0, 0, 5), 127, 1'b0, 1'b0);
@@ -1844,7 +1846,20 @@ module tb_msg_handler;
                      0, 0, 0, 0, 0, 0, 1, 0, 0, 6), make_ptr(DataBase, 127));
       rebuild_ring();
       vif.poc.state <= POC_NORMAL_ACTIVE;
-      slot_end(5, 0, 0, 0, 127, duration);
+
+      // Fill both output halves with whole frames read through buffer 11
+      for (int k = 0; k < 2; k++) begin
+        OutputCmd cmd;
+        logic [31:0] words[64];
+        slot_end(5, k, 0, 0, 127, duration);
+        issue_output(11, 1'b0, 1'b1, 1'b0, cmd);
+        if (cmd == null) fail("output of buffer 11 refused");
+        wait_output_done(cmd);
+        for (int i = 0; i < 64; i++) read_ok(RegObfData + 16'(4 * i), words[i]);
+        seen.push_back(words);
+      end
+
+      // Read through buffer 20 while buffer 11 commits, at every phase of the commit
       bus_gap_max = 0;
       for (int offset = 0; offset < 120; offset += 2) begin
         OutputCmd cmd;
@@ -1874,18 +1889,19 @@ module tb_msg_handler;
         wait_output_done(cmd);
         for (int i = 0; i < 64; i++) read_ok(RegObfData + 16'(4 * i), words[i]);
 
-        // Expect the payload of one frame, old or new, in every word
-        for (int i = 1; i < 64; i++) begin
-          if (words[i][27:6] != words[0][27:6]) begin
-            $display("[%0d] offset %0d: word %0d %08x, word 0 %08x", vif.cycle, offset, i,
-                     words[i], words[0]);
-            mixed++;
+        // Expect the half unchanged since it was last seen, two transfers ago
+        for (int i = 0; i < 64; i++) begin
+          if (words[i] !== seen[seen.size()-2][i]) begin
+            $display("[%0d] offset %0d: word %0d %08x, held %08x", vif.cycle, offset, i,
+                     words[i], seen[seen.size()-2][i]);
+            stale++;
             break;
           end
         end
+        seen.push_back(words);
       end
       bus_gap_max = 3;
-      if (mixed != 0) fail($sformatf("%0d reads through buffer 20 mixed two frames", mixed));
+      if (stale != 0) fail($sformatf("%0d reads through disabled buffer 20 wrote the data half", stale));
     endtask
 
     task run();
