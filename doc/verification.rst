@@ -508,8 +508,8 @@ overlap_read         A data read through a disabled buffer whose range covers an
                      receive buffer, swept across commits into that buffer. Both output
                      halves first hold whole frames of the receive buffer, and every read
                      through the disabled buffer must leave the data words of its half as
-                     they were two transfers before. Fails on the earlier RTL, which moved
-                     the words and could return two frames mixed
+                     they were two transfers before. On the earlier RTL, which moved the
+                     words, it fails on the checker's handoff_transfer_read_whole
 random_a             Host, media access and frame processing traffic at once on many buffers
 random_b             The random case with another seed
 random_c             The random case with another seed
