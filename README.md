@@ -112,10 +112,11 @@ These features are shown by the unit and top-level tests described in
   correction lies within its limit and the offset midpoint between the good
   readings for 1 to 15 readings with up to k faulty, that no buffer lock
   is held by two transactions, and that buffer handoff is atomic on the
-  whole message handler with 2 buffers, bounded at 32 clocks: a sent frame
-  and an output transfer see the message RAM as it stood at their lock
-  grant, and the host reads an output half only after its transfer has
-  ended. Their sizes and results are in *Stanger-TTCC verification*,
+  whole message handler with 2 buffers and any data pointer, bounded at 32
+  clocks: no write reaches an enabled buffer's data without that buffer's
+  lock, a sent frame and an output transfer see the message RAM as it stood
+  at their lock grant, and the host reads an output half only after its
+  transfer has ended. Their sizes and results are in *Stanger-TTCC verification*,
   section Proofs.
 - AXI4-Lite register access with full backpressure, SLVERR rules, the
   configuration lock, two absolute timers and one relative timer, interrupt
@@ -333,11 +334,6 @@ Open issues in what is built:
   again, but it leaves only through the return to active, the halt limit or
   a host command. The unit test passive_no_recovery shows this, and no
   cluster test runs it.
-- A data write through a disabled buffer is checked against the data
-  section only, so a disabled buffer whose range overlaps an enabled one
-  writes into that buffer's data without taking its lock, and a frame sent
-  from the enabled buffer can then mix two writes (*Stanger-TTCC interface*,
-  Buffer range). The handoff proof and its checker leave such ranges out.
 - The time base spreads a negative offset correction over at most half of the
   NIT, so the configuration check demands a NIT of at least twice the offset
   correction limit plus 2 MT.
@@ -351,9 +347,10 @@ Open issues in what is built:
   lists at 40 clocks), of which the first two use readings of 4 bits. The
   end-to-end midpoint proof through the real lists reaches 7 readings.
   The atomic handoff proof runs the message handler with 2 buffers,
-  payloads of at most 2 words and data ranges that never overlap, bounded
-  at 32 clocks, and abc pdr closed only 4 of its 11 assertions without a
-  bound.
+  payloads of at most 2 words and any data pointer, bounded at 32 clocks.
+  abc pdr, run on an earlier harness with a fixed data range per buffer,
+  closed only 4 of its 11 assertions without a bound, and was not run on
+  the present one.
 
 SECDED on the message RAM, a second schedule table, selective wakeup, a
 global-time export with a pulse-per-second output and a lockstep copy of the
