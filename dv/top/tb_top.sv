@@ -366,6 +366,7 @@ module tb_top #(
   `include "tb_top_static.svh"
   `include "tb_top_drift.svh"
   `include "tb_top_host.svh"
+  `include "tb_top_overlap.svh"
   `include "tb_top_faults.svh"
   `include "tb_top_lookahead.svh"
   `include "tb_top_dyn.svh"
@@ -417,6 +418,7 @@ module tb_top #(
       "wrap": test_wrap();
       "host_rewrite": test_host_rewrite();
       "host_read": test_host_read();
+      "overlap_write": test_overlap_write();
       "cut_frame": test_cut_frame();
       "reset_clk": test_reset_clk();
       "noise": test_noise();
