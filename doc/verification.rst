@@ -806,6 +806,17 @@ host_rewrite          A transmit buffer rewrite issued from before its lock to i
                       old or new content whole at the receiver
 host_read             A receive buffer read back to back around its commit, every read one
                       whole frame
+overlap_write         A disabled buffer whose range overlaps node 0's transmit buffer of slot 3,
+                      one command through it in each of 11 cycles, issued 4 us before the
+                      lock, 20 us before the action point or in the frame. Data writes over
+                      the start, the end or the last word of that range, over a receive
+                      buffer, and with a configuration that leaves the buffer disabled answer
+                      SLVERR, set ERROR_FLAGS[10] until it is written with 1, raise the error
+                      interrupt and change neither half of the input buffer nor the stored
+                      buffer. Writes beside the range, of length 0, moving off the range or
+                      over an enabled buffer of length 0 answer OKAY and read back. Every
+                      frame of slot 3 carries the last rewrite on both channels, and node 0
+                      reads that rewrite back
 cut_frame             Frames cut before their end, corrupted, truncated and followed by a
                       second frame, slot status and content against the model
 wrap                  The 63 to 0 wrap with a rate correction in force
@@ -849,6 +860,11 @@ cover_irq             Two nodes with armed guardians and buffers whose irq_enabl
                       broken header in slot 4 on channel B: one content error on A, one syntax
                       error on B, and one guardian violation at each node
 ===================== =========================================================================
+
+overlap_write rewrites the transmit buffer half a cycle ahead of its action
+point, well before the lock, so the model allows only that rewrite in the
+frame. A byte of any command through the disabled buffer in a frame of slot 3
+or in the read-back therefore fails the test, whenever the command was issued.
 
 The noise target with long payloads simulates about 0.75 s of two nodes for
 its 5,000 frames, because every static slot must hold the longest frame. It

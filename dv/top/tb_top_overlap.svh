@@ -57,7 +57,7 @@ task automatic overlap_read_back(buffer_t b, logic [31:0] want[$], bit check_sta
                     header[3], status));
   foreach (want[i]) begin
     if (data[i] !== want[i]) begin
-      error($sformatf("%s: buffer %0d data word %0d (message RAM word %0d) reads %08h, expected %08h",
+      error($sformatf("%s: buffer %0d data word %0d (RAM word %0d) reads %08h, expected %08h",
                       what, b.number, i, b.data_ptr + i, data[i], want[i]));
       break;
     end
@@ -75,8 +75,8 @@ task automatic overlap_store(int data_ptr, int length, string what);
   host[0].write_ok(RegIbfPtr, buf_ptr_word(b));
   overlap_command(b, 1'b1, 1'b0, 1'b0, 0.0, resp);
   if (resp != RespOkay)
-    error($sformatf("%s: configuration write leaving buffer %0d disabled on words %0d to %0d answered %0d, expected OKAY",
-                    what, b.number, data_ptr, data_ptr + (length + 1) / 2 - 1, resp));
+    error($sformatf("%s: configuration write leaving buffer %0d disabled at word %0d answered %0d",
+                    what, b.number, data_ptr, resp));
   else overlap_stored = b;
 endtask
 
@@ -90,6 +90,7 @@ task automatic overlap_try(overlap_case_t t, realtime at_ns, realtime ap);
   logic [31:0] status_before;
   logic [1:0] resp;
   string where;
+  string answer;
 
   if (t.stored_ptr >= 0) overlap_store(t.stored_ptr, t.stored_length, t.name);
 
@@ -99,8 +100,12 @@ task automatic overlap_try(overlap_case_t t, realtime at_ns, realtime ap);
     b.data_ptr = t.data_ptr;
     b.length = t.length;
   end
-  where = $sformatf("%s (words %0d to %0d%s)", t.name, b.data_ptr, b.data_ptr + (b.length + 1) / 2 - 1,
-                    t.write_cfg ? ", with its configuration" : "");
+  if (b.length == 0) where = $sformatf("%s (length 0 at word %0d", t.name, b.data_ptr);
+  else
+    where = $sformatf("%s (words %0d to %0d", t.name, b.data_ptr,
+                      b.data_ptr + (b.length + 1) / 2 - 1);
+  if (t.write_cfg) where = {where, ", with its configuration)"};
+  else where = {where, ")"};
   payload = {};
   for (int i = 0; i < 2 * b.length; i++)
     payload.push_back(pattern_byte(1, b.number, 1000 + overlap_seq, i));
@@ -118,25 +123,30 @@ task automatic overlap_try(overlap_case_t t, realtime at_ns, realtime ap);
   host[0].read_ok(RegIbfStatus, status_before);
 
   overlap_command(b, t.write_cfg, 1'b1, t.set_pending, at_ns, resp);
+  if (resp == RespOkay) answer = "OKAY";
+  else if (resp == RespSlverr) answer = "SLVERR";
+  else answer = $sformatf("%0d", resp);
   $display("%t overlap_write: %s issued %0.2f us from the action point, answered %s", $realtime,
-           where, (at_ns - ap) / 1000.0, resp == RespOkay ? "OKAY" : "SLVERR");
+           where, (at_ns - ap) / 1000.0, answer);
 
   if (!t.accept) begin
     if (resp == RespSlverr) overlap_refused++;
-    else error($sformatf("%s: IBF_CMD answered %0d, expected SLVERR", where, resp));
+    else error($sformatf("%s: IBF_CMD answered %s, expected SLVERR", where, answer));
 
     // Expect ibf_refused until written with 1, and the error interrupt without ibf_done
     host[0].read_ok(RegErrorFlags, value);
     if (!value[10]) error($sformatf("%s: ERROR_FLAGS %08h without ibf_refused", where, value));
     host[0].write_ok(RegErrorFlags, 32'(1) << 10);
     host[0].read_ok(RegErrorFlags, value);
-    if (value[10]) error($sformatf("%s: ERROR_FLAGS %08h, ibf_refused still set after writing 1", where, value));
+    if (value[10])
+      error($sformatf("%s: ERROR_FLAGS %08h, ibf_refused still set after writing 1", where, value));
     host[0].read_ok(RegIrqStatus, value);
     if (!value[5] || value[6])
       error($sformatf("%s: IRQ_STATUS %08h, expected error set and ibf_done clear", where, value));
     host[0].read_ok(RegIbfStatus, value);
     if (value !== status_before)
-      error($sformatf("%s: IBF_STATUS %08h after the refusal, %08h before", where, value, status_before));
+      error($sformatf("%s: IBF_STATUS %08h after the refusal, %08h before", where, value,
+                      status_before));
 
     // Expect the host half as filled, because the halves do not swap
     if (t.write_cfg) begin
@@ -168,11 +178,12 @@ task automatic overlap_try(overlap_case_t t, realtime at_ns, realtime ap);
     overlap_read_back(overlap_stored, none, 1'b0, 0, where);
   end else begin
     if (resp == RespOkay) overlap_accepted++;
-    else error($sformatf("%s: IBF_CMD answered %0d, expected OKAY", where, resp));
+    else error($sformatf("%s: IBF_CMD answered %s, expected OKAY", where, answer));
 
     // Expect the transfer done, with the buffer named and no refusal
     host[0].read_ok(RegErrorFlags, value);
-    if (value[10]) error($sformatf("%s: ERROR_FLAGS %08h with ibf_refused after OKAY", where, value));
+    if (value[10])
+      error($sformatf("%s: ERROR_FLAGS %08h with ibf_refused after OKAY", where, value));
     host[0].read_ok(RegIrqStatus, value);
     if (!value[6]) error($sformatf("%s: IRQ_STATUS %08h without ibf_done", where, value));
     host[0].read_ok(RegIbfStatus, value);
@@ -254,7 +265,8 @@ task automatic test_overlap_write();
   host[0].write_ok(RegIbfPtr, buf_ptr_word(empty));
   overlap_command(empty, 1'b1, 1'b0, 1'b0, 0.0, resp);
   if (resp != RespOkay)
-    error($sformatf("enabling buffer %0d with length 0 answered %0d, expected OKAY", empty.number, resp));
+    error($sformatf("enabling buffer %0d with length 0 answered %0d, expected OKAY", empty.number,
+                    resp));
 
   // Run one cycle before the cases and one after them
   for (int k = 0; k < cases.size() + 2; k++) begin
@@ -307,8 +319,8 @@ task automatic test_overlap_write();
       end
       pack_words(seen[ch].payload, got);
       if (got != want)
-        error($sformatf("cycle %0d: the frame of slot 3 on channel %s is not rewrite %0d of buffer %0d",
-                        cycle, ch ? "B" : "A", c.seq, target.number));
+        error($sformatf("cycle %0d: the frame of slot 3 on channel %s is not rewrite %0d",
+                        cycle, ch ? "B" : "A", c.seq));
     end
     model.check_receive(1, rx.number, cycle, header, data, seen, lookahead_ns(0, 3));
 
@@ -322,7 +334,7 @@ task automatic test_overlap_write();
   stop_services();
   check_wire(check_from + real'(cycle_ns(0)), $realtime - real'(cycle_ns(0)), frames);
   report_model(lengths);
-  $display("overlap_write: %0d commands refused of %0d, %0d accepted of %0d, %0d wire frames checked",
+  $display("overlap_write: %0d of %0d commands refused, %0d of %0d accepted, %0d wire frames",
            overlap_refused, refuse_cases, overlap_accepted, cases.size() - refuse_cases, frames);
   if (overlap_refused != refuse_cases || overlap_accepted != cases.size() - refuse_cases)
     error("not every case answered as expected");
