@@ -807,8 +807,8 @@ host_rewrite          A transmit buffer rewrite issued from before its lock to i
 host_read             A receive buffer read back to back around its commit, every read one
                       whole frame
 overlap_write         A disabled buffer whose range overlaps node 0's transmit buffer of slot 3,
-                      one command through it in each of 11 cycles, issued 4 us before the
-                      lock, 20 us before the action point or in the frame. Data writes over
+                      one command through it in each of 11 cycles, issued about 4 us before
+                      the lock, 20 us before the action point or in the frame. Data writes over
                       the start, the end or the last word of that range, over a receive
                       buffer, and with a configuration that leaves the buffer disabled answer
                       SLVERR, set ERROR_FLAGS[10] until it is written with 1, raise the error
