@@ -17,6 +17,7 @@ localparam int OverlapBuffer = 20;
 localparam int OverlapEmptyBuffer = 21;
 localparam int OverlapFreePtr = 1792;
 localparam int OverlapEmptyPtr = 1900;
+localparam int OverlapNoSlot = 101;
 
 buffer_t overlap_stored;
 int overlap_seq;
@@ -78,6 +79,17 @@ task automatic overlap_store(int data_ptr, int length, string what);
     error($sformatf("%s: configuration write leaving buffer %0d disabled at word %0d answered %0d",
                     what, b.number, data_ptr, resp));
   else overlap_stored = b;
+endtask
+
+// Write a configuration alone, which keeps the data words
+task automatic overlap_reconfigure(buffer_t b, string what);
+  logic [1:0] resp;
+  host[0].write_ok(RegIbfCfg, buf_cfg_word(b));
+  host[0].write_ok(RegIbfPtr, buf_ptr_word(b));
+  overlap_command(b, 1'b1, 1'b0, 1'b0, 0.0, resp);
+  if (resp != RespOkay)
+    error($sformatf("%s: configuration write of buffer %0d answered %0d, expected OKAY", what,
+                    b.number, resp));
 endtask
 
 // Try one case and check the answer, the flags, both halves and the stored buffer
@@ -192,8 +204,19 @@ task automatic overlap_try(overlap_case_t t, realtime at_ns, realtime ap);
                       b.number));
     if (resp == RespOkay && t.write_cfg) overlap_stored = b;
 
-    // Expect the payload in the buffer's own range
-    overlap_read_back(b, words, 1'b0, 0, where);
+    // Expect the payload in the buffer's own range. Data moves out only through an enabled
+    // buffer, so enable it as a receive buffer of a slot that never occurs, read it and disable
+    // it again.
+    if (b.length != 0) begin
+      buffer_t shown;
+      shown = b;
+      shown.enable = 1'b1;
+      shown.transmit = 1'b0;
+      shown.slot_id = OverlapNoSlot;
+      overlap_reconfigure(shown, {where, ", enabled to read it back"});
+      overlap_read_back(shown, words, 1'b0, 0, where);
+      overlap_reconfigure(b, {where, ", disabled again"});
+    end
   end
 endtask
 
