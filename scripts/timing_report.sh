@@ -6,7 +6,8 @@
 # The second checks a finished layout: every net routed, no router DRC violation, no negative
 # setup or hold slack at each corner and clock of the block's constraints, and no negative
 # recovery or removal slack at the reset synchronizer outputs, a connected VDD and VSS grid,
-# and every SRAM macro supply pin joined by Metal5 vias.
+# and every SRAM macro supply pin joined by Metal5 vias. A block without a reset synchronizer
+# or without SRAM macros passes those two checks only when its report shows exactly that.
 
 set -u -o pipefail
 
@@ -50,7 +51,7 @@ if [ "$mode" = signoff ]; then
       exit 1
     fi
   done
-  for section in routing slack power; do
+  for section in routing slack resets power; do
     if ! grep -q "^== $section$" "$report"; then
       echo "FAIL: section $section missing"
       exit 1
@@ -91,6 +92,54 @@ if [ "$mode" = signoff ]; then
     exit 1
   fi
 
+  # Sources of the asynchronous reset and set pins
+  # A block without a reset synchronizer, such as a unit laid out alone, has no recovery or
+  # removal path. That is accepted only when every reset pin is reached from reset ports that
+  # the constraints declare false paths, or is tied off.
+  resets=$(sed -n '/^== resets$/,/^== [a-z]*$/p' "$report" | grep -v '^== ')
+  reset_pins=$(sed -n 's/^reset_pins \([0-9][0-9]*\)$/\1/p' <<<"$resets")
+  from_cells=$(sed -n 's/^reset_from_cells \([0-9][0-9]*\)$/\1/p' <<<"$resets")
+  tied=$(sed -n 's/^reset_tied \([0-9][0-9]*\)$/\1/p' <<<"$resets")
+  undriven=$(sed -n 's/^reset_undriven \([0-9][0-9]*\)$/\1/p' <<<"$resets")
+  if [ -z "$reset_pins" ] || [ -z "$from_cells" ] || [ -z "$tied" ] || [ -z "$undriven" ]; then
+    echo "FAIL: reset pin counts unparsed"
+    exit 1
+  fi
+  from_ports=0
+  reset_ports=""
+  while read -r tag port count; do
+    [ -z "$tag" ] && continue
+    if [ "$tag" != reset_from_port ] || [[ ! ${count:-} =~ ^[0-9]+$ ]]; then
+      echo "FAIL: reset line unparsed: $tag $port $count"
+      exit 1
+    fi
+    from_ports=$((from_ports + count))
+    reset_ports="$reset_ports $port"
+  done < <(grep '^reset_from_port ' <<<"$resets")
+  echo "asynchronous reset and set pins $reset_pins: from ports$reset_ports $from_ports, from other cells $from_cells, tied $tied, undriven $undriven"
+  grep '^reset_driver ' <<<"$resets"
+  if [ $((from_ports + from_cells + tied + undriven)) -ne "$reset_pins" ]; then
+    echo "FAIL: reset pin counts do not add up"
+    exit 1
+  fi
+  if [ "$undriven" -ne 0 ]; then
+    echo "FAIL: $undriven reset pins without a driver"
+    failed=1
+  fi
+  false_ports=$(sed -e ':a' -e '/\\$/N' -e 's/\\\n//' -e 'ta' "$final_sdc" |
+    sed -n 's/^set_false_path *-from \[get_ports {\([^}]*\)}\]$/\1/p' | tr ' ' '\n')
+  resets_untimed=0
+  resets_reason=""
+  if [ "$from_cells" -eq 0 ] && [ "$from_ports" -gt 0 ]; then
+    resets_untimed=1
+    for port in $reset_ports; do
+      if ! grep -qx "$port" <<<"$false_ports"; then
+        resets_untimed=0
+      fi
+    done
+    resets_reason="the block has no reset synchronizer, its $from_ports reset pins are reached only from the false-path ports$reset_ports and $tied are tied off"
+  fi
+
   # Worst slack per check, corner and clock
   lines=$(sed -n '/^== slack$/,/^== [a-z]*$/p' "$report" | grep -v '^== ')
   echo "check    corner clock        slack (ns)  startpoint -> endpoint"
@@ -122,7 +171,12 @@ if [ "$mode" = signoff ]; then
       done
     done
     for check in recovery removal; do
-      if ! grep -q "^$check $corner asynchronous " <<<"$lines"; then
+      if grep -q "^$check $corner asynchronous " <<<"$lines"; then
+        continue
+      fi
+      if [ "$resets_untimed" = 1 ]; then
+        echo "no $check path at the $corner corner: $resets_reason"
+      else
         echo "FAIL: no $check figure of the reset synchronizers at the $corner corner"
         failed=1
       fi
@@ -139,8 +193,21 @@ if [ "$mode" = signoff ]; then
       failed=1
     fi
   done
+  # A block whose synthesized netlist has no SRAM macro must have none after routing either
   macros=$(awk '$1 == "macro" { print $2 }' <<<"$power" | sort -u)
-  if [ -z "$macros" ]; then
+  placed=$(sed -n 's/^macros \([0-9][0-9]*\)$/\1/p' <<<"$power")
+  netlist=$results_dir/1_2_yosys.v
+  if [ -z "$placed" ] || [ ! -s "$netlist" ]; then
+    echo "FAIL: macro count or synthesized netlist missing"
+    failed=1
+  elif ! grep -qE '^ *RM_IHPSG13_[A-Za-z0-9_]+ ' "$netlist"; then
+    if [ "$placed" -eq 0 ] && [ -z "$macros" ]; then
+      echo "no SRAM macro in this block, none in its synthesized netlist"
+    else
+      echo "FAIL: $placed SRAM macros after routing, none in the synthesized netlist"
+      failed=1
+    fi
+  elif [ -z "$macros" ]; then
     echo "FAIL: no SRAM macro in the power section"
     failed=1
   fi

@@ -55,6 +55,86 @@ foreach corner $::env(CORNERS) {
     stg_worst_path $out $check $delay $corner asynchronous
   }
 }
+
+# Trace each asynchronous reset and set pin back through buffers and inverters
+# A pin that reaches a port only has no recovery or removal path, because the reset ports are
+# false paths, and a pin tied off has none either. A pin that reaches any other cell, such as a
+# reset synchronizer, is timed in the asynchronous group.
+proc stg_reset_root {net} {
+  if { [info exists ::stg_reset_roots($net)] } {
+    return $::stg_reset_roots($net)
+  }
+  set root [list none [$net getName]]
+  foreach bterm [$net getBTerms] {
+    if { [$bterm getIoType] eq "INPUT" } {
+      set root [list port [$bterm getName]]
+    }
+  }
+  foreach iterm [$net getITerms] {
+    if { ![$iterm isOutputSignal] } {
+      continue
+    }
+    set inst [$iterm getInst]
+    set inputs {}
+    foreach input [$inst getITerms] {
+      if { [$input isInputSignal] } {
+        lappend inputs $input
+      }
+    }
+    set root [list cell "[$inst getName] [[$inst getMaster] getName]"]
+    if { [regexp {^sg13g2_tie(hi|lo)$} [[$inst getMaster] getName]] } {
+      set root [list tie [[$inst getMaster] getName]]
+    } elseif { [llength $inputs] == 1 && [[lindex $inputs 0] getNet] ne "NULL"
+      && [regexp {^sg13g2_(buf|inv|dlygate)} [[$inst getMaster] getName]] } {
+      set root [stg_reset_root [[lindex $inputs 0] getNet]]
+    }
+  }
+  set ::stg_reset_roots($net) $root
+  return $root
+}
+
+puts $out "== resets"
+set reset_pins 0
+set reset_undriven 0
+set reset_tied 0
+array set reset_ports {}
+array set reset_cells {}
+foreach inst [$block getInsts] {
+  foreach iterm [$inst getITerms] {
+    if { [[$iterm getMTerm] getName] ni {RESET_B SET_B} } {
+      continue
+    }
+    incr reset_pins
+    set net [$iterm getNet]
+    if { $net eq "NULL" } {
+      set root {none unconnected}
+    } else {
+      set root [stg_reset_root $net]
+    }
+    lassign $root kind name
+    switch $kind {
+      port { incr reset_ports($name) }
+      cell { incr reset_cells($name) }
+      tie { incr reset_tied }
+      default { incr reset_undriven }
+    }
+  }
+}
+puts $out "reset_pins $reset_pins"
+foreach name [lsort [array names reset_ports]] {
+  puts $out "reset_from_port $name $reset_ports($name)"
+}
+set from_cells 0
+foreach name [array names reset_cells] {
+  incr from_cells $reset_cells($name)
+}
+puts $out "reset_from_cells $from_cells"
+puts $out "reset_tied $reset_tied"
+puts $out "reset_undriven $reset_undriven"
+foreach name [lrange [lsort [array names reset_cells]] 0 19] {
+  puts $out "reset_driver $name $reset_cells($name)"
+}
+
 # Check the supply grid and the SRAM macro supply pins
 # A pin counts as joined when at least one Metal4 to Metal5 via of its net lands on its Metal4
 # bars.
@@ -62,6 +142,13 @@ puts $out "== power"
 foreach net_name {VDD VSS} {
   puts $out "grid $net_name [check_power_grid -net $net_name]"
 }
+set macros 0
+foreach inst [$block getInsts] {
+  if { [string match RM_IHPSG13_* [[$inst getMaster] getName]] } {
+    incr macros
+  }
+}
+puts $out "macros $macros"
 foreach inst [$block getInsts] {
   if { ![string match RM_IHPSG13_* [[$inst getMaster] getName]] } {
     continue
