@@ -83,7 +83,8 @@ synth:
 	TMPDIR=/tmp bash scripts/timing_report.sh $(ORFS_ARGS)
 
 # Layout of the blocks at 80 MHz, checked at both corners, outside CI
-PNR_BLOCKS ?= guardian msg_handler
+PNR_BLOCKS ?= guardian msg_handler time_base clock_sync media_access poc membership frame_proc \
+  chan_dec chan_enc host_if
 PNR_CORES ?= 3
 pnr:
 	@test -f "$(FLOW_HOME)/Makefile" || { echo "pnr: FLOW_HOME does not point to the OpenROAD flow scripts"; exit 1; }
