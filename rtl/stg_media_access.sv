@@ -38,7 +38,6 @@ module stg_media_access
 
   localparam int unsigned TokenDepth = 4;
   localparam int unsigned TokenIndexW = $clog2(TokenDepth);
-  localparam int unsigned RoomW = 26;
   localparam int unsigned NeedW = 17;
   localparam int unsigned TakeoverW = 12;
   localparam logic [SlotW-1:0] LastSlot = '1;
@@ -128,7 +127,8 @@ module stg_media_access
   logic                                   dyn_tx_ap    [NumChannels];
   logic                                   dyn_muted    [NumChannels];
   logic                                   dyn_mute_evt [NumChannels];
-  logic signed        [        RoomW-1:0] dyn_room;
+  logic               [        NeedW-1:0] dyn_need     [NumChannels];
+  logic                                   dyn_fits     [NumChannels];
   logic                                   dyn_end;
   logic                                   minislot_ap;
 
@@ -138,12 +138,19 @@ module stg_media_access
   logic               [             14:0] symbol_room_ut;
   logic               [              1:0] mts_go;
 
+  always_comb begin
+    for (int unsigned ch = 0; ch < NumChannels; ch++) begin
+      dyn_need[ch] = act_q[ch].need;
+    end
+  end
+
   stg_media_access_dyn u_dyn (
       .clk_i        (clk_i),
       .rst_n_i      (rst_n_i),
       .cfg_i        (cfg_i),
       .tb_i         (tb_i),
       .dec_evt_i    (dec_evt_i),
+      .need_i       (dyn_need),
       .minislot_ap_o(minislot_ap),
       .dyn_slot_o   (dyn_slot),
       .start_o      (dyn_start),
@@ -151,7 +158,7 @@ module stg_media_access
       .tx_ap_o      (dyn_tx_ap),
       .muted_o      (dyn_muted),
       .mute_evt_o   (dyn_mute_evt),
-      .room_o       (dyn_room),
+      .fits_o       (dyn_fits),
       .segment_end_o(dyn_end),
       .cfg_ready_o  (cfg_ready_o)
   );
@@ -419,21 +426,18 @@ module stg_media_access
       dyn_ready = act_q[ch].pending && poc_i.tx_allowed && !dyn_muted[ch];
 
       // Start the frame on the action point, after the takeover delay, or in its minislot
-      go[ch] = 1'b0;
-      if (act_due && !act_q[ch].shadow) begin
-        go[ch] = permit && !enc_busy_i[ch];
-      end else if (act_due) begin
+      // The three starts exclude each other, because a dynamic entry has no static action point
+      // and is never armed. They are ORed, not chained, so that none waits on the others.
+      go[ch] = ((act_due && !act_q[ch].shadow && permit) ||
+                (takeover && quiet_q[ch] && poc_i.tx_allowed && cfg_i.shadow_delay != '0) ||
+                (dyn_due && dyn_ready && dyn_fits[ch])) && !enc_busy_i[ch];
+      if (act_due && act_q[ch].shadow) begin
         act_d[ch].armed = 1'b1;
         takeover_d[ch]  = '0;
-      end else if (takeover) begin
-        go[ch] = quiet_q[ch] && poc_i.tx_allowed && cfg_i.shadow_delay != '0 && !enc_busy_i[ch];
-      end else if (dyn_due && dyn_ready) begin
-        if (dyn_room >= signed'(RoomW'(act_q[ch].need))) begin
-          go[ch] = !enc_busy_i[ch];
-        end else begin
-          dyn_evt_d.deferred[ch] = 1'b1;
-          dyn_evt_d.buffer       = act_q[ch].buffer;
-        end
+      end
+      if (dyn_due && dyn_ready && !dyn_fits[ch]) begin
+        dyn_evt_d.deferred[ch] = 1'b1;
+        dyn_evt_d.buffer       = act_q[ch].buffer;
       end
       if (go[ch]) begin
         act_d[ch].started = 1'b1;
@@ -627,6 +631,8 @@ module stg_media_access
   `STG_ASSERT(GoPreparedB, tx_go_o[ChB] |-> tx_req_o[ChB].valid && tb_i.utick)
   `STG_ASSERT(DynamicFrameSent, tx_go_o[ChA] && act_q[ChA].dynamic |-> act_q[ChA].pending)
   `STG_ASSERT(ShadowAfterDelay, tx_go_o[ChB] && act_q[ChB].shadow |-> act_q[ChB].armed)
+  `STG_ASSERT(ArmedStaticA, act_q[ChA].armed |-> !act_q[ChA].dynamic)
+  `STG_ASSERT(ArmedStaticB, act_q[ChB].armed |-> !act_q[ChB].dynamic)
   `STG_ASSERT(TakeoverInSlotA, tx_go_o[ChA] && act_q[ChA].armed |-> tb_i.running && !slot_over)
   `STG_ASSERT(TakeoverInSlotB, tx_go_o[ChB] && act_q[ChB].armed |-> tb_i.running && !slot_over)
   `STG_ASSERT(SentReleaseNoFetchA,

@@ -3,7 +3,8 @@
 module stg_media_access_dyn
   import stg_pkg::*;
 #(
-    localparam int unsigned RoomW = 26
+    localparam int unsigned RoomW = 26,
+    localparam int unsigned NeedW = 17
 ) (
     input  logic                           clk_i,
     input  logic                           rst_n_i,
@@ -13,6 +14,7 @@ module stg_media_access_dyn
     input  stg_tb_t                        tb_i,
     input  stg_dec_evt_t                   dec_evt_i  [NumChannels],
     /* verilator lint_on UNUSEDSIGNAL */
+    input  logic             [NeedW-1:0]   need_i     [NumChannels],
     output logic                           minislot_ap_o,
     output stg_dyn_slot_t                  dyn_slot_o [NumChannels],
     output logic                           start_o    [NumChannels],
@@ -20,7 +22,7 @@ module stg_media_access_dyn
     output logic                           tx_ap_o    [NumChannels],
     output logic                           muted_o    [NumChannels],
     output logic                           mute_evt_o [NumChannels],
-    output logic signed      [RoomW-1:0]   room_o,
+    output logic                           fits_o     [NumChannels],
     output logic                           segment_end_o,
     output logic                           cfg_ready_o
 );
@@ -48,16 +50,21 @@ module stg_media_access_dyn
   logic                            over;
   logic                            boundary;
   logic                            ap_now;
+  logic                            at_len;
+  logic                            at_ap;
+  logic                            ap_zero;
   logic        [             12:0] step_q;
   logic signed [        RoomW-1:0] first_q;
   logic        [   MinislotsW-1:0] minislots_q;
   logic        [              5:0] minislot_len_q;
+  logic        [              4:0] minislot_ap_q;
   stg_rate_e                       rate_q;
   logic        [    BitIndexW-1:0] bit_index_q;
   logic                            derive_busy_q;
   logic                            cfg_changed;
   logic signed [        RoomW-1:0] room_q;
   logic signed [        RoomW-1:0] room_d;
+  logic signed [        RoomW-1:0] room_next;
 
   chan_state_e                     state_q    [NumChannels];
   chan_state_e                     state_d    [NumChannels];
@@ -70,6 +77,7 @@ module stg_media_access_dyn
   logic                            header_ok_q[NumChannels];
   logic                            header_ok_d[NumChannels];
   logic                            stop       [NumChannels];
+  logic                            ap_ready   [NumChannels];
 
   // Multiply a macrotick count by the microticks per macrotick, by shift and add
   function automatic logic [12:0] mt_to_ut(input logic [5:0] mt, input stg_rate_e rate);
@@ -96,11 +104,13 @@ module stg_media_access_dyn
       first_q        <= '0;
       minislots_q    <= '0;
       minislot_len_q <= '0;
+      minislot_ap_q  <= '0;
       rate_q         <= RATE_10M;
       bit_index_q    <= BitIndexW'(MinislotsW);
       derive_busy_q  <= 1'b1;
     end else begin
-      step_q <= mt_to_ut(cfg_i.minislot_len, cfg_i.rate);
+      step_q        <= mt_to_ut(cfg_i.minislot_len, cfg_i.rate);
+      minislot_ap_q <= cfg_i.minislot_ap;
 
       // Restart on a change
       if (cfg_changed) begin
@@ -124,17 +134,23 @@ module stg_media_access_dyn
   end
 
   // Follow the minislot grid
+  // The grid compares against the registered minislot fields, which equal the configuration
+  // while the grid runs because the configuration changes only in CONFIG. This keeps the
+  // configuration inputs off the path to the frame start.
   assign begin_now = tb_i.running && tb_i.static_end && tb_i.segment == SEG_DYNAMIC;
   assign over = active_q && (!tb_i.running || tb_i.segment != SEG_DYNAMIC);
   assign tick = active_q && tb_i.mtick && !over;
   assign mt_next = mt_q + 6'd1;
-  assign boundary = tick && mt_next == cfg_i.minislot_len;
+  assign at_len = mt_next == minislot_len_q;
+  assign at_ap = mt_next == 6'(minislot_ap_q);
+  assign ap_zero = minislot_ap_q == '0;
+  assign boundary = tick && at_len;
 
   always_comb begin
-    if (begin_now || boundary) begin
-      ap_now = cfg_i.minislot_ap == '0;
+    if (begin_now) begin
+      ap_now = ap_zero;
     end else begin
-      ap_now = tick && mt_next == 6'(cfg_i.minislot_ap);
+      ap_now = tick && (at_len ? ap_zero : at_ap);
     end
   end
 
@@ -158,12 +174,29 @@ module stg_media_access_dyn
   end
 
   // Count down the room left after each minislot
+  assign room_next = room_q - RoomW'(signed'({1'b0, step_q}));
+
   always_comb begin
     room_d = room_q;
     if (begin_now) begin
       room_d = first_q;
     end else if (boundary) begin
-      room_d = room_q - RoomW'(signed'({1'b0, step_q}));
+      room_d = room_next;
+    end
+  end
+
+  // Check each frame against every room this clock can leave
+  // The time base only selects among the compares, which keeps the subtract and the compares
+  // off the path from its inputs to the frame start.
+  always_comb begin
+    for (int unsigned ch = 0; ch < NumChannels; ch++) begin
+      if (begin_now) begin
+        fits_o[ch] = first_q >= signed'(RoomW'(need_i[ch]));
+      end else if (boundary) begin
+        fits_o[ch] = room_next >= signed'(RoomW'(need_i[ch]));
+      end else begin
+        fits_o[ch] = room_q >= signed'(RoomW'(need_i[ch]));
+      end
     end
   end
 
@@ -265,27 +298,45 @@ module stg_media_access_dyn
       end
     end
 
+    // Find the transmit action point of a quiet slot from registered state
+    // This gives ap_now && state_d == ChQuiet, with the time base and the line only selecting
+    // between terms that are already there, which keeps the slot FSM off the path from the time
+    // base to the frame start.
+    always_comb begin
+      if (at_len) begin
+        ap_ready[ch] = ap_zero && state_q[ch] inside {ChQuiet, ChLast} && slot_q[ch] != LastSlot;
+      end else begin
+        ap_ready[ch] = at_ap && state_q[ch] == ChQuiet;
+      end
+      if (begin_now) begin
+        tx_ap_o[ch] = ap_zero && !dec_evt_i[ch].low;
+      end else begin
+        tx_ap_o[ch] = tick && ap_ready[ch] && !dec_evt_i[ch].low;
+      end
+    end
+
     // Present the slot to frame processing and to the transmit side
     assign dyn_slot_o[ch].open    = state_q[ch] != ChOff || begin_now;
     assign dyn_slot_o[ch].start   = start_o[ch];
     assign dyn_slot_o[ch].stop    = stop[ch];
     assign dyn_slot_o[ch].slot_id = slot_q[ch];
     assign start_slot_o[ch]       = slot_d[ch];
-    assign tx_ap_o[ch]            = ap_now && state_d[ch] == ChQuiet;
     assign muted_o[ch]            = muted_q[ch];
     assign mute_evt_o[ch]         = muted_d[ch] && !muted_q[ch] && !begin_now;
 
     `STG_ASSERT(quiet_in_first_minislot, state_q[ch] == ChQuiet && boundary |-> stop[ch])
+    `STG_ASSERT(tx_ap_in_quiet_slot, tx_ap_o[ch] == (ap_now && state_d[ch] == ChQuiet))
     `STG_ASSERT(slot_in_dynamic_range,
                 state_q[ch] != ChOff |-> slot_q[ch] > SlotW'(cfg_i.static_slots))
   end
 
   assign minislot_ap_o = ap_now;
-  assign room_o        = room_d;
   assign segment_end_o = over;
   assign cfg_ready_o   = !derive_busy_q && !cfg_changed;
 
   `STG_ASSERT(minislot_ap_on_utick, minislot_ap_o |-> tb_i.utick)
+  `STG_ASSERT(minislot_len_held, active_q || begin_now |-> minislot_len_q == cfg_i.minislot_len)
+  `STG_ASSERT(minislot_ap_held, active_q || begin_now |-> minislot_ap_q == cfg_i.minislot_ap)
   `STG_ASSERT(room_ready_at_segment, begin_now |-> cfg_ready_o)
   `STG_ASSERT(minislot_count, boundary |-> index_q + 11'd1 < cfg_i.minislots)
 
