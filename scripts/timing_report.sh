@@ -137,7 +137,7 @@ if [ "$mode" = signoff ]; then
         resets_untimed=0
       fi
     done
-    resets_reason="the block has no reset synchronizer, its $from_ports reset pins are reached only from the false-path ports$reset_ports and $tied are tied off"
+    resets_reason="no reset synchronizer, $from_ports reset pins driven only from the false-path reset ports (${reset_ports# }), $tied tied off"
   fi
 
   # Worst slack per check, corner and clock
