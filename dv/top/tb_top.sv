@@ -132,7 +132,14 @@ module tb_top #(
         .rst_n(rst_n[n])
     );
 
+`ifdef STG_NETLIST
+    // Take the synthesized netlist for node 0 and the RTL for the other nodes
+    stg_dv_gls_node #(
+        .Netlist(n == 0)
+    ) u_dut (
+`else
     stg_ttcc u_dut (
+`endif
         .clk_i        (clk[n]),
         .rst_n_i      (rst_n[n]),
         .bg_clk_i     (bg_clk[n]),
