@@ -134,7 +134,7 @@ These features are shown by the unit and top-level tests described in
 | Frames accepted with each sample inverted at 1e-3, two nodes, 16-byte payloads | at least 99.9% of 5,000 frames | 5,005 of 5,005 (100%), no wrong content delivered | `make test-top TEST=noise`, one of the runs of `make test-extra` |
 | The same with payloads of 0 to 254 bytes, four parts | at least 99.9% of 5,000 frames | 5,010 of 5,010 (100%), no wrong content delivered | `make test-top TEST=noise_254_a` to `_d` |
 | Cycle start agreement, two nodes at +1,500 and -1,500 ppm with jitter | within 1 us | 197.6 ns | `make test-top TEST=drift` |
-| Standard cells after synthesis, with the guardian | | 146,659 cells, 3.02 mm2 with the SRAM macros | the synthesis step of `make synth`, run by `make gls` |
+| Standard cells after synthesis, with the guardian | | 147,985 cells, 3.05 mm2 with the SRAM macros | the synthesis step of `make synth`, run by `make gls` |
 | Setup slack at 80 MHz after floorplan, slow corner | no negative slack | +4.02 ns on clk_i, +2.61 ns on bg_clk_i | `make synth` |
 | Setup slack at 80 MHz after detailed placement, slow corner | no negative slack | -0.13 ns on clk_i, -0.87 ns on bg_clk_i, before the repair of the next stage | the flow's `place` target, then `scripts/timing_report.sh -r 3_detailed_place` |
 | Slack at 80 MHz after clock tree synthesis and the flow's timing repair, setup at the slow corner, hold at the fast corner | no negative slack | setup +0.20 ns on clk_i, +0.05 ns on bg_clk_i, hold +0.20 ns on both | the flow's `cts` target, then `scripts/timing_report.sh -r 4_cts_final` |
@@ -144,7 +144,8 @@ These features are shown by the unit and top-level tests described in
 | Power grid of both layouts with their SRAM macros, after clock tree synthesis | every VDD and VSS shape connected, every macro supply pin joined | VDD and VSS connected (check_power_grid). VDD! and VDDARRAY! on VDD, VSS! on VSS, each pin of the six macros reached by 64 to 1,188 Metal4 to Metal5 vias | `make pnr`, both blocks, their `cts` databases read by `syn/signoff_report.tcl` |
 | Layout of the guardian alone, routed, slack after routing per corner and clock | every net routed, no violation, no negative slack | 21,831 signal nets, none unrouted, 0 router DRC violations. Setup: slow +1.339 ns (bg_clk_i), +5.617 ns (clk_i), fast +7.812 ns (bg_clk_i), +7.405 ns (clk_i). Hold: slow +0.212 ns (bg_clk_i), +0.371 ns (clk_i), fast +0.100 ns (bg_clk_i, a data pin of the SRAM macro), +0.196 ns (clk_i). Recovery and removal of the reset synchronizer outputs: slow +7.629 ns and +0.733 ns, fast +10.436 ns and +0.279 ns. Supply grid and macro supply pins connected. Passed | `make pnr PNR_CORES=2`, block guardian, `scripts/timing_report.sh --signoff` on its final report |
 | Layout of the message handler with 32 buffers, routed | every net routed, no violation, no negative slack | not reached, see Known issues | `make pnr` |
-| Control outputs after reset from unknown state, Icarus with the PDK's cell models, full-size netlist (146,659 cells) | every control output known | 401 samples after reset, none unknown (with the resets left released, all 401 unknown, as the check requires) | the reset check of `make gls` (`dv/gls/tb_gls_reset.sv`) |
+| Control outputs after reset from unknown state, Icarus with the PDK's cell models, full-size netlist (147,985 cells) | every control output known | 401 samples after reset, none unknown (with the resets left released, all 401 unknown, as the check requires) | the reset check of `make gls` (`dv/gls/tb_gls_reset.sv`) |
+| Top-level test on the full-size netlist, two_nodes_static with the netlist as node 0 beside an RTL node 1, from random register contents | passes | passed, 0 errors. 100 received frames checked against the model at the two hosts, 190 frames of both nodes checked on the wire, 38.6 ms simulated | the top-level test of `make gls` |
 | Line and branch coverage of the RTL (Verilator's statement and branch points), from the runs of `make test` | 90% in every unit | 99.2% of line points (2,252 of 2,270) and 99.2% of branch points (1,371 of 1,382) over the design, every unit at 94.7% or more of its lines and 95.7% or more of its branches | `make coverage` after `make test` |
 | Cover point bins of the test plan | every bin hit | 126 of 126 bins hit | `make coverage` after `make test` |
 | Proofs | every proof passes | 8 of 8 pass, 441 s of processor time, in parallel with `make test` | `make formal` |
@@ -209,13 +210,38 @@ clocks to expect from the routed block's constraints.
 The reset check (`dv/gls/tb_gls_reset.sv`) starts the netlist in Icarus with
 the PDK's cell models (`-gno-specify`) and every register unknown, holds both
 resets, releases them and checks for 400 cycles that txd_o, txen_n_o,
-bgen_n_o, irq_o and the AXI valid and ready outputs are known. The top-level
-test two_nodes_static, shortened to two cycles, then runs in Verilator on the
-netlist flattened over the cells' Liberty functions. Both use the PDK's
+bgen_n_o, irq_o and the AXI valid and ready outputs are known. A second run
+with the resets left released must fail the same check. The top-level test
+two_nodes_static then runs in Verilator from random register contents, with
+the netlist as node 0 and the RTL as node 1 (`dv/gls/stg_dv_gls_node.sv`,
+which `tb_top` takes under STG_NETLIST). It runs as in `make test-top`
+(seed 1, 10 Mbit/s, 24 cycles in normal operation), so each host checks
+every frame it receives from the other node against the reference model, and
+the wire monitor checks every frame of both nodes against the schedule.
+Yosys first flattens the netlist over the cells' Liberty functions and
+renames its top stg_ttcc_netlist. Verilator's gate optimization is turned
+off for this build (`-fno-gate`), because it did not finish within 14
+minutes on the netlist beside the testbench. Both checks use the PDK's
 functional SRAM models, for the gate-level runs only. The netlist build of
 the top-level testbench leaves out the covergroups and proof checkers, which
 bind to RTL modules, and the tests that read internal registers
 (`dv/gls/include`).
+
+Each step of `STG_BUILD_JOBS=3 make gls` took the following wall time on the
+8-core machine, shared with layout runs and other builds, 1,032 s in all
+with the synthesis netlist up to date. The synthesis figure is from the run
+that made the netlist, and the peak memory figures are from separate runs of
+the same steps.
+
+| Step | Wall time | Peak memory |
+|---|---|---|
+| Synthesis of the full design | 296 s | 0.8 GB |
+| Reset check in Icarus, build and run | 28 s | |
+| Reset check with the resets left released | 14 s | |
+| Flattening of the netlist in Yosys | 69 s | 3.6 GB |
+| Verilator translation of tb_top with the netlist node | 263 s | 4.4 GB |
+| C++ compile, 3 jobs | 251 s | 3.3 GB |
+| two_nodes_static, 38.6 ms simulated | 403 s | |
 
 ## Known issues
 
@@ -239,12 +265,10 @@ Not built or not tested yet:
   base to an encoder, runs between these units, so no layout block contains
   it. The encoder registers taken off the start strobe, which are to remove
   the worst clk_i path, were timed neither in a layout nor by `make synth`.
-- The top-level test of `make gls` on the netlist in Verilator has never
-  run to its end. In the last measurement the reset check passed on the
-  full-size netlist, and the flattening and Verilator build of the netlist
-  that follow did not finish on the shared machine. The netlist build of the
-  top-level testbench was checked only by a lint with the RTL in place of the
-  netlist.
+- The top-level test of `make gls` simulates the netlist without delays and
+  with cell models written from the cells' Liberty functions, not with the
+  PDK's Verilog models that the reset check uses in Icarus. It runs one
+  test, two_nodes_static, and `make gls` is not part of CI.
 - A unit laid out alone is timed at its own ports with the input and output
   delays of the controller's pins (30% of the period), and its reset input is
   not timed. The message handler's worst setup path after clock tree
