@@ -1271,16 +1271,16 @@ A header read moves the four header words. A data read moves ceil(length / 2)
 words, with length from word 1, and clears the buffer's new-data bit in the
 same locked transaction. Data words past that count, and header words that the
 command did not read, keep what that half held before, which is not the
-previous result.
+previous result. OBF_SLOT_STATUS returns word 3 with bits 31 and 30 taken from
+the buffer's new-data and pending bits as they stood when the header was read,
+ahead of the clear. The first data read after a commit therefore shows
+new_data = 1, and a second read of the same frame shows 0.
 
 Data is moved only through a buffer that is enabled when the transfer takes
 its lock. Through a disabled buffer a data read moves no data words, because
 the transfer holds only that buffer's lock, which does not keep a commit out
 of a range that an enabled buffer shares. All data words of the half then keep
-what they held before, and the new-data bit is cleared as usual. OBF_SLOT_STATUS returns word 3 with bits 31 and 30 taken from
-the buffer's new-data and pending bits as they stood when the header was read,
-ahead of the clear. The first data read after a commit therefore shows
-new_data = 1, and a second read of the same frame shows 0.
+what they held before, and the new-data bit is cleared as usual.
 
 A FIFO pop (bit 10) reads the oldest FIFO frame, all four header words and its
 data, clears its new-data bit and removes it from the FIFO. OBF_STATUS[14:8]
