@@ -1794,6 +1794,9 @@ ID   Fault                                  Test             Assertion
 P01  An input transfer writes a data word   lookahead        match_latency_bound
      only every other clock, so it holds
      its buffer's lock for twice as long
+P02  The commit releases its lock when its  msg_handoff      handoff_commit_write_locked
+     copy ends, before it writes the        (proof)
+     received header and the status word
 P03  The range check compares a data write  msg_handoff      handoff_transfer_write_owned
      through a disabled buffer with the     (proof)
      data section only, as before the
