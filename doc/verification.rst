@@ -993,8 +993,7 @@ cycles of 1 ms the drift term is 249 ticks, and D of 9 MT (720 ticks) holds
 the margin of 656 ticks with the offset correction limit of 320 uT. Both
 choices keep D = Q + d + 1 with Q of 1 MT.
 
-The cluster tests marked as known failures in their lists, and the reason
-for each, are listed in the README of the block. restart_cycle0 first missed
+No cluster test is marked as a known failure. restart_cycle0 first missed
 the restart target at 11.446 ms, because the coldstart nodes kept the lost
 leader's startup frame of cycle 0 as the first of a pair and did not join the
 next leader. A kept frame whose pair does not come within a cycle is now

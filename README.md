@@ -322,7 +322,7 @@ Open issues in what is built:
   (forged_startup shows 16 cycles of it). Behind an armed guardian with no
   accepted cycle start none of these frames reaches the bus, and the leader
   enters NORMAL_ACTIVE 3.93 cycles after its cycle 0 begins and stays there
-  (forged_startup_armed). A faulty engine whose guardian is synchronized
+  (`make test-cluster TEST=forged_startup_armed`). A faulty engine whose guardian is synchronized
   has its own frames cut after the header when their slot ID or cycle count
   is off the schedule (unit tests own_cycle and own_cycle_5m, and the cluster
   test guardian_own_cut with two cycles of such frames from a plain node).
@@ -356,8 +356,9 @@ Open issues in what is built:
   rest of its cluster crashed stays in NORMAL_PASSIVE on its old schedule,
   because passive recovery is off. It sends nothing, so the others can start
   again, but it leaves only through the return to active, the halt limit or
-  a host command. The unit test passive_no_recovery shows this, and no
-  cluster test runs it.
+  a host command. The unit test passive_no_recovery shows this. The cluster
+  test lone_recovery_0 runs a recovery of 0, but its plain node is active
+  alone, so it shows active recovery and not this case.
 - The time base spreads a negative offset correction over at most half of the
   NIT, so the configuration check demands a NIT of at least twice the offset
   correction limit plus 2 MT.
