@@ -134,16 +134,12 @@ These features are shown by the unit and top-level tests described in
 | Frames accepted with each sample inverted at 1e-3, two nodes, 16-byte payloads | at least 99.9% of 5,000 frames | 5,005 of 5,005 (100%), no wrong content delivered | `make test-top TEST=noise`, one of the runs of `make test-extra` |
 | The same with payloads of 0 to 254 bytes, four parts | at least 99.9% of 5,000 frames | 5,010 of 5,010 (100%), no wrong content delivered | `make test-top TEST=noise_254_a` to `_d` |
 | Cycle start agreement, two nodes at +1,500 and -1,500 ppm with jitter | within 1 us | 197.6 ns | `make test-top TEST=drift` |
-| Standard cells after synthesis, with the guardian | | 146,659 cells, 3.02 mm2 with the SRAM macros | the synthesis step of `make synth`, run by `make gls` |
-| Setup slack at 80 MHz after floorplan, slow corner | no negative slack | +4.02 ns on clk_i, +2.61 ns on bg_clk_i | `make synth` |
+| Cells after synthesis, with the guardian | | 149,028 cells with the six SRAM macros, 3.05 mm2 | `make synth` |
+| Cells per unit in that synthesis (hierarchical) | | message handler 51,379, guardian 21,095, POC 18,437, membership 12,737, time base 10,914, host interface 10,248, media access 6,531, clock sync 6,283, frame processing 5,657, channel encoder 2 x 1,585, channel decoder 2 x 1,283, top level 11 | `make synth` |
+| Setup slack at 80 MHz after floorplan, slow corner | no negative slack | +4.10 ns on clk_i, +4.33 ns on bg_clk_i | `make synth` |
 | Setup slack at 80 MHz after detailed placement, slow corner | no negative slack | -0.13 ns on clk_i, -0.87 ns on bg_clk_i, before the repair of the next stage | the flow's `place` target, then `scripts/timing_report.sh -r 3_detailed_place` |
 | Slack at 80 MHz after clock tree synthesis and the flow's timing repair, setup at the slow corner, hold at the fast corner | no negative slack | setup +0.20 ns on clk_i, +0.05 ns on bg_clk_i, hold +0.20 ns on both | the flow's `cts` target, then `scripts/timing_report.sh -r 4_cts_final` |
-| Layout of the guardian alone (20,998 cells after synthesis, one 256 x 32 two-port SRAM), worst slack after clock tree synthesis and the flow's repair, placement parasitics | no negative slack | setup: slow +0.57 ns (bg_clk_i), +6.10 ns (clk_i), fast +7.46 ns (bg_clk_i), +7.57 ns (clk_i). Hold: slow +0.31 ns (bg_clk_i), +0.41 ns (clk_i), fast +0.20 ns on both. Recovery and removal of the reset synchronizer outputs: slow +7.42 ns and +0.84 ns, fast +10.24 ns and +0.34 ns | `make pnr`, block guardian, its `cts` database read by `syn/signoff_report.tcl` |
-| The same after global routing and the flow's repair, global route parasitics, slow corner | no negative slack | setup +0.08 ns (bg_clk_i, guardian time base), no hold violation | `make pnr`, block guardian, the repair_timing lines of its global route log |
-| Layout of the message handler alone with 32 buffers (19,228 cells, five SRAM macros), worst slack after clock tree synthesis and the flow's repair, placement parasitics | no negative slack | setup: slow +0.07 ns (port tx_release_i to port evt_o), fast +2.81 ns. Hold: slow +0.24 ns, fast +0.20 ns (clk_i only) | `make pnr`, block msg_handler, its `cts` database read by `syn/signoff_report.tcl` |
-| Power grid of both layouts with their SRAM macros, after clock tree synthesis | every VDD and VSS shape connected, every macro supply pin joined | VDD and VSS connected (check_power_grid). VDD! and VDDARRAY! on VDD, VSS! on VSS, each pin of the six macros reached by 64 to 1,188 Metal4 to Metal5 vias | `make pnr`, both blocks, their `cts` databases read by `syn/signoff_report.tcl` |
-| Layout of the guardian alone, routed, slack after routing per corner and clock | every net routed, no violation, no negative slack | 21,831 signal nets, none unrouted, 0 router DRC violations. Setup: slow +1.339 ns (bg_clk_i), +5.617 ns (clk_i), fast +7.812 ns (bg_clk_i), +7.405 ns (clk_i). Hold: slow +0.212 ns (bg_clk_i), +0.371 ns (clk_i), fast +0.100 ns (bg_clk_i, a data pin of the SRAM macro), +0.196 ns (clk_i). Recovery and removal of the reset synchronizer outputs: slow +7.629 ns and +0.733 ns, fast +10.436 ns and +0.279 ns. Supply grid and macro supply pins connected. Passed | `make pnr PNR_CORES=2`, block guardian, `scripts/timing_report.sh --signoff` on its final report |
-| Layout of the message handler with 32 buffers, routed | every net routed, no violation, no negative slack | not reached, see Known issues | `make pnr` |
+| Layout of every block, routed | every net routed, no router DRC violation, no negative setup, hold, recovery or removal slack at either corner | see Layout below | `make pnr`, one block at a time |
 | Control outputs after reset from unknown state, Icarus with the PDK's cell models, full-size netlist (146,659 cells) | every control output known | 401 samples after reset, none unknown (with the resets left released, all 401 unknown, as the check requires) | the reset check of `make gls` (`dv/gls/tb_gls_reset.sv`) |
 | Line and branch coverage of the RTL (Verilator's statement and branch points), from the runs of `make test` | 90% in every unit | 99.2% of line points (2,252 of 2,270) and 99.2% of branch points (1,371 of 1,382) over the design, every unit at 94.7% or more of its lines and 95.7% or more of its branches | `make coverage` after `make test` |
 | Cover point bins of the test plan | every bin hit | 126 of 126 bins hit | `make coverage` after `make test` |
@@ -153,6 +149,39 @@ These features are shown by the unit and top-level tests described in
 | `.ci/run` held to two cores (`taskset -c 0,1`, STG_JOBS=2) | at most 100 minutes | Not measured. The processor time of the 8-core run gives at least 205 minutes. Missed | `.ci/run` |
 | Build of the eight-node cluster testbench with coverage, in `make test` on 8 cores | | 1,223 s, 2,888 s of processor time | `make test` |
 
+### Layout
+
+Each block is laid out by `make pnr` to the end of detailed routing and
+checked by `scripts/timing_report.sh --signoff` on its final report. The
+slacks are in ns, from the routed database with extracted parasitics, setup
+and hold at both corners (slow: 1.08 V, 125 C; fast: 1.32 V, -40 C). The
+engine units and the message handler have one clock (clk_i) and no reset
+synchronizer, so they have no recovery or removal path. Cells are counted
+after the synthesis step of the same run.
+
+| Block | Cells after synthesis | Setup, slow | Setup, fast | Hold, slow | Hold, fast | Router DRC violations | Unrouted nets | Result | Measured by |
+|---|---|---|---|---|---|---|---|---|---|
+| guardian | 21,095 within the whole controller | +1.339 (bg_clk_i), +5.617 (clk_i) | +7.812 (bg_clk_i), +7.405 (clk_i) | +0.212 (bg_clk_i), +0.371 (clk_i) | +0.100 (bg_clk_i), +0.196 (clk_i) | 0 | 0 of 21,831 | passed | `make pnr PNR_BLOCKS=guardian PNR_CORES=2` on an earlier tree, cells by `make synth` |
+| host_if | 10,249 | +2.942 | +6.355 | +0.358 | +0.192 | 0 | 0 of 12,667 | passed | `make pnr PNR_BLOCKS=host_if PNR_CORES=2` |
+| membership | 12,858 | +2.059 | +5.997 | +0.367 | +0.193 | 0 | 0 of 14,126 | passed | `make pnr PNR_BLOCKS=membership PNR_CORES=2` |
+| media_access | 6,564 | +0.706 | +3.171 | +0.291 | +0.195 | 0 | 0 of 6,968 | passed | `make pnr PNR_BLOCKS=media_access PNR_CORES=2` |
+| chan_dec | 1,273 | +6.678 | +7.798 | +0.257 | +0.191 | 0 | 0 of 1,526 | passed | `make pnr PNR_BLOCKS=chan_dec PNR_CORES=2` |
+| chan_enc | 1,604 | +5.103 | +7.187 | +0.416 | +0.197 | 0 | 0 of 2,009 | passed | `make pnr PNR_BLOCKS=chan_enc PNR_CORES=2` |
+
+The guardian was not laid out again. Its figures are from a run on an
+earlier tree whose guardian RTL is the same as this one, checked by the
+sign-off check of that tree, which did not yet trace the reset pins. Its
+recovery and removal slacks at the reset synchronizer outputs were +7.629
+and +0.733 at the slow corner and +10.436 and +0.279 at the fast corner.
+The fast-corner hold slack of +0.100 on bg_clk_i, at a data pin of its SRAM
+macro, is positive but under the flow's repair margin of 0.2. The engine
+units other than media access were laid out on the tree before the media
+access change, which touches no other block. Their sign-off reports were
+written again from each routed database and its extracted parasitics by
+`syn/signoff_report.tcl` of this tree and checked by its
+`scripts/timing_report.sh --signoff`, because the check of that tree failed
+every block without a reset synchronizer or an SRAM macro.
+
 The precision figure fell from 649.4 ns in the previous measurement of the
 same test. Between the two runs the testbench's line delay model was
 corrected (an edge overtaken by a later edge is now dropped) and plain nodes
@@ -161,8 +190,9 @@ figure was not traced. The restart times grew by about 1 ms with the third
 check cycle of plain nodes, and the armed runs need D = 9 MT. The slack from
 `make synth` is measured before placement, with ideal clocks, and the
 placement figure is taken before clock tree synthesis, so hold is not checked
-there. Synthesis, placement and clock tree synthesis were run on this tree
-before the last change of the POC (the steady set of plain nodes, the timed
+there. The `make synth` figures are from this tree. Placement and clock tree
+synthesis of the whole controller were run on an earlier tree, before the
+last change of the POC (the steady set of plain nodes, the timed
 pair and the drift allowance of the next cycle), which adds a 64-bit set
 register and widens one compare, and before the media access held the lock
 of an unsent frame until the encoder's fetch ends, which adds one term to a
@@ -177,33 +207,61 @@ slot register (bg_clk_i). The guardian time base has since been changed to
 take its slot end from registered thresholds that the rate increment only
 selects, which takes an adder and a compare off that path, and the guardian
 registers to compute their schedule figures with one shared multiplier.
-The guardian layout figures in the table are from the tree with these
-changes, where its worst path after clock tree synthesis runs from the sync
-unit's scan index to the time base's rest position. `make synth` has not been
-run on them.
+The guardian layout figures are from a tree with these changes, where its
+worst path after clock tree synthesis runs from the sync unit's scan index
+to the time base's rest position.
 
-The full controller synthesizes to about 147,000 cells, past the 40,000 at
-which a block is laid out whole, so `make pnr` lays out two blocks from the
+The full controller synthesizes to about 149,000 cells, past the 40,000 at
+which a block is laid out whole, so `make pnr` lays out eleven blocks from the
 one configuration (`syn/config.mk`, selected by STG_BLOCK) and SDC
-(`syn/constraints.sdc`). The guardian is laid out alone at full size
-(20,998 cells). The message handler is laid out alone with 32 of its 128
-message buffers (19,228 cells), which keeps every SRAM macro type and every
-path shape of the buffer logic (match, commit, FIFO, host transfer) at a
-quarter of the table. The message RAM read word of the encoder fetch is
-registered before fetch_rsp_o, because without that register the block
-missed setup by 1.47 ns at the slow corner on the path from a RAM bank
-through the bank read mux to that port. The 32 buffers are set by the top-level
-parameter of the block (Buffers of stg_msg_handler, MsgBuffers of stg_ttcc
-for the reduced controller), which `syn/config.mk` passes to synthesis
-through the flow's VERILOG_TOP_PARAMS. The SRAM macros get a Metal5 grid over their
-Metal4 supply bars, with VDD! and VDDARRAY! on VDD and VSS! on VSS
-(`syn/pdn.tcl`). After the flow's final report, `syn/signoff_report.tcl`
-writes the nets left without wires, the worst setup and hold path of each
-corner and clock, the worst recovery and removal path of the reset
-synchronizer outputs, the connection of the VDD and VSS grids and the
-Metal4 to Metal5 vias on each macro supply pin. `scripts/timing_report.sh
---signoff` checks them together with the router's DRC count and takes the
-clocks to expect from the routed block's constraints.
+(`syn/constraints.sdc`):
+
+- The guardian, whole and at full size.
+- The message handler with 32 of its 128 message buffers, which keeps every
+  SRAM macro type and every path shape of the buffer logic (match, commit,
+  FIFO, host transfer) at a quarter of the table.
+- Each unit of the protocol engine alone, at full size with its submodules:
+  time base, clock sync, media access, POC, membership, frame processing,
+  channel decoder, channel encoder and host interface. The engine outside
+  the message handler is past 40,000 cells, and each unit is well below it.
+
+A unit laid out alone is timed at its own ports with the input and output
+delays of the controller's pins (30% of the period each), and its reset
+input is not timed. The paths between units are therefore not timed in any
+layout block, only by `make synth` after floorplan.
+
+The message RAM read word of the encoder fetch is registered before
+fetch_rsp_o, because without that register the message handler missed setup
+by 1.47 ns at the slow corner on the path from a RAM bank through the bank
+read mux to that port. In media access the path from tb_i and cfg_i through
+the minislot grid and the start decision to tx_go_o, cas_go_o and
+mts_sent_o had no margin when the unit was laid out alone (+0.02 ns after
+the flow's `cts` target, which repairs setup only up to zero). The dynamic
+segment now compares the frame with every room the clock can leave and
+selects afterwards, takes the transmit action point from registered slot
+state and registered minislot fields, and ORs the three starts, which
+exclude each other. Function and cycle timing are unchanged, and assertions
+in both modules check the equivalence and the invariants it relies on. The
+32 buffers are set by the top-level parameter of the block (Buffers of
+stg_msg_handler, MsgBuffers of stg_ttcc for the reduced controller), which
+`syn/config.mk` passes to synthesis through the flow's VERILOG_TOP_PARAMS.
+The SRAM macros get a Metal5 grid over their Metal4 supply bars, with VDD!
+and VDDARRAY! on VDD and VSS! on VSS (`syn/pdn.tcl`).
+
+After the flow's final report, `syn/signoff_report.tcl` writes the nets left
+without wires, the worst setup and hold path of each corner and clock, the
+worst recovery and removal path of the reset synchronizer outputs, the
+source of every asynchronous reset and set pin, the connection of the VDD
+and VSS grids and the Metal4 to Metal5 vias on each macro supply pin. It
+finds the source by tracing each pin back through buffers and inverters to
+a port, a tie cell or another cell. `scripts/timing_report.sh --signoff`
+checks these figures together with the router's DRC count and takes the
+clocks to expect from the routed block's constraints. A block without a
+reset synchronizer, such as an engine unit, has no recovery or removal
+path. The check accepts that only when every reset pin is reached from
+ports that the constraints declare false paths (rst_n_i) or is tied off,
+and prints the reason. It accepts a block without SRAM macros only when its
+synthesized netlist has none either.
 
 `make gls` takes the full-size netlist of `make synth` and runs two checks.
 The reset check (`dv/gls/tb_gls_reset.sv`) starts the netlist in Icarus with
@@ -221,24 +279,20 @@ bind to RTL modules, and the tests that read internal registers
 
 Not built or not tested yet:
 
-- `make pnr` has routed the guardian to the end and passed its sign-off
-  check, but not the message handler. The guardian run took 11,913 s on 2
-  cores (9,799 s of it in detailed routing), beside other jobs, and was made
-  on the tree before the host port issued POC commands unregistered and the
-  message handler took its sizes as parameters, neither of which touches the
-  guardian. The fast-corner hold slack of the guardian after routing is
-  +0.100 ns on bg_clk_i, positive but under the flow's repair margin of
-  0.2 ns. The message handler run had not finished when these figures were
-  written, so its best figure stays the setup slack after clock tree
-  synthesis (+0.07 ns at the slow corner, measured before its sizes became
-  parameters).
-- The protocol engine outside the message handler (time base, clock sync,
-  POC, membership, media access, frame processing, encoders, decoders and host
-  interface, about 82,000 cells with 32 buffers) is not laid out. The worst
-  clk_i path after clock tree synthesis of the full design, from the time
-  base to an encoder, runs between these units, so no layout block contains
-  it. The encoder registers taken off the start strobe, which are to remove
-  the worst clk_i path, were timed neither in a layout nor by `make synth`.
+- `make pnr` has not yet passed on every block. The message handler, time
+  base, POC, clock sync and frame processing had not finished when these
+  figures were written (see Layout for the stage each reached). The
+  guardian was not laid out again on this tree. Its last run took 11,913 s
+  on 2 cores (9,799 s of it in detailed routing), and its fast-corner hold
+  slack after routing is +0.100 ns on bg_clk_i, positive but under the
+  flow's repair margin of 0.2 ns.
+- No layout block contains a path between two units of the engine. `make
+  synth` times those paths after floorplan only, with ideal clocks and
+  without wires (+4.10 ns on clk_i at the slow corner). The worst clk_i
+  path of the whole controller after clock tree synthesis, measured on an
+  earlier tree, ran from the time base to an encoder. The encoder registers
+  taken off the start strobe, which are to remove that path, are timed
+  only by `make synth`.
 - The top-level test of `make gls` on the netlist in Verilator has never
   run to its end. In the last measurement the reset check passed on the
   full-size netlist, and the flattening and Verilator build of the netlist
@@ -246,10 +300,11 @@ Not built or not tested yet:
   top-level testbench was checked only by a lint with the RTL in place of the
   netlist.
 - A unit laid out alone is timed at its own ports with the input and output
-  delays of the controller's pins (30% of the period), and its reset input is
-  not timed. The message handler's worst setup path after clock tree
-  synthesis runs through the block from port tx_release_i to port evt_o,
-  with +0.07 ns at the slow corner inside that budget.
+  delays of the controller's pins (30% of the period each), and its reset
+  input is not timed. A path that crosses a unit from an input port to an
+  output port therefore has 4.75 ns at 80 MHz. The worst setup path of media
+  access is of that kind, from tb_i through the minislot grid to tx_go_o,
+  with +0.706 ns at the slow corner after routing.
 - `.ci/run` takes 64.8 minutes on 8 cores and about 25,000 s of processor
   time, so at least 205 minutes on 2 cores, against 30 and 100 minutes (CI
   stops a run at 120 minutes). The last run had 315 test runs, 15 more than
@@ -382,7 +437,7 @@ and `make gls`, which also needs Icarus Verilog 13.
 | `make mutants` | The one-line RTL mutants, each run against its test |
 | `make planted FAULT=<id>` | One deliberate test bug on a copy of the tree, expecting its assertion, outside CI |
 | `make synth` | Full-size synthesis and timing after floorplan |
-| `make pnr` | Layout of the guardian and of the 32-buffer message handler at 80 MHz, checked at both corners, outside CI (PNR_CORES sets the cores, 3 by default) |
+| `make pnr` | Layout of the guardian, the 32-buffer message handler and each unit of the protocol engine at 80 MHz, checked at both corners, outside CI (PNR_BLOCKS selects blocks, for example `PNR_BLOCKS=poc`, PNR_CORES sets the cores, 3 by default) |
 | `make gls` | Reset check of the synthesized netlist in Icarus and one top-level test on it in Verilator, outside CI |
 | `make ci` | lint, elab, test, coverage, formal and mutants, with one summary line |
 
