@@ -162,8 +162,13 @@ after the synthesis step of the same run.
 | Block | Cells after synthesis | Setup, slow | Setup, fast | Hold, slow | Hold, fast | Router DRC violations | Unrouted nets | Result | Measured by |
 |---|---|---|---|---|---|---|---|---|---|
 | guardian | 21,095 within the whole controller | +1.339 (bg_clk_i), +5.617 (clk_i) | +7.812 (bg_clk_i), +7.405 (clk_i) | +0.212 (bg_clk_i), +0.371 (clk_i) | +0.100 (bg_clk_i), +0.196 (clk_i) | 0 | 0 of 21,831 | passed | `make pnr PNR_BLOCKS=guardian PNR_CORES=2` on an earlier tree, cells by `make synth` |
+| msg_handler, 32 buffers | 19,798 | not reached | | | | | | detailed routing not finished, 13,296 router violations after 3 of at most 64 passes. After clock tree synthesis: setup slow +0.72 (port tx_release_i to port evt_o), hold fast +0.20 | `make pnr PNR_BLOCKS=msg_handler PNR_CORES=3` |
+| time_base | 10,771 | not reached | | | | | | detailed routing not finished, 4,789 router violations after 3 passes. After clock tree synthesis: setup slow +1.70, hold fast +0.20 | `make pnr PNR_BLOCKS=time_base PNR_CORES=2` |
+| clock_sync | 6,328 | not reached | | | | | | detailed routing not finished, 4,069 router violations after 1 pass. After clock tree synthesis: setup slow +2.57, hold fast +0.20 | `make pnr PNR_BLOCKS=clock_sync PNR_CORES=2` |
+| poc | 18,546 | not reached | | | | | | detailed routing not finished, in its first pass. After clock tree synthesis: setup slow +0.69 (port frame_evt_i to the candidate offset register), hold fast +0.20 | `make pnr PNR_BLOCKS=poc PNR_CORES=2` |
 | host_if | 10,249 | +2.942 | +6.355 | +0.358 | +0.192 | 0 | 0 of 12,667 | passed | `make pnr PNR_BLOCKS=host_if PNR_CORES=2` |
 | membership | 12,858 | +2.059 | +5.997 | +0.367 | +0.193 | 0 | 0 of 14,126 | passed | `make pnr PNR_BLOCKS=membership PNR_CORES=2` |
+| frame_proc | 5,657 | +3.054 | +6.423 | +0.288 | +0.190 | 0 | 0 of 6,882 | passed | `make pnr PNR_BLOCKS=frame_proc PNR_CORES=2` |
 | media_access | 6,564 | +0.706 | +3.171 | +0.291 | +0.195 | 0 | 0 of 6,968 | passed | `make pnr PNR_BLOCKS=media_access PNR_CORES=2` |
 | chan_dec | 1,273 | +6.678 | +7.798 | +0.257 | +0.191 | 0 | 0 of 1,526 | passed | `make pnr PNR_BLOCKS=chan_dec PNR_CORES=2` |
 | chan_enc | 1,604 | +5.103 | +7.187 | +0.416 | +0.197 | 0 | 0 of 2,009 | passed | `make pnr PNR_BLOCKS=chan_enc PNR_CORES=2` |
@@ -172,13 +177,13 @@ The guardian was not laid out again. Its figures are from a run on an
 earlier tree whose guardian RTL is the same as this one, checked by the
 sign-off check of that tree, which did not yet trace the reset pins. Its
 recovery and removal slacks at the reset synchronizer outputs were +7.629
-and +0.733 at the slow corner and +10.436 and +0.279 at the fast corner.
-The fast-corner hold slack of +0.100 on bg_clk_i, at a data pin of its SRAM
+and +0.733 at the slow corner and +10.436 and +0.279 at the fast corner. The
+fast-corner hold slack of +0.100 on bg_clk_i, at a data pin of its SRAM
 macro, is positive but under the flow's repair margin of 0.2. The engine
-units other than media access were laid out on the tree before the media
-access change, which touches no other block. Their sign-off reports were
-written again from each routed database and its extracted parasitics by
-`syn/signoff_report.tcl` of this tree and checked by its
+units other than media access and frame processing were laid out on the tree
+before the media access change, which touches no other block. Their sign-off
+reports were written again from each routed database and its extracted
+parasitics by `syn/signoff_report.tcl` of this tree and checked by its
 `scripts/timing_report.sh --signoff`, because the check of that tree failed
 every block without a reset synchronizer or an SRAM macro.
 
@@ -280,8 +285,11 @@ bind to RTL modules, and the tests that read internal registers
 Not built or not tested yet:
 
 - `make pnr` has not yet passed on every block. The message handler, time
-  base, POC, clock sync and frame processing had not finished when these
+  base, clock sync and POC were still in detailed routing when these
   figures were written (see Layout for the stage each reached). The
+  message handler is laid out on the tree with the rule that moves data
+  words only through a buffer enabled at the lock grant of an output
+  transfer. The
   guardian was not laid out again on this tree. Its last run took 11,913 s
   on 2 cores (9,799 s of it in detailed routing), and its fast-corner hold
   slack after routing is +0.100 ns on bg_clk_i, positive but under the
