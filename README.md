@@ -163,7 +163,7 @@ after the synthesis step of the same run.
 
 | Block | Cells after synthesis | Setup, slow | Setup, fast | Hold, slow | Hold, fast | Router DRC violations | Unrouted nets | Result | Measured by |
 |---|---|---|---|---|---|---|---|---|---|
-| guardian | 21,095 within the whole controller | +1.339 (bg_clk_i), +5.617 (clk_i) | +7.812 (bg_clk_i), +7.405 (clk_i) | +0.212 (bg_clk_i), +0.371 (clk_i) | +0.100 (bg_clk_i), +0.196 (clk_i) | 0 | 0 of 21,831 | passed | `make pnr PNR_BLOCKS=guardian PNR_CORES=2` on an earlier tree, cells by `make synth` |
+| guardian | 21,147 within the whole controller | +1.339 (bg_clk_i), +5.617 (clk_i) | +7.812 (bg_clk_i), +7.405 (clk_i) | +0.212 (bg_clk_i), +0.371 (clk_i) | +0.100 (bg_clk_i), +0.196 (clk_i) | 0 | 0 of 21,831 | passed | `make pnr PNR_BLOCKS=guardian PNR_CORES=2` on an earlier tree, cells by `make synth` |
 | msg_handler, 32 buffers | 19,798 | not reached | | | | | | detailed routing not finished, 13,296 router violations after 3 of at most 64 passes. After clock tree synthesis: setup slow +0.72 (port tx_release_i to port evt_o), hold fast +0.20 | `make pnr PNR_BLOCKS=msg_handler PNR_CORES=3` |
 | time_base | 10,771 | not reached | | | | | | detailed routing not finished, 4,789 router violations after 3 passes. After clock tree synthesis: setup slow +1.70, hold fast +0.20 | `make pnr PNR_BLOCKS=time_base PNR_CORES=2` |
 | clock_sync | 6,328 | not reached | | | | | | detailed routing not finished, 4,069 router violations after 1 pass. After clock tree synthesis: setup slow +2.57, hold fast +0.20 | `make pnr PNR_BLOCKS=clock_sync PNR_CORES=2` |
