@@ -106,6 +106,11 @@ These features are shown by the unit and top-level tests described in
 - Message buffers with a parallel match table, a receive FIFO with an
   acceptance filter, double-buffered host transfers and buffer locks, and a
   match look-ahead bounded at 128 clk_i cycles.
+- The buffer range check of *Stanger-TTCC interface*, which refuses a data
+  write through a disabled buffer into the data of an enabled buffer, and
+  output transfers that move data words only through a buffer enabled at
+  their lock grant, so a read through a disabled buffer never returns two
+  frames mixed.
 - `make formal`: SymbiYosys proofs, run in parallel, that a single flipped
   sample never changes a decoded byte, that the guardian enables only inside
   the windows of its own slot table and schedule, that every clock
@@ -141,15 +146,15 @@ These features are shown by the unit and top-level tests described in
 | Setup slack at 80 MHz after detailed placement, slow corner | no negative slack | -0.13 ns on clk_i, -0.87 ns on bg_clk_i, before the repair of the next stage | the flow's `place` target, then `scripts/timing_report.sh -r 3_detailed_place` |
 | Slack at 80 MHz after clock tree synthesis and the flow's timing repair, setup at the slow corner, hold at the fast corner | no negative slack | setup +0.20 ns on clk_i, +0.05 ns on bg_clk_i, hold +0.20 ns on both | the flow's `cts` target, then `scripts/timing_report.sh -r 4_cts_final` |
 | Layout of every block, routed | every net routed, no router DRC violation, no negative setup, hold, recovery or removal slack at either corner | see Layout below | `make pnr`, one block at a time |
-| Control outputs after reset from unknown state, Icarus with the PDK's cell models, full-size netlist (147,985 cells) | every control output known | 401 samples after reset, none unknown (with the resets left released, all 401 unknown, as the check requires) | the reset check of `make gls` (`dv/gls/tb_gls_reset.sv`) |
+| Control outputs after reset from unknown state, Icarus with the PDK's cell models, full-size netlist (149,034 cells) | every control output known | 401 samples after reset, none unknown (with the resets left released, all 401 unknown, as the check requires) | the reset check of `make gls` (`dv/gls/tb_gls_reset.sv`) |
 | Top-level test on the full-size netlist, two_nodes_static with the netlist as node 0 beside an RTL node 1, from random register contents | passes | passed, 0 errors. 100 received frames checked against the model at the two hosts, 190 frames of both nodes checked on the wire, 38.6 ms simulated | the top-level test of `make gls` |
-| Line and branch coverage of the RTL (Verilator's statement and branch points), from the runs of `make test` | 90% in every unit | 99.2% of line points (2,252 of 2,270) and 99.2% of branch points (1,371 of 1,382) over the design, every unit at 94.7% or more of its lines and 95.7% or more of its branches | `make coverage` after `make test` |
+| Line and branch coverage of the RTL (Verilator's statement and branch points), from the runs of `make test` | 90% in every unit | 99.2% of line points (2,258 of 2,276) and 99.2% of branch points (1,375 of 1,386) over the design, every unit at 94.7% or more of its lines and 95.7% or more of its branches | `make coverage` after `make test` |
 | Cover point bins of the test plan | every bin hit | 126 of 126 bins hit | `make coverage` after `make test` |
-| Proofs | every proof passes | 8 of 8 pass, 441 s of processor time, in parallel with `make test` | `make formal` |
-| Mutants | every row killed or proved equivalent, at most two waived | 27 killed, 3 proved equivalent, none waived, 456 s with 8 jobs beside the end of `make formal` | `make mutants` |
-| `.ci/run` on 8 cores (lint, elab, test, coverage, formal, mutants) | at most 30 minutes | 64.8 minutes, about 25,000 s of processor time (builds 5,234 s, test runs 16,204 s, proofs 441 s, mutant runs 3,201 s of wall time over the 30 rows), with a two-core layout run and a three-job testbench build sharing the machine. Missed | `.ci/run` |
-| `.ci/run` held to two cores (`taskset -c 0,1`, STG_JOBS=2) | at most 100 minutes | Not measured. The processor time of the 8-core run gives at least 205 minutes. Missed | `.ci/run` |
-| Build of the eight-node cluster testbench with coverage, in `make test` on 8 cores | | 1,223 s, 2,888 s of processor time | `make test` |
+| Proofs | every proof passes | 8 of 8 pass, 263 s of processor time, in parallel with `make test` | `make formal` |
+| Mutants | every row killed or proved equivalent, at most two waived | 27 killed, 3 proved equivalent, none waived, 112 s with 8 jobs | `make mutants` |
+| `.ci/run` on 8 cores (lint, elab, test, coverage, formal, mutants) | at most 30 minutes | 85.4 minutes, with four layout runs of two and three cores, `make synth` and `make gls` sharing the machine at a load average of 17 to 20. Builds 4,282 s of wall time and 3,624 s of processor time summed, test runs 26,936 s and 11,250 s, proofs 263 s of processor time. Missed | `.ci/run` |
+| `.ci/run` held to two cores (`taskset -c 0,1`, STG_JOBS=2) | at most 100 minutes | Not measured. The processor time of the 8-core run gives at least 132 minutes. Missed | `.ci/run` |
+| Build of the eight-node cluster testbench with coverage, in `make test` on 8 cores | | 1,608 s, 1,681 s of processor time, beside the layout runs | `make test` |
 
 ### Layout
 
@@ -165,8 +170,8 @@ after the synthesis step of the same run.
 |---|---|---|---|---|---|---|---|---|---|
 | guardian | 21,147 within the whole controller | +1.339 (bg_clk_i), +5.617 (clk_i) | +7.812 (bg_clk_i), +7.405 (clk_i) | +0.212 (bg_clk_i), +0.371 (clk_i) | +0.100 (bg_clk_i), +0.196 (clk_i) | 0 | 0 of 21,831 | passed | `make pnr PNR_BLOCKS=guardian PNR_CORES=2` on an earlier tree, cells by `make synth` |
 | msg_handler, 32 buffers | 19,798 | not reached | | | | | | detailed routing not finished, 13,296 router violations after 3 of at most 64 passes. After clock tree synthesis: setup slow +0.72 (port tx_release_i to port evt_o), hold fast +0.20 | `make pnr PNR_BLOCKS=msg_handler PNR_CORES=3` |
-| time_base | 10,771 | not reached | | | | | | detailed routing not finished, 4,789 router violations after 3 passes. After clock tree synthesis: setup slow +1.70, hold fast +0.20 | `make pnr PNR_BLOCKS=time_base PNR_CORES=2` |
-| clock_sync | 6,328 | not reached | | | | | | detailed routing not finished, 4,069 router violations after 1 pass. After clock tree synthesis: setup slow +2.57, hold fast +0.20 | `make pnr PNR_BLOCKS=clock_sync PNR_CORES=2` |
+| time_base | 10,772 | +1.477 | +5.786 | +0.282 | +0.191 | 0 | 0 of 10,686 | passed | `make pnr PNR_BLOCKS=time_base PNR_CORES=2` |
+| clock_sync | 6,332 | +2.456 | +4.528 | +0.348 | +0.196 | 0 | 0 of 6,699 | passed | `make pnr PNR_BLOCKS=clock_sync PNR_CORES=2` |
 | poc | 18,546 | not reached | | | | | | detailed routing not finished, in its first pass. After clock tree synthesis: setup slow +0.69 (port frame_evt_i to the candidate offset register), hold fast +0.20 | `make pnr PNR_BLOCKS=poc PNR_CORES=2` |
 | host_if | 10,249 | +2.942 | +6.355 | +0.358 | +0.192 | 0 | 0 of 12,667 | passed | `make pnr PNR_BLOCKS=host_if PNR_CORES=2` |
 | membership | 12,858 | +2.059 | +5.997 | +0.367 | +0.193 | 0 | 0 of 14,126 | passed | `make pnr PNR_BLOCKS=membership PNR_CORES=2` |
@@ -291,21 +296,21 @@ the top-level testbench leaves out the covergroups and proof checkers, which
 bind to RTL modules, and the tests that read internal registers
 (`dv/gls/include`).
 
-Each step of `STG_BUILD_JOBS=3 make gls` took the following wall time on the
-8-core machine, shared with layout runs and other builds, 1,032 s in all
-with the synthesis netlist up to date. The synthesis figure is from the run
-that made the netlist, and the peak memory figures are from separate runs of
-the same steps.
+Each step of `STG_BUILD_JOBS=3 make gls` on the released tree took the
+following wall time on the 8-core machine, shared with four layout runs and
+`.ci/run`, 2,152 s in all after `make synth` had made the netlist. The peak
+memory figures are from earlier runs of the same steps, on a tree that
+differs only in the RTL of the message handler and media access.
 
 | Step | Wall time | Peak memory |
 |---|---|---|
-| Synthesis of the full design | 296 s | 0.8 GB |
-| Reset check in Icarus, build and run | 28 s | |
-| Reset check with the resets left released | 14 s | |
-| Flattening of the netlist in Yosys | 69 s | 3.6 GB |
-| Verilator translation of tb_top with the netlist node | 263 s | 4.4 GB |
-| C++ compile, 3 jobs | 251 s | 3.3 GB |
-| two_nodes_static, 38.6 ms simulated | 403 s | |
+| Synthesis of the full design and floorplan (`make synth`) | 1,329 s | 0.8 GB |
+| Reset check in Icarus, build and run | 75 s | |
+| Reset check with the resets left released | 36 s | |
+| Flattening of the netlist in Yosys | 182 s | 3.6 GB |
+| Verilator translation of tb_top with the netlist node | 614 s | 4.4 GB |
+| C++ compile, 3 jobs | 721 s | 3.3 GB |
+| two_nodes_static, 38.6 ms simulated | 524 s | |
 
 ## Known issues
 
@@ -338,10 +343,15 @@ Not built or not tested yet:
   output port therefore has 4.75 ns at 80 MHz. The worst setup path of media
   access is of that kind, from tb_i through the minislot grid to tx_go_o,
   with +0.706 ns at the slow corner after routing.
-- `.ci/run` takes 64.8 minutes on 8 cores and about 25,000 s of processor
-  time, so at least 205 minutes on 2 cores, against 30 and 100 minutes (CI
-  stops a run at 120 minutes). The last run had 315 test runs, 15 more than
-  the run before it, and the bound handoff checker in every message handler.
+- `.ci/run` took 85.4 minutes on 8 cores beside four layout runs, `make
+  synth` and `make gls`, and about 15,800 s of processor time (builds,
+  test runs, proofs and the mutant runs), so at least 132 minutes on 2
+  cores, against 30 and 100 minutes. CI stops a run at 120 minutes, so a
+  machine with 2 cores would not finish it. It was not measured on an
+  otherwise idle machine. The run had 320 test runs, 319 passing and one
+  known failure, with the message handler unit tests overlap and
+  overlap_read and the top-level test overlap_write new. An earlier run of 64.8 minutes beside a two-core layout
+  run summed the wall time of the test runs and gave about 25,000 s.
   Earlier work ran the message handler's 128-entry searches only in the
   clocks that read them, held bg_clk_i in the unarmed tests and shortened
   the static exchange at 5 and 2.5 Mbit/s and nine dynamic and shadow
