@@ -2708,12 +2708,13 @@ Layout and gate-level checks
 ============================
 
 The layout is checked block by block, because the full controller is past the
-size at which the flow lays out a block whole. ``make pnr`` takes the guardian
-at full size and the message handler with 32 message buffers through the
-flow, at 80 MHz on clk_i and bg_clk_i, with the slow and fast corners. After
-the final report, ``syn/signoff_report.tcl`` writes one sign-off report per
-block, and ``scripts/timing_report.sh --signoff`` fails the block on any of
-the following:
+size at which the flow lays out a block whole. ``make pnr`` takes eleven
+blocks through the flow at 80 MHz with the slow and fast corners: the
+guardian at full size, the message handler with 32 message buffers, and each
+unit of the protocol engine alone at full size. After the final report,
+``syn/signoff_report.tcl`` writes one sign-off report per block, and
+``scripts/timing_report.sh --signoff`` fails the block on any of the
+following:
 
 - a missing report, a missing section or a line it cannot parse,
 - a signal net without wires,
@@ -2721,55 +2722,52 @@ the following:
 - negative setup or hold slack at either corner on a clock of the block's
   constraints, or such a corner and clock without a figure,
 - negative recovery or removal slack at the reset synchronizer outputs, or a
-  corner without these figures,
+  corner without these figures, unless every asynchronous reset pin of the
+  block is driven from a reset port that the constraints declare a false
+  path or is tied off, which the report shows pin by pin,
 - a VDD or VSS grid that check_power_grid finds unconnected,
 - an SRAM macro whose VDD!, VDDARRAY! or VSS! pin is on the wrong net or has
-  no Metal4 to Metal5 via on its supply bars.
+  no Metal4 to Metal5 via on its supply bars, or a block without macros whose
+  synthesized netlist has one.
 
-The gate-level checks run on the synthesized netlist. The reset check
-(``dv/gls/tb_gls_reset.sv``) runs in Icarus with the PDK's cell models and
-``-gno-specify``, so every register starts unknown. It holds both resets for
-16 clk_i cycles, releases bg_rst_n_i three bg_clk_i cycles after rst_n_i, and
-checks on every falling clk_i edge for 400 cycles that the following outputs
-are 0 or 1: txd_o, txen_n_o, bgen_n_o, irq_o, s_axi_awready, s_axi_wready,
-s_axi_bvalid, s_axi_arready and s_axi_rvalid. It also checks them once while
-the resets are held. The same run with ``+no_reset`` leaves the resets
-released and must fail, which shows that the check sees unknown outputs. The
-top-level test two_nodes_static, shortened to two cycles in normal
-operation, then runs on the netlist in Verilator, flattened by Yosys over the
-cells' Liberty functions and started from random register contents. That
-build leaves out the covergroups and proof checkers, which bind to RTL
-modules, and takes the headers in ``dv/gls/include`` in place of the tests
-that read internal registers, which refuse to run there. The SRAM macros use
-the PDK's functional models in both runs, which are not used anywhere else.
+The gate-level checks run on the full-size synthesized netlist. The reset
+check (``dv/gls/tb_gls_reset.sv``) runs in Icarus with the PDK's cell models
+and ``-gno-specify``, so every register starts unknown. It holds both resets
+for 16 clk_i cycles, releases bg_rst_n_i three bg_clk_i cycles after rst_n_i,
+and checks on every falling clk_i edge for 400 cycles that the following
+outputs are 0 or 1: txd_o, txen_n_o, bgen_n_o, irq_o, s_axi_awready,
+s_axi_wready, s_axi_bvalid, s_axi_arready and s_axi_rvalid. It also checks
+them once while the resets are held. The same run with ``+no_reset`` leaves
+the resets released and must fail, which shows that the check sees unknown
+outputs. The top-level test two_nodes_static then runs in Verilator as in the
+two-node list (seed 1, 10 Mbit/s, 24 cycles in normal operation), with the
+netlist as node 0 and the RTL as node 1, started from random register
+contents. The netlist is flattened by Yosys over the cells' Liberty
+functions, and the build turns off Verilator's gate optimization. That build
+leaves out the covergroups and proof checkers, which bind to RTL modules, and
+takes the headers in ``dv/gls/include`` in place of the tests that read
+internal registers, which refuse to run there. The SRAM macros use the PDK's
+functional models in both runs, which are not used anywhere else.
 
 ==================================== ============================================================
 Check                                Result
 ==================================== ============================================================
-Reset check, full size (146,659      Passed, 401 samples, none unknown. With ``+no_reset`` it
+Reset check, full size (149,034      Passed, 401 samples, none unknown. With ``+no_reset`` it
 cells)                               failed as it must, all 401 samples unknown
-two_nodes_static on the netlist      Not finished (the Verilator build of the netlist did not
-                                     end in the measurement). Its testbench build was checked
-                                     only by a lint with the RTL in place of the netlist
-Guardian layout after clock tree     Worst setup +0.57 ns (bg_clk_i, slow corner, from the
-synthesis                            sync unit's scan index to the time base's rest position),
-                                     worst hold +0.20 ns (both clocks, fast corner), recovery
-                                     and removal at least +0.34 ns
-Guardian layout after global         Worst setup +0.08 ns (bg_clk_i, slow corner) after the
-routing                              flow's repair, no hold violation
-Message handler layout after clock   Worst setup +0.07 ns (slow corner, port tx_release_i to
-tree synthesis                       port evt_o), worst hold +0.20 ns (fast corner)
-Power grid and macro supply pins     VDD and VSS connected in both blocks, every VDD!,
-after clock tree synthesis           VDDARRAY! and VSS! pin of the six macros on its net and
-                                     reached by Metal4 to Metal5 vias
-Guardian and message handler         Not reached (the guardian was in detailed routing, the
-routing and sign-off                 message handler was stopped in global routing)
+two_nodes_static, netlist node 0     Passed, 0 errors, 100 received frames checked against the
+beside RTL node 1                    model at the two hosts and 190 frames on the wire, 38.6 ms
+                                     simulated
+One XNOR of node 0's channel A       two_nodes_static failed with 22 errors, the RTL node
+CRC-32C changed to XOR in a copy     reporting coding errors on channel A
+of the netlist (deliberate test
+bug)
 ==================================== ============================================================
 
-All layout figures come from ``make pnr``, the clock tree figures from the
-block's ``cts`` database read by ``syn/signoff_report.tcl``, and the global
-routing figure from the repair lines of the flow's global route log. The
-reset check figures come from ``make gls``.
+The reset check and the netlist test figures come from ``make gls`` on the
+released tree. The deliberate test bug was applied once, by hand, to a copy
+of the netlist of an earlier tree whose encoder RTL is the same, and is not
+part of ``make gls``. The layout figures of every block are in the README,
+in its Layout table.
 
 Planned
 =======

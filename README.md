@@ -127,6 +127,27 @@ These features are shown by the unit and top-level tests described in
   configuration lock, two absolute timers and one relative timer, interrupt
   bits 0 to 20 on two lines, status vectors, and per-channel error counters.
 
+## Release 1.0
+
+Release 1.0 is the commit tagged `v1.0`. It contains every feature listed
+under What works now. The later work named at the end of Known issues is not
+part of it. These checks were run on the released tree:
+
+| Check | Result | Command |
+|---|---|---|
+| Lint, elaboration, the unit, top-level and cluster tests with the three targets, coverage, proofs and mutants | passed: 319 test runs passed and one known failure, 99.2% of lines and branches, 126 of 126 cover bins, 8 of 8 proofs, 30 of 30 mutants killed or proved equivalent, 85.4 minutes | `.ci/run` |
+| Layout of each block | 10 of 11 blocks routed with no violation and no negative slack, the POC not finished (see Layout) | `make pnr`, one block at a time |
+| Full-size synthesis, timed after floorplan | 149,034 cells, setup +4.10 ns on clk_i and +4.33 ns on bg_clk_i at the slow corner | `make synth` |
+| Netlist reset check and top-level test | passed, with the full-size netlist as node 0 beside an RTL node 1 | `make gls` |
+| Model check of startup, integration and clique avoidance | 17 of 17 runs passed, the longest in 86 s with four threads at a load average of 16 | `make model` |
+
+`make model` was run on a tree with the same model and scripts as the
+release, before the last RTL changes, which it does not read. The guardian
+layout was not run again, because its RTL has not changed since its
+routed run. `make test-extra` (the armed precision and restart runs and the
+16-byte noise run) was not run on the released tree, so the armed figures
+and the 16-byte noise figure in Measured results are from an earlier tree.
+
 ## Measured results
 
 | Figure | Requirement | Measured | Measured by |
