@@ -2758,7 +2758,7 @@ two_nodes_static, netlist node 0     Passed, 0 errors, 100 received frames check
 beside RTL node 1                    model at the two hosts and 190 frames on the wire, 38.6 ms
                                      simulated
 One XNOR of node 0's channel A       two_nodes_static failed with 22 errors, the RTL node
-CRC-32C changed to XOR in a copy     reporting coding errors on channel A
+CRC-32C changed to XOR in a copy     reporting syntax errors on channel A
 of the netlist (deliberate test
 bug)
 ==================================== ============================================================
