@@ -190,7 +190,7 @@ after the synthesis step of the same run.
 | Block | Cells after synthesis | Setup, slow | Setup, fast | Hold, slow | Hold, fast | Router DRC violations | Unrouted nets | Result | Measured by |
 |---|---|---|---|---|---|---|---|---|---|
 | guardian | 21,147 within the whole controller | +1.339 (bg_clk_i), +5.617 (clk_i) | +7.812 (bg_clk_i), +7.405 (clk_i) | +0.212 (bg_clk_i), +0.371 (clk_i) | +0.100 (bg_clk_i), +0.196 (clk_i) | 0 | 0 of 21,831 | passed | `make pnr PNR_BLOCKS=guardian PNR_CORES=2` on an earlier tree, cells by `make synth` |
-| msg_handler, 32 buffers | 19,798 | not reached | | | | | | detailed routing not finished, 13,296 router violations after 3 of at most 64 passes. After clock tree synthesis: setup slow +0.72 (port tx_release_i to port evt_o), hold fast +0.20 | `make pnr PNR_BLOCKS=msg_handler PNR_CORES=3` |
+| msg_handler, 32 buffers | 19,818 | +0.337 | +2.980 | +0.199 | +0.085 | 0 | 0 of 22,286 | passed | `make pnr PNR_BLOCKS=msg_handler PNR_CORES=3` |
 | time_base | 10,772 | +1.477 | +5.786 | +0.282 | +0.191 | 0 | 0 of 10,686 | passed | `make pnr PNR_BLOCKS=time_base PNR_CORES=2` |
 | clock_sync | 6,332 | +2.456 | +4.528 | +0.348 | +0.196 | 0 | 0 of 6,699 | passed | `make pnr PNR_BLOCKS=clock_sync PNR_CORES=2` |
 | poc | 18,546 | not reached | | | | | | detailed routing not finished, in its first pass. After clock tree synthesis: setup slow +0.69 (port frame_evt_i to the candidate offset register), hold fast +0.20 | `make pnr PNR_BLOCKS=poc PNR_CORES=2` |
@@ -207,7 +207,10 @@ sign-off check of that tree, which did not yet trace the reset pins. Its
 recovery and removal slacks at the reset synchronizer outputs were +7.629
 and +0.733 at the slow corner and +10.436 and +0.279 at the fast corner. The
 fast-corner hold slack of +0.100 on bg_clk_i, at a data pin of its SRAM
-macro, is positive but under the flow's repair margin of 0.2. The engine
+macro, is positive but under the flow's repair margin of 0.2, and so is the
++0.085 of the message handler, from a fetch address register to an address
+pin of a message RAM macro. The worst setup path of the message handler runs
+from port tbuf_wr_i to port evt_o, inside the 30% port budgets. The engine
 units other than media access and frame processing were laid out on the tree
 before the media access change, which touches no other block. Their sign-off
 reports were written again from each routed database and its extracted
@@ -337,16 +340,15 @@ differs only in the RTL of the message handler and media access.
 
 Not built or not tested yet:
 
-- `make pnr` has not yet passed on every block. The message handler, time
-  base, clock sync and POC were still in detailed routing when these
-  figures were written (see Layout for the stage each reached). The
-  message handler is laid out on the tree with the rule that moves data
-  words only through a buffer enabled at the lock grant of an output
-  transfer. The
-  guardian was not laid out again on this tree. Its last run took 11,913 s
-  on 2 cores (9,799 s of it in detailed routing), and its fast-corner hold
-  slack after routing is +0.100 ns on bg_clk_i, positive but under the
-  flow's repair margin of 0.2 ns.
+- `make pnr` has not yet passed on every block. The POC was still in
+  detailed routing when these figures were written (see Layout for its
+  stage and its figures after clock tree synthesis). The guardian was not
+  laid out again on this tree. Its last run took 11,913 s on 2 cores (9,799 s
+  of it in detailed routing). The message handler took 9,510 s on 3 cores
+  (7,834 s of it in detailed routing), beside other jobs. The fast-corner
+  hold slack after routing is +0.100 ns in the guardian and +0.085 ns in
+  the message handler, each at a pin of an SRAM macro, positive but under
+  the flow's repair margin of 0.2 ns.
 - No layout block contains a path between two units of the engine. `make
   synth` times those paths after floorplan only, with ideal clocks and
   without wires (+4.10 ns on clk_i at the slow corner). The worst clk_i
