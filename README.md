@@ -136,7 +136,7 @@ part of it. These checks were run on the released tree:
 | Check | Result | Command |
 |---|---|---|
 | Lint, elaboration, the unit, top-level and cluster tests with the three targets, coverage, proofs and mutants | passed: 319 test runs passed and one known failure, 99.2% of lines and branches, 126 of 126 cover bins, 8 of 8 proofs, 30 of 30 mutants killed or proved equivalent, 85.4 minutes | `.ci/run` |
-| Layout of each block | 10 of 11 blocks routed with no violation and no negative slack, the POC not finished (see Layout) | `make pnr`, one block at a time |
+| Layout of each block | 11 of 11 blocks routed with no router violation and no negative slack, the guardian on an earlier tree with the same guardian RTL (see Layout) | `make pnr`, one block at a time |
 | Full-size synthesis, timed after floorplan | 149,034 cells, setup +4.10 ns on clk_i and +4.33 ns on bg_clk_i at the slow corner | `make synth` |
 | Netlist reset check and top-level test | passed, with the full-size netlist as node 0 beside an RTL node 1 | `make gls` |
 | Model check of startup, integration and clique avoidance | 17 of 17 runs passed, the longest in 86 s with four threads at a load average of 16 | `make model` |
@@ -193,7 +193,7 @@ after the synthesis step of the same run.
 | msg_handler, 32 buffers | 19,818 | +0.337 | +2.980 | +0.199 | +0.085 | 0 | 0 of 22,286 | passed | `make pnr PNR_BLOCKS=msg_handler PNR_CORES=3` |
 | time_base | 10,772 | +1.477 | +5.786 | +0.282 | +0.191 | 0 | 0 of 10,686 | passed | `make pnr PNR_BLOCKS=time_base PNR_CORES=2` |
 | clock_sync | 6,332 | +2.456 | +4.528 | +0.348 | +0.196 | 0 | 0 of 6,699 | passed | `make pnr PNR_BLOCKS=clock_sync PNR_CORES=2` |
-| poc | 18,546 | not reached | | | | | | detailed routing not finished, in its first pass. After clock tree synthesis: setup slow +0.69 (port frame_evt_i to the candidate offset register), hold fast +0.20 | `make pnr PNR_BLOCKS=poc PNR_CORES=2` |
+| poc | 18,546 | +0.703 | +4.338 | +0.350 | +0.184 | 0 | 0 of 18,565 | passed | `make pnr PNR_BLOCKS=poc PNR_CORES=2`, detailed routing resumed on 6 cores (`PNR_CORES=6`) from its global route |
 | host_if | 10,249 | +2.942 | +6.355 | +0.358 | +0.192 | 0 | 0 of 12,667 | passed | `make pnr PNR_BLOCKS=host_if PNR_CORES=2` |
 | membership | 12,858 | +2.059 | +5.997 | +0.367 | +0.193 | 0 | 0 of 14,126 | passed | `make pnr PNR_BLOCKS=membership PNR_CORES=2` |
 | frame_proc | 5,657 | +3.054 | +6.423 | +0.288 | +0.190 | 0 | 0 of 6,882 | passed | `make pnr PNR_BLOCKS=frame_proc PNR_CORES=2` |
@@ -340,15 +340,12 @@ differs only in the RTL of the message handler and media access.
 
 Not built or not tested yet:
 
-- `make pnr` has not yet passed on every block. The POC was still in
-  detailed routing when these figures were written (see Layout for its
-  stage and its figures after clock tree synthesis). The guardian was not
-  laid out again on this tree. Its last run took 11,913 s on 2 cores (9,799 s
-  of it in detailed routing). The message handler took 9,510 s on 3 cores
-  (7,834 s of it in detailed routing), beside other jobs. The fast-corner
-  hold slack after routing is +0.100 ns in the guardian and +0.085 ns in
-  the message handler, each at a pin of an SRAM macro, positive but under
-  the flow's repair margin of 0.2 ns.
+- The guardian was not laid out again on this tree. Its last run took
+  11,913 s on 2 cores (9,799 s of it in detailed routing). The message
+  handler took 9,510 s on 3 cores (7,834 s of it in detailed routing),
+  beside other jobs. The fast-corner hold slack after routing is +0.100 ns
+  in the guardian and +0.085 ns in the message handler, each at a pin of
+  an SRAM macro, positive but under the flow's repair margin of 0.2 ns.
 - No layout block contains a path between two units of the engine. `make
   synth` times those paths after floorplan only, with ideal clocks and
   without wires (+4.10 ns on clk_i at the slow corner). The worst clk_i
