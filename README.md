@@ -193,7 +193,7 @@ after the synthesis step of the same run.
 | msg_handler, 32 buffers | 19,818 | +0.337 | +2.980 | +0.199 | +0.085 | 0 | 0 of 22,286 | passed | `make pnr PNR_BLOCKS=msg_handler PNR_CORES=3` |
 | time_base | 10,772 | +1.477 | +5.786 | +0.282 | +0.191 | 0 | 0 of 10,686 | passed | `make pnr PNR_BLOCKS=time_base PNR_CORES=2` |
 | clock_sync | 6,332 | +2.456 | +4.528 | +0.348 | +0.196 | 0 | 0 of 6,699 | passed | `make pnr PNR_BLOCKS=clock_sync PNR_CORES=2` |
-| poc | 18,546 | +0.703 | +4.338 | +0.350 | +0.184 | 0 | 0 of 18,565 | passed | `make pnr PNR_BLOCKS=poc PNR_CORES=2`, detailed routing resumed on 6 cores (`PNR_CORES=6`) from its global route |
+| poc | 18,549 | +0.703 | +4.338 | +0.350 | +0.184 | 0 | 0 of 18,565 | passed | `make pnr PNR_BLOCKS=poc PNR_CORES=2`, detailed routing resumed on 6 cores (`PNR_CORES=6`) from its global route |
 | host_if | 10,249 | +2.942 | +6.355 | +0.358 | +0.192 | 0 | 0 of 12,667 | passed | `make pnr PNR_BLOCKS=host_if PNR_CORES=2` |
 | membership | 12,858 | +2.059 | +5.997 | +0.367 | +0.193 | 0 | 0 of 14,126 | passed | `make pnr PNR_BLOCKS=membership PNR_CORES=2` |
 | frame_proc | 5,657 | +3.054 | +6.423 | +0.288 | +0.190 | 0 | 0 of 6,882 | passed | `make pnr PNR_BLOCKS=frame_proc PNR_CORES=2` |
