@@ -131,7 +131,7 @@ These features are shown by the unit and top-level tests described in
 
 Release 1.0 is the commit tagged `v1.0`. It contains every feature listed
 under What works now. The later work named at the end of Known issues is not
-part of it. These checks were run on the released tree:
+part of it. These checks were run on its RTL and testbench:
 
 | Check | Result | Command |
 |---|---|---|
@@ -141,8 +141,13 @@ part of it. These checks were run on the released tree:
 | Netlist reset check and top-level test | passed, with the full-size netlist as node 0 beside an RTL node 1 | `make gls` |
 | Model check of startup, integration and clique avoidance | 17 of 17 runs passed, the longest in 86 s with four threads at a load average of 16 | `make model` |
 
-`make model` was run on a tree with the same model and scripts as the
-release, before the last RTL changes, which it does not read. The guardian
+`.ci/run` ran on a commit that differs from the release only in its
+documents, the gate-level script (`scripts/gls.sh`, outside CI) and three
+line numbers of the mutant table. `make synth`, `make gls` and the layouts
+of the engine units and the message handler ran on trees with the same RTL
+of those blocks. `make model` was run on a tree with the same model and
+scripts as the release, before the last RTL changes, which it does not
+read. The guardian
 layout was not run again, because its RTL has not changed since its
 routed run. `make test-extra` (the armed precision and restart runs and the
 16-byte noise run) was not run on the released tree, so the armed figures
