@@ -345,6 +345,11 @@ differs only in the RTL of the message handler and media access.
 
 Not built or not tested yet:
 
+- `make test-extra` was not run on the released tree. Its armed precision
+  and restart runs and its 16-byte noise run last passed on an earlier tree,
+  before the range check of data writes through a disabled buffer, the
+  rule that output transfers move data only through an enabled buffer and
+  the shorter media access path to the frame start.
 - The guardian was not laid out again on this tree. Its last run took
   11,913 s on 2 cores (9,799 s of it in detailed routing). The message
   handler took 9,510 s on 3 cores (7,834 s of it in detailed routing),
@@ -375,13 +380,14 @@ Not built or not tested yet:
   machine with 2 cores would not finish it. It was not measured on an
   otherwise idle machine. The run had 320 test runs, 319 passing and one
   known failure, with the message handler unit tests overlap and
-  overlap_read and the top-level test overlap_write new. An earlier run of 64.8 minutes beside a two-core layout
-  run summed the wall time of the test runs and gave about 25,000 s.
+  overlap_read and the top-level test overlap_write new. An earlier run of
+  64.8 minutes beside a two-core layout run summed the wall time of the
+  test runs and gave about 25,000 s.
   Earlier work ran the message handler's 128-entry searches only in the
   clocks that read them, held bg_clk_i in the unarmed tests and shortened
   the static exchange at 5 and 2.5 Mbit/s and nine dynamic and shadow
   cluster tests with every check kept (*Stanger-TTCC verification*, section
-  Simulation speed). In the run before the last one (61.9 minutes)
+  Simulation speed). In an earlier run of 61.9 minutes
   the cost was the testbench builds (6,129 s, the two tb_top builds 4,893 s
   of it), the cluster list (9,764 s, precision 1,488 s alone), the two-node list
   (5,042 s, the four parts of the 0 to 254-byte noise target 3,443 s) and the
