@@ -93,7 +93,7 @@ These features are shown by the unit and top-level tests described in
   runs per faulty node, two for the safety properties with one vector of the
   faulty node and one for normal operation without it (*Stanger-TTCC
   verification*, section Model checking). All 17 runs pass, the longest in
-  93 s with four threads at a load average of about 15.
+  86 s with four threads at a load average of about 16.
 - The return from NORMAL_PASSIVE after good double cycles, passive recovery
   after a disturbed cycle, active recovery of a node left alone, and wakeup
   with a listen before the pattern, refusal into running traffic and
