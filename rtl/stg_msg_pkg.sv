@@ -11,6 +11,18 @@ package stg_msg_pkg;
   localparam int unsigned RamHost = 2;
   localparam int unsigned RamCommit = 3;
 
+  // Check bit equations of the Hsiao (39,32) code, bit j of row i set when data bit j enters
+  // check bit i
+  localparam logic [EccCheckW-1:0][31:0] EccRows = {
+    32'hFA691888,
+    32'hD5549644,
+    32'hACB24D22,
+    32'h638E2311,
+    32'h1F81E0F0,
+    32'h007FE00F,
+    32'h00001FFF
+  };
+
   // Data word count of a payload, up to 64
   localparam int unsigned WordCountW = 7;
 

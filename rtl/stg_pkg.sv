@@ -22,6 +22,14 @@ package stg_pkg;
   localparam int unsigned TbufAddrW = 6;
   localparam int unsigned MsgRamWords = 2048;
   localparam int unsigned MsgRamAddrW = 11;
+
+  // Message RAM protection, Hsiao (39,32)
+  localparam int unsigned EccCheckW = 7;
+  localparam int unsigned EccWordW = 32 + EccCheckW;
+  localparam int unsigned EccBitW = 6;
+  localparam int unsigned ScrubIntervalW = 12;
+  localparam int unsigned ScrubIntervalMax = 3900;
+  localparam int unsigned EccCountW = 16;
   localparam int unsigned MsgDataBase = 512;
   localparam int unsigned MaxSyncSlots = 15;
   localparam int unsigned SamplesPerBit = 8;
@@ -351,8 +359,10 @@ package stg_pkg;
     logic [TbufAddrW-1:0] word;
   } stg_fetch_req_t;
 
+  // An uncorrectable word is still delivered, flagged, so the frame keeps its length
   typedef struct packed {
     logic        valid;
+    logic        uncorrectable;
     logic [31:0] data;
   } stg_fetch_rsp_t;
 
@@ -405,6 +415,33 @@ package stg_pkg;
     logic [SlotW-1:0]   slot_id;
   } stg_rx_hdr_t;
 
+  // Message RAM client that read a word, as reported in the error records
+  typedef enum logic [2:0] {
+    ECC_FETCH  = 3'd0,
+    ECC_HEADER = 3'd1,
+    ECC_HOST   = 3'd2,
+    ECC_COMMIT = 3'd3,
+    ECC_SCRUB  = 3'd4
+  } stg_ecc_client_e;
+
+  // Outcome of one message RAM read, at most one per clock
+  typedef struct packed {
+    logic                   corrected;
+    logic                   uncorrectable;
+    logic [MsgRamAddrW-1:0] addr;
+    stg_ecc_client_e        client;
+  } stg_ecc_evt_t;
+
+  // Host interface to message handler, scrub interval and armed injection
+  typedef struct packed {
+    logic [ScrubIntervalW-1:0] scrub_interval;
+    logic                      inject_armed;
+    logic [MsgRamAddrW-1:0]    inject_addr;
+    logic [EccBitW-1:0]        inject_bit_a;
+    logic [EccBitW-1:0]        inject_bit_b;
+    logic                      inject_double;
+  } stg_ecc_ctrl_t;
+
   // Message handler events to the host interface
   typedef struct packed {
     logic rx_done;
@@ -418,6 +455,7 @@ package stg_pkg;
     logic tbuf_overrun;
     logic fetch_underrun;
     logic lock_late;
+    stg_ecc_evt_t ecc;
   } stg_mh_evt_t;
 
   // Wakeup outcome
