@@ -76,8 +76,10 @@ Reset                        Outcome
 ============================ ==================================================================
 rst_n_i alone                The protocol engine, the message handler and the host port
                              reset. Every register outside the guardian returns to its
-                             reset value and the POC enters CONFIG. The message RAM keeps no defined content, so
-                             you must write every buffer you use again. txd_o and txen_n_o
+                             reset value and the POC enters CONFIG. The message handler
+                             then writes every message RAM word with zero data (see
+                             `Initialization`_), so every buffer must be written again
+                             before use. txd_o and txen_n_o
                              go high and irq_o low at once. All AXI ready and valid
                              outputs are low during reset, and a transfer in flight when
                              the reset came gets no response. The guardian keeps its
@@ -171,6 +173,12 @@ Offset          Name             Access       Content
 0x0034          MTS_CTRL         RW, W1C      Media test symbol request and reception
 0x0038          TIME_LO          RO           Microtick in the cycle
 0x003C          TIME_HI          RO           Macrotick and cycle copied by a TIME_LO read
+0x0040          ECC_CFG          RW           Message RAM scrub interval
+0x0044          ECC_STATUS       RO           Message RAM initialization
+0x0048          ECC_COUNT        RO, clear    Corrected and uncorrectable reads
+0x004C          ECC_CORR_REC     RO           First corrected read since IRQ_STATUS[21] was cleared
+0x0050          ECC_UNCORR_REC   RO           First uncorrectable read since IRQ_STATUS[22] was cleared
+0x0054          ECC_INJECT       RW           Error injection into one message RAM write
 0x0100          NODE_CFG         RW, CONFIG   Node ID, coldstart, sync node, key slot
 0x0104          LINE_CFG         RW, CONFIG   Rate, TSS length, channels, delay compensation
 0x0108          CYCLE_CFG        RW, CONFIG   Cycle length, static slots
@@ -422,6 +430,89 @@ same instant, into a holding register that TIME_HI returns. Read TIME_LO first
 and TIME_HI second to get the cycle count, macrotick and microtick of one
 instant. TIME_HI has the layout of CYCLE_STATUS and resets to 0.
 
+Message RAM protection registers
+--------------------------------
+
+These registers control and report the check code of the message RAM, which
+`Message RAM protection`_ describes. They can be written in every POC state.
+
+**ECC_CFG** (0x0040)
+
+====== ============== ====== ===== ================================================
+Bits   Field          Access Reset Description
+====== ============== ====== ===== ================================================
+11:0   scrub_interval RW     0     clk_i cycles from one scrub read request to the
+                                   next, 1 to 3,900. 0 turns the scrub off
+====== ============== ====== ===== ================================================
+
+A write of a scrub_interval above 3,900 answers SLVERR and changes nothing, so
+the scrub reads every word at least once in 100 ms whenever it runs. A new
+interval counts from the next scrub request.
+
+**ECC_STATUS** (0x0044)
+
+====== ========= ====== ===== ===================================================
+Bits   Field     Access Reset Description
+====== ========= ====== ===== ===================================================
+0      init_busy RO     1     The message RAM initialization is running
+====== ========= ====== ===== ===================================================
+
+**ECC_COUNT** (0x0048)
+
+====== ============= ====== ===== ================================================
+Bits   Field         Access Reset Description
+====== ============= ====== ===== ================================================
+15:0   corrected     RO     0     Reads that corrected one bit
+31:16  uncorrectable RO     0     Reads that found an uncorrectable word
+====== ============= ====== ===== ================================================
+
+Each count saturates at 65,535 and counts every read of every client,
+the scrub included, so a word read twice with the same error counts twice. A
+write clears corrected when byte lane 0 or 1 is enabled, and uncorrectable when
+byte lane 2 or 3 is enabled, whatever the data, and answers OKAY. A read in
+the clock in which a clearing write takes effect is counted after the clear.
+
+**ECC_CORR_REC** (0x004C) and **ECC_UNCORR_REC** (0x0050)
+
+====== ======= ====== ===== ======================================================
+Bits   Field   Access Reset Description
+====== ======= ====== ===== ======================================================
+10:0   address RO     0     Message RAM word address of the recorded read
+14:12  client  RO     0     Client that read it: 0 encoder fetch, 1 transmit header
+                            read, 2 host transfer, 3 receive commit, 4 scrub
+31     valid   RO     0     The record holds a read
+====== ======= ====== ===== ======================================================
+
+ECC_CORR_REC records corrected reads and ECC_UNCORR_REC uncorrectable ones. A
+record takes the address and client of a read that finds its IRQ_STATUS bit
+(21 or 22) clear, which is the read that sets the bit, and keeps them while the
+bit stays set. Clearing the bit clears valid. A read in the clock in which the
+clearing write takes effect is the first since the clear, so it sets the bit
+again and is recorded. A stream of corrected reads therefore never overwrites
+the record of an uncorrectable one, and each record names the first error since
+you last cleared its bit.
+
+**ECC_INJECT** (0x0054)
+
+====== ======= ====== ===== ========================================================
+Bits   Field   Access Reset Description
+====== ======= ====== ===== ========================================================
+10:0   address RW     0     Message RAM word address
+21:16  bit_a   RW     0     Code word bit to flip, 0 to 38
+29:24  bit_b   RW     0     Second code word bit to flip when double is set, 0 to 38
+30     double  RW     0     Flip bit_b as well
+31     armed   RW     0     Write 1 to arm, 0 to disarm. Reads 1 until applied
+====== ======= ====== ===== ========================================================
+
+While armed, the next write granted to that address, whoever makes it, stores
+the code word with bit_a, and with double also bit_b, inverted. Bits 0 to 31
+are the data bits and 32 to 38 the check bits c0 to c6. armed then falls, so
+the injection is applied once. Writing the register while armed replaces the
+pending injection. A write with bit_a above 38, or with double set and bit_b
+above 38 or equal to bit_a, answers SLVERR and changes nothing. Use it to plant
+single and double errors in any buffer word: arm it, then write the buffer
+through IBF_CMD.
+
 Protocol configuration
 ----------------------
 
@@ -618,6 +709,8 @@ Bit    Source            Set when
 18     bg_babble         The guardian flags a channel babbling
 19     sync_flags        A cycle ends with few_readings, missing_sync or a clamp
 20     chan_error        A CHAN_ERR_A or CHAN_ERR_B counter increments
+21     ecc_corrected     A message RAM read corrected one bit
+22     ecc_uncorrectable A message RAM read found an uncorrectable word
 ====== ================= ===========================================================
 
 All three registers reset to 0.
@@ -882,6 +975,8 @@ Bits   Field       Access Reset Description
 ====== =========== ====== ===== ==================================================
 0      shadow_busy RO     0     The shadow half is being moved into the message RAM
 14:8   buffer      RO     0     Target buffer of the last accepted command
+16     ecc_error   RO     0     The last completed input transfer wrote nothing,
+                                    because word 1 of its buffer was uncorrectable
 ====== =========== ====== ===== ==================================================
 
 **OBF_CFG**, **OBF_PTR**, **OBF_HDR** and **OBF_SLOT_STATUS** (0x1200 to
@@ -911,6 +1006,8 @@ Bits   Field       Access Reset Description
 14:8   buffer      RO     0     Buffer whose content is in the host half
 15     fifo_empty  RO     0     The FIFO was empty at the last pop. Only a pop
                                     changes this bit
+16     ecc_error   RO     0     A word moved into the host half by its transfer
+                                    was uncorrectable
 ====== =========== ====== ===== ==================================================
 
 Guardian registers
@@ -1226,9 +1323,151 @@ into the lowest-numbered member.
 A configuration write through IBF_CMD also updates the match table at once.
 It first clears the buffer's new-data and pending bits and sets words 2 and 3
 to 0. A set_pending in the same command sets the pending bit again after the
-data. The message RAM holds no defined content after a reset, so you must
-write the configuration of every buffer you use before you read it or send
-from it.
+data. Every word is 0 after the initialization that follows a reset, so you
+must write the configuration of every buffer you use before you read it or
+send from it.
+
+Message RAM protection
+======================
+
+Every message RAM word is stored with 7 check bits of a Hsiao (39,32) code, so
+one flipped bit is corrected and any two flipped bits are detected. The check
+bits sit in macros of their own at the same word address as the data, so the
+address map does not change. Bits 0 to 31 of a code word are the data bits d0
+to d31, and bits 32 to 38 are the check bits c0 to c6. Each check bit is the
+exclusive OR of the data bits in its row of the table. Every data bit enters
+exactly three check bits, and no two data bits enter the same three, so data
+word 0 has check bits 0.
+
+===== =========== ==========================================================
+Check Mask        Data bits
+===== =========== ==========================================================
+c0    0x00001FFF  0 to 12
+c1    0x007FE00F  0, 1, 2, 3, 13 to 22
+c2    0x1F81E0F0  4, 5, 6, 7, 13, 14, 15, 16, 23 to 28
+c3    0x638E2311  0, 4, 8, 9, 13, 17, 18, 19, 23, 24, 25, 29, 30
+c4    0xACB24D22  1, 5, 8, 10, 11, 14, 17, 20, 21, 23, 26, 27, 29, 31
+c5    0xD5549644  2, 6, 9, 10, 12, 15, 18, 20, 22, 24, 26, 28, 30, 31
+c6    0xFA691888  3, 7, 11, 12, 16, 19, 21, 22, 25, 27, 28, 29, 30, 31
+===== =========== ==========================================================
+
+Reading a word
+--------------
+
+On every read the 7 check bits are computed again from the stored data and
+compared with the stored check bits. The 7-bit difference, the syndrome,
+decides the outcome.
+
+=============================================== ==============================
+Syndrome                                        Outcome
+=============================================== ==============================
+0                                               Clean
+Equal to the column of data bit j (its three    Corrected, data bit j is
+check bits)                                     inverted
+One bit set, check bit i                        Corrected, the data are used
+                                                as read
+Any other value                                 Uncorrectable, the data are
+                                                used as read
+=============================================== ==============================
+
+Every corrected read increments ECC_COUNT[15:0] and sets IRQ_STATUS[21], and
+every uncorrectable read increments ECC_COUNT[31:16] and sets IRQ_STATUS[22].
+ECC_CORR_REC and ECC_UNCORR_REC hold the first of each since its bit was
+cleared. A corrected word is written back with good check bits (see
+`Write-back`_). An uncorrectable word is never written back, and what its
+reader does with it is given in `Uncorrectable words`_.
+
+The message RAM port grants one access per clk_i cycle with fixed priority:
+encoder fetch (channel A before B), transmit header read, write-back, host
+transfer, receive commit, scrub. A reader receives its word two clk_i cycles
+after its grant, checked and corrected.
+
+Write-back
+----------
+
+A corrected read, by any client including the scrub, queues a write of the
+corrected word to its address. The queue holds more entries than there can be
+reads in flight, so back-to-back corrected reads lose no write-back, and a
+waiting write-back is granted ahead of host transfers, commits and the scrub.
+A write-back is dropped when a write to the same address was granted after
+the read that found the error, because the newer word stands. A write-back is
+a write like any other for ECC_INJECT.
+
+Scrub
+-----
+
+While ECC_CFG.scrub_interval is not 0, the scrub reads one word every
+scrub_interval clk_i cycles, walking the addresses from 0 to 2,047 and
+starting again at 0. The interval is counted from one scrub request to the
+next, and a request waits at the lowest priority until it is granted, so at
+the largest interval of 3,900 cycles every word is read at least once in
+2,048 x 3,900 cycles (99.8 ms) on a RAM that is not saturated. The scrub
+takes no buffer lock. A corrected word found by the scrub is written back, and
+an uncorrectable one is counted and flagged only.
+
+Initialization
+--------------
+
+After the internal release of rst_n_i the message handler writes every word,
+from address 0 to 2,047, with zero data and its check bits (all 0), one word
+per clk_i cycle, 2,048 cycles (25.6 us at 80 MHz). ECC_STATUS[0] is 1 while
+it runs. No client is granted meanwhile:
+
+* Registers answer as usual from the first cycle after the reset.
+* An IBF_CMD or OBF_CMD is accepted, or refused, as usual. Its transfer waits
+  for the end of the initialization and then completes.
+* READY is refused by the configuration check (*Stanger-TTCC protocol*,
+  section Configuration check), so no frame is sent or committed before the
+  initialization ends.
+
+A reset during the initialization starts it again from address 0. After it,
+every buffer reads as disabled with zero words and the match table is empty.
+
+Uncorrectable words
+-------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Reader
+     - Outcome
+   * - Encoder fetch of a payload word
+     - The word is used as read and the frame is sent at its full length and
+       timing with its CRC-32C inverted, so every receiver rejects it while
+       slot and minislot counting stay aligned. No underrun flag is set. The
+       node's own read-back of that frame sets no tx_conflict. The other
+       status bits show what was read back, and because the frame is not
+       valid the node's own membership bit is not set.
+   * - Transmit header read of word 1 under the transmit lock
+     - The channel is treated as if no buffer matched the slot, so nothing
+       is sent from that buffer, and the lock is released. In the key slot
+       the startup or sync null frame of *Stanger-TTCC protocol*, section
+       Media access, is sent as without a buffer.
+   * - Receive commit, which reads word 1 of its target buffer under the
+       buffer's lock before it writes
+     - Nothing is written, the new-data bit is left as it stood and no
+       rx_done is raised.
+   * - Receive commit into the FIFO, reading word 1 of the next FIFO buffer
+     - That buffer is skipped. The frame goes to the next FIFO buffer after
+       it, under the usual full test. A skipped buffer holds no frame, the
+       FIFO count does not include it, and a pop never returns it. It is
+       tried again when the FIFO next comes round to it.
+   * - Output transfer
+     - The words are moved as read and OBF_STATUS[16] is set when the halves
+       swap.
+   * - Input transfer that writes the configuration
+     - Words 0 and 1 come from the command and are never read, so a rewrite
+       from the host repairs a buffer whose header words went bad.
+   * - Input transfer of data without the configuration, which reads word 1
+       of its buffer first
+     - Nothing is written, the pending bit is not set, and IBF_STATUS[16] is
+       set when the transfer ends. IRQ_STATUS[6] is set as usual.
+   * - Scrub
+     - Counted and flagged only.
+
+The transient buffers of the two channels and the two halves of the input and
+output buffers are not protected.
 
 Host transfers
 ==============
@@ -1397,8 +1636,37 @@ software must accept both.
        and makes room.
    * - Message RAM port, several requests in one cycle
      - Fixed priority, word by word: encoder fetch, transmit header read,
-       host transfer, receive commit. Within one level, channel A goes before
-       channel B. A host transfer waits only for fetches and header reads,
+       write-back, host transfer, receive commit, scrub. Within one level,
+       channel A goes before channel B. A host transfer waits only for fetches and header reads,
        under 1 us in all. A commit of 64 words takes 77 clk_i cycles when
        nothing else uses the RAM, and longer behind host transfers. It has
        9 us before the next frame on its channel needs the transient buffer.
+   * - Write-back of a corrected word and a write of the same address
+     - A write granted after the read that found the error wins and the
+       write-back is dropped, so a transfer or commit that rewrites a word
+       under its lock is never undone. A write granted before that read was
+       already seen by it.
+   * - ECC_INJECT armed for an address with a write-back pending there
+     - The write-back is a write, so when it is granted first it takes the
+       injection and stores the flipped word. The write that follows then
+       stores a clean word.
+   * - Scrub and a transmission, commit or transfer holding a buffer's lock
+     - The scrub takes no lock and reads between their accesses. Its
+       write-back stores the word it read, corrected, and is dropped when the
+       lock holder wrote that word after the scrub read, so the lock holder
+       reads and writes the same data as without the scrub.
+   * - Host transfer and the initialization after a reset
+     - The command is accepted or refused as usual. The transfer's message
+       RAM accesses wait until the initialization has ended, then the
+       transfer completes with IRQ_STATUS[6] or [7] as usual.
+   * - READY command and the initialization after a reset
+     - The configuration check refuses READY, sets ERROR_FLAGS[1] and the
+       POC stays in CONFIG. Repeat the command after ECC_STATUS[0] has
+       fallen.
+   * - FIFO commit that skips a buffer and a FIFO pop
+     - A pop returns the oldest stored frame and passes over every skipped
+       buffer, so the host never reads a skipped buffer as a frame.
+   * - Message RAM read that finds an error and the W1C clear of its
+       IRQ_STATUS bit in one clock
+     - The bit is set again and the record takes the new read, because it
+       is the first since the clear.

@@ -957,6 +957,8 @@ F the length in bits of a frame of the longest static payload with the vector
 #. (static_slot_len - D) x ut_per_mt >= 8 x (F + 11)
 #. 1,000 x ((static_slot_len - D) x ut_per_mt - offset_limit - 1) > 3 x
    cycle_len x ut_per_mt
+#. the message RAM initialization after the last reset of rst_n_i has ended
+   (*Stanger-TTCC interface*, section Initialization)
 
 Rule 3 follows from `Macrotick generation`_. A negative offset correction
 shortens the NIT by at most one microtick in two, so it needs twice its size,
