@@ -26,12 +26,18 @@ module stg_msg_commit
     input  logic                               fifo_present_i,
     input  logic             [       BufW-1:0] fifo_buffer_i,
     output logic                               fifo_push_o,
+    output logic                               fifo_skip_o,
     output logic                               fifo_overflow_o,
     output stg_buf_sel_t                       lock_req_o,
     input  logic                               lock_gnt_i,
     output logic                               lock_release_o,
     output stg_ram_req_t                       ram_req_o,
     input  logic                               ram_gnt_i,
+    // The commit reads word 1 only for its uncorrectable flag
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  stg_ram_rsp_t                       ram_rsp_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                               ram_rsp_valid_i,
     output stg_buf_sel_t                       set_new_data_o,
     output logic                               rx_done_o,
     output logic                               tbuf_overrun_o
@@ -46,9 +52,12 @@ module stg_msg_commit
     COMMIT_DECIDE,
     COMMIT_TARGET,
     COMMIT_LOCK,
+    COMMIT_CHECK,
+    COMMIT_VERIFY,
     COMMIT_COPY,
     COMMIT_HEADER,
     COMMIT_STATUS,
+    COMMIT_SKIP,
     COMMIT_FINISH
   } commit_state_e;
 
@@ -84,6 +93,8 @@ module stg_msg_commit
   logic                               target_irq_q;
   logic                               target_new_data_q;
   logic                               target_pending_q;
+  logic                               discard_q;
+  logic                               skipped_q;
 
   // Port A of each transient buffer only writes
   /* verilator lint_off UNUSEDSIGNAL */
@@ -191,7 +202,23 @@ module stg_msg_commit
         if (changed_q || table_wr_i) begin
           state_d = COMMIT_COMPARE;
         end else if (lock_gnt_i) begin
-          state_d = COMMIT_COPY;
+          state_d = COMMIT_CHECK;
+        end
+      end
+
+      // Read word 1 of the target under the lock before writing anything
+      COMMIT_CHECK: begin
+        if (ram_gnt_i) begin
+          state_d = COMMIT_VERIFY;
+        end
+      end
+      COMMIT_VERIFY: begin
+        if (ram_rsp_valid_i) begin
+          if (!ram_rsp_i.uncorrectable) begin
+            state_d = COMMIT_COPY;
+          end else begin
+            state_d = to_fifo_q ? COMMIT_SKIP : COMMIT_FINISH;
+          end
         end
       end
       COMMIT_COPY: begin
@@ -208,6 +235,11 @@ module stg_msg_commit
         if (ram_gnt_i) begin
           state_d = COMMIT_FINISH;
         end
+      end
+
+      // Try the FIFO buffer after a bad one once, then drop the frame
+      COMMIT_SKIP: begin
+        state_d = skipped_q ? COMMIT_IDLE : COMMIT_DECIDE;
       end
       default: begin
         state_d = COMMIT_IDLE;
@@ -252,6 +284,8 @@ module stg_msg_commit
       target_new_data_q <= 1'b0;
       target_pending_q  <= 1'b0;
       read_valid_q      <= 1'b0;
+      discard_q         <= 1'b0;
+      skipped_q         <= 1'b0;
     end else begin
       state_q           <= state_d;
       encode_start_q    <= state_q == COMMIT_COMPARE;
@@ -263,6 +297,16 @@ module stg_msg_commit
       target_pending_q  <= pending_i[target_q];
       if (slot_result_ready_o && slot_result_valid_i) begin
         result_q <= slot_result_i;
+      end
+      if (state_q == COMMIT_IDLE) begin
+        discard_q <= 1'b0;
+        skipped_q <= 1'b0;
+      end
+      if (state_q == COMMIT_VERIFY && ram_rsp_valid_i) begin
+        discard_q <= ram_rsp_i.uncorrectable;
+      end
+      if (state_q == COMMIT_SKIP) begin
+        skipped_q <= 1'b1;
       end
 
       // Restart the lookup when the table changes before the lock is taken
@@ -322,6 +366,10 @@ module stg_msg_commit
   always_comb begin
     ram_req_o = '0;
     unique case (state_q)
+      COMMIT_CHECK: begin
+        ram_req_o.req  = 1'b1;
+        ram_req_o.addr = header_addr(target_q, 2'(HdrPtr));
+      end
       COMMIT_COPY: begin
         ram_req_o.req   = read_valid_q && index_q != words_q;
         ram_req_o.write = 1'b1;
@@ -357,18 +405,23 @@ module stg_msg_commit
 
   assign lock_req_o.valid = state_q == COMMIT_LOCK && !changed_q && !table_wr_i;
   assign lock_req_o.buffer = target_q;
-  assign lock_release_o = state_q == COMMIT_FINISH;
+  assign lock_release_o = state_q == COMMIT_FINISH || state_q == COMMIT_SKIP;
 
-  // Report the outcome as the lock is released
-  assign set_new_data_o.valid = state_q == COMMIT_FINISH && result_q.delivered;
+  // Report the outcome as the lock is released, nothing when word 1 was uncorrectable
+  assign set_new_data_o.valid = state_q == COMMIT_FINISH && result_q.delivered && !discard_q;
   assign set_new_data_o.buffer = target_q;
   assign fifo_push_o = state_q == COMMIT_FINISH && to_fifo_q;
-  assign rx_done_o = state_q == COMMIT_FINISH && result_q.delivered && !to_fifo_q && target_irq_q;
+  assign fifo_skip_o = state_q == COMMIT_SKIP;
+  assign rx_done_o             = state_q == COMMIT_FINISH && result_q.delivered && !to_fifo_q &&
+                                 target_irq_q && !discard_q;
   assign fifo_overflow_o       = state_q == COMMIT_DECIDE && !changed_q && !encode_found &&
                                  fifo_accepts && fifo_ready_i && new_data_i[fifo_buffer_i];
   assign tbuf_overrun_o = state_q == COMMIT_COPY && tbuf_wr_i[result_q.channel].valid;
 
   `STG_ASSERT(result_held, slot_result_valid_i && !slot_result_ready_o |=> slot_result_valid_i)
+  `STG_ASSERT(check_answered, ram_rsp_valid_i |-> state_q == COMMIT_VERIFY)
+  `STG_ASSERT(discard_writes_nothing, !(discard_q && ram_req_o.req && ram_req_o.write))
+  `STG_ASSERT(fifo_push_clean, !(fifo_push_o && discard_q))
   `STG_ASSERT(copy_inside_tbuf, state_q != COMMIT_COPY || words_q <= WordCountW'(PayloadWords))
   `STG_ASSERT(delivered_is_valid,
               !(slot_result_valid_i && slot_result_i.delivered && slot_result_i.header.null_frame))

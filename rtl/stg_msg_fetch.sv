@@ -6,15 +6,19 @@ module stg_msg_fetch
 #(
     parameter int unsigned Buffers = NumBuffers
 ) (
-    input  logic                  clk_i,
-    input  logic                  rst_n_i,
-    input  stg_fetch_req_t        fetch_req_i[NumChannels],
-    output stg_fetch_rsp_t        fetch_rsp_o[NumChannels],
-    input  stg_buf_entry_t        entries_i  [    Buffers],
-    input  stg_buf_sel_t          tx_held_i  [NumChannels][2],
-    output stg_ram_req_t          ram_req_o,
-    input  logic                  ram_gnt_i,
-    input  logic           [31:0] ram_rdata_i
+    input  logic           clk_i,
+    input  logic           rst_n_i,
+    input  stg_fetch_req_t fetch_req_i    [NumChannels],
+    output stg_fetch_rsp_t fetch_rsp_o    [NumChannels],
+    input  stg_buf_entry_t entries_i      [    Buffers],
+    input  stg_buf_sel_t   tx_held_i      [NumChannels][2],
+    output stg_ram_req_t   ram_req_o,
+    input  logic           ram_gnt_i,
+    // The corrected flag is for the write-back, not for the encoder
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  stg_ram_rsp_t   ram_rsp_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic           ram_rsp_valid_i
 );
 
   `include "stg_assert.svh"
@@ -26,12 +30,10 @@ module stg_msg_fetch
     FETCH_ANSWER
   } fetch_state_e;
 
-  fetch_state_e                   state_q [NumChannels];
-  fetch_state_e                   state_d [NumChannels];
-  logic         [MsgRamAddrW-1:0] addr_q  [NumChannels];
+  fetch_state_e                   state_q[NumChannels];
+  fetch_state_e                   state_d[NumChannels];
+  logic         [MsgRamAddrW-1:0] addr_q [NumChannels];
   logic                           select;
-  logic                           reading;
-  logic         [           31:0] rdata_q;
 
   // Serve channel A first, each channel has one request in flight
   assign select = state_q[ChA] != FETCH_REQUEST;
@@ -43,21 +45,11 @@ module stg_msg_fetch
     ram_req_o.addr  = addr_q[select];
   end
 
-  // Register the read data
-  // The macro's access time leaves too little of the period for the bank mux and the encoder,
-  // so the answer goes out one clock after the read. One register serves both channels, which
-  // never read in the same clock.
-  assign reading = state_q[ChA] == FETCH_DATA || state_q[ChB] == FETCH_DATA;
-
-  always_ff @(posedge clk_i or negedge rst_n_i) begin
-    if (!rst_n_i) begin
-      rdata_q <= '0;
-    end else if (reading) begin
-      rdata_q <= ram_rdata_i;
-    end
-  end
-
+  // Answer from the arbiter's decode register, two clocks after the grant
+  // The channels never read in the same clock, so their answers never meet either.
   `STG_ASSERT(one_read, !(state_q[ChA] == FETCH_DATA && state_q[ChB] == FETCH_DATA))
+  `STG_ASSERT(answer_decoded,
+              ram_rsp_valid_i == (state_q[ChA] == FETCH_ANSWER || state_q[ChB] == FETCH_ANSWER))
 
   for (genvar ch = 0; ch < NumChannels; ch++) begin : g_channel
     always_comb begin
@@ -95,8 +87,9 @@ module stg_msg_fetch
       end
     end
 
-    assign fetch_rsp_o[ch].valid = state_q[ch] == FETCH_ANSWER;
-    assign fetch_rsp_o[ch].data  = rdata_q;
+    assign fetch_rsp_o[ch].valid         = state_q[ch] == FETCH_ANSWER;
+    assign fetch_rsp_o[ch].uncorrectable = state_q[ch] == FETCH_ANSWER && ram_rsp_i.uncorrectable;
+    assign fetch_rsp_o[ch].data          = ram_rsp_i.data;
 
     // Check the encoder handshake and that the buffer is locked for this channel
     stg_fetch_req_t request;

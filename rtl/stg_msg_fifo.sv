@@ -10,6 +10,7 @@ module stg_msg_fifo
     input  logic                      rst_n_i,
     input  stg_buf_entry_t            entries_i     [Buffers],
     input  logic                      push_i,
+    input  logic                      skip_i,
     input  logic                      pop_i,
     output logic                      ready_o,
     output logic                      present_o,
@@ -33,6 +34,7 @@ module stg_msg_fifo
   logic [Buffers-1:0] members_q;
   logic [Buffers-1:0] after_write_q;
   logic [Buffers-1:0] after_read_q;
+  logic [Buffers-1:0] skipped_q;
   logic [   BufW-1:0] write_q;
   logic [   BufW-1:0] read_q;
   logic [        7:0] count_q;
@@ -138,6 +140,7 @@ module stg_msg_fifo
       advance_read_q  <= 1'b0;
       restart_q       <= 1'b1;
       present_q       <= 1'b0;
+      skipped_q       <= '0;
     end else begin
       members_q <= members_d;
       if (settle_q != '0) begin
@@ -156,6 +159,7 @@ module stg_msg_fifo
         write_q         <= first_index;
         read_q          <= first_index;
         count_q         <= '0;
+        skipped_q       <= '0;
         settle_q        <= 3'(SettleClocks);
       end else if (settled && (advance_write_q || advance_read_q)) begin
         if (advance_write_q) begin
@@ -167,10 +171,21 @@ module stg_msg_fifo
         advance_write_q <= 1'b0;
         advance_read_q  <= 1'b0;
         settle_q        <= 3'(SettleClocks);
+      end else if (settled && skipped_q[read_q]) begin
+        skipped_q[read_q] <= 1'b0;
+        read_q            <= read_next_found ? read_next_index : first_index;
+        settle_q          <= 3'(SettleClocks);
       end
 
-      if (push_i) begin
+      // Pass a skipped buffer by, on the write side now and on the read side when it gets there
+      // With no frame stored both pointers stand on the skipped buffer, so both move on.
+      if (push_i || skip_i) begin
         advance_write_q <= 1'b1;
+      end
+      if (skip_i && count_q == '0 && !pop_i) begin
+        advance_read_q <= 1'b1;
+      end else if (skip_i && !restart_q) begin
+        skipped_q[write_q] <= 1'b1;
       end
       if (pop_i) begin
         advance_read_q <= 1'b1;
@@ -183,15 +198,19 @@ module stg_msg_fifo
     end
   end
 
-  assign ready_o        = settled && !restart_q && !advance_write_q && !advance_read_q;
-  assign present_o      = present_q;
+  assign ready_o        = settled && !restart_q && !advance_write_q && !advance_read_q &&
+                          !skipped_q[read_q];
+  assign present_o = present_q;
   assign write_buffer_o = write_q;
-  assign read_buffer_o  = read_q;
-  assign count_o        = count_q;
+  assign read_buffer_o = read_q;
+  assign count_o = count_q;
 
   `STG_ASSERT(single_push, !(push_i && advance_write_q))
   `STG_ASSERT(single_pop, !(pop_i && advance_read_q))
   `STG_ASSERT(no_underflow, !(pop_i && count_q == '0))
   `STG_ASSERT(no_count_overflow, !(push_i && count_q == 8'(Buffers)))
+  `STG_ASSERT(single_skip, !((push_i || skip_i) && advance_write_q))
+  `STG_ASSERT(skip_alone, !(skip_i && push_i))
+  `STG_ASSERT(write_never_skipped, !(ready_o && skipped_q[write_q]))
 
 endmodule

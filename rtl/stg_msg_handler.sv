@@ -27,6 +27,9 @@ module stg_msg_handler
     output logic             slot_result_ready_o,
     // An open port reads as no dynamic segment event
     input  stg_dyn_evt_t     dyn_evt_i,
+    input  stg_ecc_ctrl_t    ecc_ctrl_i,
+    output logic             inject_done_o,
+    output logic             init_busy_o,
     output stg_mh_evt_t      evt_o
 );
 
@@ -53,11 +56,14 @@ module stg_msg_handler
   // Message RAM clients
   stg_ram_req_t                        ram_req             [NumRamClients];
   logic            [NumRamClients-1:0] ram_gnt;
-  logic            [             31:0] ram_rdata;
+  stg_ram_rsp_t                        ram_rsp;
+  logic            [NumRamClients-1:0] ram_rsp_valid;
+  stg_ecc_evt_t                        ecc_evt;
 
   // Locks
   stg_buf_sel_t                        match_lock_req      [  NumChannels];
   logic                                match_lock_gnt;
+  stg_buf_sel_t                        match_lock_drop     [  NumChannels];
   logic                                match_hold;
   stg_buf_sel_t                        tx_held             [  NumChannels] [2];
   stg_buf_sel_t                        host_lock_req;
@@ -69,6 +75,7 @@ module stg_msg_handler
 
   // FIFO
   logic                                fifo_push;
+  logic                                fifo_skip;
   logic                                fifo_pop;
   logic                                fifo_ready;
   logic                                fifo_present;
@@ -85,7 +92,9 @@ module stg_msg_handler
   stg_ibf_cmd_t                        ibf_cmd;
   stg_obf_cmd_t                        obf_cmd;
   logic                                ibf_done;
+  logic                                ibf_error;
   stg_obf_done_t                       obf_done;
+  logic                                obf_uncorrectable;
   stg_obf_hdr_wr_t                     obf_hdr_wr;
   logic                                hram_en;
   logic                                hram_we;
@@ -122,11 +131,16 @@ module stg_msg_handler
   stg_msg_arbiter #(
       .RamWords(RamWords)
   ) u_arbiter (
-      .clk_i  (clk_i),
-      .rst_n_i(rst_n_i),
-      .req_i  (ram_req),
-      .gnt_o  (ram_gnt),
-      .rdata_o(ram_rdata)
+      .clk_i        (clk_i),
+      .rst_n_i      (rst_n_i),
+      .req_i        (ram_req),
+      .gnt_o        (ram_gnt),
+      .rsp_o        (ram_rsp),
+      .rsp_valid_o  (ram_rsp_valid),
+      .ecc_ctrl_i   (ecc_ctrl_i),
+      .inject_done_o(inject_done_o),
+      .init_busy_o  (init_busy_o),
+      .ecc_evt_o    (ecc_evt)
   );
 
   stg_msg_locks u_locks (
@@ -134,6 +148,7 @@ module stg_msg_handler
       .rst_n_i         (rst_n_i),
       .match_req_i     (match_lock_req),
       .match_gnt_o     (match_lock_gnt),
+      .match_drop_i    (match_lock_drop),
       .tx_release_i    (tx_release_i),
       .tx_sent_o       (tx_sent),
       .tx_dynamic_o    (tx_dynamic),
@@ -150,34 +165,37 @@ module stg_msg_handler
   stg_msg_fetch #(
       .Buffers(Buffers)
   ) u_fetch (
-      .clk_i      (clk_i),
-      .rst_n_i    (rst_n_i),
-      .fetch_req_i(fetch_req_i),
-      .fetch_rsp_o(fetch_rsp_o),
-      .entries_i  (entries),
-      .tx_held_i  (tx_held),
-      .ram_req_o  (ram_req[RamFetch]),
-      .ram_gnt_i  (ram_gnt[RamFetch]),
-      .ram_rdata_i(ram_rdata)
+      .clk_i          (clk_i),
+      .rst_n_i        (rst_n_i),
+      .fetch_req_i    (fetch_req_i),
+      .fetch_rsp_o    (fetch_rsp_o),
+      .entries_i      (entries),
+      .tx_held_i      (tx_held),
+      .ram_req_o      (ram_req[RamFetch]),
+      .ram_gnt_i      (ram_gnt[RamFetch]),
+      .ram_rsp_i      (ram_rsp),
+      .ram_rsp_valid_i(ram_rsp_valid[RamFetch])
   );
 
   stg_msg_match #(
       .Buffers(Buffers)
   ) u_match (
-      .clk_i        (clk_i),
-      .rst_n_i      (rst_n_i),
-      .match_req_i  (match_req_i),
-      .match_ready_o(match_ready_o),
-      .match_rsp_o  (match_rsp_o),
-      .hold_o       (match_hold),
-      .entries_i    (entries),
-      .pending_i    (pending),
-      .table_wr_i   (table_wr.valid),
-      .lock_req_o   (match_lock_req),
-      .lock_gnt_i   (match_lock_gnt),
-      .ram_req_o    (ram_req[RamHeader]),
-      .ram_gnt_i    (ram_gnt[RamHeader]),
-      .length_i     (ram_rdata[LengthW-1:0])
+      .clk_i          (clk_i),
+      .rst_n_i        (rst_n_i),
+      .match_req_i    (match_req_i),
+      .match_ready_o  (match_ready_o),
+      .match_rsp_o    (match_rsp_o),
+      .hold_o         (match_hold),
+      .entries_i      (entries),
+      .pending_i      (pending),
+      .table_wr_i     (table_wr.valid),
+      .lock_req_o     (match_lock_req),
+      .lock_gnt_i     (match_lock_gnt),
+      .lock_drop_o    (match_lock_drop),
+      .ram_req_o      (ram_req[RamHeader]),
+      .ram_gnt_i      (ram_gnt[RamHeader]),
+      .ram_rsp_i      (ram_rsp),
+      .ram_rsp_valid_i(ram_rsp_valid[RamHeader])
   );
 
   stg_msg_host #(
@@ -203,7 +221,9 @@ module stg_msg_handler
       .ibf_cmd_o           (ibf_cmd),
       .obf_cmd_o           (obf_cmd),
       .ibf_done_i          (ibf_done),
+      .ibf_error_i         (ibf_error),
       .obf_done_i          (obf_done),
+      .obf_uncorrectable_i (obf_uncorrectable),
       .obf_hdr_wr_i        (obf_hdr_wr),
       .hram_en_i           (hram_en),
       .hram_we_i           (hram_we),
@@ -219,35 +239,38 @@ module stg_msg_handler
       .Buffers     (Buffers),
       .PayloadWords(PayloadWords)
   ) u_xfer (
-      .clk_i           (clk_i),
-      .rst_n_i         (rst_n_i),
-      .ibf_cmd_i       (ibf_cmd),
-      .obf_cmd_i       (obf_cmd),
-      .entries_i       (entries),
-      .new_data_i      (new_data),
-      .pending_i       (pending),
-      .fifo_count_i    (fifo_count),
-      .fifo_ready_i    (fifo_ready),
-      .fifo_buffer_i   (fifo_read_buffer),
-      .fifo_pop_o      (fifo_pop),
-      .lock_req_o      (host_lock_req),
-      .lock_gnt_i      (host_lock_gnt),
-      .lock_release_o  (host_lock_release),
-      .ram_req_o       (ram_req[RamHost]),
-      .ram_gnt_i       (ram_gnt[RamHost]),
-      .ram_rdata_i     (ram_rdata),
-      .hram_en_o       (hram_en),
-      .hram_we_o       (hram_we),
-      .hram_addr_o     (hram_addr),
-      .hram_wdata_o    (hram_wdata),
-      .hram_rdata_i    (hram_rdata),
-      .table_wr_o      (table_wr),
-      .clear_flags_o   (clear_flags),
-      .set_pending_o   (set_pending),
-      .clear_new_data_o(clear_new_data),
-      .ibf_done_o      (ibf_done),
-      .obf_done_o      (obf_done),
-      .obf_hdr_wr_o    (obf_hdr_wr)
+      .clk_i              (clk_i),
+      .rst_n_i            (rst_n_i),
+      .ibf_cmd_i          (ibf_cmd),
+      .obf_cmd_i          (obf_cmd),
+      .entries_i          (entries),
+      .new_data_i         (new_data),
+      .pending_i          (pending),
+      .fifo_count_i       (fifo_count),
+      .fifo_ready_i       (fifo_ready),
+      .fifo_buffer_i      (fifo_read_buffer),
+      .fifo_pop_o         (fifo_pop),
+      .lock_req_o         (host_lock_req),
+      .lock_gnt_i         (host_lock_gnt),
+      .lock_release_o     (host_lock_release),
+      .ram_req_o          (ram_req[RamHost]),
+      .ram_gnt_i          (ram_gnt[RamHost]),
+      .ram_rsp_i          (ram_rsp),
+      .ram_rsp_valid_i    (ram_rsp_valid[RamHost]),
+      .hram_en_o          (hram_en),
+      .hram_we_o          (hram_we),
+      .hram_addr_o        (hram_addr),
+      .hram_wdata_o       (hram_wdata),
+      .hram_rdata_i       (hram_rdata),
+      .table_wr_o         (table_wr),
+      .clear_flags_o      (clear_flags),
+      .set_pending_o      (set_pending),
+      .clear_new_data_o   (clear_new_data),
+      .ibf_done_o         (ibf_done),
+      .ibf_error_o        (ibf_error),
+      .obf_done_o         (obf_done),
+      .obf_uncorrectable_o(obf_uncorrectable),
+      .obf_hdr_wr_o       (obf_hdr_wr)
   );
 
   stg_msg_fifo #(
@@ -257,6 +280,7 @@ module stg_msg_handler
       .rst_n_i       (rst_n_i),
       .entries_i     (entries),
       .push_i        (fifo_push),
+      .skip_i        (fifo_skip),
       .pop_i         (fifo_pop),
       .ready_o       (fifo_ready),
       .present_o     (fifo_present),
@@ -287,12 +311,15 @@ module stg_msg_handler
       .fifo_present_i      (fifo_present),
       .fifo_buffer_i       (fifo_write_buffer),
       .fifo_push_o         (fifo_push),
+      .fifo_skip_o         (fifo_skip),
       .fifo_overflow_o     (fifo_overflow),
       .lock_req_o          (commit_lock_req),
       .lock_gnt_i          (commit_lock_gnt),
       .lock_release_o      (commit_lock_release),
       .ram_req_o           (ram_req[RamCommit]),
       .ram_gnt_i           (ram_gnt[RamCommit]),
+      .ram_rsp_i           (ram_rsp),
+      .ram_rsp_valid_i     (ram_rsp_valid[RamCommit]),
       .set_new_data_o      (set_new_data),
       .rx_done_o           (rx_done),
       .tbuf_overrun_o      (tbuf_overrun)
@@ -311,6 +338,7 @@ module stg_msg_handler
     evt_o.ibf_refused = ibf_refused;
     evt_o.obf_refused = obf_refused;
     evt_o.tbuf_overrun = tbuf_overrun;
+    evt_o.ecc = ecc_evt;
   end
 
 endmodule

@@ -30,7 +30,9 @@ module stg_msg_host
     output stg_ibf_cmd_t                       ibf_cmd_o,
     output stg_obf_cmd_t                       obf_cmd_o,
     input  logic                               ibf_done_i,
+    input  logic                               ibf_error_i,
     input  stg_obf_done_t                      obf_done_i,
+    input  logic                               obf_uncorrectable_i,
     input  stg_obf_hdr_wr_t                    obf_hdr_wr_i,
     input  logic                               hram_en_i,
     input  logic                               hram_we_i,
@@ -85,6 +87,7 @@ module stg_msg_host
   logic                            ibf_host_q;
   logic                            ibf_busy_q;
   logic         [        BufW-1:0] ibf_last_q;
+  logic                            ibf_error_q;
   logic         [            31:0] ibf_cfg_q       [2];
   logic         [            31:0] ibf_ptr_q       [2];
   logic                            obf_host_q;
@@ -92,6 +95,7 @@ module stg_msg_host
   logic                            obf_pop_q;
   logic         [        BufW-1:0] obf_buffer_q;
   logic                            obf_empty_q;
+  logic                            obf_uncorrectable_q;
   logic         [            31:0] obf_header_q    [2] [4];
   logic                            overflow_q;
   logic         [            31:0] filter_q;
@@ -193,9 +197,10 @@ module stg_msg_host
       read_value = {9'd0, deferred_buffer_q, 6'd0, muted_q, 6'd0, deferred_q};
       REG_IBF_CFG:     read_value = ibf_cfg_q[ibf_host_q];
       REG_IBF_PTR:     read_value = ibf_ptr_q[ibf_host_q];
-      REG_IBF_STATUS:  read_value = {17'd0, ibf_last_q, 7'd0, ibf_busy_q};
+      REG_IBF_STATUS:  read_value = {15'd0, ibf_error_q, 1'b0, ibf_last_q, 7'd0, ibf_busy_q};
       REG_OBF_HEADER:  read_value = obf_header_q[obf_host_q][rbus_req_i.addr[3:2]];
-      REG_OBF_STATUS:  read_value = {16'd0, obf_empty_q, obf_buffer_q, 7'd0, obf_busy_q};
+      REG_OBF_STATUS:
+      read_value = {15'd0, obf_uncorrectable_q, obf_empty_q, obf_buffer_q, 7'd0, obf_busy_q};
       default:         read_value = '0;
     endcase
   end
@@ -285,6 +290,7 @@ module stg_msg_host
       ibf_host_q     <= 1'b0;
       ibf_busy_q     <= 1'b0;
       ibf_last_q     <= '0;
+      ibf_error_q    <= 1'b0;
       ibf_cfg_q[0]   <= '0;
       ibf_cfg_q[1]   <= '0;
       ibf_ptr_q[0]   <= '0;
@@ -294,6 +300,7 @@ module stg_msg_host
       obf_pop_q      <= 1'b0;
       obf_buffer_q   <= '0;
       obf_empty_q    <= 1'b0;
+      obf_uncorrectable_q <= 1'b0;
       for (int h = 0; h < 2; h++) begin
         for (int w = 0; w < 4; w++) begin
           obf_header_q[h][w] <= '0;
@@ -390,7 +397,8 @@ module stg_msg_host
         ibf_busy_q <= 1'b1;
         ibf_last_q <= ibf_cmd_o.buffer;
       end else if (ibf_done_i) begin
-        ibf_busy_q <= 1'b0;
+        ibf_busy_q  <= 1'b0;
+        ibf_error_q <= ibf_error_i;
       end
 
       // Swap the output halves once the shadow is full
@@ -403,8 +411,9 @@ module stg_msg_host
           obf_empty_q <= obf_done_i.fifo_empty;
         end
         if (!obf_done_i.fifo_empty) begin
-          obf_host_q   <= !obf_host_q;
-          obf_buffer_q <= obf_done_i.buffer;
+          obf_host_q          <= !obf_host_q;
+          obf_buffer_q        <= obf_done_i.buffer;
+          obf_uncorrectable_q <= obf_uncorrectable_i;
         end
       end
       if (obf_hdr_wr_i.valid) begin
@@ -454,6 +463,8 @@ module stg_msg_host
       request_held,
       !waiting_q || (rbus_req_i.valid && rbus_req_i.addr == waiting_addr_q && rbus_req_i.write == waiting_write_q))
   `STG_ASSERT(input_done_when_busy, !ibf_done_i || ibf_busy_q)
+  `STG_ASSERT(input_error_with_done, !ibf_error_i || ibf_done_i)
+  `STG_ASSERT(output_uncorrectable_with_done, !obf_uncorrectable_i || obf_done_i.valid)
   `STG_ASSERT(output_done_when_busy, !obf_done_i.valid || obf_busy_q)
 
 endmodule

@@ -8,6 +8,7 @@ module stg_msg_locks
     input  logic            rst_n_i,
     input  stg_buf_sel_t    match_req_i     [NumChannels],
     output logic            match_gnt_o,
+    input  stg_buf_sel_t    match_drop_i    [NumChannels],
     input  stg_tx_release_t tx_release_i    [NumChannels],
     output stg_buf_sel_t    tx_sent_o       [NumChannels],
     output logic            tx_dynamic_o    [NumChannels],
@@ -91,6 +92,16 @@ module stg_msg_locks
           tx_d[ch][1]     = '0;
         end
       end
+
+      // Drop the newest lock of a channel that the match answered with no buffer
+      if (match_drop_i[ch].valid) begin
+        if (tx_d[ch][1].valid) begin
+          tx_d[ch][1] = '0;
+        end else begin
+          tx_d[ch][0] = '0;
+        end
+      end
+
       tx_sent_o[ch].valid  = release_hit[ch] && tx_release_i[ch].sent;
       tx_sent_o[ch].buffer = tx_release_i[ch].buffer;
       tx_dynamic_o[ch]     = tx_release_i[ch].dynamic;
@@ -146,6 +157,15 @@ module stg_msg_locks
   `STG_ASSERT(transmit_b_release_held, !tx_release_i[ChB].valid || release_hit[ChB])
   `STG_ASSERT(host_release_held, !(host_release_i && !host_q.valid))
   `STG_ASSERT(commit_release_held, !(commit_release_i && !commit_q.valid))
+  `STG_ASSERT(drop_a_held,
+              !match_drop_i[ChA].valid || (tx_q[ChA][1].valid ?
+                  tx_q[ChA][1].buffer == match_drop_i[ChA].buffer :
+                  tx_q[ChA][0].valid && tx_q[ChA][0].buffer == match_drop_i[ChA].buffer))
+  `STG_ASSERT(drop_b_held,
+              !match_drop_i[ChB].valid || (tx_q[ChB][1].valid ?
+                  tx_q[ChB][1].buffer == match_drop_i[ChB].buffer :
+                  tx_q[ChB][0].valid && tx_q[ChB][0].buffer == match_drop_i[ChB].buffer))
+  `STG_ASSERT(drop_not_granted, !(match_gnt_o && (match_drop_i[ChA].valid || match_drop_i[ChB].valid)))
   `STG_ASSERT(host_request_stable, host_req_i.valid && !host_gnt_o |=> host_req_i.valid)
 
 endmodule

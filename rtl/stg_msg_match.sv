@@ -12,14 +12,19 @@ module stg_msg_match
     output logic                         match_ready_o,
     output stg_match_rsp_t               match_rsp_o,
     output logic                         hold_o,
-    input  stg_buf_entry_t               entries_i    [    Buffers],
+    input  stg_buf_entry_t               entries_i      [    Buffers],
     input  logic           [Buffers-1:0] pending_i,
     input  logic                         table_wr_i,
-    output stg_buf_sel_t                 lock_req_o   [NumChannels],
+    output stg_buf_sel_t                 lock_req_o     [NumChannels],
     input  logic                         lock_gnt_i,
+    output stg_buf_sel_t                 lock_drop_o    [NumChannels],
     output stg_ram_req_t                 ram_req_o,
     input  logic                         ram_gnt_i,
-    input  logic           [LengthW-1:0] length_i
+    // Only the length and the uncorrectable flag of word 1 are used
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  stg_ram_rsp_t                 ram_rsp_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                         ram_rsp_valid_i
 );
 
   `include "stg_assert.svh"
@@ -45,6 +50,7 @@ module stg_msg_match
     MATCH_ENCODE,
     MATCH_LOCK,
     MATCH_READ,
+    MATCH_WAIT,
     MATCH_CAPTURE,
     MATCH_RESPOND
   } match_state_e;
@@ -63,6 +69,8 @@ module stg_msg_match
   logic                       changed_q;
   logic                       read_channel_q;
   logic                       active_q;
+  logic                       shared;
+  logic         [LengthW-1:0] length;
 
   // Compare every entry with the requested slot and cycle
   // The compare runs inside the register branch of the compare state, the one clock whose result
@@ -133,11 +141,14 @@ module stg_msg_match
       end
       MATCH_READ: begin
         if (ram_gnt_i) begin
-          state_d = MATCH_CAPTURE;
+          state_d = MATCH_WAIT;
         end
       end
+      MATCH_WAIT: begin
+        state_d = MATCH_CAPTURE;
+      end
       MATCH_CAPTURE: begin
-        if (!read_channel_q && desc_q[ChB].hit && desc_q[ChB].buffer != desc_q[ChA].buffer) begin
+        if (!read_channel_q && desc_q[ChB].hit && !shared) begin
           state_d = MATCH_READ;
         end else begin
           state_d = MATCH_RESPOND;
@@ -186,14 +197,31 @@ module stg_msg_match
       end
 
       // Lengths come from word 1, read under the lock
+      // An uncorrectable word 1 answers its channels as if no buffer matched.
       if (state_q == MATCH_CAPTURE) begin
-        desc_q[read_channel_q].length <= length_i;
-        if (!read_channel_q && desc_q[ChB].hit && desc_q[ChB].buffer == desc_q[ChA].buffer) begin
-          desc_q[ChB].length <= length_i;
+        desc_q[read_channel_q].length <= length;
+        if (shared) begin
+          desc_q[ChB].length <= length;
+        end
+        if (ram_rsp_i.uncorrectable) begin
+          desc_q[read_channel_q].hit <= 1'b0;
+          if (shared) begin
+            desc_q[ChB].hit <= 1'b0;
+          end
         end
         read_channel_q <= 1'b1;
       end
     end
+  end
+
+  assign length = ram_rsp_i.data[LengthW-1:0];
+  assign shared = !read_channel_q && desc_q[ChB].hit && desc_q[ChB].buffer == desc_q[ChA].buffer;
+
+  // Release the locks of the channels answered with no match
+  for (genvar ch = 0; ch < NumChannels; ch++) begin : g_drop
+    assign lock_drop_o[ch].valid = state_q == MATCH_CAPTURE && ram_rsp_i.uncorrectable &&
+                                   (read_channel_q == 1'(ch) || (ch == ChB && shared));
+    assign lock_drop_o[ch].buffer = desc_q[ch].buffer;
   end
 
   always_comb begin
@@ -256,5 +284,6 @@ module stg_msg_match
 
   `STG_ASSERT(match_latency_bound, match_rsp_o.valid |-> run_age_q <= AgeW'(LatencyBound))
   `STG_ASSERT(encoders_aligned, encode_valid[ChA] == encode_valid[ChB])
+  `STG_ASSERT(header_answered, ram_rsp_valid_i == (state_q == MATCH_CAPTURE))
 
 endmodule

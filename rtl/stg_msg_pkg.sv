@@ -40,6 +40,19 @@ package stg_msg_pkg;
     logic [31:0]            wdata;
   } stg_ram_req_t;
 
+  // Decoded word of one message RAM read
+  typedef struct packed {
+    logic        corrected;
+    logic        uncorrectable;
+    logic [31:0] data;
+  } stg_ram_rsp_t;
+
+  // Message RAM read in flight between grant and decode
+  typedef struct packed {
+    logic                   valid;
+    logic [MsgRamAddrW-1:0] addr;
+  } stg_ram_read_t;
+
   // Flop copy of a buffer's configuration
   typedef struct packed {
     logic                   enable;

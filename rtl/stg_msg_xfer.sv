@@ -13,7 +13,7 @@ module stg_msg_xfer
     input  logic                               rst_n_i,
     input  stg_ibf_cmd_t                       ibf_cmd_i,
     input  stg_obf_cmd_t                       obf_cmd_i,
-    input  stg_buf_entry_t                     entries_i       [Buffers],
+    input  stg_buf_entry_t                     entries_i          [Buffers],
     input  logic            [     Buffers-1:0] new_data_i,
     input  logic            [     Buffers-1:0] pending_i,
     input  logic            [             7:0] fifo_count_i,
@@ -25,7 +25,11 @@ module stg_msg_xfer
     output logic                               lock_release_o,
     output stg_ram_req_t                       ram_req_o,
     input  logic                               ram_gnt_i,
-    input  logic            [            31:0] ram_rdata_i,
+    // The corrected flag is for the write-back, not for the transfer
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  stg_ram_rsp_t                       ram_rsp_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                               ram_rsp_valid_i,
     output logic                               hram_en_o,
     output logic                               hram_we_o,
     output logic            [HostRamAddrW-1:0] hram_addr_o,
@@ -36,7 +40,9 @@ module stg_msg_xfer
     output stg_buf_sel_t                       set_pending_o,
     output stg_buf_sel_t                       clear_new_data_o,
     output logic                               ibf_done_o,
+    output logic                               ibf_error_o,
     output stg_obf_done_t                      obf_done_o,
+    output logic                               obf_uncorrectable_o,
     output stg_obf_hdr_wr_t                    obf_hdr_wr_o
 );
 
@@ -47,6 +53,8 @@ module stg_msg_xfer
     XFER_POP,
     XFER_EMPTY,
     XFER_LOCK,
+    XFER_CHECK,
+    XFER_VERIFY,
     XFER_HEADER_IN,
     XFER_DATA_IN,
     XFER_HEADER_OUT,
@@ -72,7 +80,9 @@ module stg_msg_xfer
   logic         [ WordCountW-1:0] issue_d;
   logic         [ WordCountW-1:0] capture_q;
   logic                           read_valid_q;
-  logic                           capture_valid_q;
+  logic                           capture;
+  logic                           input_error_q;
+  logic                           uncorrectable_q;
   logic                           take_input;
   logic                           take_output;
   logic         [ WordCountW-1:0] header_words;
@@ -104,11 +114,25 @@ module stg_msg_xfer
       end
       XFER_LOCK: begin
         if (lock_gnt_i) begin
-          if (input_q) begin
-            state_d = ibf_q.write_cfg ? XFER_HEADER_IN : XFER_DATA_IN;
+          if (input_q && ibf_q.write_cfg) begin
+            state_d = XFER_HEADER_IN;
+          end else if (input_q) begin
+            state_d = ibf_q.write_data ? XFER_CHECK : XFER_DATA_IN;
           end else begin
             state_d = obf_q.read_header ? XFER_HEADER_OUT : XFER_DATA_OUT;
           end
+        end
+      end
+
+      // Read word 1 before a data write, and write nothing if it is uncorrectable
+      XFER_CHECK: begin
+        if (ram_gnt_i) begin
+          state_d = XFER_VERIFY;
+        end
+      end
+      XFER_VERIFY: begin
+        if (ram_rsp_valid_i) begin
+          state_d = ram_rsp_i.uncorrectable ? XFER_FINISH : XFER_DATA_IN;
         end
       end
       XFER_HEADER_IN: begin
@@ -170,12 +194,20 @@ module stg_msg_xfer
       issue_q         <= '0;
       capture_q       <= '0;
       read_valid_q    <= 1'b0;
-      capture_valid_q <= 1'b0;
+      input_error_q   <= 1'b0;
+      uncorrectable_q <= 1'b0;
     end else begin
-      state_q         <= state_d;
-      issue_q         <= issue_d;
-      read_valid_q    <= state_q == XFER_DATA_IN;
-      capture_valid_q <= ram_gnt_i && (state_q == XFER_HEADER_OUT || state_q == XFER_DATA_OUT);
+      state_q      <= state_d;
+      issue_q      <= issue_d;
+      read_valid_q <= state_q == XFER_DATA_IN;
+
+      // Note an uncorrectable word 1 of an input and any uncorrectable word of an output
+      if (state_q == XFER_VERIFY && ram_rsp_valid_i) begin
+        input_error_q <= ram_rsp_i.uncorrectable;
+      end
+      if (capture && ram_rsp_i.uncorrectable) begin
+        uncorrectable_q <= 1'b1;
+      end
 
       // Queue one command of each kind
       if (ibf_cmd_i.valid) begin
@@ -210,8 +242,10 @@ module stg_msg_xfer
 
       // Take length and pointer from the new configuration or from the table
       if (state_q == XFER_LOCK) begin
-        issue_q   <= '0;
-        capture_q <= '0;
+        issue_q         <= '0;
+        capture_q       <= '0;
+        input_error_q   <= 1'b0;
+        uncorrectable_q <= 1'b0;
         if (input_q && ibf_q.write_cfg) begin
           pointer_q <= ibf_q.ptr.pointer;
           words_q   <= ibf_q.write_data ? data_words(ibf_q.ptr.length) : '0;
@@ -232,7 +266,7 @@ module stg_msg_xfer
       if (state_q == XFER_HEADER_OUT && state_d == XFER_DATA_OUT) begin
         issue_q   <= '0;
         capture_q <= '0;
-      end else if (capture_valid_q) begin
+      end else if (capture) begin
         capture_q <= capture_q + 1'b1;
       end
     end
@@ -249,10 +283,17 @@ module stg_msg_xfer
     endcase
   end
 
+  // Capture read words two clocks after their grants
+  assign capture = ram_rsp_valid_i && (state_q == XFER_HEADER_OUT || state_q == XFER_DATA_OUT);
+
   // Drive the message RAM
   always_comb begin
     ram_req_o = '0;
     unique case (state_q)
+      XFER_CHECK: begin
+        ram_req_o.req  = 1'b1;
+        ram_req_o.addr = header_addr(buffer_q, 2'(HdrPtr));
+      end
       XFER_HEADER_IN: begin
         ram_req_o.req   = 1'b1;
         ram_req_o.write = 1'b1;
@@ -282,11 +323,11 @@ module stg_msg_xfer
     hram_en_o    = 1'b0;
     hram_we_o    = 1'b0;
     hram_addr_o  = '0;
-    hram_wdata_o = ram_rdata_i;
+    hram_wdata_o = ram_rsp_i.data;
     if (state_q == XFER_DATA_IN) begin
       hram_en_o   = 1'b1;
       hram_addr_o = {1'b0, ibf_q.half, issue_d[DataWordW-1:0]};
-    end else if (state_q == XFER_DATA_OUT && capture_valid_q) begin
+    end else if (state_q == XFER_DATA_OUT && capture) begin
       hram_en_o   = 1'b1;
       hram_we_o   = 1'b1;
       hram_addr_o = {1'b1, obf_q.half, capture_q[DataWordW-1:0]};
@@ -296,9 +337,9 @@ module stg_msg_xfer
   // Return header words, the status word carries the live flags
   always_comb begin
     obf_hdr_wr_o       = '0;
-    obf_hdr_wr_o.valid = state_q == XFER_HEADER_OUT && capture_valid_q;
+    obf_hdr_wr_o.valid = state_q == XFER_HEADER_OUT && capture;
     obf_hdr_wr_o.index = capture_q[1:0];
-    obf_hdr_wr_o.data  = ram_rdata_i;
+    obf_hdr_wr_o.data  = ram_rsp_i.data;
     if (capture_q[1:0] == 2'(HdrStatus)) begin
       obf_hdr_wr_o.data[31] = new_data_i[buffer_q];
       obf_hdr_wr_o.data[30] = pending_i[buffer_q];
@@ -311,26 +352,31 @@ module stg_msg_xfer
 
   // Apply table and flag changes in the same clock as the lock release
   always_comb begin
-    table_wr_o              = '0;
-    table_wr_o.valid        = state_q == XFER_FINISH && input_q && ibf_q.write_cfg;
-    table_wr_o.buffer       = buffer_q;
-    table_wr_o.entry        = make_entry(ibf_q.cfg, ibf_q.ptr);
-    clear_flags_o.valid     = table_wr_o.valid;
-    clear_flags_o.buffer    = buffer_q;
-    set_pending_o.valid     = state_q == XFER_FINISH && input_q && ibf_q.set_pending;
-    set_pending_o.buffer    = buffer_q;
-    clear_new_data_o.valid  = state_q == XFER_FINISH && !input_q && obf_q.read_data;
+    table_wr_o = '0;
+    table_wr_o.valid = state_q == XFER_FINISH && input_q && ibf_q.write_cfg;
+    table_wr_o.buffer = buffer_q;
+    table_wr_o.entry = make_entry(ibf_q.cfg, ibf_q.ptr);
+    clear_flags_o.valid = table_wr_o.valid;
+    clear_flags_o.buffer = buffer_q;
+    set_pending_o.valid = state_q == XFER_FINISH && input_q && ibf_q.set_pending && !input_error_q;
+    set_pending_o.buffer = buffer_q;
+    clear_new_data_o.valid = state_q == XFER_FINISH && !input_q && obf_q.read_data;
     clear_new_data_o.buffer = buffer_q;
   end
 
   assign fifo_pop_o            = state_q == XFER_FINISH && !input_q && obf_q.pop;
   assign ibf_done_o            = state_q == XFER_FINISH && input_q;
+  assign ibf_error_o           = state_q == XFER_FINISH && input_q && input_error_q;
+  assign obf_uncorrectable_o   = state_q == XFER_FINISH && !input_q && uncorrectable_q;
   assign obf_done_o.valid      = (state_q == XFER_FINISH && !input_q) || state_q == XFER_EMPTY;
   assign obf_done_o.fifo_empty = state_q == XFER_EMPTY;
   assign obf_done_o.buffer     = buffer_q;
 
   `STG_ASSERT(one_input_waiting, !(ibf_cmd_i.valid && ibf_wait_q.valid))
   `STG_ASSERT(one_output_waiting, !(obf_cmd_i.valid && obf_wait_q.valid))
+  `STG_ASSERT(read_answered,
+              ram_rsp_valid_i |-> state_q inside {XFER_VERIFY, XFER_HEADER_OUT, XFER_DATA_OUT})
+  `STG_ASSERT(error_writes_nothing, !(input_error_q && ram_req_o.req && ram_req_o.write))
   `STG_ASSERT(data_inside_half, words_q <= WordCountW'(PayloadWords))
 
 endmodule

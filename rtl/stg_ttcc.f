@@ -26,6 +26,8 @@ ${STG_ROOT}/rtl/stg_membership.sv
 ${STG_ROOT}/rtl/stg_msg_pkg.sv
 ${STG_ROOT}/rtl/stg_msg_prio_enc.sv
 ${STG_ROOT}/rtl/stg_msg_table.sv
+${STG_ROOT}/rtl/stg_msg_codec.sv
+${STG_ROOT}/rtl/stg_msg_ecc.sv
 ${STG_ROOT}/rtl/stg_msg_arbiter.sv
 ${STG_ROOT}/rtl/stg_msg_locks.sv
 ${STG_ROOT}/rtl/stg_msg_fetch.sv

@@ -35,6 +35,26 @@ module stg_ram_1p #(
       .A_BIST_DIN ('0),
       .A_BIST_BM  ('0)
     );
+  end else if (Depth == 1024 && Width == 8) begin : g_macro_1024x8
+    RM_IHPSG13_1P_1024x8_c2_bm_bist u_macro (
+      .A_CLK      (clk_i),
+      .A_MEN      (en_i),
+      .A_WEN      (en_i && we_i),
+      .A_REN      (en_i && !we_i),
+      .A_ADDR     (addr_i),
+      .A_DIN      (wdata_i),
+      .A_DLY      (1'b1),
+      .A_DOUT     (rdata_o),
+      .A_BM       ({Width{1'b1}}),
+      .A_BIST_CLK (1'b0),
+      .A_BIST_EN  (1'b0),
+      .A_BIST_MEN (1'b0),
+      .A_BIST_WEN (1'b0),
+      .A_BIST_REN (1'b0),
+      .A_BIST_ADDR('0),
+      .A_BIST_DIN ('0),
+      .A_BIST_BM  ('0)
+    );
   end else begin : g_no_macro
     $error("stg_ram_1p: no macro for this size");
   end

@@ -24,6 +24,9 @@ interface tb_msg_handler_if (
   logic             slot_result_valid;
   logic             slot_result_ready;
   stg_mh_evt_t      evt;
+  stg_ecc_ctrl_t    ecc_ctrl;
+  logic             inject_done;
+  logic             init_busy;
 endinterface
 
 module tb_msg_handler;
@@ -87,6 +90,9 @@ module tb_msg_handler;
       .slot_result_i      (tb.slot_result),
       .slot_result_valid_i(tb.slot_result_valid),
       .slot_result_ready_o(tb.slot_result_ready),
+      .ecc_ctrl_i         (tb.ecc_ctrl),
+      .inject_done_o      (tb.inject_done),
+      .init_busy_o        (tb.init_busy),
       .evt_o              (tb.evt)
   );
 
@@ -450,6 +456,8 @@ module tb_msg_handler;
         if (vif.evt.tbuf_overrun) fail("transient buffer overrun");
         if (vif.evt.fetch_underrun || vif.evt.lock_late)
           fail("unexpected underrun or late lock event");
+        if (vif.evt.ecc.corrected || vif.evt.ecc.uncorrectable || vif.inject_done)
+          fail("message RAM error event with no error planted");
       end
     endtask
 
@@ -1528,6 +1536,15 @@ module tb_msg_handler;
       end
     endfunction
 
+    // The message RAM is written for RamWords clocks after reset, no RAM access is granted meanwhile
+    task check_init(input longint released);
+      while (vif.init_busy) @(negedge vif.clk);
+      if (vif.cycle - released != RamWords) begin
+        fail($sformatf("initialization ended %0d cycles after reset, expected %0d",
+                       vif.cycle - released, RamWords));
+      end
+    endtask
+
     // Reset in mid-traffic, then access every port in the first clock after reset
     task test_reset();
       for (int round = 0; round < 4; round++) begin
@@ -1559,10 +1576,13 @@ module tb_msg_handler;
         reset_model();
         ignore_events = 1'b0;
         bus_gap_max   = 0;
+        @(posedge vif.clk);
+        if (!vif.init_busy) fail("no initialization after reset");
         fork
           bus_access(1'b0, RegNewData0 + 16'(4 * (round % 4)), '0, 4'h0, value[0], err[0], issue);
           match_slot(1, 0, desc);
           slot_end(20, 1, 0, 0, 6, duration);
+          check_init(vif.cycle);
         join
         bus_gap_max = 3;
         if (err[0] || value[0] != 0) fail("NEW_DATA after reset");
@@ -1929,10 +1949,16 @@ module tb_msg_handler;
         vif.fetch_req[ch] = '0;
         vif.tbuf_wr[ch] = '0;
       end
+      vif.ecc_ctrl = '0;
       repeat (5) @(negedge vif.clk);
       vif.rst_n = 1'b1;
       fork
         monitor();
+      join_none
+      @(posedge vif.clk);
+      if (!vif.init_busy) fail("no initialization after reset");
+      fork
+        check_init(vif.cycle);
       join_none
       repeat (10) @(negedge vif.clk);
 
