@@ -36,6 +36,9 @@ module stg_host_if_regs
     input  logic             [ 1:0] enc_underrun_i,
     input  logic                    lock_late_i,
     input  stg_mh_evt_t             mh_evt_i,
+    input  logic                    init_busy_i,
+    input  logic                    inject_done_i,
+    output stg_ecc_ctrl_t           ecc_ctrl_o,
     input  stg_poc_evt_t            poc_evt_i,
     input  stg_mem_status_t         mem_status_i,
     input  stg_bg_evt_t             bg_evt_i,
@@ -67,6 +70,12 @@ module stg_host_if_regs
     IdxMtsCtrl,
     IdxTimeLo,
     IdxTimeHi,
+    IdxEccCfg,
+    IdxEccStatus,
+    IdxEccCount,
+    IdxEccCorrRecord,
+    IdxEccUncorrRecord,
+    IdxEccInject,
     IdxNodeCfg,
     IdxLineCfg,
     IdxCycleCfg,
@@ -102,11 +111,17 @@ module stg_host_if_regs
   localparam int unsigned NumTimers = 3;
   localparam int unsigned RelCountW = 24;
   localparam int unsigned ErrW = 14;
-  localparam int unsigned IrqW = 21;
+  localparam int unsigned IrqW = 23;
 
   // Offsets of the registers that the shared package does not list
   localparam logic [15:0] RegTimeLo = 16'h0038;
   localparam logic [15:0] RegTimeHi = 16'h003C;
+  localparam logic [15:0] RegEccCfg = 16'h0040;
+  localparam logic [15:0] RegEccStatus = 16'h0044;
+  localparam logic [15:0] RegEccCount = 16'h0048;
+  localparam logic [15:0] RegEccCorrRecord = 16'h004C;
+  localparam logic [15:0] RegEccUncorrRecord = 16'h0050;
+  localparam logic [15:0] RegEccInject = 16'h0054;
   localparam logic [15:0] RegTimer0 = 16'h0210;
   localparam logic [15:0] RegTimer1 = 16'h0214;
   localparam logic [15:0] RegRelTimer = 16'h0218;
@@ -143,6 +158,12 @@ module stg_host_if_regs
       int'(IdxMtsCtrl):       return RegMtsCtrl;
       int'(IdxTimeLo):        return RegTimeLo;
       int'(IdxTimeHi):        return RegTimeHi;
+      int'(IdxEccCfg):        return RegEccCfg;
+      int'(IdxEccStatus):     return RegEccStatus;
+      int'(IdxEccCount):      return RegEccCount;
+      int'(IdxEccCorrRecord): return RegEccCorrRecord;
+      int'(IdxEccUncorrRecord): return RegEccUncorrRecord;
+      int'(IdxEccInject):     return RegEccInject;
       int'(IdxNodeCfg):       return RegNodeCfg;
       int'(IdxLineCfg):       return RegLineCfg;
       int'(IdxCycleCfg):      return RegCycleCfg;
@@ -178,7 +199,9 @@ module stg_host_if_regs
         index == int'(IdxCycleStatus) || index == int'(IdxErrorCount) ||
         index == int'(IdxChanStatus) || index == int'(IdxSlotStatus) ||
         index == int'(IdxMemberLo) || index == int'(IdxMemberHi) || index == int'(IdxTimeLo) ||
-        index == int'(IdxTimeHi) || index == int'(IdxRelCount) || index >= int'(IdxSyncStatus);
+        index == int'(IdxTimeHi) || index == int'(IdxEccStatus) ||
+        index == int'(IdxEccCorrRecord) || index == int'(IdxEccUncorrRecord) ||
+        index == int'(IdxRelCount) || index >= int'(IdxSyncStatus);
   endfunction
 
   function automatic logic [NumRegs-1:0] read_only_mask();
@@ -257,6 +280,8 @@ module stg_host_if_regs
   localparam int unsigned IrqBgBabble = 18;
   localparam int unsigned IrqSyncFlags = 19;
   localparam int unsigned IrqChanError = 20;
+  localparam int unsigned IrqEccCorrected = 21;
+  localparam int unsigned IrqEccUncorrectable = 22;
 
   // MTS_CTRL bits
   localparam int unsigned MtsRefused = 2;
@@ -350,6 +375,15 @@ module stg_host_if_regs
   logic [31:0] sync_id_even[SyncIdWords];
   logic [31:0] sync_id_odd[SyncIdWords];
 
+  // Message RAM protection registers
+  logic ecc_refused;
+  logic [31:0] ecc_cfg;
+  logic [31:0] ecc_status;
+  logic [31:0] ecc_count;
+  logic [31:0] ecc_corr_record;
+  logic [31:0] ecc_uncorr_record;
+  logic [31:0] ecc_inject;
+
   // Capture address decodes
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
@@ -371,7 +405,7 @@ module stg_host_if_regs
   assign wr_mask = byte_mask(wr_strb_i);
   assign wr_read_only = |(aw_select_q & ReadOnly);
   assign wr_locked = |aw_select_q[IdxMemberSlot:IdxNodeCfg] && poc_i.state != POC_CONFIG;
-  assign wr_err_o = !(|aw_select_q) || wr_read_only || wr_locked;
+  assign wr_err_o = !(|aw_select_q) || wr_read_only || wr_locked || ecc_refused;
   assign wr_commit = wr_valid_i && !wr_err_o;
   assign wr_select = wr_commit ? aw_select_q : '0;
 
@@ -494,6 +528,32 @@ module stg_host_if_regs
       .sync_id_odd_o      (sync_id_odd)
   );
 
+  // Keep the scrub interval, the injection, the counts and the error records
+  stg_host_if_ecc u_ecc (
+      .clk_i          (clk_i),
+      .rst_n_i        (rst_n_i),
+      .cfg_sel_i      (aw_select_q[IdxEccCfg]),
+      .inject_sel_i   (aw_select_q[IdxEccInject]),
+      .cfg_wr_i       (wr_select[IdxEccCfg]),
+      .count_wr_i     (wr_select[IdxEccCount]),
+      .inject_wr_i    (wr_select[IdxEccInject]),
+      .wr_data_i      (wr_data_i),
+      .wr_strb_i      (wr_strb_i),
+      .wr_refused_o   (ecc_refused),
+      .irq_status_i   (irq_status_q[IrqEccUncorrectable:IrqEccCorrected]),
+      .irq_clear_i    (irq_clear[IrqEccUncorrectable:IrqEccCorrected]),
+      .evt_i          (mh_evt_i.ecc),
+      .init_busy_i    (init_busy_i),
+      .inject_done_i  (inject_done_i),
+      .ctrl_o         (ecc_ctrl_o),
+      .cfg_o          (ecc_cfg),
+      .status_o       (ecc_status),
+      .count_o        (ecc_count),
+      .corr_record_o  (ecc_corr_record),
+      .uncorr_record_o(ecc_uncorr_record),
+      .inject_o       (ecc_inject)
+  );
+
   // Record wakeup outcomes and received patterns
   assign wus_rx_d = wus_rx_q & ~(wr_select[IdxWakeupStatus] ?
       wr_data_i[WusRxA+:2] & wr_mask[WusRxA+:2] : 2'b00) | poc_evt_i.wus_rx;
@@ -545,6 +605,8 @@ module stg_host_if_regs
     irq_set[IrqBgBabble] = |bg_evt_i.babble;
     irq_set[IrqSyncFlags] = cs_sample && cs_flagged;
     irq_set[IrqChanError] = chan_err_inc;
+    irq_set[IrqEccCorrected] = mh_evt_i.ecc.corrected;
+    irq_set[IrqEccUncorrectable] = mh_evt_i.ecc.uncorrectable;
   end
 
   // Update interrupt registers
@@ -641,6 +703,12 @@ module stg_host_if_regs
     read_value[IdxMtsCtrl] = {22'b0, mts_rx_q, 5'b0, mts_refused_q, mts_request_q};
     read_value[IdxTimeLo] = tb_i.running ? 32'(tb_i.ut_in_cycle) : '0;
     read_value[IdxTimeHi] = time_hi_q;
+    read_value[IdxEccCfg] = ecc_cfg;
+    read_value[IdxEccStatus] = ecc_status;
+    read_value[IdxEccCount] = ecc_count;
+    read_value[IdxEccCorrRecord] = ecc_corr_record;
+    read_value[IdxEccUncorrRecord] = ecc_uncorr_record;
+    read_value[IdxEccInject] = ecc_inject;
     for (int index = 0; index < NumCfgRegs; index++) begin
       read_value[int'(IdxNodeCfg)+index] = cfg_q[index];
     end

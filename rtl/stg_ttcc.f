@@ -47,6 +47,7 @@ ${STG_ROOT}/rtl/stg_guardian.sv
 ${STG_ROOT}/rtl/stg_host_if_axi.sv
 ${STG_ROOT}/rtl/stg_host_if_timers.sv
 ${STG_ROOT}/rtl/stg_host_if_status.sv
+${STG_ROOT}/rtl/stg_host_if_ecc.sv
 ${STG_ROOT}/rtl/stg_host_if_regs.sv
 ${STG_ROOT}/rtl/stg_host_if.sv
 ${STG_ROOT}/rtl/stg_ttcc.sv

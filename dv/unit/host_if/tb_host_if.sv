@@ -7,7 +7,9 @@ module tb_host_if;
 
   localparam logic [1:0] Okay = 2'b00;
   localparam logic [1:0] SlvErr = 2'b10;
-  localparam int IrqBits = 21;
+  localparam int IrqBits = 23;
+  localparam int ScrubIntervalLimit = 3900;
+  localparam int CodewordBits = 39;
   localparam int SyncWords = 8;
   localparam int SyncEntries = 15;
 
@@ -19,7 +21,10 @@ module tb_host_if;
     KindCfg,
     KindW1c,
     KindClear,
-    KindMts
+    KindMts,
+    KindEccCfg,
+    KindEccCount,
+    KindEccInject
   } reg_kind_e;
 
   typedef struct {
@@ -114,6 +119,9 @@ module tb_host_if;
   stg_rbus_req_t gd_rbus_req;
   stg_rbus_rsp_t gd_rbus_rsp;
   logic [1:0] irq;
+  logic init_busy = 1'b0;
+  logic inject_done = 1'b0;
+  stg_ecc_ctrl_t ecc_ctrl;
 
   stg_host_if u_dut (
       .clk_i              (clk),
@@ -154,6 +162,9 @@ module tb_host_if;
       .enc_underrun_i     (enc_underrun),
       .lock_late_i        (lock_late),
       .mh_evt_i           (mh_evt),
+      .init_busy_i        (init_busy),
+      .inject_done_i      (inject_done),
+      .ecc_ctrl_o         (ecc_ctrl),
       .cs_reading_i       (cs_reading),
       .poc_evt_i          (poc_evt),
       .mem_status_i       (mem_status),
@@ -210,6 +221,12 @@ module tb_host_if;
     add_reg(16'h034, KindMts, field(2, 0) | field(9, 8), 0, "MTS_CTRL");
     add_reg(16'h038, KindRo, '1, 0, "TIME_LO");
     add_reg(16'h03C, KindRo, '1, 0, "TIME_HI");
+    add_reg(16'h040, KindEccCfg, field(11, 0), 0, "ECC_CFG");
+    add_reg(16'h044, KindRo, '1, 0, "ECC_STATUS");
+    add_reg(16'h048, KindEccCount, '1, 0, "ECC_COUNT");
+    add_reg(16'h04C, KindRo, '1, 0, "ECC_CORR_RECORD");
+    add_reg(16'h050, KindRo, '1, 0, "ECC_UNCORR_RECORD");
+    add_reg(16'h054, KindEccInject, field(31, 24) | field(21, 16) | field(10, 0), 0, "ECC_INJECT");
     add_reg(16'h100, KindCfg, field(5, 0) | field(8, 8) | field(9, 9) | field(25, 16), 0,
             "NODE_CFG");
     add_reg(16'h104, KindCfg, field(1, 0) | field(7, 4) | field(9, 8) | field(23, 16) | field(31, 24
@@ -289,6 +306,8 @@ module tb_host_if;
   logic [15:0] m_offset_history[2];
   logic [9:0] m_pending_ids[$];
   logic [5:0] m_correction_cycle;
+  logic [15:0] m_ecc_count[2];
+  logic [31:0] m_ecc_record[2];
 
   // Progress and coverage counters
   longint edge_count = 0;
@@ -337,6 +356,14 @@ module tb_host_if;
   int count_wakeup = 0;
   int count_sync_list = 0;
   int count_bg_event = 0;
+  int count_ecc_event[2] = '{0, 0};
+  int count_ecc_record[2] = '{0, 0};
+  int count_ecc_held[2] = '{0, 0};
+  int count_ecc_clear_meet[2] = '{0, 0};
+  int count_ecc_count_clear = 0;
+  int count_ecc_refused = 0;
+  int count_inject_done = 0;
+  int count_ecc_tests = 0;
 
   task automatic fail(input string reason);
     $display("TEST FAILED: %s (cycle %0d)", reason, edge_count);
@@ -368,6 +395,8 @@ module tb_host_if;
     m_offset_history = '{default: '0};
     m_pending_ids.delete();
     m_correction_cycle = '0;
+    m_ecc_count = '{default: '0};
+    m_ecc_record = '{default: '0};
   endfunction
 
   // Position registers read 0 while the schedule is not running
@@ -418,6 +447,10 @@ module tb_host_if;
         16'h034: data = {22'b0, m_mts_rx, 5'b0, m_mts_refused, m_mts_request};
         16'h038: data = tbv.running ? 32'(tbv.ut_in_cycle) : '0;
         16'h03C: data = m_time_hold;
+        16'h044: data = {31'b0, init_busy};
+        16'h048: data = {m_ecc_count[1], m_ecc_count[0]};
+        16'h04C: data = m_ecc_record[0];
+        16'h050: data = m_ecc_record[1];
         16'h21C: data = 32'(m_rel_left);
         16'h308: data = m_chan_slot[0];
         16'h30C: data = m_chan_slot[1];
@@ -480,6 +513,17 @@ module tb_host_if;
     c.wakeup_channel = m_val[16'h124][16];
     c.shadow_delay = m_val[16'h128][7:0];
     c.bg_margin = m_val[16'h128][20:8];
+    return c;
+  endfunction
+
+  function automatic stg_ecc_ctrl_t model_ecc_ctrl();
+    stg_ecc_ctrl_t c;
+    c.scrub_interval = m_val[16'h040][11:0];
+    c.inject_armed = m_val[16'h054][31];
+    c.inject_addr = m_val[16'h054][10:0];
+    c.inject_bit_a = m_val[16'h054][21:16];
+    c.inject_bit_b = m_val[16'h054][29:24];
+    c.inject_double = m_val[16'h054][30];
     return c;
   endfunction
 
@@ -575,6 +619,14 @@ module tb_host_if;
   logic [1:0] w_mts_request;
   logic [2:0] w_mts_clear;
   logic [1:0] w_wakeup_clear;
+  logic [1:0] w_ecc_count_clear;
+  logic w_inject_written;
+
+  // An injection names bit positions of the 39-bit codeword, two different ones when double
+  function automatic logic inject_bad(input logic [31:0] value);
+    if (int'(value[21:16]) >= CodewordBits) return 1'b1;
+    return value[30] && (int'(value[29:24]) >= CodewordBits || value[29:24] == value[21:16]);
+  endfunction
 
   // Apply one local write to the model, return whether it answers SLVERR
   function automatic logic model_write(input logic [15:0] addr, input logic [31:0] data,
@@ -636,6 +688,31 @@ module tb_host_if;
         w_mts_request = data[1:0] & {2{strb[0]}};
         w_mts_clear = {data[9:8] & {2{strb[1]}}, data[2] & strb[0]};
       end
+      KindEccCfg: begin
+        logic [31:0] value;
+        value = (m_val[addr] & ~mask | data & mask) & reg_map[index].mask;
+        if (int'(value) > ScrubIntervalLimit) begin
+          why = "scrub interval above the limit";
+          count_ecc_refused++;
+          return 1'b1;
+        end
+        m_val[addr] = value;
+      end
+      KindEccCount: begin
+        w_ecc_count_clear = {strb[3] || strb[2], strb[1] || strb[0]};
+        count_ecc_count_clear++;
+      end
+      KindEccInject: begin
+        logic [31:0] value;
+        value = (m_val[addr] & ~mask | data & mask) & reg_map[index].mask;
+        if (inject_bad(value)) begin
+          why = "injection bit position refused";
+          count_ecc_refused++;
+          return 1'b1;
+        end
+        m_val[addr] = value;
+        w_inject_written = 1'b1;
+      end
       default: begin
         if (addr == 16'h00C) err_clear = data & mask & reg_map[index].mask;
         else if (addr == 16'h028) w_wakeup_clear = data[9:8] & {2{strb[1]}};
@@ -673,7 +750,8 @@ module tb_host_if;
     if (!rst_n) begin
       // Check outputs in reset
       if (awready || wready || arready) fail("ready asserted in reset");
-      if (bvalid || rvalid || cmd_valid || rbus_req.valid || irq != 2'b00 || mts_pending != 2'b00) begin
+      if (bvalid || rvalid || cmd_valid || rbus_req.valid || irq != 2'b00 || mts_pending != 2'b00 ||
+          ecc_ctrl != '0) begin
         fail("response, command, bus request or interrupt active in reset");
       end
       model_reset();
@@ -701,6 +779,9 @@ module tb_host_if;
       if (irq[1]) count_irq_line[1]++;
       if (mts_pending !== m_mts_request) begin
         fail($sformatf("mts_pending_o %b expected %b", mts_pending, m_mts_request));
+      end
+      if (ecc_ctrl !== model_ecc_ctrl()) begin
+        fail($sformatf("ecc_ctrl_o %h expected %h", ecc_ctrl, model_ecc_ctrl()));
       end
 
       // Check response timing and unexpected responses
@@ -742,6 +823,8 @@ module tb_host_if;
       w_mts_request = '0;
       w_mts_clear = '0;
       w_wakeup_clear = '0;
+      w_ecc_count_clear = '0;
+      w_inject_written = 1'b0;
 
       // Apply the write accepted one clock ago
       err_clear = '0;
@@ -857,6 +940,33 @@ module tb_host_if;
       if (|bg_evt) count_bg_event++;
       irq_set[19] = cs_sample &&
           (cs.few_readings || cs.missing_sync || cs.offset_clamped || cs.rate_clamped);
+
+      // Message RAM errors: counts cleared first, records taken while the status bit is clear
+      // or cleared in this clock, and the injection disarmed unless rewritten in this clock
+      irq_set[21] = mh_evt.ecc.corrected;
+      irq_set[22] = mh_evt.ecc.uncorrectable;
+      for (int kind = 0; kind < 2; kind++) begin
+        logic event_now;
+        logic status_before;
+        event_now = kind == 0 ? mh_evt.ecc.corrected : mh_evt.ecc.uncorrectable;
+        status_before = m_val[16'h200][21+kind];
+        if (w_ecc_count_clear[kind]) m_ecc_count[kind] = '0;
+        if (event_now) begin
+          count_ecc_event[kind]++;
+          if (m_ecc_count[kind] != 16'hFFFF) m_ecc_count[kind]++;
+          if (!status_before || irq_clear[21+kind]) begin
+            m_ecc_record[kind] = {1'b1, 16'b0, 3'(mh_evt.ecc.client), 1'b0, mh_evt.ecc.addr};
+            count_ecc_record[kind]++;
+            if (status_before) count_ecc_clear_meet[kind]++;
+          end else begin
+            count_ecc_held[kind]++;
+          end
+        end
+      end
+      if (inject_done) begin
+        count_inject_done++;
+        if (!w_inject_written) m_val[16'h054][31] = 1'b0;
+      end
 
       // Clear the channel error counters, then count the slot end
       for (int ch = 0; ch < 2; ch++) begin
@@ -1264,6 +1374,7 @@ module tb_host_if;
     if (!rst_n) begin
       mem_status = '0;
       cs_reading = '0;
+      inject_done = 1'b0;
       poc_evt = '0;
       bg_evt = '0;
       mts_sent = '0;
@@ -1320,6 +1431,14 @@ module tb_host_if;
     mh_evt.tbuf_overrun = $urandom_range(0, 299) == 0;
     mh_evt.fetch_underrun = $urandom_range(0, 99) == 0;
     mh_evt.lock_late = $urandom_range(0, 299) == 0;
+    if ($urandom_range(0, 29) == 0) begin
+      mh_evt.ecc.corrected = $urandom_range(0, 2) != 0;
+      mh_evt.ecc.uncorrectable = !mh_evt.ecc.corrected;
+      mh_evt.ecc.addr = 11'($urandom);
+      mh_evt.ecc.client = stg_ecc_client_e'($urandom_range(0, 4));
+    end
+    if ($urandom_range(0, 499) == 0) init_busy = !init_busy;
+    inject_done = ecc_ctrl.inject_armed && $urandom_range(0, 39) == 0;
 
     // The membership unit holds the vector, which changes only with its update strobe at a cycle
     // start, and is 0 after a reset
@@ -1689,14 +1808,14 @@ module tb_host_if;
     foreach (reg_map[index]) begin
       expect_read(reg_map[index].offset ^ 16'h2000, '0, SlvErr);
     end
-    expect_read(16'h0040, '0, SlvErr);
+    expect_read(16'h0058, '0, SlvErr);
     expect_read(16'h0130, '0, SlvErr);
     expect_read(16'h020C, '0, SlvErr);
     expect_read(16'h0220, '0, SlvErr);
     expect_read(16'h0318, '0, SlvErr);
     expect_read(16'h031C, '0, SlvErr);
     expect_read(16'h0360, '0, SlvErr);
-    expect_write(16'h0040, '1, 4'hF, SlvErr);
+    expect_write(16'h0058, '1, 4'hF, SlvErr);
     expect_write(16'h0220, '1, 4'hF, SlvErr);
     expect_write(16'h0360, '1, 4'hF, SlvErr);
     expect_read(16'h0500, '0, SlvErr);
@@ -1730,9 +1849,9 @@ module tb_host_if;
     expect_write(16'h204, 32'hFFFF_FFFF, 4'h2, Okay);
     expect_read(16'h204, 32'h0000_FF00, Okay);
     expect_write(16'h208, 32'hFFFF_FFFF, 4'hC, Okay);
-    expect_read(16'h208, 32'h001F_0000, Okay);
+    expect_read(16'h208, 32'h007F_0000, Okay);
     expect_write(16'h208, 32'h0000_0155, 4'h3, Okay);
-    expect_read(16'h208, 32'h001F_0155, Okay);
+    expect_read(16'h208, 32'h007F_0155, Okay);
 
     $display("[%0d] error flags and interrupts", edge_count);
     expect_write(16'h204, 32'h1FF, 4'hF, Okay);
@@ -2265,6 +2384,237 @@ module tb_host_if;
     tbv = '0;
   endtask
 
+  // One message RAM read outcome on the event input for a clock
+  task automatic ecc_event(input logic uncorrectable, input logic [10:0] addr,
+                           input stg_ecc_client_e client);
+    @(negedge clk);
+    mh_evt.ecc.corrected = !uncorrectable;
+    mh_evt.ecc.uncorrectable = uncorrectable;
+    mh_evt.ecc.addr = addr;
+    mh_evt.ecc.client = client;
+    @(negedge clk);
+    mh_evt.ecc = '0;
+  endtask
+
+  // A write whose effect meets an event in the same clock
+  task automatic ecc_write_with_event(input logic [15:0] addr, input logic [31:0] data,
+                                      input logic [3:0] strb, input logic uncorrectable,
+                                      input logic [10:0] event_addr,
+                                      input stg_ecc_client_e client);
+    write_queue.push_back('{write: 1'b1, addr: addr, data: data, strb: strb, aw_delay: 0,
+                          w_delay: 0, a_delay: 0});
+    wait (wr_apply);
+    ecc_event(uncorrectable, event_addr, client);
+    wait_idle();
+  endtask
+
+  function automatic logic [31:0] record_word(input logic [10:0] addr,
+                                              input stg_ecc_client_e client);
+    return {1'b1, 16'b0, 3'(client), 1'b0, addr};
+  endfunction
+
+  // Message RAM protection registers, the interrupt bits and the control to the message handler
+  task automatic test_ecc();
+    logic [31:0] data;
+    logic [ 1:0] resp;
+
+    $display("[%0d] ECC_CFG scrub interval limit", edge_count);
+    expect_read(16'h040, 32'd0, Okay);
+    expect_write(16'h040, 32'd3901, 4'hF, SlvErr);
+    expect_read(16'h040, 32'd0, Okay);
+    if (ecc_ctrl.scrub_interval !== '0) fail("refused interval reached the message handler");
+    expect_write(16'h040, 32'd3900, 4'hF, Okay);
+    expect_read(16'h040, 32'd3900, Okay);
+    if (ecc_ctrl.scrub_interval !== 12'd3900) fail("interval 3900 not passed on");
+    expect_write(16'h040, 32'd4095, 4'hF, SlvErr);
+    expect_write(16'h040, 32'd3901, 4'hF, SlvErr);
+    expect_read(16'h040, 32'd3900, Okay);
+    expect_write(16'h040, 32'd1, 4'hF, Okay);
+    expect_read(16'h040, 32'd1, Okay);
+    if (ecc_ctrl.scrub_interval !== 12'd1) fail("interval 1 not passed on");
+    expect_write(16'h040, 32'd0, 4'hF, Okay);
+    if (ecc_ctrl.scrub_interval !== 12'd0) fail("interval 0 not passed on");
+    for (int state = 0; state < 7; state++) begin
+      set_state(stg_poc_state_e'(state));
+      expect_write(16'h040, 32'd100 + 32'(state), 4'hF, Okay);
+      expect_read(16'h040, 32'd100 + 32'(state), Okay);
+    end
+    set_state(POC_CONFIG);
+    expect_write(16'h040, 32'd0, 4'hF, Okay);
+
+    $display("[%0d] ECC_STATUS", edge_count);
+    init_busy = 1'b1;
+    expect_read(16'h044, 32'd1, Okay);
+    init_busy = 1'b0;
+    expect_read(16'h044, 32'd0, Okay);
+    expect_write(16'h044, '1, 4'hF, SlvErr);
+    expect_write(16'h04C, '1, 4'hF, SlvErr);
+    expect_write(16'h050, '1, 4'hF, SlvErr);
+
+    $display("[%0d] interrupt bits 21 and 22", edge_count);
+    expect_write(16'h200, '1, 4'hF, Okay);
+    expect_read(16'h200, 32'h0, Okay);
+    expect_write(16'h204, 32'h0060_0000, 4'hF, Okay);
+    expect_write(16'h208, 32'h0040_0000, 4'hF, Okay);
+    expect_read(16'h04C, 32'h0, Okay);
+    expect_read(16'h050, 32'h0, Okay);
+    ecc_event(1'b0, 11'd5, ECC_SCRUB);
+    expect_read(16'h200, 32'h0020_0000, Okay);
+    if (irq !== 2'b01) fail("corrected interrupt not on line 0");
+    expect_read(16'h04C, record_word(11'd5, ECC_SCRUB), Okay);
+    expect_read(16'h050, 32'h0, Okay);
+    ecc_event(1'b1, 11'd6, ECC_COMMIT);
+    expect_read(16'h200, 32'h0060_0000, Okay);
+    if (irq !== 2'b11) fail("uncorrectable interrupt not on line 1");
+    expect_read(16'h048, {16'd1, 16'd1}, Okay);
+    expect_write(16'h200, 32'h0060_0000, 4'hF, Okay);
+    expect_read(16'h200, 32'h0, Okay);
+    if (irq !== 2'b00) fail("cleared interrupts still on a line");
+
+    $display("[%0d] first uncorrectable error kept behind later errors", edge_count);
+    ecc_event(1'b1, 11'd1234, ECC_HOST);
+    for (int index = 0; index < 40; index++) begin
+      ecc_event(1'b0, 11'(100 + index), ECC_FETCH);
+    end
+    ecc_event(1'b1, 11'd77, ECC_HEADER);
+    expect_read(16'h050, record_word(11'd1234, ECC_HOST), Okay);
+    expect_read(16'h04C, record_word(11'd100, ECC_FETCH), Okay);
+    expect_read(16'h048, {16'd3, 16'd41}, Okay);
+
+    $display("[%0d] records re-armed by the W1C clear", edge_count);
+    expect_write(16'h200, 32'h0040_0000, 4'hF, Okay);
+    ecc_event(1'b0, 11'd200, ECC_FETCH);
+    expect_read(16'h04C, record_word(11'd100, ECC_FETCH), Okay);
+    ecc_event(1'b1, 11'd2047, ECC_SCRUB);
+    expect_read(16'h050, record_word(11'd2047, ECC_SCRUB), Okay);
+    expect_write(16'h200, 32'h0020_0000, 4'hF, Okay);
+    ecc_event(1'b0, 11'd201, ECC_COMMIT);
+    expect_read(16'h04C, record_word(11'd201, ECC_COMMIT), Okay);
+    expect_write(16'h200, 32'h0020_0000, 4'h8, Okay);
+    expect_write(16'h200, 32'h0020_0000, 4'h3, Okay);
+    expect_read(16'h200, 32'h0060_0000, Okay);
+
+    $display("[%0d] events in the clock of the W1C clear", edge_count);
+    ecc_write_with_event(16'h200, 32'h0020_0000, 4'hF, 1'b0, 11'd300, ECC_HEADER);
+    expect_read(16'h04C, record_word(11'd300, ECC_HEADER), Okay);
+    expect_read(16'h200, 32'h0060_0000, Okay);
+    ecc_write_with_event(16'h200, 32'h0040_0000, 4'hF, 1'b1, 11'd301, ECC_FETCH);
+    expect_read(16'h050, record_word(11'd301, ECC_FETCH), Okay);
+    ecc_write_with_event(16'h200, 32'h0020_0000, 4'hF, 1'b1, 11'd302, ECC_HOST);
+    expect_read(16'h050, record_word(11'd301, ECC_FETCH), Okay);
+
+    $display("[%0d] ECC_COUNT clears by byte lane", edge_count);
+    expect_read(16'h048, {16'd6, 16'd44}, Okay);
+    expect_write(16'h048, 32'h0, 4'h2, Okay);
+    expect_read(16'h048, {16'd6, 16'd0}, Okay);
+    ecc_event(1'b0, 11'd1, ECC_FETCH);
+    expect_write(16'h048, 32'hFFFF_FFFF, 4'h8, Okay);
+    expect_read(16'h048, {16'd0, 16'd1}, Okay);
+    ecc_event(1'b1, 11'd1, ECC_FETCH);
+    expect_write(16'h048, 32'h0, 4'h4, Okay);
+    expect_read(16'h048, {16'd0, 16'd1}, Okay);
+    expect_write(16'h048, 32'h1234_5678, 4'h1, Okay);
+    expect_read(16'h048, 32'h0, Okay);
+    expect_write(16'h048, 32'hFFFF_FFFF, 4'h0, Okay);
+    ecc_write_with_event(16'h048, 32'h0, 4'h3, 1'b0, 11'd9, ECC_SCRUB);
+    expect_read(16'h048, {16'd0, 16'd1}, Okay);
+    ecc_event(1'b1, 11'd9, ECC_SCRUB);
+    ecc_write_with_event(16'h048, 32'h0, 4'hC, 1'b1, 11'd9, ECC_SCRUB);
+    expect_read(16'h048, {16'd1, 16'd1}, Okay);
+    expect_write(16'h048, 32'h0, 4'hF, Okay);
+
+    $display("[%0d] ECC_COUNT saturation", edge_count);
+    @(negedge clk);
+    mh_evt.ecc.corrected = 1'b1;
+    mh_evt.ecc.addr = 11'd42;
+    mh_evt.ecc.client = ECC_SCRUB;
+    repeat (65534) @(negedge clk);
+    mh_evt.ecc = '0;
+    expect_read(16'h048, {16'd0, 16'hFFFE}, Okay);
+    ecc_event(1'b0, 11'd42, ECC_SCRUB);
+    expect_read(16'h048, {16'd0, 16'hFFFF}, Okay);
+    ecc_event(1'b0, 11'd42, ECC_SCRUB);
+    ecc_event(1'b0, 11'd42, ECC_SCRUB);
+    expect_read(16'h048, {16'd0, 16'hFFFF}, Okay);
+    @(negedge clk);
+    mh_evt.ecc.uncorrectable = 1'b1;
+    repeat (65540) @(negedge clk);
+    mh_evt.ecc = '0;
+    expect_read(16'h048, {16'hFFFF, 16'hFFFF}, Okay);
+    expect_write(16'h048, 32'h0, 4'h4, Okay);
+    expect_read(16'h048, {16'h0, 16'hFFFF}, Okay);
+    expect_write(16'h048, 32'h0, 4'h1, Okay);
+    expect_read(16'h048, 32'h0, Okay);
+    expect_write(16'h200, 32'h0060_0000, 4'hF, Okay);
+
+    $display("[%0d] ECC_INJECT bit positions", edge_count);
+    expect_read(16'h054, 32'h0, Okay);
+    expect_write(16'h054, {1'b1, 1'b0, 6'd0, 2'b0, 6'd39, 5'b0, 11'd10}, 4'hF, SlvErr);
+    expect_write(16'h054, {1'b1, 1'b0, 6'd0, 2'b0, 6'd63, 5'b0, 11'd10}, 4'hF, SlvErr);
+    expect_read(16'h054, 32'h0, Okay);
+    if (ecc_ctrl.inject_armed !== 1'b0) fail("refused injection armed");
+    expect_write(16'h054, {1'b1, 1'b1, 6'd38, 2'b0, 6'd38, 5'b0, 11'd10}, 4'hF, SlvErr);
+    expect_write(16'h054, {1'b1, 1'b1, 6'd39, 2'b0, 6'd3, 5'b0, 11'd10}, 4'hF, SlvErr);
+    expect_write(16'h054, {1'b1, 1'b1, 6'd3, 2'b0, 6'd39, 5'b0, 11'd10}, 4'hF, SlvErr);
+    expect_write(16'h054, {1'b0, 1'b1, 6'd5, 2'b0, 6'd5, 5'b0, 11'd10}, 4'hF, SlvErr);
+    expect_read(16'h054, 32'h0, Okay);
+    expect_write(16'h054, {1'b1, 1'b0, 6'd0, 2'b0, 6'd38, 5'b0, 11'd2047}, 4'hF, Okay);
+    expect_read(16'h054, {1'b1, 1'b0, 6'd0, 2'b0, 6'd38, 5'b0, 11'd2047}, Okay);
+    if (ecc_ctrl.inject_armed !== 1'b1 || ecc_ctrl.inject_addr !== 11'd2047 ||
+        ecc_ctrl.inject_bit_a !== 6'd38 || ecc_ctrl.inject_double !== 1'b0) begin
+      fail("single injection not passed on");
+    end
+
+    $display("[%0d] ECC_INJECT armed until applied", edge_count);
+    repeat (20) @(negedge clk);
+    expect_read(16'h054, {1'b1, 1'b0, 6'd0, 2'b0, 6'd38, 5'b0, 11'd2047}, Okay);
+    @(negedge clk);
+    inject_done = 1'b1;
+    @(negedge clk);
+    inject_done = 1'b0;
+    expect_read(16'h054, {1'b0, 1'b0, 6'd0, 2'b0, 6'd38, 5'b0, 11'd2047}, Okay);
+    if (ecc_ctrl.inject_armed !== 1'b0) fail("applied injection still armed");
+    expect_write(16'h054, {1'b1, 1'b1, 6'd32, 2'b0, 6'd0, 5'b0, 11'd513}, 4'hF, Okay);
+    if (ecc_ctrl.inject_armed !== 1'b1 || ecc_ctrl.inject_addr !== 11'd513 ||
+        ecc_ctrl.inject_bit_a !== 6'd0 || ecc_ctrl.inject_bit_b !== 6'd32 ||
+        ecc_ctrl.inject_double !== 1'b1) begin
+      fail("double injection not passed on");
+    end
+    expect_write(16'h054, {1'b0, 1'b1, 6'd32, 2'b0, 6'd0, 5'b0, 11'd513}, 4'hF, Okay);
+    expect_read(16'h054, {1'b0, 1'b1, 6'd32, 2'b0, 6'd0, 5'b0, 11'd513}, Okay);
+    if (ecc_ctrl.inject_armed !== 1'b0) fail("disarmed injection still armed");
+    expect_write(16'h054, 32'hE000_0000, 4'h8, Okay);
+    expect_read(16'h054, {1'b1, 1'b1, 6'd32, 2'b0, 6'd0, 5'b0, 11'd513}, Okay);
+    expect_write(16'h054, 32'h0000_0026, 4'h4, Okay);
+    expect_read(16'h054, {1'b1, 1'b1, 6'd32, 2'b0, 6'd0, 5'b0, 11'd513}, Okay);
+    expect_write(16'h054, 32'h0021_0000, 4'h4, Okay);
+    expect_read(16'h054, {1'b1, 1'b1, 6'd32, 2'b0, 6'd33, 5'b0, 11'd513}, Okay);
+    expect_write(16'h054, 32'h0020_0000, 4'h4, SlvErr);
+    expect_read(16'h054, {1'b1, 1'b1, 6'd32, 2'b0, 6'd33, 5'b0, 11'd513}, Okay);
+
+    $display("[%0d] ECC_INJECT rewritten in the clock of the done strobe", edge_count);
+    write_queue.push_back('{write: 1'b1, addr: 16'h054,
+                          data: {1'b1, 1'b0, 6'd0, 2'b0, 6'd7, 5'b0, 11'd600}, strb: 4'hF,
+                          aw_delay: 0, w_delay: 0, a_delay: 0});
+    wait (wr_apply);
+    @(negedge clk);
+    inject_done = 1'b1;
+    @(negedge clk);
+    inject_done = 1'b0;
+    wait_idle();
+    expect_read(16'h054, {1'b1, 1'b0, 6'd0, 2'b0, 6'd7, 5'b0, 11'd600}, Okay);
+    if (ecc_ctrl.inject_armed !== 1'b1) fail("rewritten injection disarmed by the done strobe");
+    @(negedge clk);
+    inject_done = 1'b1;
+    @(negedge clk);
+    inject_done = 1'b0;
+    expect_read(16'h054, {1'b0, 1'b0, 6'd0, 2'b0, 6'd7, 5'b0, 11'd600}, Okay);
+    expect_write(16'h054, 32'h0, 4'hF, Okay);
+    expect_write(16'h204, 32'h0, 4'hF, Okay);
+    expect_write(16'h208, 32'h0, 4'hF, Okay);
+    count_ecc_tests++;
+  endtask
+
   // The position registers while the time base shows a position with the schedule stopped
   task automatic test_position_stopped();
     tbv.running = 1'b0;
@@ -2354,6 +2704,7 @@ module tb_host_if;
     else if (test_name == "timer_past_cycle_len") test_timer_past_cycle_len();
     else if (test_name == "position_stopped") test_position_stopped();
     else if (test_name == "command_edge") test_command_edge(num_ops);
+    else if (test_name == "ecc") test_ecc();
     else run_random(num_ops, 1'b1);
     wait_idle();
 
@@ -2389,6 +2740,16 @@ module tb_host_if;
       require("commands with W before AW", count_cmd_order[1]);
       require("commands with AW and W together", count_cmd_order[2]);
       require("commands without byte lane 0", count_cmd_no_lane);
+    end else if (test_name == "ecc") begin
+      require("ECC directed checks", count_ecc_tests);
+      require("ECC refusals", count_ecc_refused);
+      require("corrected records taken", count_ecc_record[0]);
+      require("uncorrectable records taken", count_ecc_record[1]);
+      require("corrected records held", count_ecc_held[0]);
+      require("uncorrectable records held", count_ecc_held[1]);
+      require("corrected events meeting a clear", count_ecc_clear_meet[0]);
+      require("uncorrectable events meeting a clear", count_ecc_clear_meet[1]);
+      require("injections applied", count_inject_done);
     end else if (test_name == "timer_past_cycle_len" || test_name == "position_stopped") begin
       require("directed reads", reads_done);
     end else begin
@@ -2425,6 +2786,13 @@ module tb_host_if;
       require("wakeup outcomes", count_wakeup);
       require("sync lists replaced", count_sync_list);
       require("guardian events", count_bg_event);
+      require("corrected events", count_ecc_event[0]);
+      require("uncorrectable events", count_ecc_event[1]);
+      require("corrected records held", count_ecc_held[0]);
+      require("uncorrectable records held", count_ecc_held[1]);
+      require("ECC count clears", count_ecc_count_clear);
+      require("ECC refusals", count_ecc_refused);
+      require("injections applied", count_inject_done);
     end
     $display("TEST PASSED");
     $finish;
