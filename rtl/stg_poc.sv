@@ -18,6 +18,7 @@ module stg_poc
     input  logic                 corr_fail_i,
     input  logic                 minority_i,
     input  logic                 majority_i,
+    input  logic                 init_busy_i,
     output stg_poc_ctrl_t        poc_o,
     output stg_poc_evt_t         poc_evt_o,
     output logic                 wus_mute_o,
@@ -116,6 +117,8 @@ module stg_poc
   logic                            check_busy;
   logic                            check_done;
   logic                            check_pass;
+  logic                            init_refused_q;
+  logic                            config_ok;
 
   logic                            formed;
   logic                            any_active;
@@ -162,14 +165,26 @@ module stg_poc
 
   // Check the configuration on leaving CONFIG
   stg_poc_cfg_check u_cfg_check (
-      .clk_i  (clk_i),
-      .rst_n_i(rst_n_i),
-      .cfg_i  (cfg_i),
-      .start_i(check_start),
-      .busy_o (check_busy),
-      .done_o (check_done),
-      .pass_o (check_pass)
+      .clk_i      (clk_i),
+      .rst_n_i    (rst_n_i),
+      .cfg_i      (cfg_i),
+      .start_i    (check_start),
+      .busy_o     (check_busy),
+      .done_o     (check_done),
+      .pass_o     (check_pass)
   );
+
+  // Refuse READY while the message RAM is still being initialized
+  // The flag is taken with the command, and the check reports it with the other rules.
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      init_refused_q <= 1'b0;
+    end else if (check_start) begin
+      init_refused_q <= init_busy_i;
+    end
+  end
+
+  assign config_ok = check_pass && !init_refused_q;
 
   // Listen, send the wakeup pattern and watch for collisions
   stg_poc_wakeup u_wakeup (
@@ -374,7 +389,7 @@ module stg_poc
     unique case (state_q)
       POC_CONFIG: begin
         if (check_done) begin
-          if (check_pass) begin
+          if (config_ok) begin
             state_d = POC_READY;
           end else begin
             cfg_err_d = 1'b1;
@@ -741,6 +756,8 @@ module stg_poc
   `STG_ASSERT(ConfigExitsToReady, state_q == POC_CONFIG |=> state_q inside {POC_CONFIG, POC_READY})
   `STG_ASSERT(ReadyAfterCheck,
               state_q == POC_CONFIG && state_d == POC_READY |-> check_done && check_pass)
+  `STG_ASSERT(NoReadyDuringInit,
+              state_q == POC_CONFIG && state_d == POC_READY |-> !init_refused_q)
   `STG_ASSERT(FreezeHalts,
               cmd_valid_i && cmd_i == CMD_FREEZE && state_q != POC_CONFIG |=> state_q == POC_HALT)
   `STG_ASSERT(RefusedOnlyOnCommand, cmd_refused_o |-> $past(cmd_valid_i))

@@ -42,6 +42,7 @@ module tb_poc;
   logic                 corr_fail   [Nodes];
   logic                 minority    [Nodes];
   logic                 majority    [Nodes];
+  logic                 init_busy   [Nodes];
   bit                   close_cycles[Nodes];
   stg_poc_ctrl_t        poc         [Nodes];
   stg_tb_init_t         tb_init     [Nodes];
@@ -71,6 +72,7 @@ module tb_poc;
         .corr_fail  (corr_fail[n]),
         .minority   (minority[n]),
         .majority   (majority[n]),
+        .init_busy  (init_busy[n]),
         .poc        (poc[n]),
         .tb_init    (tb_init[n]),
         .cmd_refused(cmd_refused[n]),
@@ -424,6 +426,7 @@ module tb_poc;
       corr_ok[n] = 1'b0;
       corr_fail[n] = 1'b0;
       minority[n] = 1'b0;
+      init_busy[n] = 1'b0;
       close_cycles[n] = 1'b0;
       cas_req_at[n] = -1;
       cas_count[n] = 0;
@@ -797,6 +800,62 @@ module tb_poc;
           err_seen,
           pass
           ));
+  endtask
+
+  // READY while the message RAM initialization runs fails the configuration check like any
+  // other rule: the command is taken, ERROR_FLAGS[1] is set and the node stays in CONFIG
+  task automatic ready_during_init(input stg_cfg_t c, input bit busy, input bit pass,
+                                   input string what);
+    bit refused;
+    bit err_seen;
+    bit ready_seen;
+    cfg[0] = c;
+    init_busy[0] = busy;
+    tick();
+    command(0, CMD_READY, refused);
+    check(!refused, {what, ": READY command refused instead of checked"});
+    err_seen = 1'b0;
+    ready_seen = 1'b0;
+    repeat (6) begin
+      tick();
+      if (cfg_err[0]) err_seen = 1'b1;
+      if (poc[0].state == POC_READY) ready_seen = 1'b1;
+    end
+    check(ready_seen == pass && err_seen == !pass, $sformatf(
+          "%s: state %s, configuration error %0b, expected pass %0b", what,
+          state_name(poc[0].state), err_seen, pass));
+    check(poc[0].state == (pass ? POC_READY : POC_CONFIG),
+          $sformatf("%s: state %s after the check", what, state_name(poc[0].state)));
+  endtask
+
+  task automatic test_init_busy();
+    stg_cfg_t g;
+    for (int i = 0; i < 4; i++) begin
+      g = random_good();
+      if (g.cycle_len > 16000) begin
+        i--;
+        continue;
+      end
+      reset_all();
+      init_busy[0] = 1'b1;
+      repeat (5) tick();
+      ready_during_init(g, 1'b1, 1'b0, $sformatf("good config %0d during initialization", i));
+      ready_during_init(g, 1'b1, 1'b0, $sformatf("good config %0d, READY again", i));
+      ready_during_init(g, 1'b0, 1'b1, $sformatf("good config %0d after initialization", i));
+
+      // A configuration that fails another rule still fails after the initialization
+      reset_all();
+      g.cycle_len = g.cycle_len + 1;
+      ready_during_init(g, 1'b1, 1'b0, $sformatf("bad config %0d during initialization", i));
+      ready_during_init(g, 1'b0, 1'b0, $sformatf("bad config %0d after initialization", i));
+
+      // Back to CONFIG and READY again with the RAM ready
+      g.cycle_len = g.cycle_len - 1;
+      ready_during_init(g, 1'b0, 1'b1, $sformatf("good config %0d, RAM ready", i));
+      command_ok(0, CMD_CONFIG);
+      check(poc[0].state == POC_CONFIG, "CONFIG command from READY");
+      ready_during_init(g, 1'b0, 1'b1, $sformatf("good config %0d, second READY", i));
+    end
   endtask
 
   task automatic test_cfg_check();
@@ -1983,6 +2042,7 @@ module tb_poc;
     case (test_name)
       "cmd_table": test_cmd_table();
       "cfg_check": test_cfg_check();
+      "init_busy": test_init_busy();
       "wakeup": test_wakeup();
       "listen_timeout": test_listen_timeout();
       "listen_restart": test_listen_restart();
