@@ -20,7 +20,8 @@ module stg_chan_enc
     output logic                  txen_n_o,
     output logic                  busy_o,
     output logic                  done_o,
-    output logic                  underrun_o
+    output logic                  underrun_o,
+    output logic                  crc_inverted_o
 );
 
   `include "stg_assert.svh"
@@ -86,6 +87,7 @@ module stg_chan_enc
   logic                           done_d;
   logic                           underrun_q;
   logic                           underrun_d;
+  logic                           crc_inverted_q;
   logic                           bit_end;
   logic                           byte_load;
 
@@ -154,6 +156,7 @@ module stg_chan_enc
   logic        [             1:0] word_count_q;
   logic        [             1:0] word_count_d;
   logic                           word_push;
+  logic                           word_bad_q;
   logic                           req_issue;
   logic                           req_valid_seen_q;
   logic                           valid_rise;
@@ -191,7 +194,9 @@ module stg_chan_enc
       .crc_o (crc32_next)
   );
 
-  assign crc32_final   = ~crc32_q;
+  // Send the frame CRC uninverted, so every receiver rejects the frame, when a payload word of
+  // the frame was fetched uncorrectable
+  assign crc32_final   = word_bad_q ? crc32_q : ~crc32_q;
   assign payload_bytes = {header_q.length, 1'b0};
 
   // Select the next byte to stage
@@ -680,6 +685,23 @@ module stg_chan_enc
     end
   end
 
+  // Note an uncorrectable payload word of this frame, and report the frame at its end
+  // The flag is only set by answers that are kept, so a dropped answer of a cancelled prefetch
+  // never marks the next frame.
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      word_bad_q     <= 1'b0;
+      crc_inverted_q <= 1'b0;
+    end else begin
+      if (fetch_start) begin
+        word_bad_q <= 1'b0;
+      end else if (word_push && fetch_rsp_i.uncorrectable) begin
+        word_bad_q <= 1'b1;
+      end
+      crc_inverted_q <= frame_stop && !underrun_d && word_bad_q;
+    end
+  end
+
   // Track how long fetches of this frame have waited
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
@@ -708,6 +730,7 @@ module stg_chan_enc
   assign busy_o             = busy_q;
   assign done_o             = done_q;
   assign underrun_o         = underrun_q;
+  assign crc_inverted_o     = crc_inverted_q;
 
   // Check the fetch handshake
   `STG_ASSERT(fetch_req_held,
@@ -723,6 +746,7 @@ module stg_chan_enc
 
   // Check that an underrun only follows a fetch slower than 1 us
   `STG_ASSERT(underrun_only_slow, underrun_q |-> fetch_slow_q)
+  `STG_ASSERT(crc_inverted_at_frame_end, crc_inverted_q |-> done_q && !underrun_q)
 
   // Check the line outputs
   `STG_ASSERT(txen_with_busy, !txen_n_q |-> busy_q)

@@ -10,6 +10,7 @@ module stg_frame_proc
     input  stg_poc_ctrl_t          poc_i,
     input  stg_dec_evt_t           dec_evt_i          [NumChannels],
     input  logic             [1:0] own_tx_i,
+    input  logic             [1:0] own_crc_inverted_i,
     // An open port reads as no dynamic slot
     input  stg_dyn_slot_t          dyn_slot_i         [NumChannels],
     output stg_tbuf_wr_t           tbuf_wr_o          [NumChannels],
@@ -121,6 +122,7 @@ module stg_frame_proc
         .cycle_i        (tb_i.cycle),
         .dec_evt_i      (dec_evt_i[ch]),
         .own_tx_i       (own_tx_i[ch]),
+        .own_crc_inverted_i(own_crc_inverted_i[ch]),
         .tbuf_wr_o      (tbuf_wr_o[ch]),
         .status_o       (status[ch]),
         .slot_header_o  (slot_header[ch]),

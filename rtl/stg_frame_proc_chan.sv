@@ -18,6 +18,7 @@ module stg_frame_proc_chan
     input  stg_dec_evt_t                       dec_evt_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic                               own_tx_i,
+    input  logic                               own_crc_inverted_i,
     output stg_tbuf_wr_t                       tbuf_wr_o,
     output stg_chan_status_t                   status_o,
     output stg_header_t                        slot_header_o,
@@ -70,6 +71,8 @@ module stg_frame_proc_chan
   logic                         boundary_d;
   logic                         own_q;
   logic                         own_d;
+  logic                         own_bad_q;
+  logic                         own_bad_d;
   logic                         started_q;
   logic                         started_d;
   logic                         have_frame_q;
@@ -131,6 +134,7 @@ module stg_frame_proc_chan
     content_d             = content_q;
     boundary_d            = boundary_q;
     own_d                 = own_q || own_tx_i;
+    own_bad_d             = own_bad_q || own_crc_inverted_i;
     started_d             = started_q;
     have_frame_d          = have_frame_q;
     frame_open_d          = frame_open_q;
@@ -156,6 +160,7 @@ module stg_frame_proc_chan
       content_d     = 1'b0;
       boundary_d    = in_frame_q;
       own_d         = 1'b0;
+      own_bad_d     = 1'b0;
       started_d     = 1'b0;
       have_frame_d  = 1'b0;
       frame_open_d  = 1'b0;
@@ -300,6 +305,7 @@ module stg_frame_proc_chan
       content_q         <= 1'b0;
       boundary_q        <= 1'b0;
       own_q             <= 1'b0;
+      own_bad_q         <= 1'b0;
       started_q         <= 1'b0;
       have_frame_q      <= 1'b0;
       frame_open_q      <= 1'b0;
@@ -320,6 +326,7 @@ module stg_frame_proc_chan
       content_q         <= content_d;
       boundary_q        <= boundary_d;
       own_q             <= own_d;
+      own_bad_q         <= own_bad_d;
       started_q         <= started_d;
       have_frame_q      <= have_frame_d;
       frame_open_q      <= frame_open_d;
@@ -337,13 +344,14 @@ module stg_frame_proc_chan
   end
 
   // Report the slot so far
-  // On the boundary clock own_tx_i still belongs to the ending slot, so it is ORed in here.
+  // On the boundary clock own_tx_i still belongs to the ending slot, so it is ORed in here. An own
+  // frame sent with its CRC inverted on purpose is no conflict, although it reads back invalid.
   always_comb begin
     status_o.valid_frame = frame_valid_q;
     status_o.syntax_err = syntax_q;
     status_o.content_err = content_q;
     status_o.boundary_err = boundary_q || in_frame_q;
-    status_o.tx_conflict  = (own_q || own_tx_i)
+    status_o.tx_conflict  = (own_q || own_tx_i) && !own_bad_q
                             && !(frame_valid_q && slot_header_q.node_id == node_id_i);
     status_o.activity = activity_q;
   end

@@ -23,6 +23,7 @@ module tb_chan_enc;
     int                buffer;
     int                tss_len;
     int                withhold_word;
+    int                bad_word;
     logic [StampW-1:0] go_stamp;
   } expect_t;
 
@@ -61,6 +62,7 @@ module tb_chan_enc;
   logic           [ 1:0] busy;
   logic           [ 1:0] done;
   logic           [ 1:0] underrun;
+  logic           [ 1:0] crc_inverted;
   logic           [ 1:0] line;
   stg_dec_evt_t          dec_evt              [Chans];
 
@@ -77,6 +79,9 @@ module tb_chan_enc;
   int unsigned           symbols_checked      [Chans];
   int unsigned           dec_frames_checked   [Chans];
   int unsigned           underruns_seen       [Chans];
+  int unsigned           inverted_seen        [Chans];
+  int unsigned           dec_rejected         [Chans];
+  bit                    bad_words = 0;
 
   // Fetch responder state
   logic           [31:0] mem                  [Chans] [NumBuffers] [WordsPerBuffer];
@@ -88,6 +93,7 @@ module tb_chan_enc;
   int                    exp_next_word        [Chans];
   int                    exp_words            [Chans];
   int                    withhold             [Chans];
+  int                    poison               [Chans];
   bit                    release_held         [Chans];
 
   // Monitor state
@@ -121,7 +127,8 @@ module tb_chan_enc;
         .txen_n_o   (txen_n[ch]),
         .busy_o     (busy[ch]),
         .done_o     (done[ch]),
-        .underrun_o (underrun[ch])
+        .underrun_o (underrun[ch]),
+        .crc_inverted_o(crc_inverted[ch])
     );
 
     // Loop the line back into the decoder
@@ -195,6 +202,9 @@ module tb_chan_enc;
       else bytes.push_back(mem[ch][e.buffer][i/4][8*(i%4)+:8]);
     end
     fcrc = ref_crc32c(bytes);
+
+    // A frame with an uncorrectable payload word carries the bitwise inverse of its CRC
+    if (e.bad_word >= 0) fcrc = ~fcrc;
     for (int i = 0; i < 4; i++) bytes.push_back(fcrc[8*i+:8]);
     return bytes;
   endfunction
@@ -279,10 +289,9 @@ module tb_chan_enc;
     covered = rx[0:4];
     if (ref_crc16(covered) != {rx[5], rx[6]}) fail(ch, "header CRC wrong");
     covered = rx[0:rx.size()-5];
-    if (ref_crc32c(
-            covered
-        ) != {rx[rx.size()-1], rx[rx.size()-2], rx[rx.size()-3], rx[rx.size()-4]}) begin
-      fail(ch, "frame CRC wrong");
+    if ((ref_crc32c(covered) ^ {32{e.bad_word >= 0}}) !=
+        {rx[rx.size()-1], rx[rx.size()-2], rx[rx.size()-3], rx[rx.size()-4]}) begin
+      fail(ch, e.bad_word >= 0 ? "frame CRC not inverted" : "frame CRC wrong");
     end
 
     // Compare with what was requested
@@ -377,7 +386,8 @@ module tb_chan_enc;
   for (genvar ch = 0; ch < Chans; ch++) begin : g_monitor
     always @(posedge clk) begin
       if (!rst_n && cyc > 2) begin
-        if (txen_n[ch] !== 1'b1 || txd[ch] !== 1'b1 || busy[ch] || done[ch] || underrun[ch]) begin
+        if (txen_n[ch] !== 1'b1 || txd[ch] !== 1'b1 || busy[ch] || done[ch] || underrun[ch] ||
+            crc_inverted[ch]) begin
           fail(ch, "line or status not idle in reset");
         end
         if (mon_active[ch]) resets_in_frame++;
@@ -385,7 +395,8 @@ module tb_chan_enc;
         exp_q[ch].delete();
       end else if (rst_n) begin
         if (!mon_active[ch]) begin
-          if (txen_n[ch] !== 1'b1 || txd[ch] !== 1'b1 || busy[ch] || done[ch] || underrun[ch]) begin
+          if (txen_n[ch] !== 1'b1 || txd[ch] !== 1'b1 || busy[ch] || done[ch] || underrun[ch] ||
+              crc_inverted[ch]) begin
             fail(ch, "line or status not idle between transmissions");
           end
           if (tx_go[ch] || cas_go[ch] || wus_go[ch]) begin
@@ -408,11 +419,18 @@ module tb_chan_enc;
             fail(ch, $sformatf("underrun_o is %0d, expected %0d", underrun[ch], expect_underrun));
           end
           if (underrun[ch]) underruns_seen[ch]++;
+          if (crc_inverted[ch] != (mon_exp[ch].kind == KindFrame && mon_exp[ch].bad_word >= 0 &&
+                                   !expect_underrun)) begin
+            fail(ch, $sformatf("crc_inverted_o is %0d at the end of a frame with bad word %0d",
+                               crc_inverted[ch], mon_exp[ch].bad_word));
+          end
+          if (crc_inverted[ch]) inverted_seen[ch]++;
           finish_capture(ch, underrun[ch]);
           mon_active[ch] = 0;
           done_count[ch]++;
         end else begin
           if (underrun[ch]) fail(ch, "underrun_o without done_o");
+          if (crc_inverted[ch]) fail(ch, "crc_inverted_o without done_o");
           if (mon_txd[ch].size() == 0 && (txen_n[ch] !== 1'b0 || !busy[ch])) begin
             fail(ch, "txen_n_o or busy_o not asserted one clock after go");
           end
@@ -476,6 +494,7 @@ module tb_chan_enc;
         if (rsp_count[ch] == 0 || (rsp_count[ch] < 0 && release_held[ch])) begin
           fetch_rsp[ch].valid <= 1'b1;
           fetch_rsp[ch].data  <= mem[ch][rsp_buffer[ch]][rsp_word[ch]];
+          fetch_rsp[ch].uncorrectable <= rsp_word[ch] == poison[ch];
           rsp_state[ch] = 2;
           if (rsp_count[ch] < 0) begin
             withhold[ch] = -1;
@@ -568,7 +587,13 @@ module tb_chan_enc;
               end
               if (ev.frame_end) begin
                 automatic int n = 2 * int'(e.header.length) + (e.header.membership ? 8 : 0);
-                if (ev.frame_err != '0) fail(ch, $sformatf("decoder frame_err %b", ev.frame_err));
+                stg_frame_err_t want_err;
+                want_err = '0;
+                want_err.frame_crc = e.bad_word >= 0;
+                if (ev.frame_err != want_err) begin
+                  fail(ch, $sformatf("decoder frame_err %b, expected %b", ev.frame_err, want_err));
+                end
+                if (ev.frame_err.frame_crc) dec_rejected[ch]++;
                 if (dec_bytes[ch] != n)
                   fail(ch, $sformatf("%0d bytes decoded of %0d", dec_bytes[ch], n));
                 void'(dec_q[ch].pop_front());
@@ -612,7 +637,7 @@ module tb_chan_enc;
 
   // Send one frame, CAS or wakeup pattern on a channel
   task automatic send(input int ch, input kind_e kind, input stg_header_t header, input int lead,
-                      input int withhold_word);
+                      input int withhold_word, input int bad_word = -1);
     expect_t e;
     int unsigned resets_at_start = reset_count;
     int unsigned resets_at_go;
@@ -623,6 +648,7 @@ module tb_chan_enc;
     e.buffer = $urandom_range(NumBuffers - 1, 0);
     e.tss_len = $urandom_range(15, 3);
     e.withhold_word = withhold_word;
+    e.bad_word = kind == KindFrame && !header.null_frame ? bad_word : -1;
 
     @(negedge clk);
     cfg[ch].tss_len = 4'(e.tss_len);
@@ -631,6 +657,7 @@ module tb_chan_enc;
       exp_next_word[ch] = 0;
       exp_words[ch] = header.null_frame ? 0 : (int'(header.length) + 1) / 2;
       withhold[ch] = withhold_word;
+      poison[ch] = e.bad_word;
       tx_req[ch].header = header;
       tx_req[ch].buffer = BufW'(e.buffer);
       tx_req[ch].valid = 1'b1;
@@ -686,6 +713,7 @@ module tb_chan_enc;
       fail(ch, $sformatf("%0d words fetched of %0d", exp_next_word[ch], exp_words[ch]));
     end
     tx_req[ch].valid = 1'b0;
+    poison[ch] = -1;
     if (loopback) repeat ($urandom_range(40, 12) * 8 * clocks_per_ut) @(negedge clk);
     else repeat ($urandom_range(40, 2)) @(negedge clk);
   endtask
@@ -724,8 +752,16 @@ module tb_chan_enc;
       end else if (test_name == "loopback" && pick < 10) begin
         send(ch, (pick < 6) ? KindCas : KindWus, '0, lead, -1);
       end else begin
+        stg_header_t h = random_header(1'b1);
+        int bad = -1;
         if (pick >= 90 && test_name != "loopback") cancel(ch);
-        send(ch, KindFrame, random_header(1'b1), lead, -1);
+
+        // Flag one payload word uncorrectable in every other frame with a payload
+        if (bad_words && n % 2 == 0 && h.length != 0 && !h.null_frame) begin
+          int words = (int'(h.length) + 1) / 2;
+          bad = pick % 4 == 0 ? words - 1 : pick % 4 == 1 ? 0 : $urandom_range(words - 1, 0);
+        end
+        send(ch, KindFrame, h, lead, -1, bad);
       end
       if (n % 10 == 9) $display("ch%0d: %0d of %0d sent", ch, n + 1, count);
     end
@@ -795,6 +831,7 @@ module tb_chan_enc;
     void'($value$plusargs("frames=%d", frames));
     void'($value$plusargs("lat=%d", latency_max));
     void'($value$plusargs("test=%s", test_name));
+    bad_words = $test$plusargs("bad_words");
     void'($urandom(seed));
     loopback = test_name == "loopback";
     show_events = $test$plusargs("show_events");
@@ -816,6 +853,7 @@ module tb_chan_enc;
       vector[ch] = '0;
       fetch_rsp[ch] = '0;
       withhold[ch] = -1;
+      poison[ch] = -1;
       for (int b = 0; b < NumBuffers; b++) begin
         for (int w = 0; w < WordsPerBuffer; w++) mem[ch][b][w] = $urandom();
       end
@@ -848,6 +886,14 @@ module tb_chan_enc;
       if (loopback && dec_q[ch].size() != 0) fail(ch, "transmissions the decoder never reported");
       if (frames_checked[ch] + symbols_checked[ch] + underruns_seen[ch] == 0)
         fail(ch, "nothing checked");
+      if (bad_words) begin
+        $display("ch%0d: %0d frames with the CRC inverted, %0d rejected by the decoder", ch,
+                 inverted_seen[ch], dec_rejected[ch]);
+        if (inverted_seen[ch] == 0) fail(ch, "no frame with an uncorrectable word");
+        if (loopback && dec_rejected[ch] != inverted_seen[ch]) begin
+          fail(ch, "decoder did not reject every frame with the CRC inverted");
+        end
+      end
     end
     if (errors != 0) begin
       $display("TEST FAILED: %0d errors", errors);

@@ -34,6 +34,7 @@ module tb_frame_proc;
     stg_frame_err_t    err;
     int                idle_at;
     logic [StampW-1:0] tstamp;
+    int                inverted_at;
   } frame_t;
 
   typedef struct packed {
@@ -72,6 +73,7 @@ module tb_frame_proc;
   stg_poc_ctrl_t          poc;
   stg_dec_evt_t           dec_evt              [Chans];
   logic             [1:0] own_tx;
+  logic             [1:0] own_crc_inverted;
   stg_tbuf_wr_t           tbuf_wr              [Chans];
   stg_slot_result_t       slot_result;
   logic                   slot_result_valid;
@@ -89,6 +91,7 @@ module tb_frame_proc;
       .poc_i              (poc),
       .dec_evt_i          (dec_evt),
       .own_tx_i           (own_tx),
+      .own_crc_inverted_i (own_crc_inverted),
       .dyn_slot_i         (dyn_slot),
       .tbuf_wr_o          (tbuf_wr),
       .slot_result_o      (slot_result),
@@ -106,6 +109,7 @@ module tb_frame_proc;
   int               act_map             [Chans]  [int];
   int               own_slot            [int];
   int               busy_until          [Chans];
+  bit               inverted_map        [Chans]  [int];
   int               plan_count          [   32];
 
   // Reset in the middle of one static slot
@@ -273,6 +277,7 @@ module tb_frame_proc;
     end
     f.nbytes  = emitted;
     f.idle_at = f.fe + IdleClocks;
+    f.inverted_at = -1;
     add_frame(f, emitted);
   endfunction
 
@@ -295,6 +300,7 @@ module tb_frame_proc;
     f.hv = -1;
     f.fe = start + len;
     f.idle_at = f.fe + IdleClocks;
+    f.inverted_at = -1;
     add_frame(f, 0);
   endfunction
 
@@ -342,6 +348,7 @@ module tb_frame_proc;
     end
     if (own) begin
       plan = pick < 50 ? 1 : pick < 65 ? 20 : pick < 80 ? 21 : 22;
+      if (test_name == "own_crc" && pick % 2 == 0) plan = 23;
     end else if (pick < 10) plan = 0;
     else if (pick < 40) plan = 1;
     else if (pick < 44) plan = 2;
@@ -450,6 +457,17 @@ module tb_frame_proc;
         h.node_id = NodeW'(other_node());
         place(ch, at, h, -1, no_err, slot_tstamp(ch, k, s));
       end
+      23: begin
+        // Own frame sent with its CRC inverted, reported by the encoder near the frame end
+        int pulse;
+        err.frame_crc = 1'b1;
+        place(ch, at, h, -1, err, slot_tstamp(ch, k, s));
+        pulse = frames[$].fe + int'($urandom_range(40, 0)) - 30;
+        if (pulse <= start) pulse = start + 1;
+        if (pulse >= stop) pulse = stop - 1;
+        frames[$].inverted_at = pulse;
+        inverted_map[ch][pulse] = 1'b1;
+      end
       default: ;
     endcase
     if (ch == 0 && (plan == 1 || plan == 11 || plan == 17)) begin
@@ -467,7 +485,7 @@ module tb_frame_proc;
     end
     for (int k = 0; k < int'(cycles); k++) begin
       for (int s = 1; s <= int'(slots); s++) begin
-        bit own = $urandom_range(test_name == "own" ? 1 : 5, 0) == 0;
+        bit own = $urandom_range(test_name inside {"own", "own_crc"} ? 1 : 5, 0) == 0;
         stg_header_t shared_h = '0;
         int shared_pay = -1;
         if (own) own_slot[k*slots+s-1] = 1 + $urandom_range(1, 0);
@@ -585,6 +603,7 @@ module tb_frame_proc;
       ev.low = low_count[ch] > 0;
       dec_evt[ch] = ev;
       own_tx[ch] = own_at(t, ch);
+      own_crc_inverted[ch] = inverted_map[ch].exists(t);
       dyn_slot[ch] = dyn_slot_at(t, ch);
     end
   end
@@ -627,6 +646,7 @@ module tb_frame_proc;
         int stop = start + slot_len;
         int cycle = (first_cycle + k) % 64;
         stg_chan_status_t st[Chans];
+        bit inverted[Chans];
         int sf[Chans];
         bit own = own_slot.exists(k * slots + s - 1);
         bit reset_slot = k == reset_k && s == reset_s;
@@ -638,9 +658,11 @@ module tb_frame_proc;
         for (int ch = 0; ch < Chans; ch++) begin
           st[ch] = '0;
           sf[ch] = -1;
+          inverted[ch] = 1'b0;
           foreach (frames[i]) begin
             frame_t f = frames[i];
             if (f.ch != ch) continue;
+            if (f.inverted_at > start && f.inverted_at < stop) inverted[ch] = 1'b1;
             // Activity anywhere in the slot
             if (f.tss_start < stop && f.idle_at > start) st[ch].activity = 1'b1;
             if (f.kind == KindCas || f.kind == KindWus) begin
@@ -689,8 +711,11 @@ module tb_frame_proc;
               end
             end
           end
-          st[ch].tx_conflict = own && !(st[ch].valid_frame
+          // An own frame sent with its CRC inverted on purpose reads back invalid, and is no
+          // transmit conflict
+          st[ch].tx_conflict = own && !inverted[ch] && !(st[ch].valid_frame
                                         && int'(frames[sf[ch]].header.node_id) == OwnId);
+          if (own && inverted[ch]) seen["own frame with the CRC inverted"]++;
           cand[ch] = st[ch].valid_frame && frames[sf[ch]].header.sync
                      && int'(frames[sf[ch]].header.node_id) != OwnId;
           if (cand[ch]) dev[ch] = saturate(frame_ap(frames[sf[ch]]) - stamp_at(start + ap_offset));
@@ -962,6 +987,7 @@ module tb_frame_proc;
     cfg.delay_comp_b = 8'($urandom_range(255, 0));
     poc = '0;
     own_tx = '0;
+    own_crc_inverted = '0;
     tb = '0;
     for (int ch = 0; ch < Chans; ch++) begin
       dec_evt[ch] = '0;
@@ -982,7 +1008,7 @@ module tb_frame_proc;
         "%0d transmissions placed, %0d slot results, %0d sync events, %0d frame events expected",
         frames.size(), exp_results.size(), exp_sync.size(), exp_frames.size());
     $write("cases:");
-    for (int i = 0; i < 23; i++) $write(" %0d", plan_count[i]);
+    for (int i = 0; i < 24; i++) $write(" %0d", plan_count[i]);
     $write("\n");
     foreach (seen[name]) $display("  %-30s %0d", name, seen[name]);
 
@@ -1021,6 +1047,9 @@ module tb_frame_proc;
         fail("dynamic slots or symbols were not exercised");
     end
     if (seen.size() < 10) fail("too few kinds of slot outcome were exercised");
+    if (test_name == "own_crc" && !seen.exists("own frame with the CRC inverted")) begin
+      fail("no own frame with the CRC inverted");
+    end
     if (reset_test) begin
       $display("%0d outputs of the reset slot skipped, %0d frames lost in the reset", skipped,
                lost_frames.size());
