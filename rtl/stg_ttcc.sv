@@ -83,6 +83,7 @@ module stg_ttcc
   logic [1:0]       enc_done;
   logic [1:0]       enc_fetch;
   logic [1:0]       enc_underrun;
+  logic [1:0]       enc_crc_inverted;
   stg_fetch_req_t   fetch_req [NumChannels];
   stg_fetch_rsp_t   fetch_rsp [NumChannels];
   stg_rbus_req_t    rbus_req;
@@ -90,6 +91,9 @@ module stg_ttcc
   stg_rbus_req_t    gd_rbus_req;
   stg_rbus_rsp_t    gd_rbus_rsp;
   stg_mh_evt_t      mh_evt;
+  stg_ecc_ctrl_t    ecc_ctrl;
+  logic             inject_done;
+  logic             init_busy;
   logic [63:0]      tx_vector;
   stg_sync_evt_t    cs_reading;
   stg_poc_evt_t     poc_evt;
@@ -154,6 +158,9 @@ module stg_ttcc
     .enc_underrun_i     (enc_underrun),
     .lock_late_i        (lock_late),
     .mh_evt_i           (mh_evt),
+    .init_busy_i        (init_busy),
+    .inject_done_i      (inject_done),
+    .ecc_ctrl_o         (ecc_ctrl),
     .poc_evt_i          (poc_evt),
     .mem_status_i       (mem_status),
     .bg_evt_i           (bg_evt),
@@ -205,6 +212,7 @@ module stg_ttcc
     .corr_fail_i (corr_fail),
     .minority_i  (minority),
     .majority_i  (majority),
+    .init_busy_i (init_busy),
     .poc_o       (poc),
     .poc_evt_o   (poc_evt),
     .wus_mute_o  (wus_mute),
@@ -271,7 +279,8 @@ module stg_ttcc
       .txen_n_o   (txen_n_o[ch]),
       .busy_o     (enc_busy[ch]),
       .done_o     (enc_done[ch]),
-      .underrun_o (enc_underrun[ch])
+      .underrun_o (enc_underrun[ch]),
+      .crc_inverted_o(enc_crc_inverted[ch])
     );
 
     assign enc_fetch[ch] = fetch_req[ch].valid;
@@ -286,6 +295,7 @@ module stg_ttcc
     .poc_i              (poc),
     .dec_evt_i          (dec_evt),
     .own_tx_i           (own_tx),
+    .own_crc_inverted_i (enc_crc_inverted),
     .dyn_slot_i         (dyn_slot),
     .tbuf_wr_o          (tbuf_wr),
     .slot_result_o      (slot_result),
@@ -346,6 +356,9 @@ module stg_ttcc
     .slot_result_valid_i(slot_result_valid),
     .slot_result_ready_o(slot_result_ready),
     .dyn_evt_i          (dyn_evt),
+    .ecc_ctrl_i         (ecc_ctrl),
+    .inject_done_o      (inject_done),
+    .init_busy_o        (init_busy),
     .evt_o              (mh_evt)
   );
 
