@@ -20,6 +20,12 @@
 #define STG_REG_MTS_CTRL        0x0034u
 #define STG_REG_TIME_LO         0x0038u
 #define STG_REG_TIME_HI         0x003Cu
+#define STG_REG_ECC_CFG         0x0040u
+#define STG_REG_ECC_STATUS      0x0044u
+#define STG_REG_ECC_COUNT       0x0048u
+#define STG_REG_ECC_CORR_RECORD 0x004Cu
+#define STG_REG_ECC_UNCORR_RECORD 0x0050u
+#define STG_REG_ECC_INJECT      0x0054u
 #define STG_REG_NODE_CFG        0x0100u
 #define STG_REG_LINE_CFG        0x0104u
 #define STG_REG_CYCLE_CFG       0x0108u
@@ -192,6 +198,38 @@
 #define STG_TIME_LO_MICROTICK_SHIFT      0u
 #define STG_TIME_LO_MICROTICK_MASK       0x001FFFFFu
 
+/* ECC_CFG, a scrub interval above STG_ECC_SCRUB_INTERVAL_MAX is refused */
+#define STG_ECC_CFG_SCRUB_INTERVAL_SHIFT 0u
+#define STG_ECC_CFG_SCRUB_INTERVAL_MASK  0x00000FFFu
+#define STG_ECC_SCRUB_INTERVAL_MAX       3900u
+
+/* ECC_STATUS */
+#define STG_ECC_STATUS_INIT_BUSY         (1u << 0)
+
+/* ECC_COUNT, a write clears the counts of its enabled byte lanes */
+#define STG_ECC_COUNT_CORRECTED_SHIFT    0u
+#define STG_ECC_COUNT_CORRECTED_MASK     0x0000FFFFu
+#define STG_ECC_COUNT_UNCORRECTABLE_SHIFT 16u
+#define STG_ECC_COUNT_UNCORRECTABLE_MASK 0xFFFF0000u
+
+/* ECC_CORR_RECORD and ECC_UNCORR_RECORD */
+#define STG_ECC_RECORD_ADDR_SHIFT        0u
+#define STG_ECC_RECORD_ADDR_MASK         0x000007FFu
+#define STG_ECC_RECORD_CLIENT_SHIFT      12u
+#define STG_ECC_RECORD_CLIENT_MASK       0x00007000u
+#define STG_ECC_RECORD_VALID             (1u << 31)
+
+/* ECC_INJECT, codeword bits 0 to 31 are data, 32 to 38 check bits */
+#define STG_ECC_INJECT_ADDR_SHIFT        0u
+#define STG_ECC_INJECT_ADDR_MASK         0x000007FFu
+#define STG_ECC_INJECT_BIT_A_SHIFT       16u
+#define STG_ECC_INJECT_BIT_A_MASK        0x003F0000u
+#define STG_ECC_INJECT_BIT_B_SHIFT       24u
+#define STG_ECC_INJECT_BIT_B_MASK        0x3F000000u
+#define STG_ECC_INJECT_DOUBLE            (1u << 30)
+#define STG_ECC_INJECT_ARMED             (1u << 31)
+#define STG_ECC_CODEWORD_BITS            39u
+
 /* NODE_CFG */
 #define STG_NODE_CFG_NODE_ID_SHIFT       0u
 #define STG_NODE_CFG_NODE_ID_MASK        0x0000003Fu
@@ -306,7 +344,9 @@
 #define STG_IRQ_BG_BABBLE       (1u << 18)
 #define STG_IRQ_SYNC_FLAGS      (1u << 19)
 #define STG_IRQ_CHAN_ERROR      (1u << 20)
-#define STG_IRQ_ALL             0x001FFFFFu
+#define STG_IRQ_ECC_CORRECTED   (1u << 21)
+#define STG_IRQ_ECC_UNCORRECTABLE (1u << 22)
+#define STG_IRQ_ALL             0x007FFFFFu
 
 /* TIMER0_CFG and TIMER1_CFG */
 #define STG_TIMER_MACROTICK_SHIFT        0u
@@ -403,6 +443,7 @@
 #define STG_IBF_STATUS_BUSY              (1u << 0)
 #define STG_IBF_STATUS_BUFFER_SHIFT      8u
 #define STG_IBF_STATUS_BUFFER_MASK       0x00007F00u
+#define STG_IBF_STATUS_ERROR             (1u << 16)
 
 /* OBF_CMD */
 #define STG_OBF_CMD_BUFFER_SHIFT         0u
@@ -416,6 +457,7 @@
 #define STG_OBF_STATUS_BUFFER_SHIFT      8u
 #define STG_OBF_STATUS_BUFFER_MASK       0x00007F00u
 #define STG_OBF_STATUS_FIFO_EMPTY        (1u << 15)
+#define STG_OBF_STATUS_UNCORRECTABLE     (1u << 16)
 
 /* GD_CTRL */
 #define STG_GD_CTRL_ARM                  (1u << 0)
@@ -595,6 +637,15 @@ enum stg_wakeup_result {
   STG_WAKEUP_SENT = 1,
   STG_WAKEUP_TRAFFIC = 2,
   STG_WAKEUP_COLLISION = 3
+};
+
+/* Message RAM client in the ECC error records */
+enum stg_ecc_client {
+  STG_ECC_CLIENT_FETCH = 0,
+  STG_ECC_CLIENT_HEADER = 1,
+  STG_ECC_CLIENT_HOST = 2,
+  STG_ECC_CLIENT_COMMIT = 3,
+  STG_ECC_CLIENT_SCRUB = 4
 };
 
 /* Guardian state */
