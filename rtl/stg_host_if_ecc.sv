@@ -26,8 +26,8 @@ module stg_host_if_ecc
     output logic          [31:0] cfg_o,
     output logic          [31:0] status_o,
     output logic          [31:0] count_o,
-    output logic          [31:0] corr_record_o,
-    output logic          [31:0] uncorr_record_o,
+    output logic          [31:0] corr_rec_o,
+    output logic          [31:0] uncorr_rec_o,
     output logic          [31:0] inject_o
 );
 
@@ -140,6 +140,8 @@ module stg_host_if_ecc
   end
 
   // Record an error that finds its status bit clear, or cleared in this clock
+  // Clearing the status bit also clears the valid flag of its record, unless an error of the
+  // same clock is recorded.
   assign record_take = outcome & (~irq_status_i | irq_clear_i);
 
   always_ff @(posedge clk_i or negedge rst_n_i) begin
@@ -151,6 +153,8 @@ module stg_host_if_ecc
       for (int kind = 0; kind < 2; kind++) begin
         if (record_take[kind]) begin
           record_q[kind] <= '{valid: 1'b1, client: evt_i.client, addr: evt_i.addr};
+        end else if (irq_clear_i[kind]) begin
+          record_q[kind].valid <= 1'b0;
         end
       end
     end
@@ -160,14 +164,14 @@ module stg_host_if_ecc
   assign cfg_o = 32'(interval_q);
   assign status_o = 32'(init_busy_i);
   assign count_o = {count_q[OutUncorrectable], count_q[OutCorrected]};
-  assign corr_record_o = {
+  assign corr_rec_o = {
     record_q[OutCorrected].valid,
     16'b0,
     record_q[OutCorrected].client,
     1'b0,
     record_q[OutCorrected].addr
   };
-  assign uncorr_record_o = {
+  assign uncorr_rec_o = {
     record_q[OutUncorrectable].valid,
     16'b0,
     record_q[OutUncorrectable].client,

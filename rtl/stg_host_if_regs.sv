@@ -73,8 +73,8 @@ module stg_host_if_regs
     IdxEccCfg,
     IdxEccStatus,
     IdxEccCount,
-    IdxEccCorrRecord,
-    IdxEccUncorrRecord,
+    IdxEccCorrRec,
+    IdxEccUncorrRec,
     IdxEccInject,
     IdxNodeCfg,
     IdxLineCfg,
@@ -119,8 +119,8 @@ module stg_host_if_regs
   localparam logic [15:0] RegEccCfg = 16'h0040;
   localparam logic [15:0] RegEccStatus = 16'h0044;
   localparam logic [15:0] RegEccCount = 16'h0048;
-  localparam logic [15:0] RegEccCorrRecord = 16'h004C;
-  localparam logic [15:0] RegEccUncorrRecord = 16'h0050;
+  localparam logic [15:0] RegEccCorrRec = 16'h004C;
+  localparam logic [15:0] RegEccUncorrRec = 16'h0050;
   localparam logic [15:0] RegEccInject = 16'h0054;
   localparam logic [15:0] RegTimer0 = 16'h0210;
   localparam logic [15:0] RegTimer1 = 16'h0214;
@@ -161,8 +161,8 @@ module stg_host_if_regs
       int'(IdxEccCfg):        return RegEccCfg;
       int'(IdxEccStatus):     return RegEccStatus;
       int'(IdxEccCount):      return RegEccCount;
-      int'(IdxEccCorrRecord): return RegEccCorrRecord;
-      int'(IdxEccUncorrRecord): return RegEccUncorrRecord;
+      int'(IdxEccCorrRec): return RegEccCorrRec;
+      int'(IdxEccUncorrRec): return RegEccUncorrRec;
       int'(IdxEccInject):     return RegEccInject;
       int'(IdxNodeCfg):       return RegNodeCfg;
       int'(IdxLineCfg):       return RegLineCfg;
@@ -200,7 +200,7 @@ module stg_host_if_regs
         index == int'(IdxChanStatus) || index == int'(IdxSlotStatus) ||
         index == int'(IdxMemberLo) || index == int'(IdxMemberHi) || index == int'(IdxTimeLo) ||
         index == int'(IdxTimeHi) || index == int'(IdxEccStatus) ||
-        index == int'(IdxEccCorrRecord) || index == int'(IdxEccUncorrRecord) ||
+        index == int'(IdxEccCorrRec) || index == int'(IdxEccUncorrRec) ||
         index == int'(IdxRelCount) || index >= int'(IdxSyncStatus);
   endfunction
 
@@ -380,8 +380,8 @@ module stg_host_if_regs
   logic [31:0] ecc_cfg;
   logic [31:0] ecc_status;
   logic [31:0] ecc_count;
-  logic [31:0] ecc_corr_record;
-  logic [31:0] ecc_uncorr_record;
+  logic [31:0] ecc_corr_rec;
+  logic [31:0] ecc_uncorr_rec;
   logic [31:0] ecc_inject;
 
   // Capture address decodes
@@ -549,8 +549,8 @@ module stg_host_if_regs
       .cfg_o          (ecc_cfg),
       .status_o       (ecc_status),
       .count_o        (ecc_count),
-      .corr_record_o  (ecc_corr_record),
-      .uncorr_record_o(ecc_uncorr_record),
+      .corr_rec_o     (ecc_corr_rec),
+      .uncorr_rec_o   (ecc_uncorr_rec),
       .inject_o       (ecc_inject)
   );
 
@@ -706,8 +706,8 @@ module stg_host_if_regs
     read_value[IdxEccCfg] = ecc_cfg;
     read_value[IdxEccStatus] = ecc_status;
     read_value[IdxEccCount] = ecc_count;
-    read_value[IdxEccCorrRecord] = ecc_corr_record;
-    read_value[IdxEccUncorrRecord] = ecc_uncorr_record;
+    read_value[IdxEccCorrRec] = ecc_corr_rec;
+    read_value[IdxEccUncorrRec] = ecc_uncorr_rec;
     read_value[IdxEccInject] = ecc_inject;
     for (int index = 0; index < NumCfgRegs; index++) begin
       read_value[int'(IdxNodeCfg)+index] = cfg_q[index];

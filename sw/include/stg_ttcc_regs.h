@@ -23,8 +23,8 @@
 #define STG_REG_ECC_CFG         0x0040u
 #define STG_REG_ECC_STATUS      0x0044u
 #define STG_REG_ECC_COUNT       0x0048u
-#define STG_REG_ECC_CORR_RECORD 0x004Cu
-#define STG_REG_ECC_UNCORR_RECORD 0x0050u
+#define STG_REG_ECC_CORR_REC    0x004Cu
+#define STG_REG_ECC_UNCORR_REC  0x0050u
 #define STG_REG_ECC_INJECT      0x0054u
 #define STG_REG_NODE_CFG        0x0100u
 #define STG_REG_LINE_CFG        0x0104u
@@ -212,16 +212,16 @@
 #define STG_ECC_COUNT_UNCORRECTABLE_SHIFT 16u
 #define STG_ECC_COUNT_UNCORRECTABLE_MASK 0xFFFF0000u
 
-/* ECC_CORR_RECORD and ECC_UNCORR_RECORD */
-#define STG_ECC_RECORD_ADDR_SHIFT        0u
-#define STG_ECC_RECORD_ADDR_MASK         0x000007FFu
-#define STG_ECC_RECORD_CLIENT_SHIFT      12u
-#define STG_ECC_RECORD_CLIENT_MASK       0x00007000u
-#define STG_ECC_RECORD_VALID             (1u << 31)
+/* ECC_CORR_REC and ECC_UNCORR_REC, valid clears with IRQ_STATUS bit 21 or 22 */
+#define STG_ECC_REC_ADDRESS_SHIFT        0u
+#define STG_ECC_REC_ADDRESS_MASK         0x000007FFu
+#define STG_ECC_REC_CLIENT_SHIFT         12u
+#define STG_ECC_REC_CLIENT_MASK          0x00007000u
+#define STG_ECC_REC_VALID                (1u << 31)
 
 /* ECC_INJECT, codeword bits 0 to 31 are data, 32 to 38 check bits */
-#define STG_ECC_INJECT_ADDR_SHIFT        0u
-#define STG_ECC_INJECT_ADDR_MASK         0x000007FFu
+#define STG_ECC_INJECT_ADDRESS_SHIFT     0u
+#define STG_ECC_INJECT_ADDRESS_MASK      0x000007FFu
 #define STG_ECC_INJECT_BIT_A_SHIFT       16u
 #define STG_ECC_INJECT_BIT_A_MASK        0x003F0000u
 #define STG_ECC_INJECT_BIT_B_SHIFT       24u
@@ -443,7 +443,7 @@
 #define STG_IBF_STATUS_BUSY              (1u << 0)
 #define STG_IBF_STATUS_BUFFER_SHIFT      8u
 #define STG_IBF_STATUS_BUFFER_MASK       0x00007F00u
-#define STG_IBF_STATUS_ERROR             (1u << 16)
+#define STG_IBF_STATUS_ECC_ERROR         (1u << 16)
 
 /* OBF_CMD */
 #define STG_OBF_CMD_BUFFER_SHIFT         0u
@@ -457,7 +457,7 @@
 #define STG_OBF_STATUS_BUFFER_SHIFT      8u
 #define STG_OBF_STATUS_BUFFER_MASK       0x00007F00u
 #define STG_OBF_STATUS_FIFO_EMPTY        (1u << 15)
-#define STG_OBF_STATUS_UNCORRECTABLE     (1u << 16)
+#define STG_OBF_STATUS_ECC_ERROR         (1u << 16)
 
 /* GD_CTRL */
 #define STG_GD_CTRL_ARM                  (1u << 0)

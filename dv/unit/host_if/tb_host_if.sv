@@ -224,8 +224,8 @@ module tb_host_if;
     add_reg(16'h040, KindEccCfg, field(11, 0), 0, "ECC_CFG");
     add_reg(16'h044, KindRo, '1, 0, "ECC_STATUS");
     add_reg(16'h048, KindEccCount, '1, 0, "ECC_COUNT");
-    add_reg(16'h04C, KindRo, '1, 0, "ECC_CORR_RECORD");
-    add_reg(16'h050, KindRo, '1, 0, "ECC_UNCORR_RECORD");
+    add_reg(16'h04C, KindRo, '1, 0, "ECC_CORR_REC");
+    add_reg(16'h050, KindRo, '1, 0, "ECC_UNCORR_REC");
     add_reg(16'h054, KindEccInject, field(31, 24) | field(21, 16) | field(10, 0), 0, "ECC_INJECT");
     add_reg(16'h100, KindCfg, field(5, 0) | field(8, 8) | field(9, 9) | field(25, 16), 0,
             "NODE_CFG");
@@ -961,6 +961,8 @@ module tb_host_if;
           end else begin
             count_ecc_held[kind]++;
           end
+        end else if (irq_clear[21+kind]) begin
+          m_ecc_record[kind][31] = 1'b0;
         end
       end
       if (inject_done) begin
@@ -2483,6 +2485,8 @@ module tb_host_if;
 
     $display("[%0d] records re-armed by the W1C clear", edge_count);
     expect_write(16'h200, 32'h0040_0000, 4'hF, Okay);
+    expect_read(16'h050, record_word(11'd1234, ECC_HOST) & 32'h7FFF_FFFF, Okay);
+    expect_read(16'h04C, record_word(11'd100, ECC_FETCH), Okay);
     ecc_event(1'b0, 11'd200, ECC_FETCH);
     expect_read(16'h04C, record_word(11'd100, ECC_FETCH), Okay);
     ecc_event(1'b1, 11'd2047, ECC_SCRUB);
@@ -2502,6 +2506,7 @@ module tb_host_if;
     expect_read(16'h050, record_word(11'd301, ECC_FETCH), Okay);
     ecc_write_with_event(16'h200, 32'h0020_0000, 4'hF, 1'b1, 11'd302, ECC_HOST);
     expect_read(16'h050, record_word(11'd301, ECC_FETCH), Okay);
+    expect_read(16'h04C, record_word(11'd300, ECC_HEADER) & 32'h7FFF_FFFF, Okay);
 
     $display("[%0d] ECC_COUNT clears by byte lane", edge_count);
     expect_read(16'h048, {16'd6, 16'd44}, Okay);
