@@ -2237,6 +2237,30 @@ module tb_host_if;
     text = {text, $sformatf("STG_CHECK(check_%0d, STG_IRQ_TIMER0 == (1u << 9));", check++), "\n"};
     text = {text, $sformatf("STG_CHECK(check_%0d, STG_IRQ_REL_TIMER == (1u << 11));", check++), "\n"};
     text = {text, $sformatf("STG_CHECK(check_%0d, STG_IRQ_CHAN_ERROR == (1u << 20));", check++), "\n"};
+    text = {text, $sformatf("STG_CHECK(check_%0d, STG_IRQ_ECC_CORRECTED == (1u << 21));", check++), "\n"};
+    text = {text, $sformatf("STG_CHECK(check_%0d, STG_IRQ_ECC_UNCORRECTABLE == (1u << 22));", check++),
+            "\n"};
+    text = {text, $sformatf("STG_CHECK(check_%0d, STG_ECC_CFG_SCRUB_INTERVAL_MASK == 0x%08hu);", check++,
+              reg_map[find_reg(16'h040)].mask), "\n"};
+    text = {text, $sformatf("STG_CHECK(check_%0d, STG_ECC_SCRUB_INTERVAL_MAX == %0du);", check++,
+              ScrubIntervalLimit), "\n"};
+    text = {text, $sformatf("STG_CHECK(check_%0d, STG_ECC_STATUS_INIT_BUSY == 1u);", check++), "\n"};
+    text = {text, $sformatf(
+            "STG_CHECK(check_%0d, (STG_ECC_COUNT_CORRECTED_MASK | STG_ECC_COUNT_UNCORRECTABLE_MASK) == 0xFFFFFFFFu && STG_ECC_COUNT_UNCORRECTABLE_SHIFT == 16u);",
+            check++), "\n"};
+    text = {text, $sformatf(
+            "STG_CHECK(check_%0d, STG_ECC_REC_ADDRESS_MASK == 0x7FFu && STG_ECC_REC_CLIENT_MASK == 0x7000u && STG_ECC_REC_VALID == 0x80000000u);",
+            check++), "\n"};
+    text = {text, $sformatf(
+            "STG_CHECK(check_%0d, (STG_ECC_INJECT_ADDRESS_MASK | STG_ECC_INJECT_BIT_A_MASK | STG_ECC_INJECT_BIT_B_MASK | STG_ECC_INJECT_DOUBLE | STG_ECC_INJECT_ARMED) == 0x%08hu);",
+            check++, reg_map[find_reg(16'h054)].mask), "\n"};
+    text = {text, $sformatf("STG_CHECK(check_%0d, STG_ECC_CODEWORD_BITS == %0du);", check++, CodewordBits),
+            "\n"};
+    text = {text, $sformatf("STG_CHECK(check_%0d, STG_ECC_CLIENT_SCRUB == %0d && STG_ECC_CLIENT_COMMIT == %0d);",
+              check++, ECC_SCRUB, ECC_COMMIT), "\n"};
+    text = {text, $sformatf(
+            "STG_CHECK(check_%0d, STG_IBF_STATUS_ECC_ERROR == (1u << 16) && STG_OBF_STATUS_ECC_ERROR == (1u << 16));",
+            check++), "\n"};
     text = {text, $sformatf(
             "STG_CHECK(check_%0d, (STG_TIMER_MACROTICK_MASK | STG_TIMER_CYCLE_BASE_MASK | %s) == 0x%08hu);",
             check++, "STG_TIMER_REPETITION_MASK | STG_TIMER_CONTINUOUS | STG_TIMER_ENABLE",
