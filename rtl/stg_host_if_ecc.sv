@@ -179,25 +179,20 @@ module stg_host_if_ecc
     record_q[OutUncorrectable].addr
   };
   assign inject_o = {
-    inject_armed_q,
-    inject_double_q,
-    inject_bit_b_q,
-    2'b0,
-    inject_bit_a_q,
-    5'b0,
-    inject_addr_q
+    inject_armed_q, inject_double_q, inject_bit_b_q, 2'b0, inject_bit_a_q, 5'b0, inject_addr_q
   };
 
   // Check the register rules
   `STG_ASSERT(OneOutcomePerClock, !(evt_i.corrected && evt_i.uncorrectable))
   `STG_ASSERT(IntervalInRange, interval_q <= ScrubIntervalW'(ScrubIntervalMax))
-  `STG_ASSERT(InjectBitsInRange,
-              inject_bit_a_q < EccBitW'(CodewordBits) && (!inject_double_q ||
-              inject_bit_b_q < EccBitW'(CodewordBits) && inject_bit_b_q != inject_bit_a_q))
-  `STG_ASSERT(CountsSaturate,
-              count_q[OutCorrected] == '1 && !count_clear[OutCorrected] |=> count_q[OutCorrected] == '1)
+  `STG_ASSERT(InjectBitAInRange, inject_bit_a_q < EccBitW'(CodewordBits))
+  `STG_ASSERT(InjectBitBInRange, inject_double_q |-> inject_bit_b_q < EccBitW'(CodewordBits))
+  `STG_ASSERT(InjectBitsApart, inject_double_q |-> inject_bit_b_q != inject_bit_a_q)
+  `STG_ASSERT(
+      CountsSaturate,
+      count_q[OutCorrected] == '1 && !count_clear[OutCorrected] |=> count_q[OutCorrected] == '1)
   `STG_ASSERT(RecordHeldWhileSet,
-              irq_status_i[OutUncorrectable] && !irq_clear_i[OutUncorrectable] |=>
-              $stable(record_q[OutUncorrectable]))
+              irq_status_i[OutUncorrectable] && !irq_clear_i[OutUncorrectable] |=> $stable
+              (record_q[OutUncorrectable]))
 
 endmodule

@@ -71,10 +71,7 @@ module stg_host_if_regs
     IdxTimeLo,
     IdxTimeHi,
     IdxEccCfg,
-    IdxEccStatus,
     IdxEccCount,
-    IdxEccCorrRec,
-    IdxEccUncorrRec,
     IdxEccInject,
     IdxNodeCfg,
     IdxLineCfg,
@@ -101,6 +98,9 @@ module stg_host_if_regs
     IdxChanSlotB,
     IdxSyncCount,
     IdxOffsetHistory,
+    IdxEccStatus,
+    IdxEccCorrRec,
+    IdxEccUncorrRec,
     IdxSyncIdEven,
     IdxSyncIdOdd = IdxSyncIdEven + 6'(SyncIdWords),
     IdxLast = IdxSyncIdOdd + 6'(SyncIdWords) - 6'd1
@@ -161,8 +161,8 @@ module stg_host_if_regs
       int'(IdxEccCfg):        return RegEccCfg;
       int'(IdxEccStatus):     return RegEccStatus;
       int'(IdxEccCount):      return RegEccCount;
-      int'(IdxEccCorrRec): return RegEccCorrRec;
-      int'(IdxEccUncorrRec): return RegEccUncorrRec;
+      int'(IdxEccCorrRec):    return RegEccCorrRec;
+      int'(IdxEccUncorrRec):  return RegEccUncorrRec;
       int'(IdxEccInject):     return RegEccInject;
       int'(IdxNodeCfg):       return RegNodeCfg;
       int'(IdxLineCfg):       return RegLineCfg;
@@ -199,9 +199,7 @@ module stg_host_if_regs
         index == int'(IdxCycleStatus) || index == int'(IdxErrorCount) ||
         index == int'(IdxChanStatus) || index == int'(IdxSlotStatus) ||
         index == int'(IdxMemberLo) || index == int'(IdxMemberHi) || index == int'(IdxTimeLo) ||
-        index == int'(IdxTimeHi) || index == int'(IdxEccStatus) ||
-        index == int'(IdxEccCorrRec) || index == int'(IdxEccUncorrRec) ||
-        index == int'(IdxRelCount) || index >= int'(IdxSyncStatus);
+        index == int'(IdxTimeHi) || index == int'(IdxRelCount) || index >= int'(IdxSyncStatus);
   endfunction
 
   function automatic logic [NumRegs-1:0] read_only_mask();

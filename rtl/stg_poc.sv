@@ -165,13 +165,13 @@ module stg_poc
 
   // Check the configuration on leaving CONFIG
   stg_poc_cfg_check u_cfg_check (
-      .clk_i      (clk_i),
-      .rst_n_i    (rst_n_i),
-      .cfg_i      (cfg_i),
-      .start_i    (check_start),
-      .busy_o     (check_busy),
-      .done_o     (check_done),
-      .pass_o     (check_pass)
+      .clk_i  (clk_i),
+      .rst_n_i(rst_n_i),
+      .cfg_i  (cfg_i),
+      .start_i(check_start),
+      .busy_o (check_busy),
+      .done_o (check_done),
+      .pass_o (check_pass)
   );
 
   // Refuse READY while the message RAM is still being initialized
@@ -756,8 +756,7 @@ module stg_poc
   `STG_ASSERT(ConfigExitsToReady, state_q == POC_CONFIG |=> state_q inside {POC_CONFIG, POC_READY})
   `STG_ASSERT(ReadyAfterCheck,
               state_q == POC_CONFIG && state_d == POC_READY |-> check_done && check_pass)
-  `STG_ASSERT(NoReadyDuringInit,
-              state_q == POC_CONFIG && state_d == POC_READY |-> !init_refused_q)
+  `STG_ASSERT(NoReadyDuringInit, state_q == POC_CONFIG && state_d == POC_READY |-> !init_refused_q)
   `STG_ASSERT(FreezeHalts,
               cmd_valid_i && cmd_i == CMD_FREEZE && state_q != POC_CONFIG |=> state_q == POC_HALT)
   `STG_ASSERT(RefusedOnlyOnCommand, cmd_refused_o |-> $past(cmd_valid_i))
