@@ -35,6 +35,7 @@ module stg_msg_codec
 
   logic [EccCheckW-1:0] syndrome;
   logic [         31:0] flip;
+  logic                 check_flip;
 
   // Encode the written word
   always_comb begin
@@ -58,8 +59,9 @@ module stg_msg_codec
   end
 
   // A syndrome of weight one is a flipped check bit, the data stands
+  assign check_flip          = syndrome != '0 && (syndrome & (syndrome - 1'b1)) == '0;
   assign dec_data_o          = dec_data_i ^ flip;
-  assign dec_corrected_o     = (|flip) || $onehot(syndrome);
+  assign dec_corrected_o     = (|flip) || check_flip;
   assign dec_uncorrectable_o = syndrome != '0 && !dec_corrected_o;
 
   `STG_ASSERT_INIT(hsiao_columns, columns_valid())

@@ -140,7 +140,13 @@ module stg_msg_ecc
   end
 
   // Grant a read only while the queue can take its word and those of the reads in flight
-  assign wb_count    = CountW'($countones(wb_valid));
+  always_comb begin
+    wb_count = '0;
+    for (int i = 0; i < WbDepth; i++) begin
+      wb_count += CountW'(wb_valid[i]);
+    end
+  end
+
   assign outstanding = wb_count + CountW'(read_stage1_i.valid) + CountW'(read_stage2_i.valid);
   assign read_room_o = outstanding < CountW'(WbDepth);
 
