@@ -1,0 +1,1 @@
+${STG_ROOT}/dv/unit/msg_codec/tb_msg_codec.sv
