@@ -476,6 +476,30 @@ shadow_halts         The shadow case with a POC halt on the takeover microtick i
                      that clock, the time base runs on for 1 to 3 clocks, and no frame starts
 ==================== ==========================================================================
 
+Message RAM codec (msg_codec)
+-----------------------------
+
+The testbench holds its own encoder and syndrome decoder, written from the
+code table and the outcome table of *Stanger-TTCC interface*, section Message
+RAM protection, and feeds stg_msg_codec one code word per clock. For every
+word it checks the check bits, the word with no flip, each of the 39 single
+flips, each of the 741 double flips and each of the 127 nonzero syndromes on
+the check bits. No flip and a single flip must give the original data, with
+corrected 0 and 1 respectively, and a double flip must give uncorrectable and
+the data as read. Every output must also equal that of the testbench decoder.
+The concurrent assertions encode_matches_table, clean_word_passes,
+single_flip_corrected, double_flip_detected and decode_matches_table state the
+same checks, and the test fails unless each of them held on every clock that
+it applies to.
+
+==================== ==========================================================================
+Test                 Checks
+==================== ==========================================================================
+directed             The all-zero and all-ones words, and every walking one and walking zero
+random_s1            10,000 random words
+random_s2            10,000 random words with another seed
+==================== ==========================================================================
+
 Message handler (msg_handler)
 -----------------------------
 
