@@ -2449,6 +2449,9 @@ clock_sync_select     Counting step, 1 to 15        Single step                 
 msg_lock              Buffer locks, 4 buffers       Unbounded                    abc pdr           8        3        Passes
 msg_handoff           Message handler, 2 buffers,   Bounded, 32 clocks           abc bmc3          59       40       Passes
                       payloads of 2 words
+msg_codec             Message RAM codec, any word   Complete at depth 1, no      smtbmc bitwuzla,  2        3        See below
+                      and any one or two flips      state                        cover smtbmc
+                                                                                 yices
 ===================== ============================= ============================ ================= ======== ======== ============
 
 Single flipped sample (chan_dec_flip)
@@ -2677,6 +2680,34 @@ Atomic buffer handoff (msg_handoff)
     word that an input transfer was writing. The encoder fetches only
     ceil(length / 2) words of the length in the match answer, so the harness
     now states that rule, and the failure says nothing about the RTL.
+
+Message RAM codec (msg_codec)
+    The harness encodes a free 32-bit word with stg_msg_codec, inverts no
+    bit, one bit or two distinct bits of the 39-bit code word at free
+    positions, and decodes the result with the same codec. It holds its own
+    copy of the code table and the syndrome table of *Stanger-TTCC
+    interface*, section Message RAM protection. The proof shows that the
+    check bits are those of the table, that a word with no flip is passed
+    unchanged and clean, that a single flip is corrected to the word, and
+    that a double flip is flagged uncorrectable, not corrected, with the data
+    as read. A second copy of the codec decodes a free data word with free
+    check bits, and its outputs must equal those of the harness's own
+    decoder for every syndrome. The codec has no state, so depth 1 covers
+    every input and the proof is complete. Cover traces reach a corrected
+    check bit flip, a double flip of a data bit and a check bit, and one of
+    the weight-3 syndromes that no data bit has, flagged uncorrectable. The
+    concurrent forms are the assertions encode_matches_table,
+    clean_word_passes, single_flip_corrected, double_flip_detected and
+    decode_matches_table of the codec unit testbench.
+
+    Yosys does not read the codec as it stands, because read_slang does not
+    support the ``$onehot`` call in its decode logic, so ``make formal
+    PROOF=msg_codec`` ends in an error and ``make elab`` fails as well. The
+    times in the table come from a scratch copy in which that call was
+    rewritten with ``$countones``, where the proof passes. On scratch copies
+    with the columns of data bits 0 and 1 swapped in the table of the
+    package, and with a flipped check bit reported uncorrectable, the proof
+    fails, on the check bits and on the single flip respectively.
 
     The runs past the bound, all on the harness with a fixed data range for
     each buffer, showed one more gap of the harness. At clock 36 the
