@@ -41,7 +41,7 @@ module tb_msg_codec;
     logic  uncorrectable;
   } decoded_t;
 
-  // Own codec
+  // Encode and decode from the table
   function automatic check_t model_check(input data_t data);
     check_t check;
     for (int i = 0; i < CheckW; i++) check[i] = ^(data & CheckRows[i]);
@@ -215,18 +215,16 @@ module tb_msg_codec;
   longint outcome_uncorrectable = 0;
 
   function automatic string outcome(input decoded_t result);
-    return $sformatf(
-        "data %08h corrected %0b uncorrectable %0b",
-        result.data,
-        result.corrected,
-        result.uncorrectable
-    );
+    string text;
+    text = $sformatf("data %08h corrected %0b", result.data, result.corrected);
+    return {text, $sformatf(" uncorrectable %0b", result.uncorrectable)};
   endfunction
 
   // Apply one code word for a clock and compare the outputs
   task automatic apply(input kind_e new_kind, input code_t mask);
     decoded_t seen;
     decoded_t wanted;
+    string where;
     @(negedge clk);
     kind  = new_kind;
     flips = mask;
@@ -257,34 +255,11 @@ module tb_msg_codec;
         checked_syndrome++;
       end
     endcase
+    where = $sformatf("word %08h, flipped bits %s", word, flip_text(mask));
     if (seen != wanted) begin
-      fail($sformatf(
-           "word %08h, flipped bits %s: expected %s, seen %s",
-           word,
-           flip_text(
-               mask
-           ),
-           outcome(
-               wanted
-           ),
-           outcome(
-               seen
-           )
-           ));
+      fail({where, ": expected ", outcome(wanted), ", seen ", outcome(seen)});
     end else if (seen != expected) begin
-      fail($sformatf(
-           "word %08h, flipped bits %s: own decoder gives %s, seen %s",
-           word,
-           flip_text(
-               mask
-           ),
-           outcome(
-               expected
-           ),
-           outcome(
-               seen
-           )
-           ));
+      fail({where, ": own decoder gives ", outcome(expected), ", seen ", outcome(seen)});
     end
 
     if (seen.uncorrectable) outcome_uncorrectable++;
@@ -358,14 +333,7 @@ module tb_msg_codec;
     if (sva_clean != checked_clean || sva_single != checked_single ||
         sva_double != checked_double || sva_encode != checked_encode ||
         sva_table != checked_encode) begin
-      fail($sformatf(
-           "concurrent checks held %0d encode, %0d clean, %0d single, %0d double, %0d table times",
-           sva_encode,
-           sva_clean,
-           sva_single,
-           sva_double,
-           sva_table
-           ));
+      fail("a concurrent check did not hold on exactly the clocks of its checks");
     end
     $display("outcomes: %0d clean, %0d corrected, %0d uncorrectable", outcome_clean,
              outcome_corrected, outcome_uncorrectable);
