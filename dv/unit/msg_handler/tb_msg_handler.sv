@@ -24,6 +24,9 @@ interface tb_msg_handler_if (
   logic             slot_result_valid;
   logic             slot_result_ready;
   stg_mh_evt_t      evt;
+  stg_ecc_ctrl_t    ecc_ctrl;
+  logic             inject_done;
+  logic             init_busy;
 endinterface
 
 module tb_msg_handler;
@@ -55,6 +58,7 @@ module tb_msg_handler;
   initial begin
     tb.cycle = 0;
     tb.rst_n = 1'b0;
+    void'($value$plusargs("max_cycles=%d", max_cycles));
   end
 
   always @(posedge clk) begin
@@ -87,7 +91,10 @@ module tb_msg_handler;
       .slot_result_i      (tb.slot_result),
       .slot_result_valid_i(tb.slot_result_valid),
       .slot_result_ready_o(tb.slot_result_ready),
-      .evt_o              (tb.evt)
+      .evt_o              (tb.evt),
+      .ecc_ctrl_i         (tb.ecc_ctrl),
+      .inject_done_o      (tb.inject_done),
+      .init_busy_o        (tb.init_busy)
   );
 
 
@@ -407,8 +414,9 @@ module tb_msg_handler;
           FifoFrame f;
           int b;
           if (eligible_q.size() == 0) fail("FIFO push without a FIFO frame in flight");
-          if (fifo_q.size() >= ring.size()) fail("FIFO push into a full ring");
+          if (fifo_q.size() >= fifo_usable()) fail("FIFO push into a full ring");
           f = eligible_q.pop_front();
+          while (fifo_skip[ring[ring_write]]) ring_write = (ring_write + 1) % ring.size();
           b = ring[ring_write];
           ring_write = (ring_write + 1) % ring.size();
           f.buffer = b;
@@ -421,8 +429,8 @@ module tb_msg_handler;
         end
         if (vif.evt.fifo_overflow) begin
           if (eligible_q.size() == 0) fail("FIFO overflow without a FIFO frame in flight");
-          if (fifo_q.size() != ring.size()) begin
-            fail($sformatf("FIFO overflow with %0d of %0d buffers used", fifo_q.size(), ring.size()
+          if (fifo_q.size() != fifo_usable()) begin
+            fail($sformatf("FIFO overflow with %0d of %0d buffers used", fifo_q.size(), fifo_usable()
                  ));
           end
           void'(eligible_q.pop_front());
@@ -1904,6 +1912,8 @@ module tb_msg_handler;
       if (stale != 0) fail($sformatf("%0d reads through disabled buffer 20 wrote the data half", stale));
     endtask
 
+    `include "tb_msg_handler_ecc.svh"
+
     task run();
       string test_name;
       int seed;
@@ -1924,6 +1934,7 @@ module tb_msg_handler;
       vif.match_req = '0;
       vif.slot_result = '0;
       vif.slot_result_valid = 1'b0;
+      vif.ecc_ctrl = '0;
       for (int ch = 0; ch < 2; ch++) begin
         vif.tx_release[ch] = '0;
         vif.fetch_req[ch] = '0;
@@ -1933,6 +1944,7 @@ module tb_msg_handler;
       vif.rst_n = 1'b1;
       fork
         monitor();
+        ecc_monitor();
       join_none
       repeat (10) @(negedge vif.clk);
 
@@ -1946,6 +1958,18 @@ module tb_msg_handler;
         "sweep": test_sweep();
         "overlap": test_overlap();
         "overlap_read": test_overlap_read();
+        "ecc_fetch": test_ecc_fetch();
+        "ecc_header": test_ecc_header();
+        "ecc_output": test_ecc_output();
+        "ecc_input": test_ecc_input();
+        "ecc_config": test_ecc_config();
+        "ecc_commit": test_ecc_commit();
+        "ecc_fifo": test_ecc_fifo();
+        "ecc_writeback": test_ecc_writeback();
+        "ecc_drop": test_ecc_drop();
+        "ecc_scrub": test_ecc_scrub();
+        "ecc_bits": test_ecc_bits();
+        "ecc_init": test_ecc_init();
         default: fail({"unknown test ", test_name});
       endcase
 
