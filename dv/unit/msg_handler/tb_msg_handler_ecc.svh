@@ -22,11 +22,11 @@
     localparam int Scratch = 127;
     localparam longint ScrubIntervalLimit = 3900;
 
-    ecc_event_t ecc_events[$];
+    ecc_event_t ecc_events         [  $];
     bit         ecc_allowed;
     int         injections_armed;
     int         injections_applied;
-    bit         fifo_skip[128];
+    bit         fifo_skip          [128];
     event       ecc_seen;
 
     // Data of a word with code word bits a and b flipped, b < 0 for none
@@ -62,8 +62,8 @@
           e.addr = int'(vif.evt.ecc.addr);
           e.client = int'(vif.evt.ecc.client);
           if (!ecc_allowed) begin
-            fail($sformatf("check event at word %0d by client %0d with no error planted", e.addr,
-                           e.client));
+            fail($sformatf(
+                 "check event at word %0d by client %0d with no error planted", e.addr, e.client));
           end
           if (e.corrected && e.uncorrectable) fail("event both corrected and uncorrectable");
           ecc_events.push_back(e);
@@ -76,11 +76,11 @@
     task arm(input int addr, input int bit_a, input int bit_b = -1);
       if (vif.ecc_ctrl.inject_armed) fail("an injection is still armed");
       @(negedge vif.clk);
-      vif.ecc_ctrl.inject_addr <= 11'(addr);
-      vif.ecc_ctrl.inject_bit_a <= 6'(bit_a);
-      vif.ecc_ctrl.inject_bit_b <= 6'(bit_b < 0 ? 0 : bit_b);
+      vif.ecc_ctrl.inject_addr   <= 11'(addr);
+      vif.ecc_ctrl.inject_bit_a  <= 6'(bit_a);
+      vif.ecc_ctrl.inject_bit_b  <= 6'(bit_b < 0 ? 0 : bit_b);
       vif.ecc_ctrl.inject_double <= bit_b >= 0;
-      vif.ecc_ctrl.inject_armed <= 1'b1;
+      vif.ecc_ctrl.inject_armed  <= 1'b1;
       injections_armed++;
       @(negedge vif.clk);
     endtask
@@ -92,8 +92,8 @@
         if (vif.cycle - start > 20000) fail({what, ": injection never applied"});
       end
       if (injections_applied != injections_armed) begin
-        fail($sformatf("%s: %0d injections applied, %0d armed", what, injections_applied,
-                       injections_armed));
+        fail($sformatf(
+             "%s: %0d injections applied, %0d armed", what, injections_applied, injections_armed));
       end
     endtask
 
@@ -101,8 +101,8 @@
     task plant_word(input int addr, input int bit_a, input int bit_b, output logic [31:0] good);
       bit accepted;
       arm(addr, bit_a, bit_b);
-      host_input(Scratch, 1'b1, 1'b1, 1'b0, make_cfg(0, 0, 0, 0, 0, 0, 0, 0, 0, 0), make_ptr(addr, 2),
-                 accepted);
+      host_input(Scratch, 1'b1, 1'b1, 1'b0, make_cfg(0, 0, 0, 0, 0, 0, 0, 0, 0, 0), make_ptr(addr, 2
+                 ), accepted);
       if (!accepted) fail($sformatf("planting word %0d refused", addr));
       wait_input_idle();
       wait_applied($sformatf("word %0d", addr));
@@ -154,8 +154,15 @@
         count++;
       end
       if (count < least || count > most) begin
-        fail($sformatf("%s: %0d %s events at word %0d, expected %0d to %0d", what, count,
-                       kind.name(), addr, least, most));
+        fail($sformatf(
+             "%s: %0d %s events at word %0d, expected %0d to %0d",
+             what,
+             count,
+             kind.name(),
+             addr,
+             least,
+             most
+             ));
       end
       $display("[%0d] %s: %0d %s events, as expected", vif.cycle, what, count, kind.name());
     endfunction
@@ -342,14 +349,18 @@
               if (clean_latency < 0) clean_latency = latency;
               if (i == index && double) expected = flip_data(expected, bit_a, bit_b);
               if (data !== expected) begin
-                fail($sformatf("channel %0d word %0d: %08x, expected %08x", ch, i, data, expected
-                     ));
+                fail($sformatf("channel %0d word %0d: %08x, expected %08x", ch, i, data, expected));
               end
               if (uncorrectable != (i == index && double))
                 fail($sformatf("channel %0d word %0d: uncorrectable %0d", ch, i, uncorrectable));
               if (latency != clean_latency) begin
-                fail($sformatf("channel %0d word %0d answered after %0d cycles, a clean word after %0d",
-                               ch, i, latency, clean_latency));
+                fail($sformatf(
+                     "channel %0d word %0d answered after %0d cycles, a clean word after %0d",
+                     ch,
+                     i,
+                     latency,
+                     clean_latency
+                     ));
               end
             end
           end
@@ -412,12 +423,16 @@
         mark = ecc_events.size();
         ecc_match(4, pass, rsp);
         if (rsp.tx_a.hit || rsp.tx_b.hit) begin
-          fail($sformatf("slot 4 with a bad word 1 in buffer 6: hit A %0d buffer %0d, B %0d",
-                         rsp.tx_a.hit, rsp.tx_a.buffer, rsp.tx_b.hit));
+          fail($sformatf(
+               "slot 4 with a bad word 1 in buffer 6: hit A %0d buffer %0d, B %0d",
+               rsp.tx_a.hit,
+               rsp.tx_a.buffer,
+               rsp.tx_b.hit
+               ));
         end
         repeat (10) @(negedge vif.clk);
-        expect_events("double error in word 1 read by the match", mark, EccUncorrectable,
-                      4 * 6 + 1, ClientHeader, 1, 2);
+        expect_events("double error in word 1 read by the match", mark, EccUncorrectable, 4 * 6 + 1,
+                      ClientHeader, 1, 2);
       end
 
       // A configuration write needs the lock, and repairs the buffer
@@ -491,15 +506,15 @@
       mark = ecc_events.size();
       ecc_output(12, 1'b1, 1'b0, 0, header, data, status);
       if (header[0] != cfg12 || header[1] != ptr12 || status[16])
-        fail($sformatf("header %08x %08x status %08x after a single error", header[0], header[1],
-                       status));
+        fail($sformatf(
+             "header %08x %08x status %08x after a single error", header[0], header[1], status));
       expect_events("single error in word 0", mark, EccCorrected, 4 * 12, ClientHost);
       plant_header(12, 0, cfg12, ptr12, 9, 33);
       mark = ecc_events.size();
       ecc_output(12, 1'b1, 1'b0, 0, header, data, status);
       if (header[0] != flip_data(cfg12, 9, 33) || header[1] != ptr12 || !status[16])
-        fail($sformatf("header %08x %08x status %08x after a double error", header[0], header[1],
-                       status));
+        fail($sformatf(
+             "header %08x %08x status %08x after a double error", header[0], header[1], status));
       expect_events("double error in word 0", mark, EccUncorrectable, 4 * 12, ClientHost);
     endtask
 
@@ -613,11 +628,12 @@
         if (status[16]) fail("IBF_STATUS[16] set by a configuration write");
         ecc_output(33, 1'b1, 1'b1, 6, header, data, status);
         if (header[0] != cfg || header[1] != ptr || status[16])
-          fail($sformatf("header %08x %08x status %08x after the rewrite", header[0], header[1],
-                         status));
+          fail($sformatf(
+               "header %08x %08x status %08x after the rewrite", header[0], header[1], status));
         expect_data("rewritten buffer", 33, data);
         match_slot(8, word, desc);
-        if (!desc[0].hit || desc[0].buffer != 33 || !desc[0].pending) fail("slot 8 after the rewrite");
+        if (!desc[0].hit || desc[0].buffer != 33 || !desc[0].pending)
+          fail("slot 8 after the rewrite");
         fetch_frame(0, desc[0], 1'b1);
         release_frame(0, desc[0], 1'b1);
         repeat (10) @(negedge vif.clk);
@@ -670,10 +686,12 @@
         if (data[i] != words[i])
           fail($sformatf("data word %0d %08x, expected %08x", i, data[i], words[i]));
       end
-      if (header[1] != ptr12 || header[2] != model_rx_header(r.header) ||
-          header[3][29:0] != 30'(model_status(r, 12)) || !header[3][31]) begin
-        fail($sformatf("header %08x %08x %08x after the commit", header[1], header[2], header[3]
-             ));
+      if (header[1] != ptr12 || header[2] != model_rx_header(
+              r.header
+          ) || header[3][29:0] != 30'(model_status(
+              r, 12
+          )) || !header[3][31]) begin
+        fail($sformatf("header %08x %08x %08x after the commit", header[1], header[2], header[3]));
       end
       expect_events("read back", mark, EccClean, 0, 0, 0, 0);
 
@@ -690,8 +708,7 @@
         r = make_result(30, 2 + kind, kind, 0, 16);
         hand_over(r);
         repeat (10) @(negedge vif.clk);
-        expect_events("commit into a bad buffer", mark, EccUncorrectable, 4 * 12 + 1,
-                      ClientCommit);
+        expect_events("commit into a bad buffer", mark, EccUncorrectable, 4 * 12 + 1, ClientCommit);
         if (seen_rx_done != rx_before) fail("rx_done from a dropped commit");
         peek_ram(ram_after);
         for (int i = 0; i < RamWords; i++) begin
@@ -734,7 +751,7 @@
       config_buffer(42, fifo_cfg, 16, 1'b0, 1'b0);
       wait_applied("buffer 42 word 1");
       config_buffer(43, fifo_cfg, 16, 1'b0, 1'b0);
-      filter_word = 32'h0;
+      filter_word   = 32'h0;
       fifo_cfg_word = 3'b011;
       write_ok(RegFifoFilter, filter_word);
       write_ok(RegFifoCfg, {29'd0, fifo_cfg_word});
@@ -805,13 +822,15 @@
         int p;
         FifoFrame f;
         for (int k = 0; k < ring.size(); k++) begin
-          b = ring[(ring_write + k) % ring.size()];
+          b = ring[(ring_write+k)%ring.size()];
           if (!fifo_skip[b]) break;
         end
         p = ptr_of(b);
         arm(p + 5, 14, 27);
         slot_end(220, 0, 0, 0, 16, duration);
         wait_applied("FIFO frame word 5");
+        repeat (4) @(negedge vif.clk);
+        if (fifo_q.size() != 1) fail("frame with a bad word not stored in the FIFO");
         f = fifo_q[$];
         if (f.buffer != b) fail("FIFO frame in an unexpected buffer");
         f.data[5] = flip_data(f.data[5], 14, 27);
@@ -922,6 +941,7 @@
         bit stop = 0;
 
         // Plant behind the scrub, then wait until it is back at the sentinel
+        if (writer == "commit") write_tbuf(0, 8, words);
         forever begin
           mark = ecc_events.size();
           plant_data(b, 0, 4 + offset % 20);
@@ -931,7 +951,6 @@
           for (int i = mark; i < ecc_events.size(); i++) if (ecc_events[i].addr == p) read_bad = 1;
           if (!read_bad) break;
         end
-        if (writer == "commit") write_tbuf(0, 8, words);
         mark = ecc_events.size();
         repeat (offset) @(negedge vif.clk);
 
@@ -956,8 +975,14 @@
         expected = writer == "input" ? m_ram[p][31:0] : words[0];
         if (timeline[$] !== expected) begin
           foreach (timeline[i]) $display("  value %0d: %08x", i, timeline[i]);
-          fail($sformatf("%s at offset %0d: word %0d holds %08x, the write stored %08x", writer,
-                         offset, p, timeline[$], expected));
+          fail($sformatf(
+               "%s at offset %0d: word %0d holds %08x, the write stored %08x",
+               writer,
+               offset,
+               p,
+               timeline[$],
+               expected
+               ));
         end
 
         // Sort by order: 0 write first, 1 write-back first, 2 write between read and write-back
@@ -970,7 +995,8 @@
           read_bad = 1;
         end
         if (!read_bad) counts[0]++;
-        else if (timeline.size() == 3 && timeline[1] == flip_data(bad, 4 + offset % 20)) counts[1]++;
+        else if (timeline.size() == 3 && timeline[1] == flip_data(bad, 4 + offset % 20))
+          counts[1]++;
         else if (timeline.size() == 2) counts[2]++;
         else counts[3]++;
         if (counts[3] != 0) begin
@@ -981,15 +1007,16 @@
         // Read back through the port, clean
         mark = ecc_events.size();
         ecc_output(b, 1'b0, 1'b1, 4, header, data, status);
-        if (data[0] !== expected) fail($sformatf("%s at offset %0d: read back %08x", writer,
-                                                 offset, data[0]));
+        if (data[0] !== expected)
+          fail($sformatf("%s at offset %0d: read back %08x", writer, offset, data[0]));
         for (int i = mark; i < ecc_events.size(); i++) begin
           if (!ecc_events[i].uncorrectable || ecc_events[i].client != ClientScrub)
             fail("event at the read back");
         end
       end
-      $display("[%0d] %s: write before the scrub read %0d, write-back first %0d, write between read and write-back %0d",
-               vif.cycle, writer, counts[0], counts[1], counts[2]);
+      $display(
+          "[%0d] %s: write before the scrub read %0d, write-back first %0d, write between read and write-back %0d",
+          vif.cycle, writer, counts[0], counts[1], counts[2]);
       if (counts[2] == 0) fail({writer, ": no offset put the write between read and write-back"});
     endtask
 
@@ -1050,16 +1077,18 @@
       wait_scrub(single_addr, EccCorrected, RamWords * (ScrubIntervalLimit + 1), seen);
       $display("[%0d] single error found %0d cycles after the switch, bound %0d", vif.cycle,
                seen - switched, RamWords * ScrubIntervalLimit);
-      if (seen - switched > RamWords * ScrubIntervalLimit + 16) fail("sweep slower than 2,048 intervals");
-      if (seen - switched < (RamWords - 8) * ScrubIntervalLimit) fail("sweep faster than its interval");
+      if (seen - switched > RamWords * ScrubIntervalLimit + 16)
+        fail("sweep slower than 2,048 intervals");
+      if (seen - switched < (RamWords - 8) * ScrubIntervalLimit)
+        fail("sweep faster than its interval");
       begin
         int doubles = 0;
         for (int i = mark; i < ecc_events.size(); i++) begin
           ecc_event_t e = ecc_events[i];
           if (e.client != ClientScrub) fail("event of a client other than the scrub");
           if (e.addr == double_addr && e.uncorrectable) doubles++;
-          else if (e.addr != single_addr || !e.corrected) fail($sformatf("scrub event at word %0d",
-                                                                         e.addr));
+          else if (e.addr != single_addr || !e.corrected)
+            fail($sformatf("scrub event at word %0d", e.addr));
         end
         if (doubles != 1) fail($sformatf("double error reported %0d times in one sweep", doubles));
       end
@@ -1204,8 +1233,10 @@
         if (b == Scratch) expected = '{cfg127, ptr127, 0, 0};
         ecc_output(b, 1'b1, 1'b0, 0, header, data, status);
         if (header[0] != expected[0] || header[1] != expected[1] || header[2] != 0 || header[3] != 0)
-          fail($sformatf("buffer %0d header %08x %08x %08x %08x", b, header[0], header[1],
-                         header[2], header[3]));
+          fail(
+              $sformatf(
+              "buffer %0d header %08x %08x %08x %08x", b, header[0], header[1], header[2], header[3]
+              ));
       end
 
       // Every data word reads 0, but for the words written after the initialization
