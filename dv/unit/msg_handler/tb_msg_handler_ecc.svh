@@ -314,24 +314,30 @@
     task test_ecc_fetch();
       TxDesc desc[2];
       stg_match_rsp_t rsp;
-      int clean_latency = -1;
+      int clean_latency[2][8];
       int p;
       int mark;
-      int cases[4][2] = '{'{7, -1}, '{36, -1}, '{3, 20}, '{30, 38}};
+      int cases[5][2] = '{'{-1, -1}, '{7, -1}, '{36, -1}, '{3, 20}, '{30, 38}};
       configure_start();
       config_buffer(5, make_cfg(1, 1, 0, 1, 1, 1, 1, 0, 0, 3), 16, 1'b1, 1'b1);
       vif.poc.state <= POC_NORMAL_ACTIVE;
       p = ptr_of(5);
 
-      // Single error in a data bit and a check bit, double errors in data and check bits
+      // A clean frame first, then single errors in a data bit and a check bit, and double errors
+      // in data and check bits
       foreach (cases[k]) begin
-        int index = 2 + k;
+        int index = k + 1;
         int bit_a = cases[k][0];
         int bit_b = cases[k][1];
+        bit clean = bit_a < 0;
         bit double = bit_b >= 0;
-        $display("[%0d] fetch, %s error, bits %0d %0d in word %0d", vif.cycle,
-                 double ? "double" : "single", bit_a, bit_b, index);
-        plant_data(5, index, bit_a, bit_b);
+        if (clean) begin
+          $display("[%0d] fetch a clean frame", vif.cycle);
+        end else begin
+          $display("[%0d] fetch, %s error, bits %0d %0d in word %0d", vif.cycle,
+                   double ? "double" : "single", bit_a, bit_b, index);
+          plant_data(5, index, bit_a, bit_b);
+        end
         for (int pass = 0; pass < 2; pass++) begin
           mark = ecc_events.size();
           ecc_match(3, pass, rsp);
@@ -346,20 +352,20 @@
               bit uncorrectable;
               int latency;
               ecc_fetch(ch, 5, i, data, uncorrectable, latency);
-              if (clean_latency < 0) clean_latency = latency;
+              if (clean && pass == 0) clean_latency[ch][i] = latency;
               if (i == index && double) expected = flip_data(expected, bit_a, bit_b);
               if (data !== expected) begin
                 fail($sformatf("channel %0d word %0d: %08x, expected %08x", ch, i, data, expected));
               end
               if (uncorrectable != (i == index && double))
                 fail($sformatf("channel %0d word %0d: uncorrectable %0d", ch, i, uncorrectable));
-              if (latency != clean_latency) begin
+              if (latency != clean_latency[ch][i]) begin
                 fail($sformatf(
-                     "channel %0d word %0d answered after %0d cycles, a clean word after %0d",
+                     "channel %0d word %0d answered after %0d cycles, in a clean frame after %0d",
                      ch,
                      i,
                      latency,
-                     clean_latency
+                     clean_latency[ch][i]
                      ));
               end
             end
@@ -371,14 +377,15 @@
           if (double) begin
             expect_events("double error fetched twice", mark, EccUncorrectable, p + index,
                           ClientFetch, 2, 2);
-          end else if (pass == 0) begin
+          end else if (pass == 0 && !clean) begin
             expect_events("single error fetched", mark, EccCorrected, p + index, ClientFetch, 1, 1);
           end else begin
-            expect_events("second frame after the write-back", mark, EccClean, 0, 0, 0, 0);
+            expect_events("clean frame", mark, EccClean, 0, 0, 0, 0);
           end
         end
       end
-      $display("[%0d] every fetch answered after %0d cycles", vif.cycle, clean_latency);
+      $display("[%0d] fetches answered after %0d to %0d cycles, as in a clean frame", vif.cycle,
+               clean_latency[0].min()[0], clean_latency[0].max()[0]);
       quiet_check("after fetches");
     endtask
 
@@ -609,13 +616,20 @@
       config_buffer(33, cfg, 12, 1'b1, 1'b0);
       ptr = m_ptr[33];
       vif.poc.state <= POC_NORMAL_ACTIVE;
-      for (int word = 0; word < 2; word++) begin
-        $display("[%0d] double error in word %0d", vif.cycle, word);
-        plant_header(33, word, cfg, ptr, 20 + word, 35);
-        mark = ecc_events.size();
-        ecc_output(33, 1'b1, 1'b0, 0, header, data, status);
-        if (!status[16]) fail("OBF_STATUS[16] clear after a bad header word");
-        expect_events("bad header word read", mark, EccUncorrectable, 4 * 33 + word, ClientHost);
+      for (int k = 0; k < 4; k++) begin
+        int word = k % 2;
+        bit double = k >= 2;
+        $display("[%0d] %s error in word %0d", vif.cycle, double ? "double" : "single", word);
+        plant_header(33, word, cfg, ptr, 20 + word, double ? 35 : -1);
+
+        // Read a double error first, a single one would be written back
+        if (double) begin
+          mark = ecc_events.size();
+          ecc_output(33, 1'b1, 1'b0, 0, header, data, status);
+          if (!status[16]) fail("OBF_STATUS[16] clear after a bad header word");
+          expect_events("bad header word read", mark, EccUncorrectable, 4 * 33 + word,
+                        ClientHost);
+        end
 
         // Rewrite configuration and data, with the pending bit
         mark = ecc_events.size();
@@ -631,7 +645,7 @@
           fail($sformatf(
                "header %08x %08x status %08x after the rewrite", header[0], header[1], status));
         expect_data("rewritten buffer", 33, data);
-        match_slot(8, word, desc);
+        match_slot(8, k, desc);
         if (!desc[0].hit || desc[0].buffer != 33 || !desc[0].pending)
           fail("slot 8 after the rewrite");
         fetch_frame(0, desc[0], 1'b1);
