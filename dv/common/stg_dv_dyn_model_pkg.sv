@@ -39,6 +39,7 @@ package stg_dv_dyn_model_pkg;
     int rise_ms;
     int next_ms;
     bit cut;
+    bit poisoned;
   } dyn_frame_t;
 
   // One dynamic slot of one channel, from its first minislot to the minislot after its end
@@ -59,10 +60,12 @@ package stg_dv_dyn_model_pkg;
     int start_ms;
   } dyn_deferred_t;
 
-  // Disturbance of one cycle: a node muted on a channel from a minislot on, or a frame cut
+  // Disturbance of one cycle: a node muted on a channel from a minislot on, a frame cut, or a
+  // frame sent whole with its CRC inverted for an uncorrectable payload word
   typedef struct {
     int muted_from[16];
     int cut_slot[2];
+    int poisoned_slot[2];
   } dyn_disturb_t;
 
   // No disturbance
@@ -71,6 +74,8 @@ package stg_dv_dyn_model_pkg;
     foreach (d.muted_from[i]) d.muted_from[i] = -1;
     d.cut_slot[0] = -1;
     d.cut_slot[1] = -1;
+    d.poisoned_slot[0] = -1;
+    d.poisoned_slot[1] = -1;
     return d;
   endfunction
 
@@ -237,6 +242,9 @@ package stg_dv_dyn_model_pkg;
           f.rise_ms = rise_minislot(ms[ch], b.length);
           f.next_ms = f.rise_ms + 2;
           f.cut = d.cut_slot[ch] == slot_id[ch];
+
+          // A poisoned frame keeps its length and timing, so it mutes nobody
+          f.poisoned = d.poisoned_slot[ch] == slot_id[ch];
           frames.push_back(f);
           frames_predicted++;
           r.ch = ch;

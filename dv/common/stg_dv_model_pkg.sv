@@ -30,6 +30,7 @@ package stg_dv_model_pkg;
     int sender;
     int buffer;
     header_t header;
+    bit poisoned;
   } frame_plan_t;
 
   // Status a test expects on one channel instead of the plan
@@ -39,6 +40,447 @@ package stg_dv_model_pkg;
     bit syntax_any;
     bit content_any;
   } chan_expect_t;
+
+  // Outcome of one message RAM read
+  typedef enum int {
+    EccClean,
+    EccCorrected,
+    EccUncorrectable
+  } ecc_outcome_e;
+
+  // Reader of a message RAM word, numbered as in the error records
+  typedef enum int {
+    EccFetch = 0,
+    EccHeader = 1,
+    EccHost = 2,
+    EccCommit = 3,
+    EccScrub = 4
+  } ecc_client_e;
+
+  // Transmission of one buffer on one channel as the message RAM lets it go
+  typedef enum int {
+    TxClean,
+    TxSilent,
+    TxPoisoned
+  } ecc_tx_e;
+
+  // Check bit rows of the (39,32) code, c0 first
+  localparam logic [31:0] EccRowMask[7] = '{
+      32'h00001FFF,
+      32'h007FE00F,
+      32'h1F81E0F0,
+      32'h638E2311,
+      32'hACB24D22,
+      32'hD5549644,
+      32'hFA691888
+  };
+
+  function automatic logic [6:0] ecc_check_bits(logic [31:0] data);
+    logic [6:0] c;
+    for (int i = 0; i < 7; i++) c[i] = ^(data & EccRowMask[i]);
+    return c;
+  endfunction
+
+  // Check bits that data bit j enters
+  function automatic logic [6:0] ecc_column(int j);
+    logic [6:0] c;
+    for (int i = 0; i < 7; i++) c[i] = EccRowMask[i][j];
+    return c;
+  endfunction
+
+  // Decode one stored code word: clean, one bit corrected, or uncorrectable with the data as read
+  function automatic ecc_outcome_e ecc_decode(logic [31:0] data, logic [6:0] check,
+                                              output logic [31:0] fixed);
+    logic [6:0] syndrome;
+    fixed = data;
+    syndrome = check ^ ecc_check_bits(data);
+    if (syndrome == 0) return EccClean;
+    if ($countones(syndrome) == 1) return EccCorrected;
+    for (int j = 0; j < 32; j++) begin
+      if (syndrome == ecc_column(j)) begin
+        fixed[j] = !fixed[j];
+        return EccCorrected;
+      end
+    end
+    return EccUncorrectable;
+  endfunction
+
+  // Error record register, ECC_CORR_REC or ECC_UNCORR_REC
+  typedef struct {
+    bit valid;
+    int addr;
+    int client;
+  } ecc_record_t;
+
+  // Message RAM of one node with its check code, injection and error reporting. Reads whose
+  // number the specification leaves open (a second channel reading a word that the first one
+  // corrected, a second header read of a buffer sent on both channels) raise only the upper
+  // count, so each count is predicted as a range.
+  class stg_dv_ecc_model;
+    string name;
+    int errors;
+
+    // Stored code words. A word the model never saw written holds 0 from the initialization, and
+    // a word written with content the model does not follow is clean with unknown data.
+    logic [31:0] stored_data[int];
+    logic [6:0] stored_check[int];
+    bit unknown[int];
+
+    // Buffer configuration as last written by the host
+    buffer_t buffer_cfg[int];
+
+    // ECC_INJECT
+    bit armed;
+    int inject_addr;
+    int inject_a;
+    int inject_b;
+    bit inject_double;
+    int injections;
+
+    // ECC_COUNT as a range, IRQ_STATUS[22:21] and the records
+    int corrected_lo;
+    int corrected_hi;
+    int uncorrectable_lo;
+    int uncorrectable_hi;
+    bit irq_corrected;
+    bit irq_uncorrectable;
+    ecc_record_t corr_rec;
+    ecc_record_t uncorr_rec;
+
+    // IBF_STATUS[16] and OBF_STATUS[16]
+    bit ibf_error;
+    bit obf_error;
+
+    // Reads seen, by client and outcome
+    int reads[5][3];
+
+    function new(string name);
+      this.name = name;
+      errors = 0;
+      injections = 0;
+      init();
+    endfunction
+
+    function automatic void report(string msg);
+      errors++;
+      $display("%t %s: ERROR %s", $realtime, name, msg);
+    endfunction
+
+    // State after a reset of rst_n_i and the initialization that follows it
+    function automatic void init();
+      stored_data.delete();
+      stored_check.delete();
+      unknown.delete();
+      buffer_cfg.delete();
+      armed = 1'b0;
+      inject_addr = 0;
+      inject_a = 0;
+      inject_b = 0;
+      inject_double = 1'b0;
+      corrected_lo = 0;
+      corrected_hi = 0;
+      uncorrectable_lo = 0;
+      uncorrectable_hi = 0;
+      irq_corrected = 1'b0;
+      irq_uncorrectable = 1'b0;
+      corr_rec = '{valid: 1'b0, addr: 0, client: 0};
+      uncorr_rec = '{valid: 1'b0, addr: 0, client: 0};
+      ibf_error = 1'b0;
+      obf_error = 1'b0;
+      foreach (reads[i, j]) reads[i][j] = 0;
+    endfunction
+
+    // ECC_INJECT write: 1 when it answers SLVERR and changes nothing
+    function automatic bit inject_refused(int bit_a, int bit_b, bit double_flip);
+      return bit_a > 38 || (double_flip && (bit_b > 38 || bit_b == bit_a));
+    endfunction
+
+    function automatic bit write_inject(int addr, int bit_a, int bit_b, bit double_flip, bit arm);
+      if (inject_refused(bit_a, bit_b, double_flip)) return 1'b1;
+      armed = arm;
+      inject_addr = addr;
+      inject_a = bit_a;
+      inject_b = bit_b;
+      inject_double = double_flip;
+      return 1'b0;
+    endfunction
+
+    function automatic logic [31:0] inject_word();
+      return {armed, inject_double, 6'(inject_b), 2'b0, 6'(inject_a), 5'b0, 11'(inject_addr)};
+    endfunction
+
+    // Store one word, encoded, with the armed injection applied when it names this address
+    function automatic void write(int addr, logic [31:0] value, bit known = 1'b1);
+      logic [38:0] code;
+      code = {ecc_check_bits(known ? value : 32'h0), known ? value : 32'h0};
+      if (armed && addr == inject_addr) begin
+        code[inject_a] = !code[inject_a];
+        if (inject_double) code[inject_b] = !code[inject_b];
+        armed = 1'b0;
+        injections++;
+      end
+      stored_data[addr] = code[31:0];
+      stored_check[addr] = code[38:32];
+      if (known) unknown.delete(addr);
+      else unknown[addr] = 1'b1;
+    endfunction
+
+    // Outcome of a read without reading
+    function automatic ecc_outcome_e peek(int addr, output logic [31:0] value);
+      logic [31:0] data;
+      logic [6:0] check;
+      ecc_outcome_e outcome;
+      data = stored_data.exists(addr) ? stored_data[addr] : 32'h0;
+      check = stored_check.exists(addr) ? stored_check[addr] : 7'h0;
+      outcome = ecc_decode(data, check, value);
+      if (unknown.exists(addr) && outcome != EccUncorrectable) value = 'x;
+      return outcome;
+    endfunction
+
+    function automatic bit has_error(int addr);
+      logic [31:0] value;
+      return peek(addr, value) != EccClean;
+    endfunction
+
+    // Count one read that surely happens, set the interrupt bit and take the record when the bit
+    // was clear
+    function automatic void count(ecc_outcome_e outcome, int addr, ecc_client_e client);
+      reads[int'(client)][int'(outcome)]++;
+      if (outcome == EccCorrected) begin
+        if (corrected_lo < 65535) corrected_lo++;
+        if (corrected_hi < 65535) corrected_hi++;
+        if (!irq_corrected) corr_rec = '{valid: 1'b1, addr: addr, client: int'(client)};
+        irq_corrected = 1'b1;
+      end else if (outcome == EccUncorrectable) begin
+        if (uncorrectable_lo < 65535) uncorrectable_lo++;
+        if (uncorrectable_hi < 65535) uncorrectable_hi++;
+        if (!irq_uncorrectable) uncorr_rec = '{valid: 1'b1, addr: addr, client: int'(client)};
+        irq_uncorrectable = 1'b1;
+      end
+    endfunction
+
+    // Read one word: count it, and write a corrected word back, which is a write for ECC_INJECT
+    function automatic ecc_outcome_e read(int addr, ecc_client_e client, output logic [31:0] value);
+      ecc_outcome_e outcome;
+      outcome = peek(addr, value);
+      count(outcome, addr, client);
+      if (outcome == EccCorrected) write(addr, value, !unknown.exists(addr));
+      return outcome;
+    endfunction
+
+    // A read the specification allows but does not require. It can only raise the upper count,
+    // because an error it finds was found by a read before it.
+    function automatic void maybe_read(int addr);
+      logic [31:0] value;
+      ecc_outcome_e outcome;
+      outcome = peek(addr, value);
+      if (outcome == EccCorrected && corrected_hi < 65535) corrected_hi++;
+      if (outcome == EccUncorrectable && uncorrectable_hi < 65535) uncorrectable_hi++;
+    endfunction
+
+    // Host writes to ECC_COUNT and IRQ_STATUS
+    function automatic void clear_counts(logic [3:0] strobe);
+      if (strobe[0] || strobe[1]) begin
+        corrected_lo = 0;
+        corrected_hi = 0;
+      end
+      if (strobe[2] || strobe[3]) begin
+        uncorrectable_lo = 0;
+        uncorrectable_hi = 0;
+      end
+    endfunction
+
+    function automatic void clear_irq(logic [31:0] mask);
+      if (mask[21]) begin
+        irq_corrected = 1'b0;
+        corr_rec.valid = 1'b0;
+      end
+      if (mask[22]) begin
+        irq_uncorrectable = 1'b0;
+        uncorr_rec.valid = 1'b0;
+      end
+    endfunction
+
+    function automatic int words_of(buffer_t b);
+      return (b.length + 1) / 2;
+    endfunction
+
+    // Input transfer through IBF_CMD. A configuration write stores words 0 to 3 from the command
+    // without reading them. A data write alone reads word 1 first and writes nothing when it is
+    // uncorrectable. Returns IBF_STATUS[16]. The buffer range check may read word 1 once more.
+    function automatic bit input_transfer(buffer_t b, logic [31:0] data[$], bit write_cfg,
+                                          bit write_data);
+      buffer_t target;
+      int base;
+      base = 4 * b.number;
+      target = b;
+      if (write_cfg) begin
+        write(base, buf_cfg_word(b));
+        write(base + 1, buf_ptr_word(b));
+        write(base + 2, 32'h0);
+        write(base + 3, 32'h0);
+        buffer_cfg[b.number] = b;
+      end else if (write_data) begin
+        logic [31:0] word1;
+        maybe_read(base + 1);
+        if (read(base + 1, EccHost, word1) == EccUncorrectable) begin
+          ibf_error = 1'b1;
+          return 1'b1;
+        end
+        if (buffer_cfg.exists(b.number)) target = buffer_cfg[b.number];
+        target.length = int'(word1[6:0]);
+        target.data_ptr = int'(word1[20:10]);
+      end
+      if (write_data)
+        for (int i = 0; i < words_of(target); i++)
+          write(target.data_ptr + i, i < data.size() ? data[i] : 32'h0);
+      ibf_error = 1'b0;
+      return 1'b0;
+    endfunction
+
+    // Output transfer through OBF_CMD of the header words, the data or both, with the words the
+    // host half then holds. Returns OBF_STATUS[16]. A data read takes its length and pointer
+    // from word 1, which it may read again after a header read.
+    function automatic bit output_transfer(int number, bit read_hdr, bit read_data,
+                                           output logic [31:0] header[4],
+                                           output logic [31:0] data[$]);
+      bit error_seen;
+      logic [31:0] word1;
+      int base;
+      base = 4 * number;
+      error_seen = 1'b0;
+      data = {};
+      foreach (header[i]) header[i] = 'x;
+      if (read_hdr) begin
+        for (int i = 0; i < 4; i++)
+          if (read(base + i, EccHost, header[i]) == EccUncorrectable) error_seen = 1'b1;
+      end
+      if (read_data) begin
+        ecc_outcome_e outcome;
+        if (read_hdr) begin
+          maybe_read(base + 1);
+          outcome = peek(base + 1, word1);
+        end else begin
+          outcome = read(base + 1, EccHost, word1);
+        end
+        if (outcome == EccUncorrectable)
+          report($sformatf("buffer %0d: data read through an uncorrectable word 1 is not predicted",
+                           number));
+        if (buffer_cfg.exists(number) && buffer_cfg[number].enable) begin
+          for (int i = 0; i < (int'(word1[6:0]) + 1) / 2; i++) begin
+            logic [31:0] value;
+            if (read(int'(word1[20:10]) + i, EccHost, value) == EccUncorrectable)
+              error_seen = 1'b1;
+            data.push_back(value);
+          end
+        end
+      end
+      obf_error = error_seen;
+      return error_seen;
+    endfunction
+
+    // Transmission of a buffer in one slot on the channels it serves. The header read of word 1
+    // comes first, once per channel lock. Then each channel's encoder reads every payload word.
+    // A word that one channel corrected may be written back before or after the other channel
+    // reads it.
+    function automatic void transmit(int number, bit channel_a, bit channel_b, bit pending,
+                                     output ecc_tx_e outcome[2]);
+      logic [31:0] word1;
+      bit on[2];
+      bit corrected_first[int];
+      on[0] = channel_a;
+      on[1] = channel_b;
+      outcome = '{TxSilent, TxSilent};
+      if (!channel_a && !channel_b) return;
+      if (read(4 * number + 1, EccHeader, word1) == EccUncorrectable) begin
+        if (channel_a && channel_b) maybe_read(4 * number + 1);
+        return;
+      end
+      if (channel_a && channel_b) maybe_read(4 * number + 1);
+      for (int ch = 0; ch < 2; ch++) begin
+        if (!on[ch]) continue;
+        outcome[ch] = TxClean;
+        for (int i = 0; i < (int'(word1[6:0]) + 1) / 2; i++) begin
+          int addr;
+          logic [31:0] value;
+          addr = int'(word1[20:10]) + i;
+
+          // A null frame carries zeros, and whether its encoder reads the payload is left open
+          if (!pending) begin
+            maybe_read(addr);
+            continue;
+          end
+          if (corrected_first.exists(addr)) begin
+            if (corrected_hi < 65535) corrected_hi++;
+            continue;
+          end
+          case (read(addr, EccFetch, value))
+            EccUncorrectable: outcome[ch] = TxPoisoned;
+            EccCorrected: corrected_first[addr] = 1'b1;
+            default: ;
+          endcase
+        end
+      end
+    endfunction
+
+    // Receive commit into a buffer: word 1 first under the lock, then the frame's data words,
+    // the received header and the status word, whose content the model does not follow. Returns
+    // 1 when the commit writes nothing.
+    function automatic bit commit(int number, byte unsigned payload[$], bit deliver);
+      logic [31:0] word1;
+      logic [31:0] words[$];
+      if (read(4 * number + 1, EccCommit, word1) == EccUncorrectable) return 1'b1;
+      if (deliver) begin
+        pack_words(payload, words);
+        for (int i = 0; i < (int'(word1[6:0]) + 1) / 2 && i < words.size(); i++)
+          write(int'(word1[20:10]) + i, words[i]);
+        write(4 * number + 2, 32'h0, 1'b0);
+      end
+      write(4 * number + 3, 32'h0, 1'b0);
+      return 1'b0;
+    endfunction
+
+    // Scrub reads of a set of addresses
+    function automatic void scrub(int addr);
+      logic [31:0] value;
+      void'(read(addr, EccScrub, value));
+    endfunction
+
+    // Register words as the model predicts them
+    function automatic logic [31:0] record_word(ecc_record_t r);
+      return {r.valid, 16'h0, 3'(r.client), 1'b0, 11'(r.addr)};
+    endfunction
+
+    // Compare the registers read by a test with the prediction
+    function automatic void check_registers(string where, logic [31:0] count_word,
+                                            logic [31:0] irq_status, logic [31:0] corr_word,
+                                            logic [31:0] uncorr_word);
+      int corrected;
+      int uncorrectable;
+      corrected = int'(count_word[15:0]);
+      uncorrectable = int'(count_word[31:16]);
+      if (corrected < corrected_lo || corrected > corrected_hi)
+        report($sformatf("%s: ECC_COUNT corrected %0d, expected %0d to %0d", where, corrected,
+                         corrected_lo, corrected_hi));
+      if (uncorrectable < uncorrectable_lo || uncorrectable > uncorrectable_hi)
+        report($sformatf("%s: ECC_COUNT uncorrectable %0d, expected %0d to %0d", where,
+                         uncorrectable, uncorrectable_lo, uncorrectable_hi));
+      if (irq_status[21] !== irq_corrected || irq_status[22] !== irq_uncorrectable)
+        report($sformatf("%s: IRQ_STATUS[22:21] %b, expected %b%b", where, irq_status[22:21],
+                         irq_uncorrectable, irq_corrected));
+      check_record(where, "ECC_CORR_REC", corr_word, corr_rec);
+      check_record(where, "ECC_UNCORR_REC", uncorr_word, uncorr_rec);
+    endfunction
+
+    // A record that is not valid may hold any address and client
+    function automatic void check_record(string where, string reg_name, logic [31:0] value,
+                                         ecc_record_t r);
+      if (value[31] !== r.valid || (r.valid && value !== record_word(r)))
+        report($sformatf("%s: %s %08h, expected %s", where, reg_name, value,
+                         r.valid ? $sformatf("%08h (address %0d, client %0d)", record_word(r),
+                                             r.addr, r.client) : "valid 0"));
+    endfunction
+  endclass
 
   class stg_dv_slot_model;
     node_cfg_t cfg[$];
@@ -67,6 +509,10 @@ package stg_dv_model_pkg;
     // A channel whose status the test cannot predict, near the edge of a line fault
     bit dont_care[2];
 
+    // Transmissions that the message RAM left out or poisoned, and receptions of poisoned frames
+    ecc_tx_e ecc_tx[string];
+    int poisoned_checked;
+
     function new(string name);
       this.name = name;
       frames_checked = 0;
@@ -84,6 +530,7 @@ package stg_dv_model_pkg;
       expect_chan[0].enabled = 1'b0;
       expect_chan[1].enabled = 1'b0;
       dont_care = '{1'b0, 1'b0};
+      poisoned_checked = 0;
       members_predicted = 0;
       flags_checked = 0;
     endfunction
@@ -99,6 +546,47 @@ package stg_dv_model_pkg;
 
     function automatic int key(int node, int number);
       return node * 128 + number;
+    endfunction
+
+    function automatic string tx_key(int sender, int slot, int cycle, int ch);
+      return $sformatf("%0d/%0d/%0d/%0d", sender, slot, cycle, ch);
+    endfunction
+
+    // Record how the message RAM let a slot's buffer go out, per channel
+    function automatic void set_tx_outcome(int sender, int slot, int cycle, ecc_tx_e outcome[2]);
+      for (int ch = 0; ch < 2; ch++) ecc_tx[tx_key(sender, slot, cycle, ch)] = outcome[ch];
+    endfunction
+
+    // Status a receiver shows on a channel for a planned frame. A poisoned frame has its frame
+    // CRC inverted, so it is seen and rejected with a syntax error.
+    function automatic chan_status_t planned_status(frame_plan_t p);
+      chan_status_t e;
+      e.valid_frame = p.sent && !p.poisoned;
+      e.syntax_err = p.sent && p.poisoned;
+      e.content_err = 1'b0;
+      e.boundary_err = 1'b0;
+      e.tx_conflict = 1'b0;
+      e.activity = p.sent;
+      return e;
+    endfunction
+
+    // Senders of valid static frames in a cycle, as every node of a fault-free cluster receives
+    // them, which is R(c) of every node and the vector it sends in the next cycle. A node's own
+    // frame counts when it is read back valid, so a poisoned frame sets no bit.
+    function automatic logic [63:0] reception_set(int cycle);
+      logic [63:0] r;
+      r = '0;
+      for (int n = 0; n < cfg.size(); n++) begin
+        if (!normal[n]) continue;
+        for (int slot = 1; slot <= cfg[n].static_slots; slot++) begin
+          for (int ch = 0; ch < 2; ch++) begin
+            frame_plan_t p;
+            p = plan(n, slot, cycle, ch);
+            if (p.sent && !p.poisoned) r[cfg[n].node_id] = 1'b1;
+          end
+        end
+      end
+      return r;
     endfunction
 
     function automatic bit find_buffer(int node, int number, output buffer_t b);
@@ -187,7 +675,17 @@ package stg_dv_model_pkg;
       p.header.node_id = c.node_id;
       p.header.null_frame = 1'b0;
       p.header.length = 0;
+      p.poisoned = 1'b0;
       if (!normal[sender] && !even_if_silent) return p;
+
+      // A buffer whose word 1 was uncorrectable is left out, one with a bad payload word poisons
+      if (p.buffer >= 0 && ecc_tx.exists(tx_key(sender, slot, cycle, ch))) begin
+        case (ecc_tx[tx_key(sender, slot, cycle, ch)])
+          TxSilent: p.buffer = -1;
+          TxPoisoned: p.poisoned = 1'b1;
+          default: ;
+        endcase
+      end
       if (p.buffer >= 0) begin
         void'(find_buffer(sender, p.buffer, b));
         p.sent = 1'b1;
@@ -306,6 +804,12 @@ package stg_dv_model_pkg;
           if (a.sent || b.sent) return n;
         end
       end
+
+      // The owner of a buffer that the message RAM left out of the slot
+      for (int n = 0; n < cfg.size(); n++) begin
+        if (n == receiver) continue;
+        if (tx_buffer(n, slot, cycle, 0) >= 0 || tx_buffer(n, slot, cycle, 1) >= 0) return n;
+      end
       return -1;
     endfunction
 
@@ -366,12 +870,8 @@ package stg_dv_model_pkg;
       for (int ch = 0; ch < 2; ch++) begin
         chan_status_t e;
         chan_status_t got;
-        e.valid_frame = p[ch].sent;
-        e.syntax_err = 1'b0;
-        e.content_err = 1'b0;
-        e.boundary_err = 1'b0;
-        e.tx_conflict = 1'b0;
-        e.activity = p[ch].sent;
+        e = planned_status(p[ch]);
+        if (p[ch].poisoned) poisoned_checked++;
         got = s.chan[ch];
         if (expect_chan[ch].enabled) begin
           e = expect_chan[ch].status;
