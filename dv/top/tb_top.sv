@@ -390,6 +390,7 @@ module tb_top #(
   `include "tb_top_cover.svh"
   `include "tb_top_cover2.svh"
   `include "tb_top_spec.svh"
+  `include "tb_top_ecc.svh"
 
   // Test selection
   initial begin
@@ -497,6 +498,14 @@ module tb_top #(
       "cover_host": test_cover_host();
       "cover_halt": test_cover_halt();
       "cover_irq": test_cover_irq();
+      "ecc_cfg": test_ecc_cfg();
+      "ecc_obf": test_ecc_obf();
+      "ecc_records": test_ecc_records();
+      "ecc_init": test_ecc_init();
+      "ecc_tx_single": test_ecc_tx_single();
+      "ecc_tx_double": test_ecc_tx_double();
+      "ecc_tx_header": test_ecc_tx_header();
+      "ecc_rx_header": test_ecc_rx_header();
       default: fail_now($sformatf("unknown or missing test name \"%s\" (+test=<name>)", test_name));
     endcase
     finish_test();

@@ -235,8 +235,9 @@ function automatic chan_status_t dyn_expected_status(dyn_cycle_t pc, dyn_slot_re
   st = '{default: 1'b0};
   c = node_cfg[0];
   if (r.frame >= 0) begin
-    st.valid_frame = !pc.frames[r.frame].frame.cut && !excused;
-    st.syntax_err = pc.frames[r.frame].frame.cut;
+    st.valid_frame = !pc.frames[r.frame].frame.cut && !pc.frames[r.frame].frame.poisoned &&
+        !excused;
+    st.syntax_err = pc.frames[r.frame].frame.cut || pc.frames[r.frame].frame.poisoned;
   end
 
   // Activity lasts until the channel is idle, 11 bits after the rising edge
@@ -311,7 +312,8 @@ task automatic dyn_host_reads(int n, dyn_cycle_t pc);
     foreach (order[k]) begin
       for (int ch = 0; ch < 2; ch++) begin
         if (order[k] != 2 && order[k] != ch) continue;
-        if (rec[ch].frame >= 0 && !pc.frames[rec[ch].frame].frame.cut && !excused[ch]) begin
+        if (rec[ch].frame >= 0 && !pc.frames[rec[ch].frame].frame.cut &&
+            !pc.frames[rec[ch].frame].frame.poisoned && !excused[ch]) begin
           delivered_by = k;
           chosen = ch;
           break;
