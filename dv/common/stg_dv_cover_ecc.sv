@@ -3,7 +3,9 @@
 // Bound into every stg_ttcc of the top-level and cluster builds. The read outcomes come from the
 // message handler's events. The two ecc_error status bits have no port at this level, so they
 // are sampled from the host reads of IBF_STATUS and OBF_STATUS, and a configuration write after
-// a refused data write is sampled from the host writes to IBF_CMD.
+// a refused data write is sampled from the host writes to IBF_CMD. A commit that skips a FIFO
+// buffer is told from other commits by the buffer of its address, whose fifo bit is followed
+// through the configuration writes of the host.
 module stg_dv_cover_ecc
   import stg_pkg::*;
 (
@@ -27,6 +29,7 @@ module stg_dv_cover_ecc
     input logic        [31:0] s_axi_rdata
 );
 
+  localparam logic [15:0] IbfCfgAddr = 16'h1000;
   localparam logic [15:0] IbfCmdAddr = 16'h1008;
   localparam logic [15:0] IbfStatusAddr = 16'h100C;
   localparam logic [15:0] ObfStatusAddr = 16'h1214;
@@ -49,7 +52,8 @@ module stg_dv_cover_ecc
   typedef enum logic [1:0] {
     STATUS_IBF_ERROR  = 2'd0,
     STATUS_OBF_ERROR  = 2'd1,
-    STATUS_CFG_REPAIR = 2'd2
+    STATUS_CFG_REPAIR = 2'd2,
+    STATUS_FIFO_SKIP  = 2'd3
   } status_kind_e;
 
   covergroup cg_ecc_read with function sample (read_kind_e kind);
@@ -72,6 +76,7 @@ module stg_dv_cover_ecc
       bins ibf_ecc_error = {STATUS_IBF_ERROR};
       bins obf_ecc_error = {STATUS_OBF_ERROR};
       bins cfg_repair = {STATUS_CFG_REPAIR};
+      bins fifo_skip = {STATUS_FIFO_SKIP};
     }
   endgroup
 
@@ -82,6 +87,8 @@ module stg_dv_cover_ecc
   logic [15:0] aw_addr_q;
   logic [31:0] w_data_q;
   logic        ibf_error_seen_q;
+  logic [31:0] ibf_cfg_q;
+  logic [127:0] fifo_member_q;
 
   function automatic read_kind_e kind_of(stg_ecc_evt_t evt);
     logic [3:0] base;
@@ -103,8 +110,14 @@ module stg_dv_cover_ecc
       aw_addr_q <= '0;
       w_data_q <= '0;
       ibf_error_seen_q <= 1'b0;
+      ibf_cfg_q <= '0;
+      fifo_member_q <= '0;
     end else begin
       if (mh_evt_i.ecc.corrected || mh_evt_i.ecc.uncorrectable) read_cg.sample(kind_of(mh_evt_i.ecc));
+      if (mh_evt_i.ecc.uncorrectable && mh_evt_i.ecc.client == ECC_COMMIT &&
+          mh_evt_i.ecc.addr < 11'd512 && mh_evt_i.ecc.addr[1:0] == 2'd1 &&
+          fifo_member_q[mh_evt_i.ecc.addr[8:2]])
+        status_cg.sample(STATUS_FIFO_SKIP);
       if (s_axi_arvalid && s_axi_arready) ar_addr_q <= s_axi_araddr;
       if (s_axi_awvalid && s_axi_awready) aw_addr_q <= s_axi_awaddr;
       if (s_axi_wvalid && s_axi_wready) w_data_q <= s_axi_wdata;
@@ -114,10 +127,15 @@ module stg_dv_cover_ecc
       end
       if (s_axi_rvalid && s_axi_rready && ar_addr_q == ObfStatusAddr && s_axi_rdata[16])
         status_cg.sample(STATUS_OBF_ERROR);
+      if (s_axi_bvalid && s_axi_bready && s_axi_bresp == 2'b00 && aw_addr_q == IbfCfgAddr)
+        ibf_cfg_q <= w_data_q;
       if (s_axi_bvalid && s_axi_bready && s_axi_bresp == 2'b00 && aw_addr_q == IbfCmdAddr &&
-          w_data_q[8] && ibf_error_seen_q) begin
-        status_cg.sample(STATUS_CFG_REPAIR);
-        ibf_error_seen_q <= 1'b0;
+          w_data_q[8]) begin
+        fifo_member_q[w_data_q[6:0]] <= ibf_cfg_q[31] && ibf_cfg_q[24] && !ibf_cfg_q[22];
+        if (ibf_error_seen_q) begin
+          status_cg.sample(STATUS_CFG_REPAIR);
+          ibf_error_seen_q <= 1'b0;
+        end
       end
     end
   end

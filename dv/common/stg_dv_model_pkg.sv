@@ -154,6 +154,14 @@ package stg_dv_model_pkg;
     // Reads seen, by client and outcome
     int reads[5][3];
 
+    // Receive FIFO: the members in ascending number, the index of the last one filled (-1 when
+    // the next frame goes to the lowest member), the stored frames oldest first, new-data bits
+    int fifo_members[$];
+    int fifo_last;
+    int fifo_frames[$];
+    bit fifo_new_data[int];
+    int fifo_skips;
+
     function new(string name);
       this.name = name;
       errors = 0;
@@ -168,6 +176,7 @@ package stg_dv_model_pkg;
 
     // State after a reset of rst_n_i and the initialization that follows it
     function automatic void init();
+      int none[$];
       stored_data.delete();
       stored_check.delete();
       unknown.delete();
@@ -188,7 +197,63 @@ package stg_dv_model_pkg;
       ibf_error = 1'b0;
       obf_error = 1'b0;
       foreach (reads[i, j]) reads[i][j] = 0;
+      fifo_reset(none);
+      fifo_skips = 0;
     endfunction
+
+    // A configuration write that changes the members empties the FIFO
+    function automatic void fifo_reset(int members[$]);
+      fifo_members = members;
+      fifo_members.sort();
+      fifo_last = -1;
+      fifo_frames = {};
+      fifo_new_data.delete();
+    endfunction
+
+    // FIFO commit of a delivered frame. Each buffer in turn has the full test, then its word 1 is
+    // read, and a buffer whose word 1 is uncorrectable is skipped for the one after it. Returns
+    // the buffer that took the frame, or -1 when the FIFO was full.
+    function automatic int fifo_commit(byte unsigned payload[$]);
+      int index;
+      if (fifo_members.size() == 0) return -1;
+      index = (fifo_last + 1) % fifo_members.size();
+      for (int tries = 0; tries < fifo_members.size(); tries++) begin
+        int number;
+        number = fifo_members[index];
+        if (fifo_new_data.exists(number) && fifo_new_data[number]) return -1;
+        if (commit(number, payload, 1'b1)) begin
+          fifo_skips++;
+          index = (index + 1) % fifo_members.size();
+          continue;
+        end
+        fifo_new_data[number] = 1'b1;
+        fifo_frames.push_back(number);
+        fifo_last = index;
+        return number;
+      end
+      return -1;
+    endfunction
+
+    // FIFO pop of the oldest frame, its four header words and its data. Whether the pop reads
+    // word 1 of the skipped buffers it passes over is left open. Returns the buffer, or -1 when
+    // the FIFO is empty.
+    function automatic int fifo_pop(output bit error_seen, output logic [31:0] header[4],
+                                    output logic [31:0] data[$]);
+      int number;
+      error_seen = 1'b0;
+      data = {};
+      foreach (header[i]) header[i] = 'x;
+      if (fifo_frames.size() == 0) return -1;
+      number = fifo_frames.pop_front();
+      foreach (fifo_members[i]) begin
+        logic [31:0] value;
+        if (peek(4 * fifo_members[i] + 1, value) == EccUncorrectable) maybe_read(4 * fifo_members[i] + 1);
+      end
+      error_seen = output_transfer(number, 1'b1, 1'b1, header, data);
+      fifo_new_data[number] = 1'b0;
+      return number;
+    endfunction
+
 
     // ECC_INJECT write: 1 when it answers SLVERR and changes nothing
     function automatic bit inject_refused(int bit_a, int bit_b, bit double_flip);

@@ -506,6 +506,7 @@ module tb_top #(
       "ecc_tx_double": test_ecc_tx_double();
       "ecc_tx_header": test_ecc_tx_header();
       "ecc_rx_header": test_ecc_rx_header();
+      "ecc_fifo": test_ecc_fifo();
       default: fail_now($sformatf("unknown or missing test name \"%s\" (+test=<name>)", test_name));
     endcase
     finish_test();

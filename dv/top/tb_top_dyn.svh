@@ -286,7 +286,7 @@ task automatic dyn_host_reads(int n, dyn_cycle_t pc);
     string where;
     bit ok;
     b = model.buffers[n][i];
-    if (b.transmit || b.slot_id <= node_cfg[0].static_slots) continue;
+    if (b.transmit || b.fifo || b.slot_id <= node_cfg[0].static_slots) continue;
     where = $sformatf("node %0d dynamic slot %0d cycle %0d", n, b.slot_id, pc.cycle);
     has = '{1'b0, 1'b0};
     foreach (pc.slots[k]) begin

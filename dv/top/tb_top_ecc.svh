@@ -554,7 +554,7 @@ endtask
 // and 10. Every buffer matches the even cycles only, so the odd cycle between two checked cycles
 // is free for the host.
 
-task automatic ecc_setup_cluster();
+task automatic ecc_setup_cluster(bit fifo = 1'b0);
   if (nodes != 2) fail_now("the message RAM traffic tests need +nodes=2");
   for (int n = 0; n < nodes; n++) begin
     node_cfg_t c;
@@ -569,6 +569,11 @@ task automatic ecc_setup_cluster();
     c.rate_limit = c.cycle_len * ut_per_mt(rate) * 4 / 1000 + 8;
     c.listen_timeout = c.cycle_len * 11 / 10;
     c.noise_timeout = c.cycle_len * 2;
+    if (fifo && n == 1) begin
+      c.fifo_value = 9;
+      c.fifo_mask = 'h7ff;
+      c.fifo_channels = 3;
+    end
     node_cfg[n] = c;
     model.add_node(c);
   end
@@ -594,7 +599,17 @@ task automatic ecc_setup_cluster();
   dyn_add_tx(1, 12, 8, 4, 1'b1, 1'b1, 1, 0);
   dyn_add_tx(1, 13, 10, 4, 1'b1, 1'b1, 1, 0);
   model.add_buffer(1, make_buffer(14, 1'b0, 7, 0, 1, 1'b1, 1'b1, 4));
-  model.add_buffer(1, make_buffer(15, 1'b0, 9, 0, 1, 1'b1, 1'b1, 4));
+  if (!fifo) begin
+    model.add_buffer(1, make_buffer(15, 1'b0, 9, 0, 1, 1'b1, 1'b1, 4));
+  end else begin
+    // Dynamic slot 9 goes to the FIFO of buffers 17 and 18, which buffer 16 joins later
+    for (int number = 16; number < 19; number++) begin
+      buffer_t b;
+      b = make_buffer(number, 1'b0, 2000, 0, 0, 1'b1, 1'b1, 4);
+      b.fifo = number > 16;
+      model.add_buffer(1, b);
+    end
+  end
   dyn_report_setup();
 endtask
 
@@ -653,14 +668,104 @@ task automatic ecc_start_cluster();
       logic [31:0] header[4];
       logic [31:0] data[$];
       b = model.buffers[n][i];
-      if (!b.transmit) ecc_read(n, b.number, 1'b1, 1'b1, header, data);
+      if (!b.transmit && !b.fifo) ecc_read(n, b.number, 1'b1, 1'b1, header, data);
     end
+    ecc_fifo_drain(n);
     host[n].write_ok(DynStatusReg, 32'h0000_0303);
     host[n].write_ok(RegErrorFlags, 32'hFFFF_FFFF);
     ecc_check_regs(n, "after the startup");
     ecc_clear_regs(n);
   end
   $display("%t message RAM traffic test: cluster running, cycle %0d", $realtime, cycle);
+endtask
+
+// FIFO members of a node as the slot model holds them
+function automatic void ecc_fifo_members(int n, output int members[$]);
+  members = {};
+  foreach (model.buffers[n][i])
+    if (model.buffers[n][i].fifo && model.buffers[n][i].enable && !model.buffers[n][i].transmit)
+      members.push_back(model.buffers[n][i].number);
+  members.sort();
+endfunction
+
+// Pop the frames stored during the startup, whose words are clean, and start the FIFO model
+// behind the last of them
+task automatic ecc_fifo_drain(int n);
+  int members[$];
+  int last;
+  logic [31:0] value;
+  bit ok;
+  ecc_fifo_members(n, members);
+  if (members.size() == 0) return;
+  last = -1;
+  for (int k = 0; k < 2 * members.size() + 1; k++) begin
+    host[n].write_ok(RegObfCmd, 32'h1 << 10);
+    host[n].wait_not_busy(RegObfStatus, 200, ok);
+    host[n].read_ok(RegObfStatus, value);
+    if (value[15]) break;
+    last = int'(value[14:8]);
+  end
+  if (!value[15]) fail_now($sformatf("node %0d: FIFO not empty after %0d pops", n, 2 * members.size() + 1));
+  host[n].write_ok(RegFifoStatus, 32'h100);
+  ecc[n].fifo_reset(members);
+  foreach (members[i]) if (members[i] == last) ecc[n].fifo_last = i;
+  $display("%t node %0d: FIFO drained, last frame in buffer %0d", $realtime, n, last);
+endtask
+
+// Expected FIFO frames of each node, oldest first
+typedef struct {
+  int slot;
+  int cycle;
+  int sender;
+  byte unsigned payload[$];
+} ecc_fifo_frame_t;
+ecc_fifo_frame_t ecc_fifo_want[MaxNodes][$];
+
+// Pop every frame the model holds, then find the FIFO empty
+task automatic ecc_fifo_check(int n);
+  logic [31:0] value;
+  bit ok;
+  if (ecc[n].fifo_members.size() == 0) return;
+  host[n].read_ok(RegFifoStatus, value);
+  if (int'(value[7:0]) != ecc[n].fifo_frames.size() || value[8])
+    error($sformatf("node %0d: FIFO_STATUS %08h, expected %0d frames and no overflow", n, value,
+                    ecc[n].fifo_frames.size()));
+  forever begin
+    logic [31:0] want_header[4];
+    logic [31:0] want_data[$];
+    logic [31:0] words[$];
+    bit want_error;
+    int number;
+    ecc_fifo_frame_t f;
+    rx_header_t h;
+    host[n].write_ok(RegObfCmd, 32'h1 << 10);
+    host[n].wait_not_busy(RegObfStatus, 200, ok);
+    number = ecc[n].fifo_pop(want_error, want_header, want_data);
+    host[n].read_ok(RegObfStatus, value);
+    if (number < 0) begin
+      if (!value[15]) error($sformatf("node %0d: OBF_STATUS %08h after a pop of the empty FIFO", n, value));
+      break;
+    end
+    if (value[15] || int'(value[14:8]) != number || value[16] !== want_error)
+      error($sformatf("node %0d: OBF_STATUS %08h after a FIFO pop, expected buffer %0d, ecc_error %0d",
+                      n, value, number, want_error));
+    f = ecc_fifo_want[n].pop_front();
+    host[n].read_ok(RegObfHdr, value);
+    h = decode_rx_header(value);
+    if (h.slot_id != f.slot || h.cycle != f.cycle || h.node_id != node_cfg[f.sender].node_id ||
+        h.length != f.payload.size() / 2)
+      error($sformatf("node %0d: FIFO buffer %0d header %08h, expected slot %0d cycle %0d node %0d",
+                      n, number, value, f.slot, f.cycle, node_cfg[f.sender].node_id));
+    pack_words(f.payload, words);
+    foreach (words[i]) begin
+      host[n].read_ok(RegObfData + 16'(4 * i), value);
+      if (value !== words[i])
+        error($sformatf("node %0d: FIFO buffer %0d data word %0d %08h, sent %08h", n, number, i,
+                        value, words[i]));
+    end
+    $display("%t node %0d: FIFO pop from buffer %0d, slot %0d cycle %0d", $realtime, n, number,
+             f.slot, f.cycle);
+  end
 endtask
 
 // Give every transmit buffer of both nodes new content with its pending bit, except those named
@@ -683,6 +788,19 @@ task automatic ecc_write_all(bit skip[MaxNodes][int]);
       wait fork;
     end
   join
+endtask
+
+// A delivered frame that no receive buffer takes goes to the FIFO through the filter
+task automatic ecc_fifo_store(int m, int slot, int cycle, int sender, byte unsigned payload[$]);
+  ecc_fifo_frame_t f;
+  if (ecc[m].fifo_members.size() == 0) return;
+  if ((slot & node_cfg[m].fifo_mask) != (node_cfg[m].fifo_value & node_cfg[m].fifo_mask)) return;
+  if (ecc[m].fifo_commit(payload) < 0) fail_now($sformatf("node %0d: the FIFO would be full", m));
+  f.slot = slot;
+  f.cycle = cycle;
+  f.sender = sender;
+  f.payload = payload;
+  ecc_fifo_want[m].push_back(f);
 endtask
 
 // Predict a cycle in slot order: the header read and payload fetch of every transmission, the
@@ -740,6 +858,7 @@ task automatic ecc_predict(int cycle);
         rx = model.rx_buffer(m, slot, cycle, (p[0].sent && !p[0].poisoned) ? 0 : 1);
         if (rx < 0) rx = model.rx_buffer(m, slot, cycle, 0);
         if (rx >= 0) void'(ecc[m].commit(rx, payload, deliver));
+        else if (deliver) ecc_fifo_store(m, slot, cycle, n, payload);
       end
     end
   end
@@ -788,14 +907,20 @@ task automatic ecc_predict(int cycle);
     e.frame = frames[k];
     latest_payload(frames[k].sender, frames[k].buffer, e.payload);
     ecc_dyn_cycle.frames.push_back(e);
+    if (frames[k].ch != 0) continue;
     for (int m = 0; m < nodes; m++) begin
+      bit taken;
       if (m == frames[k].sender) continue;
+      taken = 1'b0;
       foreach (model.buffers[m][j]) begin
         buffer_t b;
         b = model.buffers[m][j];
-        if (b.transmit || b.slot_id != frames[k].slot_id || frames[k].ch != 0) continue;
+        if (b.transmit || b.fifo || b.slot_id != frames[k].slot_id) continue;
         void'(ecc[m].commit(b.number, e.payload, !frames[k].poisoned));
+        taken = 1'b1;
       end
+      if (!taken && !frames[k].poisoned)
+        ecc_fifo_store(m, frames[k].slot_id, cycle, frames[k].sender, e.payload);
     end
   end
   dyn.mark_sent(frames);
@@ -955,10 +1080,12 @@ task automatic ecc_check_cycle(int cycle, realtime cycle_start);
     foreach (model.buffers[n][i]) begin
       buffer_t b;
       b = model.buffers[n][i];
-      if (b.transmit || b.slot_id > node_cfg[0].static_slots || !class_matches(b, cycle)) continue;
+      if (b.transmit || b.fifo || b.slot_id > node_cfg[0].static_slots || !class_matches(b, cycle))
+        continue;
       ecc_read_rx(n, b, cycle);
     end
     dyn_host_reads(n, ecc_dyn_cycle);
+    ecc_fifo_check(n);
   end
 
   // Wire, vectors, flags and registers
@@ -1170,4 +1297,43 @@ task automatic test_ecc_rx_header();
   if (ecc[1].reads[EccCommit][EccUncorrectable] != 1 || ecc[1].reads[EccCommit][EccCorrected] != 1)
     error("the commits did not meet the planted words as intended");
   ecc_traffic_end(4);
+endtask
+
+// A FIFO commit meets a buffer whose word 1 is uncorrectable: the frame goes to the next
+// member, the pop never returns the bad buffer, and the commit tries it again each time the ring
+// comes round to it, until a configuration write repairs it
+task automatic test_ecc_fifo();
+  bit skip[MaxNodes][int];
+  int members[$];
+  buffer_t b;
+  logic [31:0] empty[$];
+  bit wrote;
+  ecc_setup_cluster(1'b1);
+  ecc_start_cluster();
+
+  // Buffer 16 joins the FIFO with both pointer bits 6 and 7 of its word 1 flipped. The change of
+  // members empties the FIFO, so the next frame goes to buffer 16 first.
+  foreach (model.buffers[1][i]) if (model.buffers[1][i].number == 16) model.buffers[1][i].fifo = 1'b1;
+  void'(model.find_buffer(1, 16, b));
+  ecc_inject(1, 4 * 16 + 1, 16, 17, 1'b1);
+  ecc_write(1, b, empty, 1'b1, 1'b0, 1'b0, wrote);
+  ecc_fifo_members(1, members);
+  ecc[1].fifo_reset(members);
+  ecc_write_all(skip);
+  ecc_run_cycle("ecc_fifo: buffer 16 joins the FIFO with an uncorrectable word 1");
+  ecc_write_all(skip);
+  ecc_run_cycle("ecc_fifo: the FIFO goes on past buffer 16");
+  ecc_write_all(skip);
+  ecc_run_cycle("ecc_fifo: the ring comes round to buffer 16 again");
+
+  // The same configuration written again repairs word 1 and leaves the members as they are
+  ecc_write(1, b, empty, 1'b1, 1'b0, 1'b0, wrote);
+  ecc_write_all(skip);
+  ecc_run_cycle("ecc_fifo: after the configuration write to buffer 16");
+  ecc_write_all(skip);
+  ecc_run_cycle("ecc_fifo: buffer 16 takes its frame");
+  if (ecc[1].fifo_skips != 2 || ecc[1].reads[EccCommit][EccUncorrectable] != 2)
+    error($sformatf("%0d FIFO skips and %0d uncorrectable commits, 2 of each planned",
+                    ecc[1].fifo_skips, ecc[1].reads[EccCommit][EccUncorrectable]));
+  ecc_traffic_end(5);
 endtask
