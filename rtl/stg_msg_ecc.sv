@@ -227,6 +227,48 @@ module stg_msg_ecc
 
   `STG_ASSERT(inject_once, !(inject_hit && inject_applied_q))
 
+  // Check every write-back against the last write to its address, kept per word
+  // The per-word record exists only in simulation.
+`ifndef STG_NO_ASSERT
+  localparam int unsigned RamAddrW = $clog2(RamWords);
+
+  logic [31:0] clock_q;
+  logic [31:0] last_write_q[RamWords];
+  logic [31:0] read_clock_q[WbDepth];
+  logic [31:0] head_read_clock;
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      clock_q <= '0;
+    end else begin
+      clock_q <= clock_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (written) begin
+      last_write_q[access_i.addr[RamAddrW-1:0]] <= clock_q;
+    end
+    for (int i = 0; i < WbDepth; i++) begin
+      if (enqueue && wb_free[i]) begin
+        read_clock_q[i] <= clock_q - 32'd2;
+      end
+    end
+  end
+
+  always_comb begin
+    head_read_clock = '0;
+    for (int i = 0; i < WbDepth; i++) begin
+      if (wb_head[i]) begin
+        head_read_clock = read_clock_q[i];
+      end
+    end
+  end
+
+  `STG_ASSERT(wb_after_last_write,
+              !wb_gnt_i || last_write_q[wb_req_o.addr[RamAddrW-1:0]] < head_read_clock)
+`endif
+
   // Check that a write-back never follows a newer write to its address
   for (genvar i = 0; i < WbDepth; i++) begin : g_wb_check
     `STG_ASSERT(wb_entry_current,
