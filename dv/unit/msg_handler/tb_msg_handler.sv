@@ -58,6 +58,7 @@ module tb_msg_handler;
   initial begin
     tb.cycle = 0;
     tb.rst_n = 1'b0;
+    void'($value$plusargs("max_cycles=%d", max_cycles));
   end
 
   always @(posedge clk) begin
@@ -413,8 +414,9 @@ module tb_msg_handler;
           FifoFrame f;
           int b;
           if (eligible_q.size() == 0) fail("FIFO push without a FIFO frame in flight");
-          if (fifo_q.size() >= ring.size()) fail("FIFO push into a full ring");
+          if (fifo_q.size() >= fifo_usable()) fail("FIFO push into a full ring");
           f = eligible_q.pop_front();
+          while (fifo_skip[ring[ring_write]]) ring_write = (ring_write + 1) % ring.size();
           b = ring[ring_write];
           ring_write = (ring_write + 1) % ring.size();
           f.buffer = b;
@@ -427,8 +429,8 @@ module tb_msg_handler;
         end
         if (vif.evt.fifo_overflow) begin
           if (eligible_q.size() == 0) fail("FIFO overflow without a FIFO frame in flight");
-          if (fifo_q.size() != ring.size()) begin
-            fail($sformatf("FIFO overflow with %0d of %0d buffers used", fifo_q.size(), ring.size()
+          if (fifo_q.size() != fifo_usable()) begin
+            fail($sformatf("FIFO overflow with %0d of %0d buffers used", fifo_q.size(), fifo_usable()
                  ));
           end
           void'(eligible_q.pop_front());
@@ -1924,6 +1926,8 @@ module tb_msg_handler;
       if (stale != 0) fail($sformatf("%0d reads through disabled buffer 20 wrote the data half", stale));
     endtask
 
+    `include "tb_msg_handler_ecc.svh"
+
     task run();
       string test_name;
       int seed;
@@ -1944,16 +1948,17 @@ module tb_msg_handler;
       vif.match_req = '0;
       vif.slot_result = '0;
       vif.slot_result_valid = 1'b0;
+      vif.ecc_ctrl = '0;
       for (int ch = 0; ch < 2; ch++) begin
         vif.tx_release[ch] = '0;
         vif.fetch_req[ch] = '0;
         vif.tbuf_wr[ch] = '0;
       end
-      vif.ecc_ctrl = '0;
       repeat (5) @(negedge vif.clk);
       vif.rst_n = 1'b1;
       fork
         monitor();
+        ecc_monitor();
       join_none
       @(posedge vif.clk);
       if (!vif.init_busy) fail("no initialization after reset");
@@ -1972,6 +1977,18 @@ module tb_msg_handler;
         "sweep": test_sweep();
         "overlap": test_overlap();
         "overlap_read": test_overlap_read();
+        "ecc_fetch": test_ecc_fetch();
+        "ecc_header": test_ecc_header();
+        "ecc_output": test_ecc_output();
+        "ecc_input": test_ecc_input();
+        "ecc_config": test_ecc_config();
+        "ecc_commit": test_ecc_commit();
+        "ecc_fifo": test_ecc_fifo();
+        "ecc_writeback": test_ecc_writeback();
+        "ecc_drop": test_ecc_drop();
+        "ecc_scrub": test_ecc_scrub();
+        "ecc_bits": test_ecc_bits();
+        "ecc_init": test_ecc_init();
         default: fail({"unknown test ", test_name});
       endcase
 
