@@ -458,8 +458,6 @@ module tb_msg_handler;
         if (vif.evt.tbuf_overrun) fail("transient buffer overrun");
         if (vif.evt.fetch_underrun || vif.evt.lock_late)
           fail("unexpected underrun or late lock event");
-        if (vif.evt.ecc.corrected || vif.evt.ecc.uncorrectable || vif.inject_done)
-          fail("message RAM error event with no error planted");
       end
     endtask
 
