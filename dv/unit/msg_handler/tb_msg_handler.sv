@@ -91,10 +91,10 @@ module tb_msg_handler;
       .slot_result_i      (tb.slot_result),
       .slot_result_valid_i(tb.slot_result_valid),
       .slot_result_ready_o(tb.slot_result_ready),
-      .evt_o              (tb.evt),
       .ecc_ctrl_i         (tb.ecc_ctrl),
       .inject_done_o      (tb.inject_done),
-      .init_busy_o        (tb.init_busy)
+      .init_busy_o        (tb.init_busy),
+      .evt_o              (tb.evt)
   );
 
 
@@ -458,6 +458,8 @@ module tb_msg_handler;
         if (vif.evt.tbuf_overrun) fail("transient buffer overrun");
         if (vif.evt.fetch_underrun || vif.evt.lock_late)
           fail("unexpected underrun or late lock event");
+        if (!ecc_allowed && (vif.evt.ecc.corrected || vif.evt.ecc.uncorrectable || vif.inject_done))
+          fail("message RAM error event with no error planted");
       end
     endtask
 
@@ -1536,6 +1538,15 @@ module tb_msg_handler;
       end
     endfunction
 
+    // The message RAM is written for RamWords clocks after reset, no RAM access is granted meanwhile
+    task check_init(input longint released);
+      while (vif.init_busy) @(negedge vif.clk);
+      if (vif.cycle - released != RamWords) begin
+        fail($sformatf("initialization ended %0d cycles after reset, expected %0d",
+                       vif.cycle - released, RamWords));
+      end
+    endtask
+
     // Reset in mid-traffic, then access every port in the first clock after reset
     task test_reset();
       for (int round = 0; round < 4; round++) begin
@@ -1567,10 +1578,13 @@ module tb_msg_handler;
         reset_model();
         ignore_events = 1'b0;
         bus_gap_max   = 0;
+        @(posedge vif.clk);
+        if (!vif.init_busy) fail("no initialization after reset");
         fork
           bus_access(1'b0, RegNewData0 + 16'(4 * (round % 4)), '0, 4'h0, value[0], err[0], issue);
           match_slot(1, 0, desc);
           slot_end(20, 1, 0, 0, 6, duration);
+          check_init(vif.cycle);
         join
         bus_gap_max = 3;
         if (err[0] || value[0] != 0) fail("NEW_DATA after reset");
@@ -1934,17 +1948,22 @@ module tb_msg_handler;
       vif.match_req = '0;
       vif.slot_result = '0;
       vif.slot_result_valid = 1'b0;
-      vif.ecc_ctrl = '0;
       for (int ch = 0; ch < 2; ch++) begin
         vif.tx_release[ch] = '0;
         vif.fetch_req[ch] = '0;
         vif.tbuf_wr[ch] = '0;
       end
+      vif.ecc_ctrl = '0;
       repeat (5) @(negedge vif.clk);
       vif.rst_n = 1'b1;
       fork
         monitor();
         ecc_monitor();
+      join_none
+      @(posedge vif.clk);
+      if (!vif.init_busy) fail("no initialization after reset");
+      fork
+        check_init(vif.cycle);
       join_none
       repeat (10) @(negedge vif.clk);
 
