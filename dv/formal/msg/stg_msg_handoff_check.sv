@@ -22,6 +22,7 @@ module stg_msg_handoff_check
     input logic                                commit_lock_release,
     input stg_buf_sel_t                        match_lock_req     [  NumChannels],
     input logic                                match_lock_gnt,
+    input stg_match_rsp_t                      match_rsp_i,
     input stg_tx_release_t                     tx_release_i       [  NumChannels],
     input stg_fetch_req_t                      fetch_req_i        [  NumChannels],
     input stg_buf_entry_t                      entries            [      Buffers],
@@ -93,12 +94,40 @@ module stg_msg_handoff_check
   word_set_t tx_stale_q[NumChannels][2];
   word_set_t tx_stale_d[NumChannels][2];
 
+  // A channel answered with no buffer gives back the lock of its match, which an uncorrectable
+  // word 1 leaves behind with no release from media access
+  logic [NumChannels-1:0] match_open_q;
+  logic [NumChannels-1:0] match_missed;
+
+  assign match_missed[0] = match_rsp_i.valid && match_open_q[0] && !match_rsp_i.tx_a.hit;
+  assign match_missed[1] = match_rsp_i.valid && match_open_q[1] && !match_rsp_i.tx_b.hit;
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      match_open_q <= '0;
+    end else begin
+      for (int ch = 0; ch < NumChannels; ch++) begin
+        if (match_lock_gnt && match_lock_req[ch].valid) match_open_q[ch] <= 1'b1;
+        else if (match_rsp_i.valid) match_open_q[ch] <= 1'b0;
+      end
+    end
+  end
+
   always_comb begin
     tx_d = tx_q;
     tx_stale_d = tx_stale_q;
     for (int ch = 0; ch < NumChannels; ch++) begin
       for (int i = 0; i < 2; i++) begin
         tx_stale_d[ch][i] = tx_stale_q[ch][i] | written;
+      end
+      if (match_missed[ch]) begin
+        if (tx_q[ch][1].valid) begin
+          tx_d[ch][1] = '0;
+          tx_stale_d[ch][1] = '0;
+        end else begin
+          tx_d[ch][0] = '0;
+          tx_stale_d[ch][0] = '0;
+        end
       end
       if (tx_release_i[ch].valid) begin
         if (tx_q[ch][0].valid && tx_q[ch][0].buffer == tx_release_i[ch].buffer) begin
@@ -368,6 +397,7 @@ bind stg_msg_handler stg_msg_handoff_check #(
     .commit_lock_release(commit_lock_release),
     .match_lock_req     (match_lock_req),
     .match_lock_gnt     (match_lock_gnt),
+    .match_rsp_i        (match_rsp_o),
     .tx_release_i       (tx_release_i),
     .fetch_req_i        (fetch_req_i),
     .entries            (entries),
