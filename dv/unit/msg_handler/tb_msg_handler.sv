@@ -1948,12 +1948,12 @@ module tb_msg_handler;
       vif.match_req = '0;
       vif.slot_result = '0;
       vif.slot_result_valid = 1'b0;
+      vif.ecc_ctrl = '0;
       for (int ch = 0; ch < 2; ch++) begin
         vif.tx_release[ch] = '0;
         vif.fetch_req[ch] = '0;
         vif.tbuf_wr[ch] = '0;
       end
-      vif.ecc_ctrl = '0;
       repeat (5) @(negedge vif.clk);
       vif.rst_n = 1'b1;
       fork
