@@ -508,6 +508,12 @@ current, so it can judge any order that the locks allow and no mixed one.
 The handoff checker of `Proofs`_ (stg_msg_handoff_check) is bound into the
 handler in every test.
 
+The ecc tests plant errors the way the host interface does. The testbench
+arms ecc_ctrl_i for one word, has the handler write that word through a host
+transfer or a commit, and clears armed when inject_done_o pulses. Every check
+event on evt_o.ecc is recorded with its clock, address and client, and any
+event in a test that planted nothing fails it.
+
 ==================== ==========================================================================
 Test                 Checks
 ==================== ==========================================================================
@@ -540,6 +546,44 @@ random_c             The random case with another seed
 hot_a                The random traffic on two transmit and two receive buffers
 hot_b                The hot case with another seed
 hot_c                The hot case with another seed
+ecc_fetch            Single errors in a data and a check bit and double errors in data and
+                     check bits, fetched on both channels. Each word comes as many clocks
+                     after its request as in a clean frame, with uncorrectable set only for
+                     the double error, and one event per read names the word and the fetch
+ecc_header           A single error in word 1 of a transmit buffer is corrected and written
+                     back. A double error answers both channels with no buffer, although a
+                     higher buffer matches too, and a configuration write then completes
+                     with no release from media access
+ecc_output           Corrected data words and header word 0, data as read with
+                     OBF_STATUS[16] for double errors, the flag cleared by a clean transfer
+ecc_input            A data write over a corrected word 1 lands whole. Over a double error it
+                     writes no message RAM word and no pending bit and sets IBF_STATUS[16],
+                     which the next clean transfer clears
+ecc_config           A configuration and data write over a single or double error in word 0
+                     or 1 reads nothing and leaves the buffer clean and sending
+ecc_commit           A commit over a corrected word 1 lands whole with rx_done. Over a double
+                     error a delivered, a null and an empty slot write no word of any buffer,
+                     change no flag, raise no rx_done and put nothing in the FIFO
+ecc_fifo             A FIFO buffer with a double error in word 1 is skipped on every round,
+                     never popped, and leaves one buffer less before the FIFO is full. A
+                     corrected word 1 in the next buffer is used. A pop of a frame with a
+                     double error sets OBF_STATUS[16]
+ecc_writeback        Two and four single errors in consecutive data words of one output
+                     transfer, the first two read on consecutive clocks. A second read finds
+                     every word clean
+ecc_drop             A data write and a commit swept clock by clock across the scrub's read
+                     of a corrected word, located by a double error the scrub passes first.
+                     The stored word is followed each clock and must end as the write left
+                     it. At least one offset must put the write between the read and its
+                     write-back
+ecc_scrub            At an interval of 3,900 clocks the scrub finds a single error planted
+                     just behind it within 2,048 intervals and writes it back, and reports
+                     a double error once in that sweep and leaves it
+ecc_bits             Every one of the 39 code word bits flipped alone is corrected, and 39
+                     random pairs are flagged with the data as read
+ecc_init             init_busy stays high for 2,048 clocks after reset and in reset, a reset
+                     halfway through starts it again, transfers issued during it end after
+                     it with the words they wrote intact, and every other word reads 0
 ==================== ==========================================================================
 
 Membership (membership)
