@@ -218,20 +218,10 @@ module stg_msg_ecc
   `STG_ASSERT(no_grant_in_init,
               !init_busy_q || (access_i.req && access_i.write && access_i.addr == init_addr_q))
   `STG_ASSERT(scrub_granted_when_asked, !scrub_gnt_i || scrub_req_o.req)
-  // Check that an injection is applied once per arming
-  logic inject_applied_q;
-
-  always_ff @(posedge clk_i or negedge rst_n_i) begin
-    if (!rst_n_i) begin
-      inject_applied_q <= 1'b0;
-    end else if (inject_hit) begin
-      inject_applied_q <= 1'b1;
-    end else if (!ecc_ctrl_i.inject_armed) begin
-      inject_applied_q <= 1'b0;
-    end
-  end
-
-  `STG_ASSERT(inject_once, !(inject_hit && inject_applied_q))
+  // Check that one arming flips one write
+  // The host interface may arm again in the clock of the done pulse, so only the clock of the
+  // pulse can be checked here.
+  `STG_ASSERT(inject_once, inject_hit |=> !inject_hit)
 
   // Check every write-back against the last write to its address, kept per word
   // The per-word record exists only in simulation.
