@@ -36,6 +36,8 @@ module msg_handoff_check
   stg_fetch_rsp_t fetch_rsp         [NumChannels];
   logic           slot_result_ready;
   stg_mh_evt_t    evt;
+  logic           inject_done;
+  logic           init_busy;
 
   stg_msg_handler #(
       .Buffers     (Buffers),
@@ -58,7 +60,10 @@ module msg_handoff_check
       .slot_result_valid_i(slot_result_valid_i),
       .slot_result_ready_o(slot_result_ready),
       .dyn_evt_i          (dyn_evt_i),
-      .evt_o              (evt)
+      .evt_o              (evt),
+      .ecc_ctrl_i         ('0),
+      .inject_done_o      (inject_done),
+      .init_busy_o        (init_busy)
   );
 
   // Own record of the transmit locks, from the grants and releases, with a mark on each lock
