@@ -1393,12 +1393,19 @@ A write-back is dropped when a write to the same address was granted after
 the read that found the error, because the newer word stands. A write-back is
 a write like any other for ECC_INJECT.
 
+The queue has 4 entries. A read of any client is granted only while the
+queued write-backs and the reads in flight, at most 2, are fewer than 4.
+Otherwise the waiting write-back goes first, so a read waits at most 2 clk_i
+cycles for room and no write-back is ever lost.
+
 Scrub
 -----
 
 While ECC_CFG.scrub_interval is not 0, the scrub reads one word every
 scrub_interval clk_i cycles, walking the addresses from 0 to 2,047 and
-starting again at 0. The interval is counted from one scrub request to the
+starting again at 0. The walk starts at address 0 after a reset. Writing an
+interval of 0 withdraws a waiting request, and the walk carries on from the
+next address when the scrub is turned on again. The interval is counted from one scrub request to the
 next, and a request waits at the lowest priority until it is granted, so at
 the largest interval of 3,900 cycles every word is read at least once in
 2,048 x 3,900 cycles (99.8 ms) on a RAM that is not saturated. The scrub
@@ -1441,7 +1448,8 @@ Uncorrectable words
        valid the node's own membership bit is not set.
    * - Transmit header read of word 1 under the transmit lock
      - The channel is treated as if no buffer matched the slot, so nothing
-       is sent from that buffer, and the lock is released. In the key slot
+       is sent from that buffer, and the lock is released. When the buffer
+       serves both channels, both are treated so. In the key slot
        the startup or sync null frame of *Stanger-TTCC protocol*, section
        Media access, is sent as without a buffer.
    * - Receive commit, which reads word 1 of its target buffer under the
@@ -1452,7 +1460,10 @@ Uncorrectable words
      - That buffer is skipped. The frame goes to the next FIFO buffer after
        it, under the usual full test. A skipped buffer holds no frame, the
        FIFO count does not include it, and a pop never returns it. It is
-       tried again when the FIFO next comes round to it.
+       tried again when the FIFO next comes round to it. When word 1 of that
+       next buffer is uncorrectable as well, it is skipped too and the frame
+       is dropped, without the overflow flag, so a commit never walks the
+       whole ring.
    * - Output transfer
      - The words are moved as read and OBF_STATUS[16] is set when the halves
        swap.
@@ -1462,7 +1473,8 @@ Uncorrectable words
    * - Input transfer of data without the configuration, which reads word 1
        of its buffer first
      - Nothing is written, the pending bit is not set, and IBF_STATUS[16] is
-       set when the transfer ends. IRQ_STATUS[6] is set as usual.
+       set when the transfer ends. IRQ_STATUS[6] is set as usual. A command
+       with set_pending alone reads nothing and sets the pending bit.
    * - Scrub
      - Counted and flagged only.
 
@@ -1637,10 +1649,12 @@ software must accept both.
    * - Message RAM port, several requests in one cycle
      - Fixed priority, word by word: encoder fetch, transmit header read,
        write-back, host transfer, receive commit, scrub. Within one level,
-       channel A goes before channel B. A host transfer waits only for fetches and header reads,
-       under 1 us in all. A commit of 64 words takes 77 clk_i cycles when
-       nothing else uses the RAM, and longer behind host transfers. It has
-       9 us before the next frame on its channel needs the transient buffer.
+       channel A goes before channel B. A host transfer waits for fetches,
+       header reads and write-backs, under 1 us in all when no word needs
+       correcting, and for the initialization after a reset. A commit of 64
+       words takes 80 clk_i cycles when nothing else uses the RAM, and longer
+       behind host transfers. It has 9 us before the next frame on its
+       channel needs the transient buffer.
    * - Write-back of a corrected word and a write of the same address
      - A write granted after the read that found the error wins and the
        write-back is dropped, so a transfer or commit that rewrites a word
