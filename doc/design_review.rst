@@ -7,7 +7,9 @@ only the requirements and the plan. They worked concrete cases through it and
 reported each fault with its failing case. Rows DR-01 to DR-10 come from the
 review of the whole plan, rows SR-1 to SR-5 from a second review of the parts
 not built yet, and rows TR-1 to TR-5 from a review of the guardian, membership,
-dynamic segment and shadow takeover rules before they were built. Every fix is
+dynamic segment and shadow takeover rules before they were built, and rows
+SE-1 to SE-5 from a review of the message RAM protection before it was
+built. Every fix is
 in the plan and in *Stanger-TTCC protocol* or *Stanger-TTCC interface*.
 
 The later rows are faults of the built design and its testbench. Rows MA-1 and
@@ -327,6 +329,62 @@ verification* describes each test.
        master keeps the slot and no two nodes drive at once. Top-level test
        dyn_cfg_check with the delay at the rule 12 limit and one bit short.
        Unit testbench guardian, tests tr5_shadow_faulty and tr5_shadow_healthy.
+   * - SE-1
+     - A double error in the length and pointer word of buffer 5. Every
+       transmit header read finds it uncorrectable and sends nothing, and
+       every host rewrite reads that pointer first, finds it uncorrectable
+       and writes nothing, so the buffer stays dead until a reset. In the
+       FIFO a commit that drops the frame never moves past that buffer, so
+       every later FIFO frame is lost.
+     - High
+     - An input transfer that writes the configuration writes words 0 and
+       1 from the command without reading them. A FIFO commit that meets an
+       uncorrectable word 1 skips that buffer, and a pop never returns it.
+     - Top-level tests ecc_tx_header (the slot goes silent, a rewrite
+       repairs it and the next frame arrives whole) and ecc_fifo. Message
+       handler tests ecc_config, ecc_header and ecc_fifo.
+   * - SE-2
+     - An uncorrectable payload word aborts the frame mid-way in the
+       dynamic segment. The activity does not end as a frame, so every node
+       mutes that channel for the rest of the segment and later owners lose
+       their slots. The abort also raised the underrun flag and assertion
+       and a transmit conflict.
+     - High
+     - The frame is sent at full length and timing with its frame CRC
+       inverted. Only the uncorrectable flag is set, and the read-back of
+       such a frame sets no tx_conflict.
+     - Top-level test ecc_tx_double (static and dynamic slot, later dynamic
+       slots delivered on both channels, no underrun or conflict). Message
+       handler test ecc_fetch. Encoder unit tests uncorrectable_10m, uncorrectable_2m5 and uncorrectable_loopback.
+   * - SE-3
+     - A single record of the last error is overwritten by a corrected
+       error a few microseconds after an uncorrectable one, so the host
+       looks at the wrong address.
+     - Medium
+     - Separate records for corrected and uncorrectable errors
+       (ECC_CORR_REC, ECC_UNCORR_REC), each holding the first error since
+       the host cleared its IRQ_STATUS bit.
+     - Top-level test ecc_records. Host interface unit test ecc.
+   * - SE-4
+     - An output transfer reads two words with single errors on
+       consecutive grants. One write-back is lost because only one can wait
+       for a free RAM cycle, and a later flip makes that word
+       uncorrectable.
+     - Medium
+     - A write-back queue of 4 entries, deeper than the 2 reads in flight,
+       granted ahead of host transfers, commits and the scrub, with reads
+       held while it could not take their words. A write-back is dropped
+       when a write to its address was granted after the read.
+     - Message handler tests ecc_writeback and ecc_drop.
+   * - SE-5
+     - A plain 12-bit scrub interval of 4,095 clocks sweeps 2,048 words in
+       104.9 ms, past the 100 ms stated.
+     - Low
+     - The interval is counted from request to request, and a value above
+       3,900 clocks answers SLVERR.
+     - Top-level test ecc_cfg and host interface unit test ecc (3,901
+       refused, 3,900 taken). Message handler test ecc_scrub (a planted
+       error found within one sweep at 3,900).
    * - MA-1
      - A shadow's takeover delay ends on the clock of its slot end, or the
        schedule stops on that microtick. The takeover fires on its delay
