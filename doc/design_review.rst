@@ -355,7 +355,8 @@ verification* describes each test.
        such a frame sets no tx_conflict.
      - Top-level test ecc_tx_double (static and dynamic slot, later dynamic
        slots delivered on both channels, no underrun or conflict). Message
-       handler test ecc_fetch. Encoder unit tests uncorrectable_10m, uncorrectable_2m5 and uncorrectable_loopback.
+       handler test ecc_fetch. Encoder unit tests uncorrectable_10m,
+       uncorrectable_2m5 and uncorrectable_loopback.
    * - SE-3
      - A single record of the last error is overwritten by a corrected
        error a few microseconds after an uncorrectable one, so the host
