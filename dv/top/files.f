@@ -18,6 +18,7 @@ ${STG_ROOT}/dv/common/stg_dv_cover_buffer.sv
 ${STG_ROOT}/dv/common/stg_dv_cover_timers.sv
 ${STG_ROOT}/dv/common/stg_dv_cover_chan_err.sv
 ${STG_ROOT}/dv/common/stg_dv_cover_ecc.sv
+${STG_ROOT}/dv/common/stg_dv_cover_wb.sv
 ${STG_ROOT}/dv/formal/clock_sync/stg_clock_sync_check.sv
 ${STG_ROOT}/dv/formal/guardian/stg_guardian_enable_check.sv
 ${STG_ROOT}/dv/formal/msg/stg_msg_handoff_check.sv

@@ -1,3 +1,4 @@
 +incdir+${STG_ROOT}/dv/unit/msg_handler
 ${STG_ROOT}/dv/unit/msg_handler/tb_msg_handler.sv
 ${STG_ROOT}/dv/formal/msg/stg_msg_handoff_check.sv
+${STG_ROOT}/dv/common/stg_dv_cover_wb.sv

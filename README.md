@@ -125,7 +125,20 @@ These features are shown by the unit and top-level tests described in
   section Proofs.
 - AXI4-Lite register access with full backpressure, SLVERR rules, the
   configuration lock, two absolute timers and one relative timer, interrupt
-  bits 0 to 20 on two lines, status vectors, and per-channel error counters.
+  bits 0 to 22 on two lines, status vectors, and per-channel error counters.
+- SECDED on the message RAM: every word carries 7 check bits of a Hsiao
+  (39,32) code in two 1,024 x 8 check macros beside the data macros. A
+  registered decode stage corrects single errors and flags double errors,
+  corrected words are written back through a queue of 4 with the drop rule
+  of *Stanger-TTCC interface*, a background scrub reads every word at least
+  once in 100 ms, and the whole RAM is written with zero words after a
+  clk_i reset before any client runs. An uncorrectable word has the outcome
+  that the specification gives for its reader: a frame sent whole with its
+  CRC inverted, a silent slot, a dropped commit, a skipped FIFO buffer, a
+  marked output transfer or a refused data-only input transfer. Host
+  registers give the corrected and uncorrectable counts, one record of each
+  kind, two interrupt bits and an injection register that plants one or two
+  flipped bits in the next write of any word.
 
 ## Release 1.0
 
