@@ -3,13 +3,13 @@ prove
 
 [options]
 mode bmc
-depth 32
+depth 41
 
 [engines]
 abc bmc3
 
 [script]
-read_slang -D STG_NO_ASSERT -D FORMAL -I . stg_pkg.sv stg_msg_pkg.sv stg_ram_1p.sv stg_ram_2p.sv stg_msg_prio_enc.sv stg_msg_table.sv stg_msg_codec.sv stg_msg_ecc.sv stg_msg_arbiter.sv stg_msg_locks.sv stg_msg_fetch.sv stg_msg_match.sv stg_msg_host.sv stg_msg_xfer.sv stg_msg_fifo.sv stg_msg_commit.sv stg_msg_handler.sv stg_msg_handoff_check.sv msg_handoff_check.sv --top msg_handoff_check
+read_slang -D STG_NO_ASSERT -D FORMAL -I . stg_pkg.sv stg_msg_pkg.sv stg_ram_1p.sv stg_ram_2p.sv stg_msg_prio_enc.sv stg_msg_table.sv msg_codec_clean.sv stg_msg_ecc.sv stg_msg_arbiter.sv stg_msg_locks.sv stg_msg_fetch.sv stg_msg_match.sv stg_msg_host.sv stg_msg_xfer.sv stg_msg_fifo.sv stg_msg_commit.sv stg_msg_handler.sv stg_msg_handoff_check.sv msg_handoff_check.sv --top msg_handoff_check
 prep -top msg_handoff_check
 
 [files]
@@ -20,7 +20,7 @@ prep -top msg_handoff_check
 ../../../rtl/lib/stg_ram_2p.sv
 ../../../rtl/stg_msg_prio_enc.sv
 ../../../rtl/stg_msg_table.sv
-../../../rtl/stg_msg_codec.sv
+msg_codec_clean.sv
 ../../../rtl/stg_msg_ecc.sv
 ../../../rtl/stg_msg_arbiter.sv
 ../../../rtl/stg_msg_locks.sv

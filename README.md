@@ -428,6 +428,10 @@ Failing tests, marked known in their test lists:
 
 Open issues in what is built:
 
+- SECDED covers the message RAM only. The two transient buffers and the
+  halves of the input and output buffers (stg_ram_2p macros) carry no check
+  bits, so a flipped bit there reaches a frame or the host unnoticed.
+
 - While exactly two good nodes send vectors, as when a third node joins late,
   one vector of a faulty node that only one of them receives gives the two
   different memberships (finding 11 of the model check). No rule of
@@ -494,9 +498,9 @@ Open issues in what is built:
   closed only 4 of its 11 assertions without a bound, and was not run on
   the present one.
 
-SECDED on the message RAM, a second schedule table, selective wakeup, a
-global-time export with a pulse-per-second output and a lockstep copy of the
-protocol engine are later work.
+A second schedule table, selective wakeup, a global-time export with a
+pulse-per-second output and a lockstep copy of the protocol engine are later
+work.
 
 ## Build and test
 
