@@ -2491,8 +2491,8 @@ clock_sync_sort       Extreme-reading lists, depth  Unbounded, any number of    
 clock_sync_select     Counting step, 1 to 15        Single step                  abc bmc3, cover   25       9        Passes
                       readings of 4 bits                                         smtbmc yices
 msg_lock              Buffer locks, 4 buffers       Unbounded                    abc pdr           8        3        Passes
-msg_handoff           Message handler, 2 buffers,   Bounded, 32 clocks           abc bmc3          59       40       Passes
-                      payloads of 2 words
+msg_handoff           Message handler, 2 buffers,   Bounded, 41 clocks, the      abc bmc3          See      186      Passes
+                      payloads of 2 words           first 16 the initialization                    below
 msg_codec             Message RAM codec, any word   Complete at depth 1, no      smtbmc bitwuzla,  2        3        See below
                       and any one or two flips      state                        cover smtbmc
                                                                                  yices
@@ -2700,7 +2700,25 @@ Atomic buffer handoff (msg_handoff)
     the contents of the message RAM or the host buffer RAM, the data values
     play no part in the proof.
 
-    The proof is bounded at 32 clocks (abc bmc3). A cover run of the same
+    The handler writes its 16 message RAM words during the first 16 clocks
+    after reset, so the proof is bounded at 41 clocks (abc bmc3), which
+    leaves 25 clocks of traffic. Before the message RAM protection the bound
+    was 32 clocks of traffic. In a scratch run each step from 38 on took
+    about 60% longer than the one before it, and with the real codec in
+    place of the stand-in below a step took about twice as long. The
+    injection is tied off, so every word that the proof reads
+    was written through the encoder, and the msg_codec proof shows that such
+    a word decodes clean and unchanged. The harness therefore reads a
+    stand-in of the codec (``dv/formal/msg/msg_codec_clean.sv``) that stores
+    no check bits and reports every word clean, which keeps the
+    exclusive-OR trees out of the solver. The write-back queue, the scrub
+    and the two-clock read pipeline are the real ones. ``make formal
+    PROOF=msg_handoff`` took 186 s of processor time at a load of about 8.
+
+    The figures below are from the proof before the message RAM
+    protection, at 32 clocks, and were not run again on the present
+    handler, whose reads take one clock more and whose traffic starts 16
+    clocks later. A cover run of the same
     harness (``msg_handoff_cover.sby``, outside ``make formal``, 328 s wall
     and 285 s of processor time at a load of about 14) reaches at clock 24
     an output transfer that reads a data word while a commit into the same
