@@ -116,9 +116,11 @@ These features are shown by the unit and top-level tests described in
   the windows of its own slot table and schedule, that every clock
   correction lies within its limit and the offset midpoint between the good
   readings for 1 to 15 readings with up to k faulty, that no buffer lock
-  is held by two transactions, and that buffer handoff is atomic on the
-  whole message handler with 2 buffers and any data pointer, bounded at 32
-  clocks: no write reaches an enabled buffer's data without that buffer's
+  is held by two transactions, that the message RAM codec leaves every
+  clean word alone, corrects every single flip of the 39 bits and flags
+  every double flip, and that buffer handoff is atomic on the
+  whole message handler with 2 buffers and any data pointer, bounded at 41
+  clocks after reset: no write reaches an enabled buffer's data without that buffer's
   lock, a sent frame and an output transfer see the message RAM as it stood
   at their lock grant, and the host reads an output half only after its
   transfer has ended. Their sizes and results are in *Stanger-TTCC verification*,
@@ -493,7 +495,12 @@ Open issues in what is built:
   lists at 40 clocks), of which the first two use readings of 4 bits. The
   end-to-end midpoint proof through the real lists reaches 7 readings.
   The atomic handoff proof runs the message handler with 2 buffers,
-  payloads of at most 2 words and any data pointer, bounded at 32 clocks.
+  payloads of at most 2 words and any data pointer, bounded at 41 clocks.
+  The first 16 clocks are the initialization of its 16-word message RAM, so
+  25 clocks of traffic are checked, against 32 before the message RAM
+  protection, and the proof takes a stand-in of the codec that reports
+  every word clean (sound because the injection is tied off and the codec
+  proof covers the code).
   abc pdr, run on an earlier harness with a fixed data range per buffer,
   closed only 4 of its 11 assertions without a bound, and was not run on
   the present one.
