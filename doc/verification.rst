@@ -1700,8 +1700,9 @@ Cover points
 
 The cover points are covergroups in ``dv/common/stg_dv_cover*.sv``, bound
 into every stg_ttcc of the two-node and cluster builds and into the
-guardian's synchronization unit, the lock unit of the message handler and
-the timer and status units of the host interface. Each group samples when its
+guardian's synchronization unit, the lock unit and the RAM arbiter of the
+message handler and the timer and status units of the host interface. The
+group of the RAM arbiter is also bound in the message handler unit build. Each group samples when its
 event occurs, from unit ports and the event structs of stg_pkg, never on
 every clock. Verilator returns 0 from ``get_coverage()`` and ignores
 ``binsof``, so the crosses are plain and the hits are read from the data
@@ -1733,6 +1734,9 @@ cg_violation    A violation at a refused cycle start, and one of a frame      Ea
                 whose slot ID differs from the guardian's slot
 cg_buffer       The buffer free, held by a transmission, or asked for by a    A host transfer asking
                 receive commit, when a host transfer asks for its lock        for a buffer lock
+cg_wb           A write-back written, the write-back queue full (the queued   Each write-back, each
+                write-backs and the reads in flight leave no room), and a     clock without room
+                read held because of it
 =============== ============================================================= =======================
 
 A violation within 24 bg_clk_i ticks of a cycle start counts as a refused
