@@ -372,7 +372,7 @@ verification* describes each test.
        for a free RAM cycle, and a later flip makes that word
        uncorrectable.
      - Medium
-     - A write-back queue of 4 entries, deeper than the 2 reads in flight,
+     - A write-back queue of 3 entries, deeper than the 2 reads in flight,
        granted ahead of host transfers, commits and the scrub, with reads
        held while it could not take their words. A write-back is dropped
        when a write to its address was granted after the read.

@@ -1393,10 +1393,10 @@ A write-back is dropped when a write to the same address was granted after
 the read that found the error, because the newer word stands. A write-back is
 a write like any other for ECC_INJECT.
 
-The queue has 4 entries. A read of any client is granted only while the
-queued write-backs and the reads in flight, at most 2, are fewer than 4.
-Otherwise the waiting write-back goes first, so a read waits at most 2 clk_i
-cycles for room and no write-back is ever lost.
+The queue has 3 entries. A read of any client is granted only while the
+queued write-backs and the reads in flight, at most 2, number 3 or fewer.
+Otherwise the waiting write-back goes first, so a read waits at most one
+clk_i cycle for room and no write-back is ever lost.
 
 Scrub
 -----

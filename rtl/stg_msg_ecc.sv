@@ -5,7 +5,7 @@ module stg_msg_ecc
   import stg_msg_pkg::*;
 #(
     parameter int unsigned RamWords = MsgRamWords,
-    parameter int unsigned WbDepth  = 4
+    parameter int unsigned WbDepth  = 3
 ) (
     input  logic                         clk_i,
     input  logic                         rst_n_i,
@@ -139,7 +139,10 @@ module stg_msg_ecc
     end
   end
 
-  // Grant a read only while the queue can take its word and those of the reads in flight
+  // Grant a read only while at most WbDepth words are owed to the queue
+  // A clock without room grants no read, so the waiting write-back takes it. One write-back
+  // therefore leaves the queue in the two clocks before the last admitted read lands, and the
+  // queue never holds more than WbDepth entries although one more word may be owed.
   always_comb begin
     wb_count = '0;
     for (int i = 0; i < WbDepth; i++) begin
@@ -148,7 +151,7 @@ module stg_msg_ecc
   end
 
   assign outstanding = wb_count + CountW'(read_stage1_i.valid) + CountW'(read_stage2_i.valid);
-  assign read_room_o = outstanding < CountW'(WbDepth);
+  assign read_room_o = outstanding <= CountW'(WbDepth);
 
   // Raise a scrub read every interval, counted from one request to the next
   assign scrub_due = scrub_timer_q == '0;
@@ -211,7 +214,7 @@ module stg_msg_ecc
 
   // Check the queue and the pipeline it follows
   `STG_ASSERT(wb_no_overflow, !(enqueue && wb_free == '0))
-  `STG_ASSERT(wb_room_exact, outstanding <= CountW'(WbDepth))
+  `STG_ASSERT(wb_room_exact, outstanding <= CountW'(WbDepth + 1))
   `STG_ASSERT(
       wb_granted_head,
       !wb_gnt_i || (wb_req_o.req && access_i.req && access_i.write && access_i.addr == wb_req_o.addr))

@@ -131,7 +131,7 @@ These features are shown by the unit and top-level tests described in
 - SECDED on the message RAM: every word carries 7 check bits of a Hsiao
   (39,32) code in two 1,024 x 8 check macros beside the data macros. A
   registered decode stage corrects single errors and flags double errors,
-  corrected words are written back through a queue of 4 with the drop rule
+  corrected words are written back through a queue of 3 with the drop rule
   of *Stanger-TTCC interface*, a background scrub reads every word at least
   once in 100 ms, and the whole RAM is written with zero words after a
   clk_i reset before any client runs. An uncorrectable word has the outcome
