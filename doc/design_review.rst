@@ -376,7 +376,7 @@ verification* describes each test.
        granted ahead of host transfers, commits and the scrub, with reads
        held while it could not take their words. A write-back is dropped
        when a write to its address was granted after the read.
-     - Message handler tests ecc_writeback and ecc_drop.
+     - Message handler tests ecc_writeback, ecc_drop and ecc_wb_full.
    * - SE-5
      - A plain 12-bit scrub interval of 4,095 clocks sweeps 2,048 words in
        104.9 ms, past the 100 ms stated.

@@ -584,6 +584,14 @@ ecc_bits             Every one of the 39 code word bits flipped alone is correct
 ecc_init             init_busy stays high for 2,048 clocks after reset and in reset, a reset
                      halfway through starts it again, transfers issued during it end after
                      it with the words they wrote intact, and every other word reads 0
+ecc_wb_full          Both channels fetch a frame of 16 corrected words as fast as the fetch
+                     handshake allows while the match of the next slot reads a corrected word
+                     1 on each channel, with the match started 0 to 11 clocks into the
+                     fetches. Every word arrives corrected and no later than 2 clocks past
+                     the slowest fetch of a clean frame, each read reports one corrected
+                     event, every planted word then stores its good code word, and a second
+                     frame and match read everything clean. Each start fills the write-back
+                     queue and holds a read
 ==================== ==========================================================================
 
 Membership (membership)

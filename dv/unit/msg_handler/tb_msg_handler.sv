@@ -1989,6 +1989,7 @@ module tb_msg_handler;
         "ecc_scrub": test_ecc_scrub();
         "ecc_bits": test_ecc_bits();
         "ecc_init": test_ecc_init();
+        "ecc_wb_full": test_ecc_wb_full();
         default: fail({"unknown test ", test_name});
       endcase
 

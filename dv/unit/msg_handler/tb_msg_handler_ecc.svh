@@ -1270,3 +1270,224 @@
       end
       expect_events("initialization", 0, EccClean, 0, 0, 0, 0);
     endtask
+
+    // Check bits of a data word, from the code table of the specification
+    function logic [6:0] code_check(input logic [31:0] data);
+      logic [31:0] rows[7] = '{
+          32'h00001FFF,
+          32'h007FE00F,
+          32'h1F81E0F0,
+          32'h638E2311,
+          32'hACB24D22,
+          32'hD5549644,
+          32'hFA691888
+      };
+      for (int i = 0; i < 7; i++) code_check[i] = ^(data & rows[i]);
+    endfunction
+
+    function logic [6:0] peek_check(input int addr);
+      return addr < RamWords / 2 ? dut.u_arbiter.g_bank[0].u_check.mem[addr][6:0] :
+          dut.u_arbiter.g_bank[1].u_check.mem[addr-RamWords/2][6:0];
+    endfunction
+
+    // Fetch the words of a buffer on one channel, each request raised in the clock after the
+    // answer to the one before, which is as fast as the fetch handshake allows
+    task burst_fetch(input int ch, input int b, input int words, output int latency_max);
+      stg_fetch_req_t request = '{valid: 1'b1, buffer: 7'(b), word: 6'd0};
+      latency_max = 0;
+      vif.fetch_req[ch] <= request;
+      for (int i = 0; i < words; i++) begin
+        logic [31:0] expected = m_ram[ptr_of(b)+i][31:0];
+        longint start = vif.cycle;
+        do begin
+          @(negedge vif.clk);
+          if (vif.cycle - start > 1000) fail("no fetch response");
+        end while (!vif.fetch_rsp[ch].valid);
+        if (vif.cycle - start > latency_max) latency_max = int'(vif.cycle - start);
+        if (vif.fetch_rsp[ch].data !== expected || vif.fetch_rsp[ch].uncorrectable) begin
+          fail($sformatf(
+               "channel %0d word %0d: %08x uncorrectable %0d, expected %08x",
+               ch,
+               i,
+               vif.fetch_rsp[ch].data,
+               vif.fetch_rsp[ch].uncorrectable,
+               expected
+               ));
+        end
+        words_fetched++;
+
+        // Hold the request through the answer clock, then raise the next one
+        @(negedge vif.clk);
+        request.word  = 6'(i + 1);
+        request.valid = i + 1 < words;
+        vif.fetch_req[ch] <= request;
+      end
+    endtask
+
+    // Fetch one frame on both channels while the next slot's match starts delay clocks in
+    // The clocks without room and those in which a read waited for it are counted from the
+    // arbiter, only to show that the traffic reaches the case.
+    task wb_traffic(input int delay, output int latency[2], output int full, output int held);
+      TxDesc frame[2];
+      TxDesc next[2];
+      bit stop = 0;
+      full = 0;
+      held = 0;
+      match_slot(3, delay % 64, frame);
+      if (!frame[0].hit || frame[0].buffer != 5 || !frame[1].hit || frame[1].buffer != 5)
+        fail("slot 3 must match buffer 5 on both channels");
+      fork
+        begin
+          fork
+            burst_fetch(0, 5, words_of(length_of(5)), latency[0]);
+            burst_fetch(1, 5, words_of(length_of(5)), latency[1]);
+            begin
+              repeat (delay) @(negedge vif.clk);
+              match_slot(4, delay % 64, next);
+            end
+          join
+          stop = 1;
+        end
+        while (!stop) begin
+          bit asked = 0;
+          @(posedge vif.clk);
+          for (int c = 0; c < stg_msg_pkg::NumRamClients; c++)
+            asked |= dut.u_arbiter.req_i[c].req && !dut.u_arbiter.req_i[c].write;
+          if (!dut.u_arbiter.read_room) full++;
+          if (!dut.u_arbiter.read_room && asked) held++;
+        end
+      join
+      @(negedge vif.clk);
+      if (!next[0].hit || next[0].buffer != 6 || !next[1].hit || next[1].buffer != 9)
+        fail("slot 4 must match buffer 6 on channel A and buffer 9 on channel B");
+
+      // Release the frame as sent and the next slot's buffers as not sent
+      for (int ch = 0; ch < 2; ch++) release_frame(ch, frame[ch], 1'b1);
+      for (int ch = 0; ch < 2; ch++) release_frame(ch, next[ch], 1'b0);
+      repeat (20) @(negedge vif.clk);
+    endtask
+
+    // Full write-back queue: both channels fetch corrected words back to back while the match
+    // of the next slot reads corrected headers
+    task test_ecc_wb_full();
+      logic [31:0] cfg5 = make_cfg(1, 0, 0, 1, 1, 1, 1, 0, 0, 3);
+      logic [31:0] cfg6 = make_cfg(1, 0, 0, 1, 1, 0, 1, 0, 0, 4);
+      logic [31:0] cfg9 = make_cfg(1, 0, 0, 1, 1, 1, 0, 0, 0, 4);
+      logic [31:0] ptr5;
+      int clean_latency[2];
+      int latency[2];
+      int full;
+      int held;
+      int reached = 0;
+      int p;
+      int headers[2];
+      configure_start();
+      config_buffer(5, cfg5, 32, 1'b1, 1'b1);
+      config_buffer(6, cfg6, 4, 1'b1, 1'b1);
+      config_buffer(9, cfg9, 6, 1'b1, 1'b1);
+      ptr5 = m_ptr[5];
+      p = ptr_of(5);
+      headers = '{4 * 6 + 1, 4 * 9 + 1};
+      vif.poc.state <= POC_NORMAL_ACTIVE;
+
+      // Time the fetches of a clean frame
+      begin
+        int mark = ecc_events.size();
+        wb_traffic(0, clean_latency, full, held);
+        expect_events("clean traffic", mark, EccClean, 0, 0, 0, 0);
+        $display("[%0d] clean frame: fetches answered within %0d and %0d cycles", vif.cycle,
+                 clean_latency[0], clean_latency[1]);
+      end
+
+      // Sweep the match start across the fetch pattern
+      for (int delay = 0; delay < 12; delay++) begin
+        int mark;
+        int fetch_events[16];
+        int header_events[2];
+        bit accepted;
+
+        // Plant single errors in every data word and in word 1 of both next buffers
+        host_input(5, 1'b1, 1'b0, 1'b0, cfg5 & ~(32'h1 << CfgEnable), ptr5, accepted);
+        if (!accepted) fail("disabling buffer 5 refused");
+        wait_input_idle();
+        for (int i = 0; i < 16; i++) begin
+          logic [31:0] good;
+          plant_word(p + i, (7 * i + 3 * delay) % 39, -1, good);
+        end
+        host_input(5, 1'b1, 1'b0, 1'b1, cfg5, ptr5, accepted);
+        if (!accepted) fail("enabling buffer 5 refused");
+        wait_input_idle();
+        plant_header(6, 1, cfg6, m_ptr[6], (5 * delay + 11) % 39, -1, 1'b0, 1'b1);
+        plant_header(9, 1, cfg9, m_ptr[9], (5 * delay + 30) % 39, -1, 1'b0, 1'b1);
+
+        // Every word is delivered corrected, on time, and reported by its reader
+        mark = ecc_events.size();
+        wb_traffic(delay, latency, full, held);
+        for (int ch = 0; ch < 2; ch++) begin
+          if (latency[ch] > clean_latency[ch] + 2) begin
+            fail($sformatf(
+                 "delay %0d: channel %0d fetch answered after %0d cycles, clean within %0d",
+                 delay,
+                 ch,
+                 latency[ch],
+                 clean_latency[ch]
+                 ));
+          end
+        end
+        fetch_events = '{default: 0};
+        header_events = '{0, 0};
+        for (int k = mark; k < ecc_events.size(); k++) begin
+          ecc_event_t e = ecc_events[k];
+          if (!e.corrected) fail($sformatf("uncorrectable event at word %0d", e.addr));
+          if (e.client == ClientFetch && e.addr >= p && e.addr < p + 16) begin
+            fetch_events[e.addr-p]++;
+          end else if (e.client == ClientHeader && e.addr == headers[0]) begin
+            header_events[0]++;
+          end else if (e.client == ClientHeader && e.addr == headers[1]) begin
+            header_events[1]++;
+          end else begin
+            fail($sformatf("corrected event at word %0d by client %0d", e.addr, e.client));
+          end
+        end
+        foreach (fetch_events[i]) begin
+          if (fetch_events[i] < 1 || fetch_events[i] > 2)
+            fail($sformatf("delay %0d: %0d events for data word %0d", delay, fetch_events[i], i));
+        end
+        if (header_events[0] != 1 || header_events[1] != 1) begin
+          fail($sformatf(
+               "delay %0d: %0d and %0d events for word 1 of buffers 6 and 9",
+               delay,
+               header_events[0],
+               header_events[1]
+               ));
+        end
+
+        // Every planted word holds its good code word, so no write-back was lost
+        for (int k = 0; k < 18; k++) begin
+          int addr = k < 16 ? p + k : headers[k-16];
+          logic [31:0] good = k < 16 ? m_ram[addr][31:0] : m_ptr[k == 16 ? 6 : 9];
+          if (peek_word(addr) !== good || peek_check(addr) !== code_check(good)) begin
+            fail($sformatf(
+                 "delay %0d: word %0d stores %08x check %02x, expected %08x check %02x",
+                 delay,
+                 addr,
+                 peek_word(addr),
+                 peek_check(addr),
+                 good,
+                 code_check(good)
+                 ));
+          end
+        end
+        $display("[%0d] delay %0d: %0d corrected reads, %0d clocks without room, %0d reads held",
+                 vif.cycle, delay, ecc_events.size() - mark, full, held);
+        if (full > 0 && held > 0) reached++;
+
+        // A second frame and match read every word clean
+        mark = ecc_events.size();
+        wb_traffic(delay, latency, full, held);
+        expect_events($sformatf("delay %0d, second read", delay), mark, EccClean, 0, 0, 0, 0);
+      end
+      if (reached == 0) fail("no delay filled the write-back queue, the case is not reached");
+      $display("[%0d] %0d of 12 delays filled the queue and held a read", vif.cycle, reached);
+      quiet_check("after the full queue");
+    endtask
