@@ -590,8 +590,8 @@ ecc_wb_full          Both channels fetch a frame of 16 corrected words as fast a
                      fetches. Every word arrives corrected and no later than 2 clocks past
                      the slowest fetch of a clean frame, each read reports one corrected
                      event, every planted word then stores its good code word, and a second
-                     frame and match read everything clean. Each start fills the write-back
-                     queue and holds a read
+                     frame and match read everything clean. At least one start must fill
+                     the write-back queue and hold a read
 ==================== ==========================================================================
 
 Membership (membership)
