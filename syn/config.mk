@@ -21,6 +21,10 @@ ifeq ($(STG_BLOCK),guardian)
 else ifeq ($(STG_BLOCK),msg_handler)
   export DESIGN_NAME = stg_msg_handler
   export VERILOG_TOP_PARAMS = Buffers 32
+  # Seven SRAM macros along the top and bottom edges of a wide core, ports on the sides
+  export MACRO_PLACEMENT_TCL = $(STG_ROOT)/syn/msg_handler_macros.tcl
+  export CORE_ASPECT_RATIO = 0.6
+  export PLACE_PINS_ARGS = -exclude top:* -exclude bottom:*
 else ifneq ($(filter $(STG_BLOCK),$(STG_ENGINE_UNITS)),)
   export DESIGN_NAME = stg_$(STG_BLOCK)
 else ifeq ($(STG_BLOCK),reduced)
@@ -58,7 +62,7 @@ export ADDITIONAL_TYP_LIBS = $(foreach m,$(SRAM_MACROS),$(SRAM_DIR)/lib/$(m)_typ
 # Floorplan
 # Keep the utilization low because placement must leave a halo around each SRAM macro.
 export CORE_UTILIZATION = 35
-export CORE_ASPECT_RATIO = 1
+export CORE_ASPECT_RATIO ?= 1
 
 # Power grid
 export PDN_TCL = $(STG_ROOT)/syn/pdn.tcl
