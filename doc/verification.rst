@@ -476,6 +476,30 @@ shadow_halts         The shadow case with a POC halt on the takeover microtick i
                      that clock, the time base runs on for 1 to 3 clocks, and no frame starts
 ==================== ==========================================================================
 
+Message RAM codec (msg_codec)
+-----------------------------
+
+The testbench holds its own encoder and syndrome decoder, written from the
+code table and the outcome table of *Stanger-TTCC interface*, section Message
+RAM protection, and feeds stg_msg_codec one code word per clock. For every
+word it checks the check bits, the word with no flip, each of the 39 single
+flips, each of the 741 double flips and each of the 127 nonzero syndromes on
+the check bits. No flip and a single flip must give the original data, with
+corrected 0 and 1 respectively, and a double flip must give uncorrectable and
+the data as read. Every output must also equal that of the testbench decoder.
+The concurrent assertions encode_matches_table, clean_word_passes,
+single_flip_corrected, double_flip_detected and decode_matches_table state the
+same checks, and the test fails unless each of them held on every clock that
+it applies to.
+
+==================== ==========================================================================
+Test                 Checks
+==================== ==========================================================================
+directed             The all-zero and all-ones words, and every walking one and walking zero
+random_s1            10,000 random words
+random_s2            10,000 random words with another seed
+==================== ==========================================================================
+
 Message handler (msg_handler)
 -----------------------------
 
@@ -483,6 +507,12 @@ The model keeps every version of every buffer with the cycles in which it was
 current, so it can judge any order that the locks allow and no mixed one.
 The handoff checker of `Proofs`_ (stg_msg_handoff_check) is bound into the
 handler in every test.
+
+The ecc tests plant errors the way the host interface does. The testbench
+arms ecc_ctrl_i for one word, has the handler write that word through a host
+transfer or a commit, and clears armed when inject_done_o pulses. Every check
+event on evt_o.ecc is recorded with its clock, address and client, and any
+event in a test that planted nothing fails it.
 
 ==================== ==========================================================================
 Test                 Checks
@@ -516,6 +546,44 @@ random_c             The random case with another seed
 hot_a                The random traffic on two transmit and two receive buffers
 hot_b                The hot case with another seed
 hot_c                The hot case with another seed
+ecc_fetch            Single errors in a data and a check bit and double errors in data and
+                     check bits, fetched on both channels. Each word comes as many clocks
+                     after its request as in a clean frame, with uncorrectable set only for
+                     the double error, and one event per read names the word and the fetch
+ecc_header           A single error in word 1 of a transmit buffer is corrected and written
+                     back. A double error answers both channels with no buffer, although a
+                     higher buffer matches too, and a configuration write then completes
+                     with no release from media access
+ecc_output           Corrected data words and header word 0, data as read with
+                     OBF_STATUS[16] for double errors, the flag cleared by a clean transfer
+ecc_input            A data write over a corrected word 1 lands whole. Over a double error it
+                     writes no message RAM word and no pending bit and sets IBF_STATUS[16],
+                     which the next clean transfer clears
+ecc_config           A configuration and data write over a single or double error in word 0
+                     or 1 reads nothing and leaves the buffer clean and sending
+ecc_commit           A commit over a corrected word 1 lands whole with rx_done. Over a double
+                     error a delivered, a null and an empty slot write no word of any buffer,
+                     change no flag, raise no rx_done and put nothing in the FIFO
+ecc_fifo             A FIFO buffer with a double error in word 1 is skipped on every round,
+                     never popped, and leaves one buffer less before the FIFO is full. A
+                     corrected word 1 in the next buffer is used. A pop of a frame with a
+                     double error sets OBF_STATUS[16]
+ecc_writeback        Two and four single errors in consecutive data words of one output
+                     transfer, the first two read on consecutive clocks. A second read finds
+                     every word clean
+ecc_drop             A data write and a commit swept clock by clock across the scrub's read
+                     of a corrected word, located by a double error the scrub passes first.
+                     The stored word is followed each clock and must end as the write left
+                     it. At least one offset must put the write between the read and its
+                     write-back
+ecc_scrub            At an interval of 3,900 clocks the scrub finds a single error planted
+                     just behind it within 2,048 intervals and writes it back, and reports
+                     a double error once in that sweep and leaves it
+ecc_bits             Every one of the 39 code word bits flipped alone is corrected, and 39
+                     random pairs are flagged with the data as read
+ecc_init             init_busy stays high for 2,048 clocks after reset and in reset, a reset
+                     halfway through starts it again, transfers issued during it end after
+                     it with the words they wrote intact, and every other word reads 0
 ==================== ==========================================================================
 
 Membership (membership)
@@ -1632,8 +1700,9 @@ Cover points
 
 The cover points are covergroups in ``dv/common/stg_dv_cover*.sv``, bound
 into every stg_ttcc of the two-node and cluster builds and into the
-guardian's synchronization unit, the lock unit of the message handler and
-the timer and status units of the host interface. Each group samples when its
+guardian's synchronization unit, the lock unit and the RAM arbiter of the
+message handler and the timer and status units of the host interface. The
+group of the RAM arbiter is also bound in the message handler unit build. Each group samples when its
 event occurs, from unit ports and the event structs of stg_pkg, never on
 every clock. Verilator returns 0 from ``get_coverage()`` and ignores
 ``binsof``, so the crosses are plain and the hits are read from the data
@@ -1665,6 +1734,9 @@ cg_violation    A violation at a refused cycle start, and one of a frame      Ea
                 whose slot ID differs from the guardian's slot
 cg_buffer       The buffer free, held by a transmission, or asked for by a    A host transfer asking
                 receive commit, when a host transfer asks for its lock        for a buffer lock
+cg_wb           A write-back written, the write-back queue full (the queued   Each write-back, each
+                write-backs and the reads in flight leave no room), and a     clock without room
+                read held because of it
 =============== ============================================================= =======================
 
 A violation within 24 bg_clk_i ticks of a cycle start counts as a refused
@@ -2423,8 +2495,11 @@ clock_sync_sort       Extreme-reading lists, depth  Unbounded, any number of    
 clock_sync_select     Counting step, 1 to 15        Single step                  abc bmc3, cover   25       9        Passes
                       readings of 4 bits                                         smtbmc yices
 msg_lock              Buffer locks, 4 buffers       Unbounded                    abc pdr           8        3        Passes
-msg_handoff           Message handler, 2 buffers,   Bounded, 32 clocks           abc bmc3          59       40       Passes
-                      payloads of 2 words
+msg_handoff           Message handler, 2 buffers,   Bounded, 41 clocks, the      abc bmc3          See      186      Passes
+                      payloads of 2 words           first 16 the initialization                    below
+msg_codec             Message RAM codec, any word   Complete at depth 1, no      smtbmc bitwuzla,  2        3        See below
+                      and any one or two flips      state                        cover smtbmc
+                                                                                 yices
 ===================== ============================= ============================ ================= ======== ======== ============
 
 Single flipped sample (chan_dec_flip)
@@ -2629,7 +2704,25 @@ Atomic buffer handoff (msg_handoff)
     the contents of the message RAM or the host buffer RAM, the data values
     play no part in the proof.
 
-    The proof is bounded at 32 clocks (abc bmc3). A cover run of the same
+    The handler writes its 16 message RAM words during the first 16 clocks
+    after reset, so the proof is bounded at 41 clocks (abc bmc3), which
+    leaves 25 clocks of traffic. Before the message RAM protection the bound
+    was 32 clocks of traffic. In a scratch run each step from 38 on took
+    about 60% longer than the one before it, and with the real codec in
+    place of the stand-in below a step took about twice as long. The
+    injection is tied off, so every word that the proof reads
+    was written through the encoder, and the msg_codec proof shows that such
+    a word decodes clean and unchanged. The harness therefore reads a
+    stand-in of the codec (``dv/formal/msg/msg_codec_clean.sv``) that stores
+    no check bits and reports every word clean, which keeps the
+    exclusive-OR trees out of the solver. The write-back queue, the scrub
+    and the two-clock read pipeline are the real ones. ``make formal
+    PROOF=msg_handoff`` took 186 s of processor time at a load of about 8.
+
+    The figures below are from the proof before the message RAM
+    protection, at 32 clocks, and were not run again on the present
+    handler, whose reads take one clock more and whose traffic starts 16
+    clocks later. A cover run of the same
     harness (``msg_handoff_cover.sby``, outside ``make formal``, 328 s wall
     and 285 s of processor time at a load of about 14) reaches at clock 24
     an output transfer that reads a data word while a commit into the same
@@ -2653,6 +2746,34 @@ Atomic buffer handoff (msg_handoff)
     word that an input transfer was writing. The encoder fetches only
     ceil(length / 2) words of the length in the match answer, so the harness
     now states that rule, and the failure says nothing about the RTL.
+
+Message RAM codec (msg_codec)
+    The harness encodes a free 32-bit word with stg_msg_codec, inverts no
+    bit, one bit or two distinct bits of the 39-bit code word at free
+    positions, and decodes the result with the same codec. It holds its own
+    copy of the code table and the syndrome table of *Stanger-TTCC
+    interface*, section Message RAM protection. The proof shows that the
+    check bits are those of the table, that a word with no flip is passed
+    unchanged and clean, that a single flip is corrected to the word, and
+    that a double flip is flagged uncorrectable, not corrected, with the data
+    as read. A second copy of the codec decodes a free data word with free
+    check bits, and its outputs must equal those of the harness's own
+    decoder for every syndrome. The codec has no state, so depth 1 covers
+    every input and the proof is complete. Cover traces reach a corrected
+    check bit flip, a double flip of a data bit and a check bit, and one of
+    the weight-3 syndromes that no data bit has, flagged uncorrectable. The
+    concurrent forms are the assertions encode_matches_table,
+    clean_word_passes, single_flip_corrected, double_flip_detected and
+    decode_matches_table of the codec unit testbench.
+
+    Yosys does not read the codec as it stands, because read_slang does not
+    support the ``$onehot`` call in its decode logic, so ``make formal
+    PROOF=msg_codec`` ends in an error and ``make elab`` fails as well. The
+    times in the table come from a scratch copy in which that call was
+    rewritten with ``$countones``, where the proof passes. On scratch copies
+    with the columns of data bits 0 and 1 swapped in the table of the
+    package, and with a flipped check bit reported uncorrectable, the proof
+    fails, on the check bits and on the single flip respectively.
 
     The runs past the bound, all on the harness with a fixed data range for
     each buffer, showed one more gap of the harness. At clock 36 the

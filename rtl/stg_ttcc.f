@@ -26,6 +26,8 @@ ${STG_ROOT}/rtl/stg_membership.sv
 ${STG_ROOT}/rtl/stg_msg_pkg.sv
 ${STG_ROOT}/rtl/stg_msg_prio_enc.sv
 ${STG_ROOT}/rtl/stg_msg_table.sv
+${STG_ROOT}/rtl/stg_msg_codec.sv
+${STG_ROOT}/rtl/stg_msg_ecc.sv
 ${STG_ROOT}/rtl/stg_msg_arbiter.sv
 ${STG_ROOT}/rtl/stg_msg_locks.sv
 ${STG_ROOT}/rtl/stg_msg_fetch.sv
@@ -47,6 +49,7 @@ ${STG_ROOT}/rtl/stg_guardian.sv
 ${STG_ROOT}/rtl/stg_host_if_axi.sv
 ${STG_ROOT}/rtl/stg_host_if_timers.sv
 ${STG_ROOT}/rtl/stg_host_if_status.sv
+${STG_ROOT}/rtl/stg_host_if_ecc.sv
 ${STG_ROOT}/rtl/stg_host_if_regs.sv
 ${STG_ROOT}/rtl/stg_host_if.sv
 ${STG_ROOT}/rtl/stg_ttcc.sv

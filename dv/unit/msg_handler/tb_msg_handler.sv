@@ -24,6 +24,9 @@ interface tb_msg_handler_if (
   logic             slot_result_valid;
   logic             slot_result_ready;
   stg_mh_evt_t      evt;
+  stg_ecc_ctrl_t    ecc_ctrl;
+  logic             inject_done;
+  logic             init_busy;
 endinterface
 
 module tb_msg_handler;
@@ -55,6 +58,7 @@ module tb_msg_handler;
   initial begin
     tb.cycle = 0;
     tb.rst_n = 1'b0;
+    void'($value$plusargs("max_cycles=%d", max_cycles));
   end
 
   always @(posedge clk) begin
@@ -87,6 +91,9 @@ module tb_msg_handler;
       .slot_result_i      (tb.slot_result),
       .slot_result_valid_i(tb.slot_result_valid),
       .slot_result_ready_o(tb.slot_result_ready),
+      .ecc_ctrl_i         (tb.ecc_ctrl),
+      .inject_done_o      (tb.inject_done),
+      .init_busy_o        (tb.init_busy),
       .evt_o              (tb.evt)
   );
 
@@ -407,8 +414,9 @@ module tb_msg_handler;
           FifoFrame f;
           int b;
           if (eligible_q.size() == 0) fail("FIFO push without a FIFO frame in flight");
-          if (fifo_q.size() >= ring.size()) fail("FIFO push into a full ring");
+          if (fifo_q.size() >= fifo_usable()) fail("FIFO push into a full ring");
           f = eligible_q.pop_front();
+          while (fifo_skip[ring[ring_write]]) ring_write = (ring_write + 1) % ring.size();
           b = ring[ring_write];
           ring_write = (ring_write + 1) % ring.size();
           f.buffer = b;
@@ -421,8 +429,8 @@ module tb_msg_handler;
         end
         if (vif.evt.fifo_overflow) begin
           if (eligible_q.size() == 0) fail("FIFO overflow without a FIFO frame in flight");
-          if (fifo_q.size() != ring.size()) begin
-            fail($sformatf("FIFO overflow with %0d of %0d buffers used", fifo_q.size(), ring.size()
+          if (fifo_q.size() != fifo_usable()) begin
+            fail($sformatf("FIFO overflow with %0d of %0d buffers used", fifo_q.size(), fifo_usable()
                  ));
           end
           void'(eligible_q.pop_front());
@@ -450,6 +458,8 @@ module tb_msg_handler;
         if (vif.evt.tbuf_overrun) fail("transient buffer overrun");
         if (vif.evt.fetch_underrun || vif.evt.lock_late)
           fail("unexpected underrun or late lock event");
+        if (!ecc_allowed && (vif.evt.ecc.corrected || vif.evt.ecc.uncorrectable || vif.inject_done))
+          fail("message RAM error event with no error planted");
       end
     endtask
 
@@ -1528,6 +1538,15 @@ module tb_msg_handler;
       end
     endfunction
 
+    // The message RAM is written for RamWords clocks after reset, no RAM access is granted meanwhile
+    task check_init(input longint released);
+      while (vif.init_busy) @(negedge vif.clk);
+      if (vif.cycle - released != RamWords) begin
+        fail($sformatf("initialization ended %0d cycles after reset, expected %0d",
+                       vif.cycle - released, RamWords));
+      end
+    endtask
+
     // Reset in mid-traffic, then access every port in the first clock after reset
     task test_reset();
       for (int round = 0; round < 4; round++) begin
@@ -1559,10 +1578,13 @@ module tb_msg_handler;
         reset_model();
         ignore_events = 1'b0;
         bus_gap_max   = 0;
+        @(posedge vif.clk);
+        if (!vif.init_busy) fail("no initialization after reset");
         fork
           bus_access(1'b0, RegNewData0 + 16'(4 * (round % 4)), '0, 4'h0, value[0], err[0], issue);
           match_slot(1, 0, desc);
           slot_end(20, 1, 0, 0, 6, duration);
+          check_init(vif.cycle);
         join
         bus_gap_max = 3;
         if (err[0] || value[0] != 0) fail("NEW_DATA after reset");
@@ -1904,6 +1926,8 @@ module tb_msg_handler;
       if (stale != 0) fail($sformatf("%0d reads through disabled buffer 20 wrote the data half", stale));
     endtask
 
+    `include "tb_msg_handler_ecc.svh"
+
     task run();
       string test_name;
       int seed;
@@ -1924,6 +1948,7 @@ module tb_msg_handler;
       vif.match_req = '0;
       vif.slot_result = '0;
       vif.slot_result_valid = 1'b0;
+      vif.ecc_ctrl = '0;
       for (int ch = 0; ch < 2; ch++) begin
         vif.tx_release[ch] = '0;
         vif.fetch_req[ch] = '0;
@@ -1933,6 +1958,12 @@ module tb_msg_handler;
       vif.rst_n = 1'b1;
       fork
         monitor();
+        ecc_monitor();
+      join_none
+      @(posedge vif.clk);
+      if (!vif.init_busy) fail("no initialization after reset");
+      fork
+        check_init(vif.cycle);
       join_none
       repeat (10) @(negedge vif.clk);
 
@@ -1946,6 +1977,18 @@ module tb_msg_handler;
         "sweep": test_sweep();
         "overlap": test_overlap();
         "overlap_read": test_overlap_read();
+        "ecc_fetch": test_ecc_fetch();
+        "ecc_header": test_ecc_header();
+        "ecc_output": test_ecc_output();
+        "ecc_input": test_ecc_input();
+        "ecc_config": test_ecc_config();
+        "ecc_commit": test_ecc_commit();
+        "ecc_fifo": test_ecc_fifo();
+        "ecc_writeback": test_ecc_writeback();
+        "ecc_drop": test_ecc_drop();
+        "ecc_scrub": test_ecc_scrub();
+        "ecc_bits": test_ecc_bits();
+        "ecc_init": test_ecc_init();
         default: fail({"unknown test ", test_name});
       endcase
 

@@ -116,16 +116,31 @@ These features are shown by the unit and top-level tests described in
   the windows of its own slot table and schedule, that every clock
   correction lies within its limit and the offset midpoint between the good
   readings for 1 to 15 readings with up to k faulty, that no buffer lock
-  is held by two transactions, and that buffer handoff is atomic on the
-  whole message handler with 2 buffers and any data pointer, bounded at 32
-  clocks: no write reaches an enabled buffer's data without that buffer's
+  is held by two transactions, that the message RAM codec leaves every
+  clean word alone, corrects every single flip of the 39 bits and flags
+  every double flip, and that buffer handoff is atomic on the
+  whole message handler with 2 buffers and any data pointer, bounded at 41
+  clocks after reset: no write reaches an enabled buffer's data without that buffer's
   lock, a sent frame and an output transfer see the message RAM as it stood
   at their lock grant, and the host reads an output half only after its
   transfer has ended. Their sizes and results are in *Stanger-TTCC verification*,
   section Proofs.
 - AXI4-Lite register access with full backpressure, SLVERR rules, the
   configuration lock, two absolute timers and one relative timer, interrupt
-  bits 0 to 20 on two lines, status vectors, and per-channel error counters.
+  bits 0 to 22 on two lines, status vectors, and per-channel error counters.
+- SECDED on the message RAM: every word carries 7 check bits of a Hsiao
+  (39,32) code in two 1,024 x 8 check macros beside the data macros. A
+  registered decode stage corrects single errors and flags double errors,
+  corrected words are written back through a queue of 4 with the drop rule
+  of *Stanger-TTCC interface*, a background scrub reads every word at least
+  once in 100 ms, and the whole RAM is written with zero words after a
+  clk_i reset before any client runs. An uncorrectable word has the outcome
+  that the specification gives for its reader: a frame sent whole with its
+  CRC inverted, a silent slot, a dropped commit, a skipped FIFO buffer, a
+  marked output transfer or a refused data-only input transfer. Host
+  registers give the corrected and uncorrectable counts, one record of each
+  kind, two interrupt bits and an injection register that plants one or two
+  flipped bits in the next write of any word.
 
 ## Release 1.0
 
@@ -415,6 +430,10 @@ Failing tests, marked known in their test lists:
 
 Open issues in what is built:
 
+- SECDED covers the message RAM only. The two transient buffers and the
+  halves of the input and output buffers (stg_ram_2p macros) carry no check
+  bits, so a flipped bit there reaches a frame or the host unnoticed.
+
 - While exactly two good nodes send vectors, as when a third node joins late,
   one vector of a faulty node that only one of them receives gives the two
   different memberships (finding 11 of the model check). No rule of
@@ -476,14 +495,19 @@ Open issues in what is built:
   lists at 40 clocks), of which the first two use readings of 4 bits. The
   end-to-end midpoint proof through the real lists reaches 7 readings.
   The atomic handoff proof runs the message handler with 2 buffers,
-  payloads of at most 2 words and any data pointer, bounded at 32 clocks.
+  payloads of at most 2 words and any data pointer, bounded at 41 clocks.
+  The first 16 clocks are the initialization of its 16-word message RAM, so
+  25 clocks of traffic are checked, against 32 before the message RAM
+  protection, and the proof takes a stand-in of the codec that reports
+  every word clean (sound because the injection is tied off and the codec
+  proof covers the code).
   abc pdr, run on an earlier harness with a fixed data range per buffer,
   closed only 4 of its 11 assertions without a bound, and was not run on
   the present one.
 
-SECDED on the message RAM, a second schedule table, selective wakeup, a
-global-time export with a pulse-per-second output and a lockstep copy of the
-protocol engine are later work.
+A second schedule table, selective wakeup, a global-time export with a
+pulse-per-second output and a lockstep copy of the protocol engine are later
+work.
 
 ## Build and test
 
