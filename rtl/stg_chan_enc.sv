@@ -194,8 +194,8 @@ module stg_chan_enc
       .crc_o (crc32_next)
   );
 
-  // Send the frame CRC uninverted, so every receiver rejects the frame, when a payload word of
-  // the frame was fetched uncorrectable
+  // Send the bitwise inverse of the frame CRC, which every receiver rejects, when a payload word
+  // of the frame was fetched uncorrectable
   assign crc32_final   = word_bad_q ? crc32_q : ~crc32_q;
   assign payload_bytes = {header_q.length, 1'b0};
 

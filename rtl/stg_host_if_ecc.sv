@@ -90,7 +90,7 @@ module stg_host_if_ecc
   assign wr_refused_o = cfg_sel_i && cfg_bad || inject_sel_i && inject_bad;
 
   // Store the scrub interval and the injection
-  // A write that arms wins over the done strobe of the clock, because it names a new injection.
+  // A write in the clock of the done strobe wins, because it names a new injection.
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
       interval_q      <= '0;
