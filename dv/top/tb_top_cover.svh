@@ -208,6 +208,7 @@ task automatic test_cover_host();
   watchdog_cycles = 4_000_000;
   power_up();
   host[0].configure(node_cfg[0], errors);
+  ecc_wait_init(0);
 
   // Unmapped, unaligned and read-only addresses answer SLVERR in CONFIG
   cover_expect(0, 1'b0, 16'h0600, 0, 2'b10);

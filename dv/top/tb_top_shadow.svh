@@ -416,6 +416,7 @@ task automatic test_dyn_cfg_check();
   rate = 0;
   power_up();
   host[0].reset_signals();
+  ecc_wait_init(0);
   base = make_cfg(0, 127, 4, 0);
   base.action_point = 4;
   base.minislots = 20;
