@@ -871,7 +871,57 @@ cover_irq             Two nodes with armed guardians and buffers whose irq_enabl
                       frame with the slot ID of slot 4 in slot 3 on channel A and one with a
                       broken header in slot 4 on channel B: one content error on A, one syntax
                       error on B, and one guardian violation at each node
+ecc_cfg               ECC_CFG takes 3,900 and refuses 3,901 and 4,095 with SLVERR (SE-5),
+                      ECC_INJECT refuses bit positions above 38 and a double flip of one bit,
+                      a second arming replaces the first and a disarmed one plants nothing,
+                      ECC_COUNT clears by byte lane, and the scrub at an interval of 1 corrects
+                      a single error once and counts a double error at every sweep
+ecc_obf               Output transfers of a data word with a double error in data bits, in
+                      check bits and in both: the words as read, OBF_STATUS[16], ECC_COUNT and
+                      the record naming the address and client 2, and a rewrite that repairs
+ecc_records           One uncorrectable read, then 13 corrected ones: ECC_UNCORR_REC keeps the
+                      first address, ECC_CORR_REC the first corrected one until IRQ_STATUS[21]
+                      is cleared, and a written-back word reads clean (SE-3)
+ecc_init              A clk_i reset 1,000 clocks into the initialization, a register read and
+                      write in the first cycle after it, ECC_STATUS[0] high for 2,048 clocks
+                      after the second release, an input transfer issued during it that waits
+                      and completes, and READY refused with ERROR_FLAGS[1] until it ends
+ecc_tx_single         A single flip in a payload word of a buffer sent on channel A and in a
+                      check bit of one sent on both: the receiver gets the exact bytes, one
+                      corrected fetch is counted, and the word reads clean afterwards
+ecc_tx_double         A double flip in a payload word of static slot 3, of dynamic slot 7, and
+                      of both in one cycle: the frame goes out whole with its CRC-32C inverted,
+                      every receiver rejects it, later dynamic slots are delivered on both
+                      channels, the sender shows no tx_conflict, and only ECC_COUNT,
+                      ECC_UNCORR_REC and IRQ_STATUS[22] change (SE-2)
+ecc_tx_header         A single and then a double flip in word 1 of a transmit buffer: corrected
+                      and sent whole, then the slot silent on both channels, a data write
+                      refused with IBF_STATUS[16], and a configuration write that repairs the
+                      buffer so that its next frame is delivered whole (SE-1)
+ecc_rx_header         A single and then a double flip in word 1 of a receive buffer: the frame
+                      delivered, then dropped with every other buffer of the node unchanged,
+                      and repaired by a configuration write
+ecc_fifo              A buffer joins the FIFO with an uncorrectable word 1: each commit that
+                      meets it stores the frame in the next member, a pop never returns it,
+                      and a configuration write repairs it (SE-1)
 ===================== =========================================================================
+
+The message RAM tests plant errors through ECC_INJECT and a write of the
+buffer through IBF_CMD. The reference model keeps each node's message RAM as
+stored, check bits included, encodes and decodes with the code table of
+*Stanger-TTCC interface*, section Message RAM protection, and predicts every
+read that the specification requires: the outcome for the reader, the write
+of a corrected word back, ECC_COUNT, both records, IRQ_STATUS[22:21],
+IBF_STATUS[16] and OBF_STATUS[16]. Where the specification leaves the number
+of reads open, the count is predicted as a range: a second header read for a
+buffer sent on both channels, the second channel reading a word that the first
+one corrected, the range check of IBF_CMD, a pop passing a skipped FIFO
+buffer, and a null frame. The traffic tests run two nodes whose buffers match
+the even cycles only. The host plants errors and writes in an odd cycle, the
+even cycle is predicted in slot order, and the odd cycle after it checks the
+wire, every delivery, each sender's own slot status from SLOT_STATUS read
+throughout the cycle, the vectors of the next cycle, ERROR_FLAGS[9:6] and the
+message RAM registers of both nodes.
 
 overlap_write rewrites the transmit buffer half a cycle ahead of its action
 point, well before the lock, so the model allows only that rewrite in the
@@ -1665,6 +1715,12 @@ cg_violation    A violation at a refused cycle start, and one of a frame      Ea
                 whose slot ID differs from the guardian's slot
 cg_buffer       The buffer free, held by a transmission, or asked for by a    A host transfer asking
                 receive commit, when a host transfer asks for its lock        for a buffer lock
+cg_ecc_read     A corrected and an uncorrectable read by each of the five     Each message RAM read
+                clients: encoder fetch, transmit header read, host transfer,  with an error
+                receive commit and scrub
+cg_ecc_status   IBF_STATUS[16] and OBF_STATUS[16] read as 1, a configuration  Host reads and writes,
+                write after a refused data write, and a FIFO commit that      and each uncorrectable
+                skips a buffer                                                commit
 =============== ============================================================= =======================
 
 A violation within 24 bg_clk_i ticks of a cycle start counts as a refused
