@@ -893,7 +893,9 @@ ecc_tx_double         A double flip in a payload word of static slot 3, of dynam
                       of both in one cycle: the frame goes out whole with its CRC-32C inverted,
                       every receiver rejects it, later dynamic slots are delivered on both
                       channels, the sender shows no tx_conflict, and only ECC_COUNT,
-                      ECC_UNCORR_REC and IRQ_STATUS[22] change (SE-2)
+                      ECC_UNCORR_REC and IRQ_STATUS[22] change (SE-2). Then every static
+                      frame of node 0, its sync frame included, in one cycle: the vectors of
+                      the next cycle leave node 0 out, its own included
 ecc_tx_header         A single and then a double flip in word 1 of a transmit buffer: corrected
                       and sent whole, then the slot silent on both channels, a data write
                       refused with IBF_STATUS[16], and a configuration write that repairs the

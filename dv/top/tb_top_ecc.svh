@@ -554,7 +554,7 @@ endtask
 // and 10. Every buffer matches the even cycles only, so the odd cycle between two checked cycles
 // is free for the host.
 
-task automatic ecc_setup_cluster(bit fifo = 1'b0);
+task automatic ecc_setup_cluster(bit fifo = 1'b0, bit key_buffer = 1'b0);
   if (nodes != 2) fail_now("the message RAM traffic tests need +nodes=2");
   for (int n = 0; n < nodes; n++) begin
     node_cfg_t c;
@@ -589,6 +589,7 @@ task automatic ecc_setup_cluster(bit fifo = 1'b0);
   dyn_add_tx(0, 5, 9, 4, 1'b1, 1'b1, 1, 0);
   model.add_buffer(0, make_buffer(6, 1'b0, 8, 0, 1, 1'b1, 1'b1, 4));
   model.add_buffer(0, make_buffer(7, 1'b0, 10, 0, 1, 1'b1, 1'b1, 4));
+  if (key_buffer) model.add_buffer(0, make_buffer(8, 1'b1, 1, 0, 1, 1'b1, 1'b1, 8));
 
   // Node 1, whose buffer 8 points at word 1024, so that pointer bits 6 and 7 flipped point it
   // at buffer 11
@@ -1045,7 +1046,7 @@ endtask
 task automatic ecc_check_cycle(int cycle, realtime cycle_start);
   // Own slot status of every sender
   for (int n = 0; n < nodes; n++) begin
-    for (int slot = 3; slot <= node_cfg[0].static_slots + 4; slot++) begin
+    for (int slot = 1; slot <= node_cfg[0].static_slots + 4; slot++) begin
       frame_plan_t p[2];
       slot_status_t s;
       int slot_id;
@@ -1186,8 +1187,9 @@ endtask
 // rejects the frame, the later dynamic slots are delivered, and only the uncorrectable flag rises
 task automatic test_ecc_tx_double();
   bit skip[MaxNodes][int];
+  bit none[MaxNodes][int];
   buffer_t b;
-  ecc_setup_cluster();
+  ecc_setup_cluster(1'b0, 1'b1);
   ecc_start_cluster();
   ecc_write_all(skip);
   ecc_run_cycle("ecc_tx_double: clean cycle");
@@ -1214,8 +1216,26 @@ task automatic test_ecc_tx_double();
   ecc_run_cycle("ecc_tx_double: static slot 3 and dynamic slot 9 in one cycle");
   ecc_write_all(skip);
   ecc_run_cycle("ecc_tx_double: clean cycle after the rewrites");
-  if (ecc_frames_poisoned < 6) error($sformatf("only %0d poisoned frames seen", ecc_frames_poisoned));
-  ecc_traffic_end(5);
+
+  // Every static frame of node 0 poisoned, its sync frame in key slot 1 included: no node
+  // receives node 0 in that cycle, so the vectors of the next cycle leave it out
+  skip[0].delete();
+  for (int number = 0; number < 9; number++) begin
+    if (!model.find_buffer(0, number, b) || !b.transmit || b.slot_id > node_cfg[0].static_slots)
+      continue;
+    ecc_inject(0, b.data_ptr + number % 4, (3 * number) % 32, 32 + number % 7, 1'b1);
+    ecc_write_tx(0, number, 1'b0);
+    skip[0][number] = 1'b1;
+  end
+  ecc_write_all(skip);
+  ecc_run_cycle("ecc_tx_double: every static frame of node 0, slots 1, 3 and 5");
+  ecc_write_all(none);
+  ecc_run_cycle("ecc_tx_double: clean cycle after the rewrites");
+  ecc_write_all(none);
+  ecc_run_cycle("ecc_tx_double: clean cycle");
+  if (ecc_frames_poisoned < 11) error($sformatf("only %0d poisoned frames seen", ecc_frames_poisoned));
+  if (ecc_vectors_checked == 0) error("no membership vector was checked");
+  ecc_traffic_end(8);
 endtask
 
 // A flip in word 1 of a transmit buffer: corrected, the frame goes out whole. Two flips: the slot
