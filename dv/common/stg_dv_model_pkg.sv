@@ -238,18 +238,21 @@ package stg_dv_model_pkg;
     // word 1 of the skipped buffers it passes over is left open. Returns the buffer, or -1 when
     // the FIFO is empty.
     function automatic int fifo_pop(output bit error_seen, output logic [31:0] header[4],
-                                    output logic [31:0] data[$]);
+                                    output logic [31:0] data[$], output bit header_known[4],
+                                    output bit data_known[$]);
       int number;
       error_seen = 1'b0;
       data = {};
+      data_known = {};
       foreach (header[i]) header[i] = 'x;
+      foreach (header_known[i]) header_known[i] = 1'b0;
       if (fifo_frames.size() == 0) return -1;
       number = fifo_frames.pop_front();
       foreach (fifo_members[i]) begin
         logic [31:0] value;
         if (peek(4 * fifo_members[i] + 1, value) == EccUncorrectable) maybe_read(4 * fifo_members[i] + 1);
       end
-      error_seen = output_transfer(number, 1'b1, 1'b1, header, data);
+      error_seen = output_transfer(number, 1'b1, 1'b1, header, data, header_known, data_known);
       fifo_new_data[number] = 1'b0;
       return number;
     endfunction
@@ -288,6 +291,12 @@ package stg_dv_model_pkg;
       stored_check[addr] = code[38:32];
       if (known) unknown.delete(addr);
       else unknown[addr] = 1'b1;
+    endfunction
+
+    // The model follows the content of a word that the host wrote or a commit filled with a
+    // frame it predicted. A 2-state simulator turns 'x into 0, so this flag is kept apart.
+    function automatic bit known(int addr);
+      return !unknown.exists(addr);
     endfunction
 
     // Outcome of a read without reading
@@ -404,21 +413,27 @@ package stg_dv_model_pkg;
     endfunction
 
     // Output transfer through OBF_CMD of the header words, the data or both, with the words the
-    // host half then holds. Returns OBF_STATUS[16]. A data read takes its length and pointer
-    // from word 1, which it may read again after a header read.
+    // host half then holds, each with a flag that the model knows its content. Returns
+    // OBF_STATUS[16]. A data read takes its length and pointer from word 1, which it may read
+    // again after a header read.
     function automatic bit output_transfer(int number, bit read_hdr, bit read_data,
                                            output logic [31:0] header[4],
-                                           output logic [31:0] data[$]);
+                                           output logic [31:0] data[$],
+                                           output bit header_known[4], output bit data_known[$]);
       bit error_seen;
       logic [31:0] word1;
       int base;
       base = 4 * number;
       error_seen = 1'b0;
       data = {};
+      data_known = {};
       foreach (header[i]) header[i] = 'x;
+      foreach (header_known[i]) header_known[i] = 1'b0;
       if (read_hdr) begin
-        for (int i = 0; i < 4; i++)
+        for (int i = 0; i < 4; i++) begin
+          header_known[i] = known(base + i);
           if (read(base + i, EccHost, header[i]) == EccUncorrectable) error_seen = 1'b1;
+        end
       end
       if (read_data) begin
         ecc_outcome_e outcome;
@@ -434,6 +449,7 @@ package stg_dv_model_pkg;
         if (buffer_cfg.exists(number) && buffer_cfg[number].enable) begin
           for (int i = 0; i < (int'(word1[6:0]) + 1) / 2; i++) begin
             logic [31:0] value;
+            data_known.push_back(known(int'(word1[20:10]) + i));
             if (read(int'(word1[20:10]) + i, EccHost, value) == EccUncorrectable)
               error_seen = 1'b1;
             data.push_back(value);

@@ -120,6 +120,8 @@ task automatic ecc_read(int n, int number, bit read_hdr, bit read_data, output l
                         output logic [31:0] data[$]);
   logic [31:0] want_header[4];
   logic [31:0] want_data[$];
+  bit header_known[4];
+  bit data_known[$];
   logic [31:0] value;
   logic [ 1:0] resp;
   bit want_error;
@@ -130,14 +132,15 @@ task automatic ecc_read(int n, int number, bit read_hdr, bit read_data, output l
   if (resp != RespOkay) fail_now($sformatf("node %0d: OBF_CMD for buffer %0d refused", n, number));
   host[n].wait_not_busy(RegObfStatus, 200, ok);
   if (!ok) fail_now($sformatf("node %0d: output transfer of buffer %0d did not end", n, number));
-  want_error = ecc[n].output_transfer(number, read_hdr, read_data, want_header, want_data);
+  want_error = ecc[n].output_transfer(number, read_hdr, read_data, want_header, want_data,
+                                      header_known, data_known);
   host[n].read_ok(RegObfStatus, value);
   if (value[16] !== want_error || int'(value[14:8]) != number)
     error($sformatf("node %0d: OBF_STATUS %08h after reading buffer %0d, expected ecc_error %0d",
                     n, value, number, want_error));
   for (int i = 0; i < 4; i++) begin
     host[n].read_ok(RegObfCfg + 16'(4 * i), header[i]);
-    if (!read_hdr || $isunknown(want_header[i])) continue;
+    if (!header_known[i]) continue;
     // The slot status word carries the new-data and pending bits, which the model leaves out
     if (i == 3 && header[i][29:0] === want_header[i][29:0]) continue;
     if (header[i] !== want_header[i])
@@ -148,7 +151,7 @@ task automatic ecc_read(int n, int number, bit read_hdr, bit read_data, output l
   foreach (want_data[i]) begin
     host[n].read_ok(RegObfData + 16'(4 * i), value);
     data.push_back(value);
-    if (!$isunknown(want_data[i]) && value !== want_data[i])
+    if (data_known[i] && value !== want_data[i])
       error($sformatf("node %0d buffer %0d: data word %0d (address %0d) reads %08h, expected %08h",
                       n, number, i, int'(want_header[1][20:10]) + i, value, want_data[i]));
   end
@@ -735,13 +738,15 @@ task automatic ecc_fifo_check(int n);
     logic [31:0] want_header[4];
     logic [31:0] want_data[$];
     logic [31:0] words[$];
+    bit header_known[4];
+    bit data_known[$];
     bit want_error;
     int number;
     ecc_fifo_frame_t f;
     rx_header_t h;
     host[n].write_ok(RegObfCmd, 32'h1 << 10);
     host[n].wait_not_busy(RegObfStatus, 200, ok);
-    number = ecc[n].fifo_pop(want_error, want_header, want_data);
+    number = ecc[n].fifo_pop(want_error, want_header, want_data, header_known, data_known);
     host[n].read_ok(RegObfStatus, value);
     if (number < 0) begin
       if (!value[15]) error($sformatf("node %0d: OBF_STATUS %08h after a pop of the empty FIFO", n, value));
@@ -938,6 +943,9 @@ task automatic ecc_poll_slots(int n, int cycle);
     logic [31:0] value;
     host[n].read_ok(RegSlotStatus, value);
     if (int'(value[30:25]) == cycle) ecc_slot_seen[n][int'(value[10:0])] = value;
+
+    // Leave the port free for a clock, or a waiting read of the same host never gets it
+    host[n].clocks(2);
   end
 endtask
 
