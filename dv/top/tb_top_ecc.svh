@@ -964,6 +964,7 @@ function automatic void ecc_check_wire(int cycle, realtime from_ns);
       logic [31:0] payload[$];
       byte unsigned bytes[$];
       int first;
+      bit whole;
       string where;
       f = wire_frames[w.ch][k];
       if (f.start_ns < from_ns || f.is_symbol || f.bytes.size() < 7 || !f.header_crc_ok) continue;
@@ -976,9 +977,14 @@ function automatic void ecc_check_wire(int cycle, realtime from_ns);
                         where, w.sender));
         continue;
       end
-      if (!f.complete || !f.coding_ok || f.frame_crc_ok == (w.outcome == TxPoisoned)) begin
-        error($sformatf("%s: frame complete %0d coding %0d frame CRC %0d, expected a %s frame",
-                        where, f.complete, f.coding_ok, f.frame_crc_ok,
+      // A dynamic frame holds its closing 0 to a minislot action point, which the monitor
+      // does not take as a frame end, so its length is checked by its bytes instead
+      whole = w.slot > node_cfg[0].static_slots ?
+          f.bytes.size() == frame_bytes(int'(f.header[18:12]), f.header[36]) :
+          f.complete && f.coding_ok;
+      if (!whole || f.frame_crc_ok == (w.outcome == TxPoisoned)) begin
+        error($sformatf("%s: frame complete %0d coding %0d with %0d bytes, frame CRC %0d, expected a %s frame",
+                        where, f.complete, f.coding_ok, f.bytes.size(), f.frame_crc_ok,
                         w.outcome == TxPoisoned ? "whole poisoned" : "good"));
         continue;
       end
