@@ -120,6 +120,8 @@ task automatic ecc_read(int n, int number, bit read_hdr, bit read_data, output l
                         output logic [31:0] data[$]);
   logic [31:0] want_header[4];
   logic [31:0] want_data[$];
+  bit header_known[4];
+  bit data_known[$];
   logic [31:0] value;
   logic [ 1:0] resp;
   bit want_error;
@@ -130,14 +132,15 @@ task automatic ecc_read(int n, int number, bit read_hdr, bit read_data, output l
   if (resp != RespOkay) fail_now($sformatf("node %0d: OBF_CMD for buffer %0d refused", n, number));
   host[n].wait_not_busy(RegObfStatus, 200, ok);
   if (!ok) fail_now($sformatf("node %0d: output transfer of buffer %0d did not end", n, number));
-  want_error = ecc[n].output_transfer(number, read_hdr, read_data, want_header, want_data);
+  want_error = ecc[n].output_transfer(number, read_hdr, read_data, want_header, want_data,
+                                      header_known, data_known);
   host[n].read_ok(RegObfStatus, value);
   if (value[16] !== want_error || int'(value[14:8]) != number)
     error($sformatf("node %0d: OBF_STATUS %08h after reading buffer %0d, expected ecc_error %0d",
                     n, value, number, want_error));
   for (int i = 0; i < 4; i++) begin
     host[n].read_ok(RegObfCfg + 16'(4 * i), header[i]);
-    if (!read_hdr || $isunknown(want_header[i])) continue;
+    if (!header_known[i]) continue;
     // The slot status word carries the new-data and pending bits, which the model leaves out
     if (i == 3 && header[i][29:0] === want_header[i][29:0]) continue;
     if (header[i] !== want_header[i])
@@ -148,7 +151,7 @@ task automatic ecc_read(int n, int number, bit read_hdr, bit read_data, output l
   foreach (want_data[i]) begin
     host[n].read_ok(RegObfData + 16'(4 * i), value);
     data.push_back(value);
-    if (!$isunknown(want_data[i]) && value !== want_data[i])
+    if (data_known[i] && value !== want_data[i])
       error($sformatf("node %0d buffer %0d: data word %0d (address %0d) reads %08h, expected %08h",
                       n, number, i, int'(want_header[1][20:10]) + i, value, want_data[i]));
   end
@@ -554,7 +557,7 @@ endtask
 // and 10. Every buffer matches the even cycles only, so the odd cycle between two checked cycles
 // is free for the host.
 
-task automatic ecc_setup_cluster(bit fifo = 1'b0);
+task automatic ecc_setup_cluster(bit fifo = 1'b0, bit key_buffer = 1'b0);
   if (nodes != 2) fail_now("the message RAM traffic tests need +nodes=2");
   for (int n = 0; n < nodes; n++) begin
     node_cfg_t c;
@@ -589,6 +592,7 @@ task automatic ecc_setup_cluster(bit fifo = 1'b0);
   dyn_add_tx(0, 5, 9, 4, 1'b1, 1'b1, 1, 0);
   model.add_buffer(0, make_buffer(6, 1'b0, 8, 0, 1, 1'b1, 1'b1, 4));
   model.add_buffer(0, make_buffer(7, 1'b0, 10, 0, 1, 1'b1, 1'b1, 4));
+  if (key_buffer) model.add_buffer(0, make_buffer(8, 1'b1, 1, 0, 1, 1'b1, 1'b1, 8));
 
   // Node 1, whose buffer 8 points at word 1024, so that pointer bits 6 and 7 flipped point it
   // at buffer 11
@@ -734,13 +738,15 @@ task automatic ecc_fifo_check(int n);
     logic [31:0] want_header[4];
     logic [31:0] want_data[$];
     logic [31:0] words[$];
+    bit header_known[4];
+    bit data_known[$];
     bit want_error;
     int number;
     ecc_fifo_frame_t f;
     rx_header_t h;
     host[n].write_ok(RegObfCmd, 32'h1 << 10);
     host[n].wait_not_busy(RegObfStatus, 200, ok);
-    number = ecc[n].fifo_pop(want_error, want_header, want_data);
+    number = ecc[n].fifo_pop(want_error, want_header, want_data, header_known, data_known);
     host[n].read_ok(RegObfStatus, value);
     if (number < 0) begin
       if (!value[15]) error($sformatf("node %0d: OBF_STATUS %08h after a pop of the empty FIFO", n, value));
@@ -937,6 +943,9 @@ task automatic ecc_poll_slots(int n, int cycle);
     logic [31:0] value;
     host[n].read_ok(RegSlotStatus, value);
     if (int'(value[30:25]) == cycle) ecc_slot_seen[n][int'(value[10:0])] = value;
+
+    // Leave the port free for a clock, or a waiting read of the same host never gets it
+    host[n].clocks(2);
   end
 endtask
 
@@ -955,6 +964,7 @@ function automatic void ecc_check_wire(int cycle, realtime from_ns);
       logic [31:0] payload[$];
       byte unsigned bytes[$];
       int first;
+      bit whole;
       string where;
       f = wire_frames[w.ch][k];
       if (f.start_ns < from_ns || f.is_symbol || f.bytes.size() < 7 || !f.header_crc_ok) continue;
@@ -967,9 +977,14 @@ function automatic void ecc_check_wire(int cycle, realtime from_ns);
                         where, w.sender));
         continue;
       end
-      if (!f.complete || !f.coding_ok || f.frame_crc_ok == (w.outcome == TxPoisoned)) begin
-        error($sformatf("%s: frame complete %0d coding %0d frame CRC %0d, expected a %s frame",
-                        where, f.complete, f.coding_ok, f.frame_crc_ok,
+      // A dynamic frame holds its closing 0 to a minislot action point, which the monitor
+      // does not take as a frame end, so its length is checked by its bytes instead
+      whole = w.slot > node_cfg[0].static_slots ?
+          f.bytes.size() == frame_bytes(int'(f.header[18:12]), f.header[36]) :
+          f.complete && f.coding_ok;
+      if (!whole || f.frame_crc_ok == (w.outcome == TxPoisoned)) begin
+        error($sformatf("%s: frame complete %0d coding %0d with %0d bytes, frame CRC %0d, expected a %s frame",
+                        where, f.complete, f.coding_ok, f.bytes.size(), f.frame_crc_ok,
                         w.outcome == TxPoisoned ? "whole poisoned" : "good"));
         continue;
       end
@@ -1045,7 +1060,7 @@ endtask
 task automatic ecc_check_cycle(int cycle, realtime cycle_start);
   // Own slot status of every sender
   for (int n = 0; n < nodes; n++) begin
-    for (int slot = 3; slot <= node_cfg[0].static_slots + 4; slot++) begin
+    for (int slot = 1; slot <= node_cfg[0].static_slots + 4; slot++) begin
       frame_plan_t p[2];
       slot_status_t s;
       int slot_id;
@@ -1186,8 +1201,9 @@ endtask
 // rejects the frame, the later dynamic slots are delivered, and only the uncorrectable flag rises
 task automatic test_ecc_tx_double();
   bit skip[MaxNodes][int];
+  bit none[MaxNodes][int];
   buffer_t b;
-  ecc_setup_cluster();
+  ecc_setup_cluster(1'b0, 1'b1);
   ecc_start_cluster();
   ecc_write_all(skip);
   ecc_run_cycle("ecc_tx_double: clean cycle");
@@ -1214,8 +1230,26 @@ task automatic test_ecc_tx_double();
   ecc_run_cycle("ecc_tx_double: static slot 3 and dynamic slot 9 in one cycle");
   ecc_write_all(skip);
   ecc_run_cycle("ecc_tx_double: clean cycle after the rewrites");
-  if (ecc_frames_poisoned < 6) error($sformatf("only %0d poisoned frames seen", ecc_frames_poisoned));
-  ecc_traffic_end(5);
+
+  // Every static frame of node 0 poisoned, its sync frame in key slot 1 included: no node
+  // receives node 0 in that cycle, so the vectors of the next cycle leave it out
+  skip[0].delete();
+  for (int number = 0; number < 9; number++) begin
+    if (!model.find_buffer(0, number, b) || !b.transmit || b.slot_id > node_cfg[0].static_slots)
+      continue;
+    ecc_inject(0, b.data_ptr + number % 4, (3 * number) % 32, 32 + number % 7, 1'b1);
+    ecc_write_tx(0, number, 1'b0);
+    skip[0][number] = 1'b1;
+  end
+  ecc_write_all(skip);
+  ecc_run_cycle("ecc_tx_double: every static frame of node 0, slots 1, 3 and 5");
+  ecc_write_all(none);
+  ecc_run_cycle("ecc_tx_double: clean cycle after the rewrites");
+  ecc_write_all(none);
+  ecc_run_cycle("ecc_tx_double: clean cycle");
+  if (ecc_frames_poisoned < 11) error($sformatf("only %0d poisoned frames seen", ecc_frames_poisoned));
+  if (ecc_vectors_checked == 0) error("no membership vector was checked");
+  ecc_traffic_end(8);
 endtask
 
 // A flip in word 1 of a transmit buffer: corrected, the frame goes out whole. Two flips: the slot
