@@ -145,8 +145,8 @@ These features are shown by the unit and top-level tests described in
 ## Release 1.0
 
 Release 1.0 is the commit tagged `v1.0`. It contains every feature listed
-under What works now. The later work named at the end of Known issues is not
-part of it. These checks were run on its RTL and testbench:
+under What works now except SECDED on the message RAM, which came after it.
+The later work named at the end of Known issues is not part of it either. These checks were run on its RTL and testbench:
 
 | Check | Result | Command |
 |---|---|---|
