@@ -35,7 +35,7 @@ module stg_msg_codec
 
   logic [EccCheckW-1:0] syndrome;
   logic [         31:0] flip;
-  logic                 check_flip;
+  logic [EccCheckW-1:0] check_hit;
 
   // Encode the written word
   always_comb begin
@@ -58,10 +58,17 @@ module stg_msg_codec
     end
   end
 
-  // A syndrome of weight one is a flipped check bit, the data stands
-  assign check_flip          = syndrome != '0 && (syndrome & (syndrome - 1'b1)) == '0;
+  // Find a flipped check bit, a syndrome of weight one, and leave the data as they stand
+  // Each weight is tested by its own compare, in parallel with the data columns, because a
+  // borrow chain here sat on the slowest path of the message handler.
+  always_comb begin
+    for (int i = 0; i < EccCheckW; i++) begin
+      check_hit[i] = syndrome == EccCheckW'(1 << i);
+    end
+  end
+
   assign dec_data_o          = dec_data_i ^ flip;
-  assign dec_corrected_o     = (|flip) || check_flip;
+  assign dec_corrected_o     = (|flip) || (|check_hit);
   assign dec_uncorrectable_o = syndrome != '0 && !dec_corrected_o;
 
   `STG_ASSERT_INIT(hsiao_columns, columns_valid())
