@@ -317,6 +317,12 @@ loopback_5m          The loopback case at 5 Mbit/s
 loopback_2m5         The loopback case at 2.5 Mbit/s
 reset_10m            Resets at random points of the traffic, a frame sent right after the last
 reset_2m5            The reset case at 2.5 Mbit/s
+uncorrectable_10m    Random payload words answered as uncorrectable: each such frame keeps its
+                     length and timing, carries the inverse of its CRC-32C and raises no
+                     underrun, and the frame end reports the inverted CRC
+uncorrectable_2m5    The uncorrectable case at 2.5 Mbit/s
+uncorrectable_loopback The uncorrectable case through the channel decoder, which reports a
+                     frame CRC error for exactly those frames
 ==================== ==========================================================================
 
 Clock sync (clock_sync)
@@ -374,6 +380,9 @@ dynamic              Dynamic slots of each channel as media access opens them, i
                      channels or apart: good, misnumbered, corrupted and cut frames and symbols,
                      one result per channel or one for both, and received-MTS strobes for
                      symbols in the symbol window
+own_crc              An own frame sent with its CRC inverted sets no tx_conflict in its slot,
+                     while the rest of the status is as read back, and an own frame read back
+                     wrong without that mark still sets it
 ==================== ==========================================================================
 
 Host interface (host_if)
@@ -418,6 +427,11 @@ timer_past_cycle_len An absolute timer set to macrotick 40 of a 40 MT cycle stay
                      the time base shows macroticks 39 to 41
 position_stopped     CYCLE_STATUS, TIME_LO and TIME_HI read 0 with the schedule stopped while
                      the time base shows a position
+ecc                  ECC_CFG takes 3,900 and refuses 3,901 and 4,095, ECC_INJECT refuses bit
+                     positions past 38 and equal pairs and clears armed on the done strobe,
+                     the counts saturate and clear by byte lane, and each record keeps the
+                     first error while its interrupt bit is set and takes a new one in the
+                     clock of the clear
 ==================== ==========================================================================
 
 The last two tests drive the time base past what it produces, so that the host
@@ -731,6 +745,8 @@ passive_no_recovery  With a recovery of 0, a passive node that hears nobody stay
                      NORMAL_PASSIVE with its schedule running and sends nothing for 8
                      silent cycle ends
 halt_freeze          HALT waits for the cycle end, FREEZE does not
+init_busy            READY is refused with the configuration check flag while the message RAM
+                     initialization runs, and taken once it has ended
 cluster_late_joiner  A joiner that hears only part of the first startup
 ==================== ==========================================================================
 
