@@ -299,31 +299,31 @@ The model decodes the line bit by bit and checks the exact bit timing, the
 bytes and both CRCs against the request. A fetch responder answers payload
 fetches after a random latency.
 
-==================== ==========================================================================
-Test                 Checks
-==================== ==========================================================================
-random_10m           Random frames on both channels, cancelled requests, then both channels
-                     started on one clock
-random_5m            The random case at 5 Mbit/s
-random_2m5           The random case at 2.5 Mbit/s
-slow_fetch_10m       Fetch answers up to 80 clocks late, frames still whole
-underrun_10m         A withheld payload word aborts the frame at its byte start
-underrun_5m          The underrun case at 5 Mbit/s
-underrun_2m5         The underrun case at 2.5 Mbit/s
-symbols_10m          CAS and wakeup patterns mixed with frames
-symbols_2m5          The symbol case at 2.5 Mbit/s
-loopback_10m         Encoder output through the channel decoder, every event as sent
-loopback_5m          The loopback case at 5 Mbit/s
-loopback_2m5         The loopback case at 2.5 Mbit/s
-reset_10m            Resets at random points of the traffic, a frame sent right after the last
-reset_2m5            The reset case at 2.5 Mbit/s
-uncorrectable_10m    Random payload words answered as uncorrectable: each such frame keeps its
-                     length and timing, carries the inverse of its CRC-32C and raises no
-                     underrun, and the frame end reports the inverted CRC
-uncorrectable_2m5    The uncorrectable case at 2.5 Mbit/s
+====================== ==========================================================================
+Test                   Checks
+====================== ==========================================================================
+random_10m             Random frames on both channels, cancelled requests, then both channels
+                       started on one clock
+random_5m              The random case at 5 Mbit/s
+random_2m5             The random case at 2.5 Mbit/s
+slow_fetch_10m         Fetch answers up to 80 clocks late, frames still whole
+underrun_10m           A withheld payload word aborts the frame at its byte start
+underrun_5m            The underrun case at 5 Mbit/s
+underrun_2m5           The underrun case at 2.5 Mbit/s
+symbols_10m            CAS and wakeup patterns mixed with frames
+symbols_2m5            The symbol case at 2.5 Mbit/s
+loopback_10m           Encoder output through the channel decoder, every event as sent
+loopback_5m            The loopback case at 5 Mbit/s
+loopback_2m5           The loopback case at 2.5 Mbit/s
+reset_10m              Resets at random points of the traffic, a frame sent right after the last
+reset_2m5              The reset case at 2.5 Mbit/s
+uncorrectable_10m      Random payload words answered as uncorrectable: each such frame keeps its
+                       length and timing, carries the inverse of its CRC-32C and raises no
+                       underrun, and the frame end reports the inverted CRC
+uncorrectable_2m5      The uncorrectable case at 2.5 Mbit/s
 uncorrectable_loopback The uncorrectable case through the channel decoder, which reports a
-                     frame CRC error for exactly those frames
-==================== ==========================================================================
+                       frame CRC error for exactly those frames
+====================== ==========================================================================
 
 Clock sync (clock_sync)
 -----------------------
