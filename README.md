@@ -181,14 +181,14 @@ and the 16-byte noise figure in Measured results are from an earlier tree.
 | Frames accepted with each sample inverted at 1e-3, two nodes, 16-byte payloads | at least 99.9% of 5,000 frames | 5,005 of 5,005 (100%), no wrong content delivered | `make test-top TEST=noise`, one of the runs of `make test-extra` |
 | The same with payloads of 0 to 254 bytes, four parts | at least 99.9% of 5,000 frames | 5,010 of 5,010 (100%), no wrong content delivered | `make test-top TEST=noise_254_a` to `_d` |
 | Cycle start agreement, two nodes at +1,500 and -1,500 ppm with jitter | within 1 us | 197.6 ns | `make test-top TEST=drift` |
-| Cells after synthesis, with the guardian | | 149,034 cells with the six SRAM macros, 3.05 mm2 | `make synth` |
-| Cells per unit in that synthesis (hierarchical) | | message handler 51,294, guardian 21,147, POC 18,440, membership 12,737, time base 10,915, host interface 10,250, media access 6,532, clock sync 6,287, frame processing 5,659, channel encoder 2 x 1,587, channel decoder 2 x 1,287, top level 25 | `make synth` |
-| Setup slack at 80 MHz after floorplan, slow corner | no negative slack | +4.10 ns on clk_i, +4.33 ns on bg_clk_i | `make synth` |
+| Cells after synthesis, with the guardian | | 153,219 cells with the eight SRAM macros, 3.22 mm2 (release 1.0: 149,034 with six, 3.05 mm2) | `make synth` |
+| Cells per unit in that synthesis (hierarchical) | | message handler 54,186, guardian 21,184, POC 18,517, membership 12,513, time base 11,115, host interface 11,039, media access 6,623, clock sync 6,379, frame processing 5,844, channel encoder 1,597 and 1,621, channel decoder 2 x 1,288, top level 22, reset synchronizer 3 | `make synth` |
+| Setup slack at 80 MHz after floorplan, slow corner | no negative slack | +2.10 ns on clk_i (from a message RAM data macro through the decode to its register), +4.25 ns on bg_clk_i | `make synth` |
 | Setup slack at 80 MHz after detailed placement, slow corner | no negative slack | -0.13 ns on clk_i, -0.87 ns on bg_clk_i, before the repair of the next stage | the flow's `place` target, then `scripts/timing_report.sh -r 3_detailed_place` |
 | Slack at 80 MHz after clock tree synthesis and the flow's timing repair, setup at the slow corner, hold at the fast corner | no negative slack | setup +0.20 ns on clk_i, +0.05 ns on bg_clk_i, hold +0.20 ns on both | the flow's `cts` target, then `scripts/timing_report.sh -r 4_cts_final` |
 | Layout of every block, routed | every net routed, no router DRC violation, no negative setup, hold, recovery or removal slack at either corner | see Layout below | `make pnr`, one block at a time |
-| Control outputs after reset from unknown state, Icarus with the PDK's cell models, full-size netlist (149,034 cells) | every control output known | 401 samples after reset, none unknown (with the resets left released, all 401 unknown, as the check requires) | the reset check of `make gls` (`dv/gls/tb_gls_reset.sv`) |
-| Top-level test on the full-size netlist, two_nodes_static with the netlist as node 0 beside an RTL node 1, from random register contents | passes | passed, 0 errors. 100 received frames checked against the model at the two hosts, 190 frames of both nodes checked on the wire, 38.6 ms simulated | the top-level test of `make gls` |
+| Control outputs after reset from unknown state, Icarus with the PDK's cell models, full-size netlist of release 1.0 (149,034 cells) | every control output known | 401 samples after reset, none unknown (with the resets left released, all 401 unknown, as the check requires) | the reset check of `make gls` (`dv/gls/tb_gls_reset.sv`) |
+| Top-level test on the full-size netlist of release 1.0, two_nodes_static with the netlist as node 0 beside an RTL node 1, from random register contents | passes | passed, 0 errors. 100 received frames checked against the model at the two hosts, 190 frames of both nodes checked on the wire, 38.6 ms simulated | the top-level test of `make gls` |
 | Line and branch coverage of the RTL (Verilator's statement and branch points), from the runs of `make test` | 90% in every unit | 99.2% of line points (2,258 of 2,276) and 99.2% of branch points (1,375 of 1,386) over the design, every unit at 94.7% or more of its lines and 95.7% or more of its branches | `make coverage` after `make test` |
 | Cover point bins of the test plan | every bin hit | 126 of 126 bins hit | `make coverage` after `make test` |
 | Proofs | every proof passes | 8 of 8 pass, 263 s of processor time, in parallel with `make test` | `make formal` |
@@ -360,11 +360,14 @@ differs only in the RTL of the message handler and media access.
 
 Not built or not tested yet:
 
-- `make test-extra` was not run on the released tree. Its armed precision
-  and restart runs and its 16-byte noise run last passed on an earlier tree,
-  before the range check of data writes through a disabled buffer, the
-  rule that output transfers move data only through an enabled buffer and
-  the shorter media access path to the frame start.
+- `make test-extra` was not run on the released tree, nor after the message
+  RAM protection. Its armed precision and restart runs and its 16-byte noise
+  run last passed on an earlier tree, before the range check of data writes
+  through a disabled buffer, the rule that output transfers move data only
+  through an enabled buffer and the shorter media access path to the frame
+  start.
+- `make gls` was not run after the message RAM protection. Its figures are
+  from the netlist of release 1.0.
 - The guardian was not laid out again on this tree. Its last run took
   11,913 s on 2 cores (9,799 s of it in detailed routing). The message
   handler took 9,510 s on 3 cores (7,834 s of it in detailed routing),
