@@ -181,7 +181,17 @@ package stg_dv_host_pkg;
       end
     endtask
 
+    // Wait up to 200 us for the message RAM initialization before READY, which the
+    // configuration check refuses while it runs
     task automatic poc_command(poc_cmd_e cmd);
+      logic [31:0] value;
+      realtime start;
+      if (cmd == CmdReady) begin
+        start = $realtime;
+        do begin
+          read_ok(RegEccStatus, value);
+        end while (value[0] && $realtime - start < 200_000.0);
+      end
       write_ok(RegPocCmd, 32'(cmd));
     endtask
 

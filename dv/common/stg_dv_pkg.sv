@@ -7,6 +7,12 @@ package stg_dv_pkg;
   // Register offsets
   localparam logic [15:0] RegId = 16'h0000;
   localparam logic [15:0] RegPocCmd = 16'h0004;
+  localparam logic [15:0] RegEccCfg = 16'h0040;
+  localparam logic [15:0] RegEccStatus = 16'h0044;
+  localparam logic [15:0] RegEccCount = 16'h0048;
+  localparam logic [15:0] RegEccCorrRec = 16'h004C;
+  localparam logic [15:0] RegEccUncorrRec = 16'h0050;
+  localparam logic [15:0] RegEccInject = 16'h0054;
   localparam logic [15:0] RegPocStatus = 16'h0008;
   localparam logic [15:0] RegErrorFlags = 16'h000C;
   localparam logic [15:0] RegCycleStatus = 16'h0010;

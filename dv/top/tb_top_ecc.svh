@@ -1,11 +1,5 @@
 // Message RAM protection tests
 
-localparam logic [15:0] RegEccCfg = 16'h0040;
-localparam logic [15:0] RegEccStatus = 16'h0044;
-localparam logic [15:0] RegEccCount = 16'h0048;
-localparam logic [15:0] RegEccCorrRec = 16'h004C;
-localparam logic [15:0] RegEccUncorrRec = 16'h0050;
-localparam logic [15:0] RegEccInject = 16'h0054;
 localparam logic [31:0] IrqEccBits = 32'h0060_0000;
 localparam int EccInitClocks = 2048;
 
@@ -496,7 +490,7 @@ task automatic test_ecc_init();
   // READY is refused while it runs
   host[0].configure(node_cfg[0], errors);
   host[0].write_ok(RegErrorFlags, 32'hFFFF_FFFF);
-  host[0].poc_command(CmdReady);
+  host[0].write_ok(RegPocCmd, 32'(CmdReady));
   repeat (20) @(posedge clk[0]);
   host[0].poc_state(state, running);
   host[0].read_ok(RegErrorFlags, value);

@@ -1207,12 +1207,13 @@ task automatic test_passive_halt();
   if (halt_at < 0) error($sformatf("node %0d did not halt", victim));
   else $display("node %0d halted in cycle index %0d, deaf from %0d", victim, index_at(halt_at),
                 first_deaf);
+  // Check the passive cycles up to the halt, whose own cycle may already end in HALT
   foreach (views[victim][i]) begin
     cycle_view_t v;
     int k;
     v = views[victim][i];
     k = view_index(v);
-    if (k >= first_deaf && v.state != PocNormalPassive)
+    if (k >= first_deaf && (halt_at < 0 || k < index_at(halt_at)) && v.state != PocNormalPassive)
       error($sformatf("node %0d: POC state %s after cycle %0d (index %0d)", victim,
                       v.state.name(), v.cycle, k));
   end
