@@ -210,7 +210,7 @@ after the synthesis step of the same run.
 | Block | Cells after synthesis | Setup, slow | Setup, fast | Hold, slow | Hold, fast | Router DRC violations | Unrouted nets | Result | Measured by |
 |---|---|---|---|---|---|---|---|---|---|
 | guardian | 21,147 within the whole controller | +1.339 (bg_clk_i), +5.617 (clk_i) | +7.812 (bg_clk_i), +7.405 (clk_i) | +0.212 (bg_clk_i), +0.371 (clk_i) | +0.100 (bg_clk_i), +0.196 (clk_i) | 0 | 0 of 21,831 | passed | `make pnr PNR_BLOCKS=guardian PNR_CORES=2` on an earlier tree, cells by `make synth` |
-| msg_handler, 32 buffers | 19,818 | +0.337 | +2.980 | +0.199 | +0.085 | 0 | 0 of 22,286 | passed | `make pnr PNR_BLOCKS=msg_handler PNR_CORES=3` |
+| msg_handler, 32 buffers, with SECDED | 22,192 | +0.005 | +3.023 | +0.418 | +0.193 | 0 | 0 of 25,263 | passed, on a tree that differs from this one in two points (below) | `make pnr PNR_BLOCKS=msg_handler PNR_CORES=3` |
 | time_base | 10,772 | +1.477 | +5.786 | +0.282 | +0.191 | 0 | 0 of 10,686 | passed | `make pnr PNR_BLOCKS=time_base PNR_CORES=2` |
 | clock_sync | 6,332 | +2.456 | +4.528 | +0.348 | +0.196 | 0 | 0 of 6,699 | passed | `make pnr PNR_BLOCKS=clock_sync PNR_CORES=2` |
 | poc | 18,549 | +0.703 | +4.338 | +0.350 | +0.184 | 0 | 0 of 18,565 | passed | `make pnr PNR_BLOCKS=poc PNR_CORES=2`, detailed routing resumed on 6 cores (`PNR_CORES=6`) from its global route |
@@ -228,9 +228,30 @@ recovery and removal slacks at the reset synchronizer outputs were +7.629
 and +0.733 at the slow corner and +10.436 and +0.279 at the fast corner. The
 fast-corner hold slack of +0.100 on bg_clk_i, at a data pin of its SRAM
 macro, is positive but under the flow's repair margin of 0.2, and so is the
-+0.085 of the message handler, from a fetch address register to an address
-pin of a message RAM macro. The worst setup path of the message handler runs
-from port tbuf_wr_i to port evt_o, inside the 30% port budgets. The engine
++0.193 of the message handler.
+
+The message handler was laid out with the check bit macros and the decode
+stage on a tree whose write-back queue still had 4 entries, one of which no
+traffic can fill, and whose codec tested a syndrome of weight one through a
+borrow chain. This tree has 3 entries and seven parallel compares, with
+the same function (the codec change was proved equivalent by eqy). A layout
+of this tree was started and stopped in detailed routing for lack of time, so
+its figures are those of the earlier tree. Its worst setup path, +0.005 ns at
+the slow corner, runs from port rbus_req_i through the host transfer logic to
+the read enable of the host buffer macro, where the flow's hold repair put
+nine delay cells (about 6.3 ns), because the macro needs 0.4 ns of hold behind
+0.86 ns of clock latency against the 0.5 ns minimum input delay of the block.
+In the controller that input comes from a register. The decode path from a
+data macro through the bank select and the syndrome to the flag register had
++0.17 ns at the slow corner after routing (OpenSTA on the routed database with
+its parasitics, not a make target), with the borrow chain that this tree no
+longer has on it. The four message RAM macros, the host buffer and the two
+transient buffers are placed by `syn/msg_handler_macros.tcl` (the message RAM
+macros side by side with the check macros between the data macros, pins
+towards the core), because the flow's macro placer stacked the transient
+buffers pin to pin and the global router then stopped on a known OpenROAD
+fault (GRT-0183) at a buffer that repair placed over a macro edge. The
+message handler took 4,465 s on 3 cores. The engine
 units other than media access and frame processing were laid out on the tree
 before the media access change, which touches no other block. Their sign-off
 reports were written again from each routed database and its extracted
@@ -369,11 +390,15 @@ Not built or not tested yet:
 - `make gls` was not run after the message RAM protection. Its figures are
   from the netlist of release 1.0.
 - The guardian was not laid out again on this tree. Its last run took
-  11,913 s on 2 cores (9,799 s of it in detailed routing). The message
-  handler took 9,510 s on 3 cores (7,834 s of it in detailed routing),
-  beside other jobs. The fast-corner hold slack after routing is +0.100 ns
-  in the guardian and +0.085 ns in the message handler, each at a pin of
-  an SRAM macro, positive but under the flow's repair margin of 0.2 ns.
+  11,913 s on 2 cores (9,799 s of it in detailed routing). The fast-corner
+  hold slack after routing is +0.100 ns in the guardian, at a pin of an
+  SRAM macro, positive but under the flow's repair margin of 0.2 ns.
+- The message handler with SECDED was laid out on a tree with a 4-entry
+  write-back queue and a borrow-chain weight test in the codec, not on this
+  tree (see Layout). Its worst setup slack there is +0.005 ns at the slow
+  corner, on the path from rbus_req_i to the read enable of the host buffer
+  macro that the hold repair lengthened. Registering that enable in the host
+  buffer logic would give it margin, and was not done.
 - No layout block contains a path between two units of the engine. `make
   synth` times those paths after floorplan only, with ideal clocks and
   without wires (+4.10 ns on clk_i at the slow corner). The worst clk_i
