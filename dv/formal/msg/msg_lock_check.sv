@@ -6,6 +6,7 @@ module msg_lock_check
 (
     input logic            clk_i,
     input stg_buf_sel_t    match_req_i   [NumChannels],
+    input stg_buf_sel_t    match_drop_i  [NumChannels],
     input stg_tx_release_t tx_release_i  [NumChannels],
     input logic            host_hold_i,
     input stg_buf_sel_t    host_req_i,
@@ -34,6 +35,7 @@ module msg_lock_check
       .rst_n_i         (started_q),
       .match_req_i     (match_req_i),
       .match_gnt_o     (match_gnt),
+      .match_drop_i    (match_drop_i),
       .tx_release_i    (tx_release_i),
       .tx_sent_o       (tx_sent),
       .tx_dynamic_o    (tx_dynamic),
@@ -78,8 +80,17 @@ module msg_lock_check
         stg_buf_sel_t held[2];
         held = tx_q[ch];
         if (tx_release_i[ch].valid) begin
-          if (held[0].valid && held[0].buffer == tx_release_i[ch].buffer) held[0] = '0;
-          else if (held[1].valid && held[1].buffer == tx_release_i[ch].buffer) held[1] = '0;
+          // Keep the older lock first, so that the newest is known for a drop
+          if (held[0].valid && held[0].buffer == tx_release_i[ch].buffer) begin
+            held[0] = held[1];
+            held[1] = '0;
+          end else if (held[1].valid && held[1].buffer == tx_release_i[ch].buffer) begin
+            held[1] = '0;
+          end
+        end
+        if (match_drop_i[ch].valid) begin
+          if (held[1].valid && held[1].buffer == match_drop_i[ch].buffer) held[1] = '0;
+          else if (held[0].valid && held[0].buffer == match_drop_i[ch].buffer) held[0] = '0;
         end
         if (match_gnt && match_req_i[ch].valid) begin
           if (!held[0].valid) held[0] = match_req_i[ch];
@@ -126,6 +137,15 @@ module msg_lock_check
     for (int ch = 0; ch < NumChannels; ch++) begin
       if (tx_release_i[ch].valid) assume (tx_release_hit[ch]);
       if (match_req_i[ch].valid && tx_q[ch][1].valid) assume (tx_release_hit[ch]);
+      // A drop gives back the newest lock of its channel after a bad header read, never in the
+      // clock of a grant and never together with a release of that buffer
+      assume (match_drop_i[ch].buffer < BufW'(2 ** BufferBits));
+      if (match_drop_i[ch].valid) begin
+        assume (tx_q[ch][1].valid ? tx_q[ch][1].buffer == match_drop_i[ch].buffer :
+                tx_q[ch][0].valid && tx_q[ch][0].buffer == match_drop_i[ch].buffer);
+        assume (!match_gnt);
+        assume (!(tx_release_i[ch].valid && tx_release_i[ch].buffer == match_drop_i[ch].buffer));
+      end
     end
   end
 

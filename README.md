@@ -189,13 +189,13 @@ and the 16-byte noise figure in Measured results are from an earlier tree.
 | Layout of every block, routed | every net routed, no router DRC violation, no negative setup, hold, recovery or removal slack at either corner | see Layout below | `make pnr`, one block at a time |
 | Control outputs after reset from unknown state, Icarus with the PDK's cell models, full-size netlist of release 1.0 (149,034 cells) | every control output known | 401 samples after reset, none unknown (with the resets left released, all 401 unknown, as the check requires) | the reset check of `make gls` (`dv/gls/tb_gls_reset.sv`) |
 | Top-level test on the full-size netlist of release 1.0, two_nodes_static with the netlist as node 0 beside an RTL node 1, from random register contents | passes | passed, 0 errors. 100 received frames checked against the model at the two hosts, 190 frames of both nodes checked on the wire, 38.6 ms simulated | the top-level test of `make gls` |
-| Line and branch coverage of the RTL (Verilator's statement and branch points), from the runs of `make test` | 90% in every unit | 99.2% of line points (2,258 of 2,276) and 99.2% of branch points (1,375 of 1,386) over the design, every unit at 94.7% or more of its lines and 95.7% or more of its branches | `make coverage` after `make test` |
-| Cover point bins of the test plan | every bin hit | 126 of 126 bins hit | `make coverage` after `make test` |
-| Proofs | every proof passes | 8 of 8 pass, 263 s of processor time, in parallel with `make test` | `make formal` |
-| Mutants | every row killed or proved equivalent, at most two waived | 27 killed, 3 proved equivalent, none waived, 112 s with 8 jobs | `make mutants` |
-| `.ci/run` on 8 cores (lint, elab, test, coverage, formal, mutants) | at most 30 minutes | 85.4 minutes, with four layout runs of two and three cores, `make synth` and `make gls` sharing the machine at a load average of 17 to 20. Builds 4,282 s of wall time and 3,624 s of processor time summed, test runs 26,936 s and 11,250 s, proofs 263 s of processor time. Missed | `.ci/run` |
-| `.ci/run` held to two cores (`taskset -c 0,1`, STG_JOBS=2) | at most 100 minutes | Not measured. The processor time of the 8-core run gives at least 132 minutes. Missed | `.ci/run` |
-| Build of the eight-node cluster testbench with coverage, in `make test` on 8 cores | | 1,608 s, 1,681 s of processor time, beside the layout runs | `make test` |
+| Line and branch coverage of the RTL (Verilator's statement and branch points), from the runs of `make test`, release 1.0 | 90% in every unit | 99.2% of line points (2,258 of 2,276) and 99.2% of branch points (1,375 of 1,386) over the design, every unit at 94.7% or more of its lines and 95.7% or more of its branches | `make coverage` after `make test` |
+| Cover point bins of the test plan, release 1.0 | every bin hit | 126 of 126 bins hit | `make coverage` after `make test` |
+| Proofs, release 1.0 | every proof passes | 8 of 8 pass, 263 s of processor time, in parallel with `make test` | `make formal` |
+| Mutants, release 1.0 | every row killed or proved equivalent, at most two waived | 27 killed, 3 proved equivalent, none waived, 112 s with 8 jobs | `make mutants` |
+| `.ci/run` on 8 cores (lint, elab, test, coverage, formal, mutants), release 1.0 | at most 30 minutes | 85.4 minutes, with four layout runs of two and three cores, `make synth` and `make gls` sharing the machine at a load average of 17 to 20. Builds 4,282 s of wall time and 3,624 s of processor time summed, test runs 26,936 s and 11,250 s, proofs 263 s of processor time. Missed | `.ci/run` |
+| `.ci/run` held to two cores (`taskset -c 0,1`, STG_JOBS=2), release 1.0 | at most 100 minutes | Not measured. The processor time of the 8-core run gives at least 132 minutes. Missed | `.ci/run` |
+| Build of the eight-node cluster testbench with coverage, in `make test` on 8 cores, release 1.0 | | 1,608 s, 1,681 s of processor time, beside the layout runs | `make test` |
 
 ### Layout
 
