@@ -196,6 +196,10 @@ and the 16-byte noise figure in Measured results are from an earlier tree.
 | `.ci/run` on 8 cores (lint, elab, test, coverage, formal, mutants), release 1.0 | at most 30 minutes | 85.4 minutes, with four layout runs of two and three cores, `make synth` and `make gls` sharing the machine at a load average of 17 to 20. Builds 4,282 s of wall time and 3,624 s of processor time summed, test runs 26,936 s and 11,250 s, proofs 263 s of processor time. Missed | `.ci/run` |
 | `.ci/run` held to two cores (`taskset -c 0,1`, STG_JOBS=2), release 1.0 | at most 100 minutes | Not measured. The processor time of the 8-core run gives at least 132 minutes. Missed | `.ci/run` |
 | Build of the eight-node cluster testbench with coverage, in `make test` on 8 cores, release 1.0 | | 1,608 s, 1,681 s of processor time, beside the layout runs | `make test` |
+| Line and branch coverage of the RTL, this tree with SECDED | 90% in every unit | 99.3% of line points (2,420 of 2,438) and 99.0% of branch points (1,469 of 1,484) over the design, every unit at 90% or more | `make coverage` after `make test`, in `.ci/run` on the tree before the last test fixes (see Known issues) |
+| Cover point bins of the test plan, this tree | every bin hit | 143 of 143 bins hit | the same run |
+| Mutants, this tree | every row killed or proved equivalent, at most two waived | 31 killed, 4 proved equivalent, none waived, 118 s | `make mutants`, the same run |
+| Proofs of the message RAM protection | every proof passes | msg_codec passes at depth 1 (complete, 3 s), msg_handoff passes at 41 clocks (186 s of processor time), msg_lock passes with the drop of a lock after a bad header read | `make formal PROOF=<name>`, each run alone |
 
 ### Layout
 
@@ -389,6 +393,19 @@ Not built or not tested yet:
   start.
 - `make gls` was not run after the message RAM protection. Its figures are
   from the netlist of release 1.0.
+- `.ci/run` was run once on this work, on the tree before its last test
+  fixes, beside a layout run and a coverage build (82.1 minutes on 8 cores,
+  against 75). Lint, elab and the mutants passed, 346 test runs passed and
+  the known sr1_walk_no_sync failed as known. Four cluster tests failed: mts,
+  mts_short and mts_armed sent READY during the message RAM initialization,
+  which the configuration check refuses, and passive_halt checked the cycle in
+  which the host's HALT takes effect as a passive one. The host model now
+  waits for ECC_STATUS[0] before READY, and passive_halt checks the cycles
+  up to that one. The proof msg_lock failed because its harness left the new
+  lock drop input open. It now drives it with the rules the message handler
+  keeps. After these fixes msg_lock, mts_armed, passive_halt and the
+  two-node tests named in the test plan for the initialization were run
+  again, not the whole of `.ci/run`.
 - The guardian was not laid out again on this tree. Its last run took
   11,913 s on 2 cores (9,799 s of it in detailed routing). The fast-corner
   hold slack after routing is +0.100 ns in the guardian, at a pin of an
