@@ -395,7 +395,7 @@ Not built or not tested yet:
   from the netlist of release 1.0.
 - `.ci/run` was run once on this work, on the tree before its last test
   fixes, beside a layout run and a coverage build (82.1 minutes on 8 cores,
-  against 75). Lint, elab and the mutants passed, 346 test runs passed and
+  against the 30 of the requirements, not measured on an idle machine). Lint, elab and the mutants passed, 346 test runs passed and
   the known sr1_walk_no_sync failed as known. Four cluster tests failed: mts,
   mts_short and mts_armed sent READY during the message RAM initialization,
   which the configuration check refuses, and passive_halt checked the cycle in
