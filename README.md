@@ -403,9 +403,11 @@ Not built or not tested yet:
   waits for ECC_STATUS[0] before READY, and passive_halt checks the cycles
   up to that one. The proof msg_lock failed because its harness left the new
   lock drop input open. It now drives it with the rules the message handler
-  keeps. After these fixes msg_lock, mts_armed, passive_halt and the
-  two-node tests named in the test plan for the initialization were run
-  again, not the whole of `.ci/run`.
+  keeps. After these fixes msg_lock and the two-node tests ecc_init,
+  ecc_cfg, cover_host, dyn_cfg_check, cfg_rules and reset_regs were run
+  again and passed. The cluster tests mts, mts_short, mts_armed and
+  passive_halt were not run again after their fixes, and neither was the
+  whole of `.ci/run`.
 - The guardian was not laid out again on this tree. Its last run took
   11,913 s on 2 cores (9,799 s of it in detailed routing). The fast-corner
   hold slack after routing is +0.100 ns in the guardian, at a pin of an
