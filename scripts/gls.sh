@@ -54,12 +54,18 @@ cell_lib=$FLOW_HOME/platforms/ihp-sg13g2/lib/sg13g2_stdcell_typ_1p20V_25C.lib
 cell_dir=$PDK_ROOT/ihp-sg13g2/libs.ref/sg13g2_stdcell/verilog
 cell_models=("$cell_dir/sg13g2_stdcell.v" "$cell_dir/sg13g2_udp.v")
 sram_dir=$PDK_ROOT/ihp-sg13g2/libs.ref/sg13g2_sram
-sram_macros="RM_IHPSG13_1P_1024x32_c2_bm_bist RM_IHPSG13_2P_64x32_c2 RM_IHPSG13_2P_256x32_c2_bm_bist"
+
+# Take the macro list from the flow configuration, so that every macro in the netlist has a model
+sram_macros=$(make --no-print-directory "${flow_args[@]}" print-SRAM_MACROS 2>/dev/null |
+  sed -n 's/^SRAM_MACROS: //p')
+[ -n "$sram_macros" ] || fail "no SRAM_MACROS in the flow configuration"
+echo "SRAM macros: $sram_macros"
 
 # Use the PDK's functional SRAM models, for the gate-level runs only
 sram_models=()
 sram_libs=()
 for macro in $sram_macros; do
+  [ -f "$sram_dir/verilog/$macro.v" ] || fail "no model of $macro in $sram_dir/verilog"
   sram_models+=("$sram_dir/verilog/$macro.v")
   sram_libs+=("$sram_dir/lib/${macro}_typ_1p20V_25C.lib")
 done
