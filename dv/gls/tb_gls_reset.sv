@@ -8,7 +8,11 @@ module tb_gls_reset;
   localparam real BgClkPeriod = 12.47;
   localparam int ResetCycles = 16;
   localparam int SettleCycles = 8;
-  localparam int CheckCycles = 400;
+
+  // Check past the end of the message RAM initialization, one word a clock over both data macros,
+  // because the scrub and the check bit decode only start to read the RAM after it
+  localparam int RamInitCycles = 2048;
+  localparam int CheckCycles = RamInitCycles + 400;
 
   logic        clk;
   logic        rst_n;
@@ -113,7 +117,7 @@ module tb_gls_reset;
     for (int cycle = 0; cycle < CheckCycles; cycle++) begin
       @(negedge clk);
       check_outputs("after reset");
-      if (cycle % 100 == 99) begin
+      if (cycle % 500 == 499) begin
         $display("%t %0d cycles after reset checked, %0d errors", $realtime, cycle + 1, errors);
       end
     end
