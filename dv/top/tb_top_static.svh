@@ -90,6 +90,15 @@ task automatic test_two_nodes_static();
   check_wire(check_from + real'(cycle_ns(0)), $realtime - real'(cycle_ns(0)), frames);
   report_model(lengths);
   $display("wire: %0d frames checked against the schedule", frames);
+
+  // Check that no message RAM read found an error, as nothing was injected
+  for (int n = 0; n < nodes; n++) begin
+    logic [31:0] count;
+    host[n].read_ok(RegEccCount, count);
+    $display("node %0d: ECC_COUNT %08h", n, count);
+    if (count != 32'h0) error($sformatf("node %0d: ECC_COUNT %08h without injection", n, count));
+  end
+
   if (model.frames_checked < 2 * nodes * cycles)
     error(
         $sformatf(
