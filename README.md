@@ -187,8 +187,8 @@ and the 16-byte noise figure in Measured results are from an earlier tree.
 | Setup slack at 80 MHz after detailed placement, slow corner | no negative slack | -0.13 ns on clk_i, -0.87 ns on bg_clk_i, before the repair of the next stage | the flow's `place` target, then `scripts/timing_report.sh -r 3_detailed_place` |
 | Slack at 80 MHz after clock tree synthesis and the flow's timing repair, setup at the slow corner, hold at the fast corner | no negative slack | setup +0.20 ns on clk_i, +0.05 ns on bg_clk_i, hold +0.20 ns on both | the flow's `cts` target, then `scripts/timing_report.sh -r 4_cts_final` |
 | Layout of every block, routed | every net routed, no router DRC violation, no negative setup, hold, recovery or removal slack at either corner | see Layout below | `make pnr`, one block at a time |
-| Control outputs after reset from unknown state, Icarus with the PDK's cell models, full-size netlist of release 1.0 (149,034 cells) | every control output known | 401 samples after reset, none unknown (with the resets left released, all 401 unknown, as the check requires) | the reset check of `make gls` (`dv/gls/tb_gls_reset.sv`) |
-| Top-level test on the full-size netlist of release 1.0, two_nodes_static with the netlist as node 0 beside an RTL node 1, from random register contents | passes | passed, 0 errors. 100 received frames checked against the model at the two hosts, 190 frames of both nodes checked on the wire, 38.6 ms simulated | the top-level test of `make gls` |
+| Control outputs after reset from unknown state, Icarus with the PDK's cell models, full-size netlist with SECDED (153,219 cells) | every control output known | 2,449 samples (one in reset and 2,448 cycles after the release, past the end of the message RAM initialization), none unknown (with the resets left released, all 2,449 unknown, as the check requires) | the reset check of `make gls` (`dv/gls/tb_gls_reset.sv`) |
+| Top-level test on the full-size netlist with SECDED, two_nodes_static with the netlist as node 0 beside an RTL node 1, from random register contents | passes | passed, 0 errors. 100 received frames checked against the model at the two hosts, 190 frames of both nodes checked on the wire, ECC_COUNT 0 in both nodes, 38.6 ms simulated | the top-level test of `make gls` |
 | Line and branch coverage of the RTL (Verilator's statement and branch points), from the runs of `make test`, release 1.0 | 90% in every unit | 99.2% of line points (2,258 of 2,276) and 99.2% of branch points (1,375 of 1,386) over the design, every unit at 94.7% or more of its lines and 95.7% or more of its branches | `make coverage` after `make test` |
 | Cover point bins of the test plan, release 1.0 | every bin hit | 126 of 126 bins hit | `make coverage` after `make test` |
 | Proofs, release 1.0 | every proof passes | 8 of 8 pass, 263 s of processor time, in parallel with `make test` | `make formal` |
@@ -347,8 +347,10 @@ synthesized netlist has none either.
 `make gls` takes the full-size netlist of `make synth` and runs two checks.
 The reset check (`dv/gls/tb_gls_reset.sv`) starts the netlist in Icarus with
 the PDK's cell models (`-gno-specify`) and every register unknown, holds both
-resets, releases them and checks for 400 cycles that txd_o, txen_n_o,
-bgen_n_o, irq_o and the AXI valid and ready outputs are known. A second run
+resets, releases them and checks for 2,448 cycles that txd_o, txen_n_o,
+bgen_n_o, irq_o and the AXI valid and ready outputs are known. The check runs
+past the 2,048 cycles of the message RAM initialization, because the RAM is
+read only after it. A second run
 with the resets left released must fail the same check. The top-level test
 two_nodes_static then runs in Verilator from random register contents, with
 the netlist as node 0 and the RTL as node 1 (`dv/gls/stg_dv_gls_node.sv`,
@@ -356,30 +358,33 @@ which `tb_top` takes under STG_NETLIST). It runs as in `make test-top`
 (seed 1, 10 Mbit/s, 24 cycles in normal operation), so each host checks
 every frame it receives from the other node against the reference model, and
 the wire monitor checks every frame of both nodes against the schedule.
-Yosys first flattens the netlist over the cells' Liberty functions and
+At the end each host reads ECC_COUNT, which must be 0 because nothing is
+injected. Yosys first flattens the netlist over the cells' Liberty functions and
 renames its top stg_ttcc_netlist. Verilator's gate optimization is turned
 off for this build (`-fno-gate`), because it did not finish within 14
 minutes on the netlist beside the testbench. Both checks use the PDK's
-functional SRAM models, for the gate-level runs only. The netlist build of
+functional SRAM models of the macros that the flow configuration lists, for
+the gate-level runs only. The netlist build of
 the top-level testbench leaves out the covergroups and proof checkers, which
 bind to RTL modules, and the tests that read internal registers
 (`dv/gls/include`).
 
-Each step of `STG_BUILD_JOBS=3 make gls` on the released tree took the
-following wall time on the 8-core machine, shared with four layout runs and
-`.ci/run`, 2,152 s in all after `make synth` had made the netlist. The peak
-memory figures are from earlier runs of the same steps, on a tree that
-differs only in the RTL of the message handler and media access.
+Each step of `STG_BUILD_JOBS=2 make gls` on this tree took the following
+wall time on the 8-core machine, shared with layout runs and testbench
+builds at a load average of 2 to 9. The first run synthesized the netlist
+with the flow's synthesis step alone, which is not the `make synth` figure
+(that one includes the floorplan). The second run reused the netlist and
+took 1,384 s in all. Peak memory was not measured in these runs.
 
-| Step | Wall time | Peak memory |
+| Step | Wall time, first run | Wall time, second run |
 |---|---|---|
-| Synthesis of the full design and floorplan (`make synth`) | 1,329 s | 0.8 GB |
-| Reset check in Icarus, build and run | 75 s | |
-| Reset check with the resets left released | 36 s | |
-| Flattening of the netlist in Yosys | 182 s | 3.6 GB |
-| Verilator translation of tb_top with the netlist node | 614 s | 4.4 GB |
-| C++ compile, 3 jobs | 721 s | 3.3 GB |
-| two_nodes_static, 38.6 ms simulated | 524 s | |
+| Synthesis of the full design (the flow's synthesis step) | 365 s | netlist reused |
+| Reset check in Icarus, build and run | 45 s | 36 s |
+| Reset check with the resets left released | 32 s | 18 s |
+| Flattening of the netlist in Yosys | 77 s | 78 s |
+| Verilator translation of tb_top with the netlist node | 271 s | 280 s |
+| C++ compile, 2 jobs | 584 s | 509 s |
+| two_nodes_static, 38.6 ms simulated | 492 s | 459 s |
 
 ## Known issues
 
@@ -391,8 +396,6 @@ Not built or not tested yet:
   through a disabled buffer, the rule that output transfers move data only
   through an enabled buffer and the shorter media access path to the frame
   start.
-- `make gls` was not run after the message RAM protection. Its figures are
-  from the netlist of release 1.0.
 - `.ci/run` was run once on this work, on the tree before its last test
   fixes, beside a layout run and a coverage build (82.1 minutes on 8 cores,
   against the 30 of the requirements, not measured on an idle machine). Lint, elab and the mutants passed, 346 test runs passed and
