@@ -214,16 +214,16 @@ after the synthesis step of the same run.
 | Block | Cells after synthesis | Setup, slow | Setup, fast | Hold, slow | Hold, fast | Router DRC violations | Unrouted nets | Result | Measured by |
 |---|---|---|---|---|---|---|---|---|---|
 | guardian | 21,147 within the whole controller | +1.339 (bg_clk_i), +5.617 (clk_i) | +7.812 (bg_clk_i), +7.405 (clk_i) | +0.212 (bg_clk_i), +0.371 (clk_i) | +0.100 (bg_clk_i), +0.196 (clk_i) | 0 | 0 of 21,831 | passed | `make pnr PNR_BLOCKS=guardian PNR_CORES=2` on an earlier tree, cells by `make synth` |
-| msg_handler, 32 buffers, with SECDED | 22,192 | +0.005 | +3.023 | +0.418 | +0.193 | 0 | 0 of 25,263 | passed, on a tree that differs from this one in two points (below) | `make pnr PNR_BLOCKS=msg_handler PNR_CORES=3` |
+| msg_handler, 32 buffers, with SECDED | 21,923 | +0.221 | +2.921 | +0.344 | +0.157 | 0 | 0 of 25,187 | passed | `make pnr PNR_BLOCKS=msg_handler PNR_CORES=3` |
 | time_base | 10,772 | +1.477 | +5.786 | +0.282 | +0.191 | 0 | 0 of 10,686 | passed | `make pnr PNR_BLOCKS=time_base PNR_CORES=2` |
 | clock_sync | 6,332 | +2.456 | +4.528 | +0.348 | +0.196 | 0 | 0 of 6,699 | passed | `make pnr PNR_BLOCKS=clock_sync PNR_CORES=2` |
 | poc | 18,549 | +0.703 | +4.338 | +0.350 | +0.184 | 0 | 0 of 18,565 | passed | `make pnr PNR_BLOCKS=poc PNR_CORES=2`, detailed routing resumed on 6 cores (`PNR_CORES=6`) from its global route |
-| host_if | 10,249 | +2.942 | +6.355 | +0.358 | +0.192 | 0 | 0 of 12,667 | passed | `make pnr PNR_BLOCKS=host_if PNR_CORES=2` |
+| host_if | 11,061 | +2.551 | +6.237 | +0.266 | +0.193 | 0 | 0 of 13,461 | passed | `make pnr PNR_BLOCKS=host_if PNR_CORES=2` |
 | membership | 12,858 | +2.059 | +5.997 | +0.367 | +0.193 | 0 | 0 of 14,126 | passed | `make pnr PNR_BLOCKS=membership PNR_CORES=2` |
-| frame_proc | 5,657 | +3.054 | +6.423 | +0.288 | +0.190 | 0 | 0 of 6,882 | passed | `make pnr PNR_BLOCKS=frame_proc PNR_CORES=2` |
+| frame_proc | 5,769 | +1.784 | +5.912 | +0.287 | +0.194 | 0 | 0 of 6,998 | passed | `make pnr PNR_BLOCKS=frame_proc PNR_CORES=2` |
 | media_access | 6,564 | +0.706 | +3.171 | +0.291 | +0.195 | 0 | 0 of 6,968 | passed | `make pnr PNR_BLOCKS=media_access PNR_CORES=2` |
 | chan_dec | 1,273 | +6.678 | +7.798 | +0.257 | +0.191 | 0 | 0 of 1,526 | passed | `make pnr PNR_BLOCKS=chan_dec PNR_CORES=2` |
-| chan_enc | 1,604 | +5.103 | +7.187 | +0.416 | +0.197 | 0 | 0 of 2,009 | passed | `make pnr PNR_BLOCKS=chan_enc PNR_CORES=2` |
+| chan_enc | 1,622 | +5.141 | +7.182 | +0.384 | +0.196 | 0 | 0 of 2,034 | passed | `make pnr PNR_BLOCKS=chan_enc PNR_CORES=2` |
 
 The guardian was not laid out again. Its figures are from a run on an
 earlier tree whose guardian RTL is the same as this one, checked by the
@@ -234,22 +234,16 @@ fast-corner hold slack of +0.100 on bg_clk_i, at a data pin of its SRAM
 macro, is positive but under the flow's repair margin of 0.2, and so is the
 +0.193 of the message handler.
 
-The message handler was laid out with the check bit macros and the decode
-stage on a tree whose write-back queue still had 4 entries, one of which no
-traffic can fill, and whose codec tested a syndrome of weight one through a
-borrow chain. This tree has 3 entries and seven parallel compares, with
-the same function (the codec change was proved equivalent by eqy). A layout
-of this tree was started and stopped in detailed routing for lack of time, so
-its figures are those of the earlier tree. Its worst setup path, +0.005 ns at
-the slow corner, runs from port rbus_req_i through the host transfer logic to
-the read enable of the host buffer macro, where the flow's hold repair put
-nine delay cells (about 6.3 ns), because the macro needs 0.4 ns of hold behind
-0.86 ns of clock latency against the 0.5 ns minimum input delay of the block.
-In the controller that input comes from a register. The decode path from a
-data macro through the bank select and the syndrome to the flag register had
-+0.17 ns at the slow corner after routing (OpenSTA on the routed database with
-its parasitics, not a make target), with the borrow chain that this tree no
-longer has on it. The four message RAM macros, the host buffer and the two
+The message handler, host interface, frame processing and channel encoder
+were laid out on this tree, with the message RAM protection. The worst setup
+path of the message handler runs from a data macro through the bank select
+and the syndrome to a flag register of the decode stage (+0.221 ns at the
+slow corner), and its fast-corner hold slack of +0.157 ns, at a data pin of
+the host buffer macro, is under the flow's repair margin of 0.2 ns. The
+message handler took about 5,130 s on 3 cores, host_if 3,605 s, frame_proc
+1,531 s and chan_enc 610 s on 2 cores, beside other runs. The POC was not
+laid out again after the message RAM protection added the refusal of READY
+during the initialization, so its row is from the earlier tree. The four message RAM macros, the host buffer and the two
 transient buffers are placed by `syn/msg_handler_macros.tcl` (the message RAM
 macros side by side with the check macros between the data macros, pins
 towards the core), because the flow's macro placer stacked the transient
@@ -415,12 +409,18 @@ Not built or not tested yet:
   11,913 s on 2 cores (9,799 s of it in detailed routing). The fast-corner
   hold slack after routing is +0.100 ns in the guardian, at a pin of an
   SRAM macro, positive but under the flow's repair margin of 0.2 ns.
-- The message handler with SECDED was laid out on a tree with a 4-entry
-  write-back queue and a borrow-chain weight test in the codec, not on this
-  tree (see Layout). Its worst setup slack there is +0.005 ns at the slow
-  corner, on the path from rbus_req_i to the read enable of the host buffer
-  macro that the hold repair lengthened. Registering that enable in the host
-  buffer logic would give it margin, and was not done.
+- The cluster test membership_each_cycle fails. A view monitor's register
+  read of node 3 is in flight when the test holds that node's reset, so the
+  host model waits for an answer that never comes and stops on its AXI
+  time-out. This is a testbench race, not a fault of the design, and the
+  host model does not yet abandon a transaction cut by the node's reset.
+- A random test of the message RAM protection in the message handler
+  testbench, written from the specification, reported that a FIFO commit
+  with the FIFO full did not read the header word of a skipped buffer. The
+  report was not analysed, and the test is not in the tree.
+- The POC was not laid out again after the message RAM protection, which
+  adds one term to its configuration check. Its layout row is from the
+  earlier tree.
 - No layout block contains a path between two units of the engine. `make
   synth` times those paths after floorplan only, with ideal clocks and
   without wires (+4.10 ns on clk_i at the slow corner). The worst clk_i
