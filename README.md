@@ -232,19 +232,18 @@ recovery and removal slacks at the reset synchronizer outputs were +7.629
 and +0.733 at the slow corner and +10.436 and +0.279 at the fast corner. The
 fast-corner hold slack of +0.100 on bg_clk_i, at a data pin of its SRAM
 macro, is positive but under the flow's repair margin of 0.2, and so is the
-+0.193 of the message handler.
++0.157 of the message handler at a data pin of its host buffer macro.
 
 The message handler, host interface, frame processing and channel encoder
 were laid out on this tree, with the message RAM protection. The worst setup
 path of the message handler runs from a data macro through the bank select
-and the syndrome to a flag register of the decode stage (+0.221 ns at the
-slow corner), and its fast-corner hold slack of +0.157 ns, at a data pin of
-the host buffer macro, is under the flow's repair margin of 0.2 ns. The
-message handler took about 5,130 s on 3 cores, host_if 3,605 s, frame_proc
-1,531 s and chan_enc 610 s on 2 cores, beside other runs. The POC was not
-laid out again after the message RAM protection added the refusal of READY
-during the initialization, so its row is from the earlier tree. The four message RAM macros, the host buffer and the two
-transient buffers are placed by `syn/msg_handler_macros.tcl` (the message RAM
+and the syndrome to the decode stage's output register (rsp_o[33]), with
++0.221 ns at the slow corner. The message handler took about 5,130 s on 3
+cores, host_if 3,605 s, frame_proc 1,531 s and chan_enc 610 s on 2 cores,
+beside other runs. The POC was not laid out again after the message RAM
+protection added the refusal of READY during the initialization, so its row
+is from the earlier tree. The four message RAM macros, the host buffer and
+the two transient buffers are placed by `syn/msg_handler_macros.tcl` (the message RAM
 macros side by side with the check macros between the data macros, pins
 towards the core), because the flow's macro placer stacked the transient
 buffers pin to pin and the global router then stopped on a known OpenROAD
@@ -342,10 +341,10 @@ synthesized netlist has none either.
 The reset check (`dv/gls/tb_gls_reset.sv`) starts the netlist in Icarus with
 the PDK's cell models (`-gno-specify`) and every register unknown, holds both
 resets, releases them and checks for 2,448 cycles that txd_o, txen_n_o,
-bgen_n_o, irq_o and the AXI valid and ready outputs are known. The check runs
-past the 2,048 cycles of the message RAM initialization, because the RAM is
-read only after it. A second run
-with the resets left released must fail the same check. The top-level test
+bgen_n_o, irq_o and the AXI valid and ready outputs are known. The check
+runs past the 2,048 cycles of the message RAM initialization, because the
+RAM is read only after it. A second run with the resets left released must
+fail the same check. The top-level test
 two_nodes_static then runs in Verilator from random register contents, with
 the netlist as node 0 and the RTL as node 1 (`dv/gls/stg_dv_gls_node.sv`,
 which `tb_top` takes under STG_NETLIST). It runs as in `make test-top`
@@ -353,13 +352,12 @@ which `tb_top` takes under STG_NETLIST). It runs as in `make test-top`
 every frame it receives from the other node against the reference model, and
 the wire monitor checks every frame of both nodes against the schedule.
 At the end each host reads ECC_COUNT, which must be 0 because nothing is
-injected. Yosys first flattens the netlist over the cells' Liberty functions and
-renames its top stg_ttcc_netlist. Verilator's gate optimization is turned
+injected. Yosys first flattens the netlist over the cells' Liberty functions
+and renames its top stg_ttcc_netlist. Verilator's gate optimization is turned
 off for this build (`-fno-gate`), because it did not finish within 14
 minutes on the netlist beside the testbench. Both checks use the PDK's
 functional SRAM models of the macros that the flow configuration lists, for
-the gate-level runs only. The netlist build of
-the top-level testbench leaves out the covergroups and proof checkers, which
+the gate-level runs only. The netlist build of the top-level testbench leaves out the covergroups and proof checkers, which
 bind to RTL modules, and the tests that read internal registers
 (`dv/gls/include`).
 
