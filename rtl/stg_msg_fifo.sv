@@ -44,6 +44,7 @@ module stg_msg_fifo
   logic               restart_q;
   logic               present_q;
   logic               settled;
+  logic               both_on_write;
   logic               mask_enable;
   logic               encode_enable;
   logic               first_valid;
@@ -128,6 +129,10 @@ module stg_msg_fifo
 
   assign settled = settle_q == '0 && first_valid && write_next_valid && read_next_valid;
 
+  // Find both pointers on the write buffer with no frame stored
+  assign both_on_write = count_q == '0 && !pop_i && !advance_read_q && read_q == write_q &&
+                         !skipped_q[read_q];
+
   // Move the pointers once the encoders have seen the latest state
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
@@ -178,11 +183,12 @@ module stg_msg_fifo
       end
 
       // Pass a skipped buffer by, on the write side now and on the read side when it gets there
-      // With no frame stored both pointers stand on the skipped buffer, so both move on.
+      // An empty FIFO moves both pointers on only once the read pointer stands on the write
+      // pointer, because after a pop it may still be stepping past marked buffers.
       if (push_i || skip_i) begin
         advance_write_q <= 1'b1;
       end
-      if (skip_i && count_q == '0 && !pop_i) begin
+      if (skip_i && both_on_write) begin
         advance_read_q <= 1'b1;
       end else if (skip_i && !restart_q) begin
         skipped_q[write_q] <= 1'b1;
@@ -212,5 +218,9 @@ module stg_msg_fifo
   `STG_ASSERT(single_skip, !((push_i || skip_i) && advance_write_q))
   `STG_ASSERT(skip_alone, !(skip_i && push_i))
   `STG_ASSERT(write_never_skipped, !(ready_o && skipped_q[write_q]))
+  `STG_ASSERT(read_advance_unmarked, !(settled && !restart_q && advance_read_q && skipped_q[read_q]))
+  `STG_ASSERT(empty_pointers_meet,
+              settled && !restart_q && count_q == '0 && !advance_write_q && !advance_read_q &&
+              !skipped_q[read_q] |-> read_q == write_q)
 
 endmodule
