@@ -507,8 +507,10 @@ Bits   Field   Access Reset Description
 While armed, the next write granted to that address, whoever makes it, stores
 the code word with bit_a, and with double also bit_b, inverted. Bits 0 to 31
 are the data bits and 32 to 38 the check bits c0 to c6. armed then falls, so
-the injection is applied once. Writing the register while armed replaces the
-pending injection. A write with bit_a above 38, or with double set and bit_b
+the injection is applied once. The initialization writes after a reset are not
+grants and take no injection, so an injection armed while ECC_STATUS[0] is 1
+waits for the first granted write to its address. Writing the register while
+armed replaces the pending injection. A write with bit_a above 38, or with double set and bit_b
 above 38 or equal to bit_a, answers SLVERR and changes nothing. Use it to plant
 single and double errors in any buffer word: arm it, then write the buffer
 through IBF_CMD.
@@ -1677,6 +1679,11 @@ software must accept both.
      - The configuration check refuses READY, sets ERROR_FLAGS[1] and the
        POC stays in CONFIG. Repeat the command after ECC_STATUS[0] has
        fallen.
+   * - ECC_INJECT armed during the initialization after a reset
+     - The initialization writes take no injection. armed stays 1 and the
+       injection applies to the first write granted to that address after
+       ECC_STATUS[0] has fallen, such as the IBF_CMD transfer that waited
+       for the initialization.
    * - FIFO commit that skips a buffer and a FIFO pop
      - A pop returns the oldest stored frame and passes over every skipped
        buffer, so the host never reads a skipped buffer as a frame.

@@ -190,7 +190,8 @@ module stg_msg_ecc
 
   // Flip the armed bits of the next write granted to the armed address
   // The host interface clears armed one clock after the done pulse, so the clock of the pulse is
-  // masked to keep a second write to that address from taking the flip again.
+  // masked to keep a second write to that address from taking the flip again. The initialization
+  // writes are not grants, so an injection armed meanwhile waits for the first granted write.
   always_comb begin
     for (int k = 0; k < EccWordW; k++) begin
       inject_mask[k] = EccBitW'(k) == ecc_ctrl_i.inject_bit_a ||
@@ -198,7 +199,7 @@ module stg_msg_ecc
     end
   end
 
-  assign inject_hit = written && ecc_ctrl_i.inject_armed && !inject_done_q &&
+  assign inject_hit = written && !init_busy_q && ecc_ctrl_i.inject_armed && !inject_done_q &&
                       access_i.addr == ecc_ctrl_i.inject_addr;
   assign inject_flip_o = inject_hit ? inject_mask : '0;
 
@@ -225,6 +226,7 @@ module stg_msg_ecc
   // The host interface may arm again in the clock of the done pulse, so only the clock of the
   // pulse can be checked here.
   `STG_ASSERT(inject_once, inject_hit |=> !inject_hit)
+  `STG_ASSERT(inject_never_in_init, !(init_busy_q && inject_flip_o != '0))
 
   // Check every write-back against the last write to its address, kept per word
   // The per-word record exists only in simulation.
