@@ -1662,6 +1662,10 @@ software must accept both.
        write-back is dropped, so a transfer or commit that rewrites a word
        under its lock is never undone. A write granted before that read was
        already seen by it.
+   * - ECC_INJECT write in the clock in which the armed injection is applied
+     - The applied injection flips its write. The written injection replaces
+       it and stays armed, and the next write granted to its address takes
+       it, also when it names the same address as the applied one.
    * - ECC_INJECT armed for an address with a write-back pending there
      - The write-back is a write, so when it is granted first it takes the
        injection and stores the flipped word. The write that follows then

@@ -67,6 +67,7 @@ module stg_host_if_ecc
   logic [EccBitW-1:0] inject_bit_a_q;
   logic [EccBitW-1:0] inject_bit_b_q;
   logic inject_double_q;
+  logic inject_renewed_q;
   logic [EccCountW-1:0] count_d[2];
   logic [EccCountW-1:0] count_q[2];
   logic [1:0] count_clear;
@@ -90,16 +91,20 @@ module stg_host_if_ecc
   assign wr_refused_o = cfg_sel_i && cfg_bad || inject_sel_i && inject_bad;
 
   // Store the scrub interval and the injection
-  // A write in the clock of the done strobe wins, because it names a new injection.
+  // A write in the clock of the done strobe wins, because it names a new injection. The strobe
+  // reports a hit of the clock before, so after a write in that clock it belongs to the replaced
+  // injection and leaves armed alone.
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
-      interval_q      <= '0;
-      inject_armed_q  <= 1'b0;
-      inject_addr_q   <= '0;
-      inject_bit_a_q  <= '0;
-      inject_bit_b_q  <= '0;
-      inject_double_q <= 1'b0;
+      interval_q       <= '0;
+      inject_armed_q   <= 1'b0;
+      inject_addr_q    <= '0;
+      inject_bit_a_q   <= '0;
+      inject_bit_b_q   <= '0;
+      inject_double_q  <= 1'b0;
+      inject_renewed_q <= 1'b0;
     end else begin
+      inject_renewed_q <= inject_wr_i;
       if (cfg_wr_i) begin
         interval_q <= cfg_written;
       end
@@ -109,7 +114,7 @@ module stg_host_if_ecc
         inject_bit_a_q  <= written_bit_a;
         inject_bit_b_q  <= written_bit_b;
         inject_double_q <= inject_written[InjectDoubleBit];
-      end else if (inject_done_i) begin
+      end else if (inject_done_i && !inject_renewed_q) begin
         inject_armed_q <= 1'b0;
       end
     end
@@ -121,7 +126,8 @@ module stg_host_if_ecc
           inject_addr: inject_addr_q,
           inject_bit_a: inject_bit_a_q,
           inject_bit_b: inject_bit_b_q,
-          inject_double: inject_double_q
+          inject_double: inject_double_q,
+          inject_renewed: inject_renewed_q
       };
 
   // Count corrected and uncorrectable reads, a clear of the clock taking effect first
@@ -188,6 +194,10 @@ module stg_host_if_ecc
   `STG_ASSERT(InjectBitAInRange, inject_bit_a_q < EccBitW'(CodewordBits))
   `STG_ASSERT(InjectBitBInRange, inject_double_q |-> inject_bit_b_q < EccBitW'(CodewordBits))
   `STG_ASSERT(InjectBitsApart, inject_double_q |-> inject_bit_b_q != inject_bit_a_q)
+  // Check that armed falls only by a write or by a hit made with the current injection
+  `STG_ASSERT(InjectClearedByCurrentHit, $fell(inject_armed_q) && !$past(inject_wr_i) |-> $past
+                                         (inject_done_i) && !$past(inject_wr_i, 2))
+  `STG_ASSERT(InjectDoneWhileArmed, inject_done_i && !inject_renewed_q |-> inject_armed_q)
   `STG_ASSERT(
       CountsSaturate,
       count_q[OutCorrected] == '1 && !count_clear[OutCorrected] |=> count_q[OutCorrected] == '1)

@@ -190,8 +190,9 @@ module stg_msg_ecc
 
   // Flip the armed bits of the next write granted to the armed address
   // The host interface clears armed one clock after the done pulse, so the clock of the pulse is
-  // masked to keep a second write to that address from taking the flip again. The initialization
-  // writes are not grants, so an injection armed meanwhile waits for the first granted write.
+  // masked to keep a second write to that address from taking the flip again, unless the host
+  // rewrote the injection in the clock of the hit. The initialization writes are not grants, so
+  // an injection armed meanwhile waits for the first granted write.
   always_comb begin
     for (int k = 0; k < EccWordW; k++) begin
       inject_mask[k] = EccBitW'(k) == ecc_ctrl_i.inject_bit_a ||
@@ -199,7 +200,8 @@ module stg_msg_ecc
     end
   end
 
-  assign inject_hit = written && !init_busy_q && ecc_ctrl_i.inject_armed && !inject_done_q &&
+  assign inject_hit = written && !init_busy_q && ecc_ctrl_i.inject_armed &&
+                      !(inject_done_q && !ecc_ctrl_i.inject_renewed) &&
                       access_i.addr == ecc_ctrl_i.inject_addr;
   assign inject_flip_o = inject_hit ? inject_mask : '0;
 
@@ -223,9 +225,9 @@ module stg_msg_ecc
               !init_busy_q || (access_i.req && access_i.write && access_i.addr == init_addr_q))
   `STG_ASSERT(scrub_granted_when_asked, !scrub_gnt_i || scrub_req_o.req)
   // Check that one arming flips one write
-  // The host interface may arm again in the clock of the done pulse, so only the clock of the
-  // pulse can be checked here.
-  `STG_ASSERT(inject_once, inject_hit |=> !inject_hit)
+  // The host interface may arm again in the clock of the hit or of the done pulse, so only the
+  // clock of the pulse can be checked here, and only while the injection was not rewritten.
+  `STG_ASSERT(inject_once, inject_hit |=> !inject_hit || ecc_ctrl_i.inject_renewed)
   `STG_ASSERT(inject_never_in_init, !(init_busy_q && inject_flip_o != '0))
 
   // Check every write-back against the last write to its address, kept per word

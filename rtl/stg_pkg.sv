@@ -440,6 +440,7 @@ package stg_pkg;
     logic [EccBitW-1:0]        inject_bit_a;
     logic [EccBitW-1:0]        inject_bit_b;
     logic                      inject_double;
+    logic                      inject_renewed;
   } stg_ecc_ctrl_t;
 
   // Message handler events to the host interface

@@ -376,6 +376,7 @@ module tb_host_if;
       m_val[reg_map[index].offset] = reg_map[index].reset_value;
     end
     m_slot_status = '0;
+    m_inject_renewed = 1'b0;
     m_prev_state = POC_CONFIG;
     m_cmd_expect = 1'b0;
     m_cmd_value = '0;
@@ -524,6 +525,7 @@ module tb_host_if;
     c.inject_bit_a = m_val[16'h054][21:16];
     c.inject_bit_b = m_val[16'h054][29:24];
     c.inject_double = m_val[16'h054][30];
+    c.inject_renewed = m_inject_renewed;
     return c;
   endfunction
 
@@ -621,6 +623,7 @@ module tb_host_if;
   logic [1:0] w_wakeup_clear;
   logic [1:0] w_ecc_count_clear;
   logic w_inject_written;
+  logic m_inject_renewed;
 
   // An injection names bit positions of the 39-bit codeword, two different ones when double
   function automatic logic inject_bad(input logic [31:0] value);
@@ -965,10 +968,12 @@ module tb_host_if;
           m_ecc_record[kind][31] = 1'b0;
         end
       end
+      // A done strobe reports a hit of the clock before, which a write in that clock replaced
       if (inject_done) begin
         count_inject_done++;
-        if (!w_inject_written) m_val[16'h054][31] = 1'b0;
+        if (!w_inject_written && !m_inject_renewed) m_val[16'h054][31] = 1'b0;
       end
+      m_inject_renewed = w_inject_written;
 
       // Clear the channel error counters, then count the slot end
       for (int ch = 0; ch < 2; ch++) begin
@@ -2638,6 +2643,26 @@ module tb_host_if;
     @(negedge clk);
     inject_done = 1'b0;
     expect_read(16'h054, {1'b0, 1'b0, 6'd0, 2'b0, 6'd7, 5'b0, 11'd600}, Okay);
+
+    $display("[%0d] ECC_INJECT rewritten in the clock of the hit", edge_count);
+    expect_write(16'h054, {1'b1, 1'b0, 6'd0, 2'b0, 6'd7, 5'b0, 11'd600}, 4'hF, Okay);
+    write_queue.push_back('{write: 1'b1, addr: 16'h054,
+                          data: {1'b1, 1'b0, 6'd0, 2'b0, 6'd9, 5'b0, 11'd600}, strb: 4'hF,
+                          aw_delay: 0, w_delay: 0, a_delay: 0});
+    wait (wr_apply);
+    @(negedge clk);
+    @(negedge clk);
+    inject_done = 1'b1;
+    @(negedge clk);
+    inject_done = 1'b0;
+    wait_idle();
+    expect_read(16'h054, {1'b1, 1'b0, 6'd0, 2'b0, 6'd9, 5'b0, 11'd600}, Okay);
+    if (ecc_ctrl.inject_armed !== 1'b1) fail("rewritten injection disarmed by the strobe of the old one");
+    @(negedge clk);
+    inject_done = 1'b1;
+    @(negedge clk);
+    inject_done = 1'b0;
+    expect_read(16'h054, {1'b0, 1'b0, 6'd0, 2'b0, 6'd9, 5'b0, 11'd600}, Okay);
     expect_write(16'h054, 32'h0, 4'hF, Okay);
     expect_write(16'h204, 32'h0, 4'hF, Okay);
     expect_write(16'h208, 32'h0, 4'hF, Okay);
