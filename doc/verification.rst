@@ -429,9 +429,10 @@ position_stopped     CYCLE_STATUS, TIME_LO and TIME_HI read 0 with the schedule 
                      the time base shows a position
 ecc                  ECC_CFG takes 3,900 and refuses 3,901 and 4,095, ECC_INJECT refuses bit
                      positions past 38 and equal pairs and clears armed on the done strobe,
-                     the counts saturate and clear by byte lane, and each record keeps the
-                     first error while its interrupt bit is set and takes a new one in the
-                     clock of the clear
+                     but not on a strobe of the injection replaced by a write in the clock
+                     of the hit, the counts saturate and clear by byte lane, and each record
+                     keeps the first error while its interrupt bit is set and takes a new
+                     one in the clock of the clear
 ==================== ==========================================================================
 
 The last two tests drive the time base past what it produces, so that the host
