@@ -218,9 +218,8 @@ module stg_msg_fifo
   `STG_ASSERT(single_skip, !((push_i || skip_i) && advance_write_q))
   `STG_ASSERT(skip_alone, !(skip_i && push_i))
   `STG_ASSERT(write_never_skipped, !(ready_o && skipped_q[write_q]))
-  `STG_ASSERT(read_advance_unmarked, !(settled && !restart_q && advance_read_q && skipped_q[read_q]))
-  `STG_ASSERT(empty_pointers_meet,
-              settled && !restart_q && count_q == '0 && !advance_write_q && !advance_read_q &&
-              !skipped_q[read_q] |-> read_q == write_q)
+  `STG_ASSERT(read_advance_unmarked,
+              !(settled && !restart_q && advance_read_q && skipped_q[read_q]))
+  `STG_ASSERT(empty_pointers_meet, ready_o && count_q == '0 |-> read_q == write_q)
 
 endmodule
