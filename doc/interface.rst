@@ -510,7 +510,9 @@ are the data bits and 32 to 38 the check bits c0 to c6. armed then falls, so
 the injection is applied once. The initialization writes after a reset are not
 grants and take no injection, so an injection armed while ECC_STATUS[0] is 1
 waits for the first granted write to its address. Writing the register while
-armed replaces the pending injection. A write with bit_a above 38, or with double set and bit_b
+armed replaces the pending injection. A write that leaves byte lane 3 disabled
+keeps armed as it stands after any injection applied in that clock, so it never
+arms an applied injection again. A write with bit_a above 38, or with double set and bit_b
 above 38 or equal to bit_a, answers SLVERR and changes nothing. Use it to plant
 single and double errors in any buffer word: arm it, then write the buffer
 through IBF_CMD.

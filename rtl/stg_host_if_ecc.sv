@@ -55,6 +55,8 @@ module stg_host_if_ecc
 
   logic [31:0] wr_mask;
   logic [ScrubIntervalW-1:0] cfg_written;
+  logic inject_applied;
+  logic [31:0] inject_held;
   logic [31:0] inject_written;
   logic [EccBitW-1:0] written_bit_a;
   logic [EccBitW-1:0] written_bit_b;
@@ -76,10 +78,14 @@ module stg_host_if_ecc
   record_t [1:0] record_q;
 
   // Merge the write data under the byte mask
+  // A write that leaves byte lane 3 alone keeps armed as the done strobe of this clock leaves it,
+  // so that it never arms again an injection already applied.
+  assign inject_applied = inject_done_i && !inject_renewed_q;
+  assign inject_held = {inject_o[InjectArmedBit] && !inject_applied, inject_o[InjectArmedBit-1:0]};
   assign wr_mask = {{8{wr_strb_i[3]}}, {8{wr_strb_i[2]}}, {8{wr_strb_i[1]}}, {8{wr_strb_i[0]}}};
   assign cfg_written = interval_q & ~wr_mask[ScrubIntervalW-1:0] |
       wr_data_i[ScrubIntervalW-1:0] & wr_mask[ScrubIntervalW-1:0];
-  assign inject_written = (inject_o & ~wr_mask | wr_data_i & wr_mask) & InjectMask;
+  assign inject_written = (inject_held & ~wr_mask | wr_data_i & wr_mask) & InjectMask;
   assign written_bit_a = inject_written[InjectBitALsb+:EccBitW];
   assign written_bit_b = inject_written[InjectBitBLsb+:EccBitW];
 
@@ -114,7 +120,7 @@ module stg_host_if_ecc
         inject_bit_a_q  <= written_bit_a;
         inject_bit_b_q  <= written_bit_b;
         inject_double_q <= inject_written[InjectDoubleBit];
-      end else if (inject_done_i && !inject_renewed_q) begin
+      end else if (inject_applied) begin
         inject_armed_q <= 1'b0;
       end
     end

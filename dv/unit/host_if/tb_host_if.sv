@@ -707,7 +707,10 @@ module tb_host_if;
       end
       KindEccInject: begin
         logic [31:0] value;
-        value = (m_val[addr] & ~mask | data & mask) & reg_map[index].mask;
+        logic [31:0] held;
+        held = m_val[addr];
+        if (inject_done && !m_inject_renewed) held[31] = 1'b0;
+        value = (held & ~mask | data & mask) & reg_map[index].mask;
         if (inject_bad(value)) begin
           why = "injection bit position refused";
           count_ecc_refused++;
@@ -2643,6 +2646,19 @@ module tb_host_if;
     @(negedge clk);
     inject_done = 1'b0;
     expect_read(16'h054, {1'b0, 1'b0, 6'd0, 2'b0, 6'd7, 5'b0, 11'd600}, Okay);
+
+    $display("[%0d] ECC_INJECT address rewritten alone in the clock of the done strobe", edge_count);
+    expect_write(16'h054, {1'b1, 1'b0, 6'd0, 2'b0, 6'd3, 5'b0, 11'd600}, 4'hF, Okay);
+    write_queue.push_back('{write: 1'b1, addr: 16'h054, data: 32'h0000_0010, strb: 4'h1,
+                          aw_delay: 0, w_delay: 0, a_delay: 0});
+    wait (wr_apply);
+    @(negedge clk);
+    inject_done = 1'b1;
+    @(negedge clk);
+    inject_done = 1'b0;
+    wait_idle();
+    expect_read(16'h054, {1'b0, 1'b0, 6'd0, 2'b0, 6'd3, 5'b0, 11'h210}, Okay);
+    if (ecc_ctrl.inject_armed !== 1'b0) fail("applied injection armed again by a write of its address");
 
     $display("[%0d] ECC_INJECT rewritten in the clock of the hit", edge_count);
     expect_write(16'h054, {1'b1, 1'b0, 6'd0, 2'b0, 6'd7, 5'b0, 11'd600}, 4'hF, Okay);
