@@ -145,6 +145,13 @@ module tb_msg_handler;
     FifoFrame entry;
   endclass
 
+  // Where a commit into the FIFO must end, and the bad words it must read on the way
+  class FifoOutcome;
+    int target;
+    bit overflow;
+    int reads   [$];
+  endclass
+
   class TxDesc;
     bit     hit;
     int     buffer;
@@ -410,7 +417,7 @@ module tb_msg_handler;
         @(posedge vif.clk);
         if (!vif.rst_n || ignore_events) continue;
         // FIFO outcomes come before pops of the same clock, which the hardware sees one clock late
-        if (vif.evt.fifo_not_empty) begin
+        if (vif.evt.fifo_not_empty && !fifo_direct) begin
           FifoFrame f;
           int b;
           if (eligible_q.size() == 0) fail("FIFO push without a FIFO frame in flight");
@@ -427,7 +434,7 @@ module tb_msg_handler;
           fifo_q.push_back(f);
           pushes++;
         end
-        if (vif.evt.fifo_overflow) begin
+        if (vif.evt.fifo_overflow && !fifo_direct) begin
           if (eligible_q.size() == 0) fail("FIFO overflow without a FIFO frame in flight");
           if (fifo_q.size() != fifo_usable()) begin
             fail($sformatf("FIFO overflow with %0d of %0d buffers used", fifo_q.size(), fifo_usable()
@@ -1927,6 +1934,7 @@ module tb_msg_handler;
     endtask
 
     `include "tb_msg_handler_ecc.svh"
+    `include "tb_msg_handler_ecc_fifo.svh"
 
     task run();
       string test_name;
@@ -1990,6 +1998,9 @@ module tb_msg_handler;
         "ecc_bits": test_ecc_bits();
         "ecc_init": test_ecc_init();
         "ecc_wb_full": test_ecc_wb_full();
+        "ecc_fifo_reread": test_ecc_fifo_reread();
+        "ecc_fifo_wrap": test_ecc_fifo_wrap();
+        "ecc_fifo_double": test_ecc_fifo_double();
         default: fail({"unknown test ", test_name});
       endcase
 
