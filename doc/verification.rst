@@ -607,7 +607,34 @@ ecc_wb_full          Both channels fetch a frame of 16 corrected words as fast a
                      event, every planted word then stores its good code word, and a second
                      frame and match read everything clean. At least one start must fill
                      the write-back queue and hold a read
+ecc_fifo_reread      A ring of four with a double error in word 1 of the second member. The
+                     skip fills the FIFO, the next commit finds the first member full without
+                     reading the bad word, and commits behind the last buffer filled read it
+                     again each time, whether the buffer after it is full or free. Known
+                     failure, see below
+ecc_fifo_wrap        The bad member is the last one, so the skip wraps to the first member,
+                     which is full, free, and then bad as well, when the frame is dropped
+                     without the overflow flag. A repair lets later frames in. Known failure
+ecc_fifo_double      Two adjacent bad members drop every frame that reaches them, also with
+                     the FIFO empty, and never set the overflow flag. A repair of the second
+                     one lets later frames in, and the skip then meets a full FIFO. Known
+                     failure
 ==================== ==========================================================================
+
+The three ecc_fifo tests above keep their own model of the ring, written from
+*Stanger-TTCC interface*, sections Matching and Uncorrectable words: a commit
+starts at the buffer after the last one filled, skips one buffer whose word 1
+is uncorrectable, and drops the frame at a full buffer (with the overflow flag)
+or at a second bad buffer (without it). After every commit they check the
+fifo_not_empty and fifo_overflow strobes, each uncorrectable read by the
+commit (word and client, in order), NEW_DATA and FIFO_STATUS, and every pop
+checks the buffer, the four header words and the data. How often a pop reads
+the word 1 of a skipped buffer is left open, at most once per pop. At the end
+the uncorrectable reads must add up to the count and the first must be the
+read that the record holds. The design moves the write position past a
+skipped buffer when the commit then drops the frame, so the next commit does
+not read that word again, and behind two bad buffers it stores the next frame
+in the buffer after them. All three tests fail on that and are marked known.
 
 Membership (membership)
 -----------------------

@@ -412,10 +412,6 @@ Not built or not tested yet:
   host model waits for an answer that never comes and stops on its AXI
   time-out. This is a testbench race, not a fault of the design, and the
   host model does not yet abandon a transaction cut by the node's reset.
-- A random test of the message RAM protection in the message handler
-  testbench, written from the specification, reported that a FIFO commit
-  with the FIFO full did not read the header word of a skipped buffer. The
-  report was not analysed, and the test is not in the tree.
 - The POC was not laid out again after the message RAM protection, which
   adds one term to its configuration check. Its layout row is from the
   earlier tree.
@@ -475,6 +471,18 @@ Failing tests, marked known in their test lists:
   bus only the prediction is checked, so a faulty engine can walk the windows
   by just under the tolerance every cycle, and a two-faced sync node can drag
   them by twice the tolerance (tr3_two_faced_follow).
+
+- ecc_fifo_reread, ecc_fifo_wrap and ecc_fifo_double (message handler
+  unit), a deviation of the FIFO commit from *Stanger-TTCC interface*,
+  sections Matching and Uncorrectable words. When a commit skips a buffer
+  whose word 1 is uncorrectable and then drops the frame, because the next
+  buffer is full or bad as well, the design moves the write position past
+  the skipped buffer. The specification starts every commit at the buffer
+  after the last one filled. The next commit therefore does not read the
+  skipped word again, so ECC_COUNT[31:16] counts one read fewer for it, and
+  behind two adjacent bad buffers the design stores the next frame in the
+  buffer after them, where the specification drops it and every later frame
+  until a repair. Either the design or the specification must change.
 
 Open issues in what is built:
 
