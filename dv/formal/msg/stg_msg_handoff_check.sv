@@ -129,13 +129,14 @@ module stg_msg_handoff_check
           tx_stale_d[ch][0] = '0;
         end
       end
+      // Release from the locks left after the clear, which may fall in the same clock
       if (tx_release_i[ch].valid) begin
-        if (tx_q[ch][0].valid && tx_q[ch][0].buffer == tx_release_i[ch].buffer) begin
-          tx_d[ch][0] = tx_q[ch][1];
+        if (tx_d[ch][0].valid && tx_d[ch][0].buffer == tx_release_i[ch].buffer) begin
+          tx_d[ch][0] = tx_d[ch][1];
           tx_d[ch][1] = '0;
           tx_stale_d[ch][0] = tx_stale_d[ch][1];
           tx_stale_d[ch][1] = '0;
-        end else if (tx_q[ch][1].valid && tx_q[ch][1].buffer == tx_release_i[ch].buffer) begin
+        end else if (tx_d[ch][1].valid && tx_d[ch][1].buffer == tx_release_i[ch].buffer) begin
           tx_d[ch][1] = '0;
           tx_stale_d[ch][1] = '0;
         end

@@ -1491,3 +1491,69 @@
       $display("[%0d] %0d of 12 delays filled the queue and held a read", vif.cycle, reached);
       quiet_check("after the full queue");
     endtask
+
+    // Count the clocks in which a match answers channel A with no buffer as its other lock goes
+    task watch_missed_release(ref int together, ref bit stop);
+      while (!stop) begin
+        @(posedge vif.clk);
+        if (vif.match_rsp.valid && !vif.match_rsp.tx_a.hit && vif.tx_release[0].valid) together++;
+      end
+    endtask
+
+    // A lock dropped by an uncorrectable word 1 in the clock that releases the channel's other lock
+    task test_ecc_header_release();
+      logic [31:0] cfg6 = make_cfg(1, 0, 0, 1, 1, 0, 1, 0, 0, 4);
+      logic [31:0] cfg9 = make_cfg(1, 0, 0, 1, 1, 0, 1, 0, 0, 5);
+      stg_match_rsp_t rsp;
+      int together = 0;
+      bit stop = 0;
+      configure_start();
+      config_buffer(6, cfg6, 8, 1'b1, 1'b1);
+      config_buffer(9, cfg9, 8, 1'b1, 1'b1);
+      config_buffer(10, make_cfg(1, 0, 0, 1, 1, 0, 1, 0, 0, 6), 40, 1'b1, 1'b1);
+      config_buffer(11, make_cfg(1, 0, 0, 1, 1, 0, 1, 0, 0, 7), 8, 1'b1, 1'b1);
+      plant_header(9, 1, cfg9, m_ptr[9], 4, 22, 1'b0, 1'b1);
+      vif.poc.state <= POC_NORMAL_ACTIVE;
+      fork
+        watch_missed_release(together, stop);
+      join_none
+
+      // Sweep the release of buffer 6 across the answer for the bad buffer 9
+      for (int offset = 0; offset < 24; offset++) begin
+        TxDesc held[2];
+        TxDesc next[2];
+        TxDesc after[2];
+        int mark;
+        int cyc = offset % 64;
+        match_slot(4, cyc, held);
+        if (!held[0].hit || held[0].buffer != 6) fail("slot 4 must match buffer 6 on channel A");
+        mark = ecc_events.size();
+        fork
+          ecc_match(5, cyc, rsp);
+          begin
+            repeat (offset) @(negedge vif.clk);
+            release_frame(0, held[0], 1'b0);
+          end
+        join
+        if (rsp.tx_a.hit || rsp.tx_b.hit)
+          fail($sformatf("offset %0d: slot 5 with a bad word 1 answered with a buffer", offset));
+        repeat (4) @(negedge vif.clk);
+        expect_events($sformatf("offset %0d, bad word 1 of buffer 9", offset), mark,
+                      EccUncorrectable, 4 * 9 + 1, ClientHeader, 1, 1);
+
+        // Two locks on channel A again, the first fetched while the second is held
+        match_slot(6, cyc, next);
+        match_slot(7, cyc, after);
+        if (!next[0].hit || next[0].buffer != 10 || !after[0].hit || after[0].buffer != 11)
+          fail($sformatf("offset %0d: slots 6 and 7 must match buffers 10 and 11", offset));
+        fetch_frame(0, next[0], 1'b1);
+        release_frame(0, next[0], 1'b1);
+        fetch_frame(0, after[0], 1'b1);
+        release_frame(0, after[0], 1'b1);
+      end
+      stop = 1;
+      @(negedge vif.clk);
+      if (together == 0) fail("no release fell in the clock of the answer, the case is not reached");
+      $display("[%0d] %0d offsets put the release in the clock of the answer", vif.cycle, together);
+      quiet_check("after the sweep");
+    endtask
