@@ -607,6 +607,12 @@ ecc_wb_full          Both channels fetch a frame of 16 corrected words as fast a
                      event, every planted word then stores its good code word, and a second
                      frame and match read everything clean. At least one start must fill
                      the write-back queue and hold a read
+ecc_header_release   A double error in word 1 of a transmit buffer matched on channel A while
+                     the channel's current lock is held, with the release of that lock swept
+                     over 24 clocks across the answer. At least one release must fall in the
+                     clock of the answer, and every answer has no buffer. Two locks on the
+                     channel then fetch and release a frame each, which the handoff checker
+                     must pass
 ecc_fifo_reread      A ring of four with a double error in word 1 of the second member. The
                      skip fills the FIFO, the next commit finds the first member full without
                      reading the bad word, and commits behind the last buffer filled read it
@@ -2827,7 +2833,21 @@ Atomic buffer handoff (msg_handoff)
     no check bits and reports every word clean, which keeps the
     exclusive-OR trees out of the solver. The write-back queue, the scrub
     and the two-clock read pipeline are the real ones. ``make formal
-    PROOF=msg_handoff`` took 186 s of processor time at a load of about 8.
+    PROOF=msg_handoff`` took 186 s of processor time at a load of about 8,
+    and 189 s after the change to the checker below.
+
+    Because every word reads clean, no match answer in the proof drops the
+    transmit lock that an uncorrectable word 1 leaves behind, and the
+    checker's handling of that drop is exercised in simulation only. The
+    checker applies the drop, a release and a grant of one channel in that
+    order within one clock, each to the lock record that the step before
+    left. It once took the release from the record as it stood before the
+    drop, so a drop and a release of the channel's other lock in one clock
+    brought the dropped lock back. That lock then covered reads of a buffer
+    that held no lock, and the next two grants overwrote a real lock, whose
+    fetch failed handoff_fetch_read_locked. The unit test
+    ecc_header_release reaches that clock. In a clock without both events
+    the record is the same as before the change.
 
     The figures below are from the proof before the message RAM
     protection, at 32 clocks, and were not run again on the present
