@@ -1999,6 +1999,7 @@ module tb_msg_handler;
         "ecc_init": test_ecc_init();
         "ecc_wb_full": test_ecc_wb_full();
         "ecc_header_release": test_ecc_header_release();
+        "ecc_fifo_skip": test_ecc_fifo_skip();
         "ecc_fifo_reread": test_ecc_fifo_reread();
         "ecc_fifo_wrap": test_ecc_fifo_wrap();
         "ecc_fifo_double": test_ecc_fifo_double();

@@ -1553,7 +1553,9 @@
       end
       stop = 1;
       @(negedge vif.clk);
-      if (together == 0) fail("no release fell in the clock of the answer, the case is not reached");
+      if (together == 0) begin
+        fail("no release fell in the clock of the answer, the case is not reached");
+      end
       $display("[%0d] %0d offsets put the release in the clock of the answer", vif.cycle, together);
       quiet_check("after the sweep");
     endtask

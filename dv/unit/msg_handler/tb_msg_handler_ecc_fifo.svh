@@ -10,7 +10,6 @@
       int          number;
     } fifo_entry_t;
 
-
     localparam int FifoLength = 16;
 
     bit          fifo_direct;
@@ -32,8 +31,14 @@
       forever begin
         @(posedge vif.clk);
         if (!vif.rst_n) continue;
-        if (vif.evt.fifo_not_empty) direct_pushes++;
-        if (vif.evt.fifo_overflow) direct_overflows++;
+        if (vif.evt.fifo_not_empty) begin
+          direct_pushes++;
+          pushes++;
+        end
+        if (vif.evt.fifo_overflow) begin
+          direct_overflows++;
+          overflows++;
+        end
       end
     endtask
 
@@ -121,11 +126,11 @@
         if (i >= reads.size() || !e.uncorrectable || e.addr != reads[i] || e.client != ClientCommit)
         begin
           fail($sformatf(
-               "%s: expected uncorrectable commit reads of words %s, seen %s read %0d of word %0d by client %0d",
+               "%s: expected commit reads of bad words %s, read %0d was %s, word %0d client %0d",
                what,
                words_text(reads),
-               e.corrected ? "corrected" : "uncorrectable",
                i,
+               e.corrected ? "corrected" : "uncorrectable",
                e.addr,
                e.client
                ));
@@ -205,7 +210,9 @@
       if (o.target >= 0) what = $sformatf("%s into buffer %0d", what, o.target);
       else if (o.overflow) what = {what, " dropped, FIFO full"};
       else what = {what, " dropped after two skips"};
-      if (o.reads.size() > 0) what = $sformatf("%s, reading bad word %s", what, words_text(o.reads));
+      if (o.reads.size() > 0) begin
+        what = $sformatf("%s, reading bad word %s", what, words_text(o.reads));
+      end
       write_tbuf(ch, FifoLength, words);
       r = make_result(300 + spec_frames, spec_frames % 64, 0, ch, FifoLength);
       mark = ecc_events.size();
@@ -317,7 +324,9 @@
       int count = 0;
       int first = -1;
       foreach (ecc_events[i]) begin
-        if (ecc_events[i].corrected) fail($sformatf("corrected read of word %0d", ecc_events[i].addr));
+        if (ecc_events[i].corrected) begin
+          fail($sformatf("corrected read of word %0d", ecc_events[i].addr));
+        end
         if (first < 0) first = i;
         count++;
       end
@@ -439,4 +448,82 @@
       while (spec_stored.size() > 0) fifo_pop();
       fifo_pop();
       check_ecc_totals(9);
+    endtask
+
+    // Take a member out of the drained ring and back in, which starts the ring at its lowest member
+    task fifo_rejoin(input int b, input bit make_bad);
+      bit accepted;
+      if (spec_stored.size() != 0) fail("rejoin with frames in the FIFO");
+      host_input(b, 1'b1, 1'b0, 1'b0, spec_cfg & ~(32'h1 << CfgEnable), m_ptr[b], accepted);
+      if (!accepted) fail($sformatf("disabling buffer %0d refused", b));
+      wait_input_idle();
+      if (make_bad) arm(4 * b + 1, 7, 30);
+      host_input(b, 1'b1, 1'b0, 1'b0, spec_cfg, m_ptr[b], accepted);
+      if (!accepted) fail($sformatf("enabling buffer %0d refused", b));
+      wait_input_idle();
+      if (make_bad) wait_applied($sformatf("buffer %0d word 1", b));
+      spec_bad[b]   = make_bad;
+      spec_last     = spec_ring.size() - 1;
+      check_fifo_state($sformatf("buffer %0d rejoined", b));
+      if (make_bad) begin
+        $display("[%0d] buffer %0d rejoined the ring, word 1 uncorrectable", vif.cycle, b);
+      end else begin
+        $display("[%0d] buffer %0d rejoined the ring, word 1 clean", vif.cycle, b);
+      end
+    endtask
+
+    // Every case up to the first frame dropped after a skip, the ring restarted between cases
+    task test_ecc_fifo_skip();
+      fifo_configure('{60, 61, 62, 63}, '{61});
+
+      // Skip, a full FIFO after the skip, and a skip into a full buffer
+      $display("[%0d] skip, then full", vif.cycle);
+      repeat (3) fifo_frame();
+      fifo_frame();
+      fifo_pop();
+      fifo_frame();
+      fifo_frame();
+      while (spec_stored.size() > 0) fifo_pop();
+      clear_overflow();
+
+      // The last member bad, so the skip wraps into a full first member
+      fifo_rejoin(61, 1'b0);
+      fifo_rejoin(63, 1'b1);
+      $display("[%0d] skip that wraps into a full buffer", vif.cycle);
+      repeat (3) fifo_frame();
+      fifo_frame();
+      while (spec_stored.size() > 0) fifo_pop();
+      clear_overflow();
+
+      // The skip wraps into a free first member, and a lap later into a full one
+      fifo_rejoin(63, 1'b1);
+      $display("[%0d] skip that wraps into a free buffer", vif.cycle);
+      repeat (3) fifo_frame();
+      fifo_pop();
+      fifo_frame();
+      fifo_frame();
+      fifo_pop();
+      fifo_pop();
+      repeat (2) fifo_frame();
+      fifo_frame();
+      while (spec_stored.size() > 0) fifo_pop();
+      clear_overflow();
+
+      // The first member bad as well: a skip at the start, and two skips across the wrap
+      fifo_rejoin(60, 1'b1);
+      $display("[%0d] first and last members bad", vif.cycle);
+      fifo_frame();
+      fifo_frame();
+      fifo_frame();
+      while (spec_stored.size() > 0) fifo_pop();
+
+      // Repaired, every member takes a frame again
+      fifo_rejoin(60, 1'b0);
+      fifo_rejoin(63, 1'b0);
+      $display("[%0d] all members clean", vif.cycle);
+      repeat (4) fifo_frame();
+      fifo_frame();
+      while (spec_stored.size() > 0) fifo_pop();
+      fifo_pop();
+      check_ecc_totals(8);
     endtask
