@@ -613,6 +613,12 @@ ecc_header_release   A double error in word 1 of a transmit buffer matched on ch
                      clock of the answer, and every answer has no buffer. Two locks on the
                      channel then fetch and release a frame each, which the handoff checker
                      must pass
+ecc_fifo_skip        Each case below only up to the first frame dropped after a skip, with the
+                     ring restarted at its lowest member by taking a member out and back in
+                     before the next case: a skip that fills the FIFO, a skip into a full
+                     buffer, a skip that wraps into a full and into a free first member, a bad
+                     first member, and two skips across the wrap. Every member then takes a
+                     frame again
 ecc_fifo_reread      A ring of four with a double error in word 1 of the second member. The
                      skip fills the FIFO, the next commit finds the first member full without
                      reading the bad word, and commits behind the last buffer filled read it
@@ -627,7 +633,7 @@ ecc_fifo_double      Two adjacent bad members drop every frame that reaches them
                      failure
 ==================== ==========================================================================
 
-The three ecc_fifo tests above keep their own model of the ring, written from
+The four ecc_fifo tests above keep their own model of the ring, written from
 *Stanger-TTCC interface*, sections Matching and Uncorrectable words: a commit
 starts at the buffer after the last one filled, skips one buffer whose word 1
 is uncorrectable, and drops the frame at a full buffer (with the overflow flag)
@@ -640,7 +646,9 @@ the uncorrectable reads must add up to the count and the first must be the
 read that the record holds. The design moves the write position past a
 skipped buffer when the commit then drops the frame, so the next commit does
 not read that word again, and behind two bad buffers it stores the next frame
-in the buffer after them. All three tests fail on that and are marked known.
+in the buffer after them. ecc_fifo_reread, ecc_fifo_wrap and ecc_fifo_double
+fail on that and are marked known. ecc_fifo_skip stops each case before the
+two rules part and passes.
 
 Membership (membership)
 -----------------------
