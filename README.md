@@ -412,6 +412,11 @@ Not built or not tested yet:
   host model waits for an answer that never comes and stops on its AXI
   time-out. This is a testbench race, not a fault of the design, and the
   host model does not yet abandon a transaction cut by the node's reset.
+- The reference model of the top-level tests walks the whole FIFO ring past
+  buffers whose word 1 is uncorrectable, where *Stanger-TTCC interface*,
+  section Uncorrectable words, drops the frame at the second one. Its only
+  FIFO test, ecc_fifo, plants one bad buffer, so no top-level test meets
+  the difference. The model was not changed.
 - The POC was not laid out again after the message RAM protection, which
   adds one term to its configuration check. Its layout row is from the
   earlier tree.
