@@ -1317,9 +1317,10 @@ because the cycle count has 6 bits.
   uses that buffer's configured length.
 
 The FIFO is the ring of enabled receive buffers with the fifo bit, in
-ascending number. A frame goes into the buffer after the last one filled. When
-that buffer still has its new-data bit set the FIFO is full, so the new frame
-is dropped and FIFO_STATUS[8] and ERROR_FLAGS[12] are set. Every frame stored
+ascending number. A frame goes into the buffer after the last one filled or
+skipped (see Message RAM protection). When that buffer still has its new-data
+bit set the FIFO is full, so the new frame is dropped and FIFO_STATUS[8] and
+ERROR_FLAGS[12] are set. Every frame stored
 sets IRQ_STATUS[3]. A configuration write that changes which buffers belong to
 the FIFO empties it. FIFO_STATUS[7:0] returns to 0 and the next frame goes
 into the lowest-numbered member.
@@ -1463,11 +1464,14 @@ Uncorrectable words
    * - Receive commit into the FIFO, reading word 1 of the next FIFO buffer
      - That buffer is skipped. The frame goes to the next FIFO buffer after
        it, under the usual full test. A skipped buffer holds no frame, the
-       FIFO count does not include it, and a pop never returns it. It is
-       tried again when the FIFO next comes round to it. When word 1 of that
-       next buffer is uncorrectable as well, it is skipped too and the frame
-       is dropped, without the overflow flag, so a commit never walks the
-       whole ring.
+       FIFO count does not include it, and a pop never returns it. The next
+       commit starts after the skipped buffer, also when this frame is
+       dropped because that next buffer is full, so the skipped buffer is
+       read again only when the FIFO next comes round to it. When word 1 of
+       that next buffer is uncorrectable as well, it is skipped too and the
+       frame is dropped, without the overflow flag, so a commit never walks
+       the whole ring. The next commit starts after both, so two adjacent
+       bad buffers never stop the FIFO.
    * - Output transfer
      - The words are moved as read and OBF_STATUS[16] is set when the halves
        swap.
