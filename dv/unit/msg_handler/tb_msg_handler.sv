@@ -1935,6 +1935,7 @@ module tb_msg_handler;
 
     `include "tb_msg_handler_ecc.svh"
     `include "tb_msg_handler_ecc_fifo.svh"
+    `include "tb_msg_handler_ecc_random.svh"
 
     task run();
       string test_name;
@@ -2003,6 +2004,7 @@ module tb_msg_handler;
         "ecc_fifo_reread": test_ecc_fifo_reread();
         "ecc_fifo_wrap": test_ecc_fifo_wrap();
         "ecc_fifo_double": test_ecc_fifo_double();
+        "ecc_random": test_ecc_random(ops);
         default: fail({"unknown test ", test_name});
       endcase
 
