@@ -406,7 +406,8 @@
       if (read_data) last_clear[b] = versions[b].size() - 1;
       if (receive) rx_busy = 1'b0;
       outputs_checked++;
-      count(flagged ? "output with ecc_error" : "output");
+      if (flagged) count("output with ecc_error");
+      else count("output");
     endtask
 
     // Pop the FIFO and check the frame, with header word 0 as read
@@ -460,7 +461,9 @@
       op_end(ClientHost, $sformatf("pop from buffer %0d", b));
       rx_busy = 1'b0;
       outputs_checked++;
-      count(f == null ? "empty pop" : flagged ? "pop with ecc_error" : "pop");
+      if (f == null) count("empty pop");
+      else if (flagged) count("pop with ecc_error");
+      else count("pop");
     endtask
 
     // Write the data of a transmit buffer, which reads word 1 first
@@ -492,7 +495,8 @@
         while (versions[b].size() > saved_versions) void'(versions[b].pop_back());
         versions[b][$].t_end = -1;
       end
-      count(bad ? "data write refused by word 1" : "data write");
+      if (bad) count("data write refused by word 1");
+      else count("data write");
     endtask
 
     // Plant a single or double error in a word that the traffic reads
@@ -603,9 +607,11 @@
       if (receive) rx_busy = 1'b0;
       if (double) plants_double++;
       else plants_single++;
-      count($sformatf("plant %s %s", double ? "double" : "single",
-                      b < 0 ? "free word" : choice == 0 || choice == 3 ? "data word" :
-                      $sformatf("header word %0d", w)));
+      if (b < 0) what = "free word";
+      else if (w >= 4) what = "data word";
+      else what = $sformatf("header word %0d", w);
+      if (double) count({"plant double ", what});
+      else count({"plant single ", what});
     endtask
 
     // Media access and encoder
@@ -623,6 +629,7 @@
       // An input transfer that holds a lock completes before the lookup, so its writes may or
       // may not be seen
       op_begin(ClientHeader, racing);
+      if (racing) count("match during an input transfer, checked loosely");
       for (int ch = 0; ch < 2; ch++) begin
         if (lookup[ch] >= 0 && (ch == 0 || lookup[1] != lookup[0])) begin
           int readers = lookup[0] == lookup[1] ? 2 : 1;
@@ -646,7 +653,8 @@
                          d.length, d.pending, length_of(b), m_pending[b]));
         end
         desc[ch] = desc_of(d);
-        if (b >= 0) count(d.hit ? "match" : "match refused by word 1");
+        if (b >= 0 && d.hit) count("match");
+        else if (b >= 0) count("match refused by word 1");
       end
     endtask
 
@@ -772,7 +780,8 @@
           if (full) full_skips[next]++;
           op_read(ClientCommit, 4 * next + 1, 0, 1);
           op_read(ClientCommit, 4 * after + 1, after_full ? 0 : 1, 1);
-          count(full ? "FIFO commit, skip with the FIFO full" : "FIFO commit, skip");
+          if (full) count("FIFO commit, skip with the FIFO full");
+          else count("FIFO commit, skip");
         end else begin
           op_read(ClientCommit, 4 * next + 1, full ? 0 : 1, 1);
         end
@@ -984,6 +993,19 @@
       int n_rx;
       int n_fifo;
       bit used[128];
+      string outcomes[] = '{
+          "plant single data word",
+          "plant double data word",
+          "plant double header word 0",
+          "plant double header word 1",
+          "fetch of an uncorrectable word",
+          "match refused by word 1",
+          "commit dropped by word 1",
+          "FIFO commit, skip",
+          "output with ecc_error",
+          "pop with ecc_error",
+          "data write refused by word 1"
+      };
       if (!$value$plusargs("scrub=%d", scrub_interval)) scrub_interval = 40;
       if (!$value$plusargs("seed=%d", mix_seed)) mix_seed = 1;
       rounds = (ops + OpsPerRound - 1) / OpsPerRound;
@@ -1049,9 +1071,9 @@
       foreach (mix_counts[what]) $display("  %0d %s", mix_counts[what], what);
       $display("%0d single and %0d double errors planted, %0d over an earlier error",
                plants_single, plants_double, writes_over_faults);
-      if (plants_double == 0 || plants_single == 0 || !mix_counts.exists("commit dropped by word 1")
-          || !mix_counts.exists("match refused by word 1") || !mix_counts.exists("fetch of an uncorrectable word"))
-        fail("the traffic missed an outcome of an uncorrectable word");
+      foreach (outcomes[k]) begin
+        if (!mix_counts.exists(outcomes[k])) fail({"the traffic never reached: ", outcomes[k]});
+      end
       if (skip_reread_notes.size() > 0) begin
         foreach (skip_reread_notes[k]) $display("%s", skip_reread_notes[k]);
         fail($sformatf("%0d FIFO commits read no word 1 of a skipped buffer", skip_reread_notes.size()));
