@@ -631,6 +631,21 @@ ecc_fifo_double      Two adjacent bad members drop every frame that reaches them
                      the FIFO empty, and never set the overflow flag. A repair of the second
                      one lets later frames in, and the skip then meets a full FIFO. Known
                      failure
+ecc_random_a         Host transfers, fetches, header reads and commits into receive buffers
+                     and the FIFO at once, with single and double errors at random code word
+                     bits injected into words the traffic reads, and the scrub every 5
+                     clocks. A model of the planted errors checks every word a client gets,
+                     the uncorrectable flag of fetches, OBF_STATUS[16] and IBF_STATUS[16],
+                     the outcome of a bad word 1 for each client, and every check event with
+                     its word and client. Counts are exact where a read is certain and
+                     bounded where the number of reads or the scrub's order is free. The
+                     first event of each kind since the last clear, the scrub's walk, two
+                     quiet sweeps at interval 2 and output transfers over every word close
+                     the run. Marked known, for the FIFO case in the README's known issues
+ecc_random_b         The random protection case with another seed and the scrub every 40
+                     clocks
+ecc_random_c         The random protection case with another seed and the scrub every 400
+                     clocks
 ==================== ==========================================================================
 
 The four ecc_fifo tests above keep their own model of the ring, written from
