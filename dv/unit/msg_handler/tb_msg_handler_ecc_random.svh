@@ -620,14 +620,16 @@
       stg_match_rsp_t rsp;
       int lookup[2];
       bit bad[2];
-      bit racing = input_cmd != null && input_cmd.done_cycle < 0;
+      bit racing = 1'b0;
       for (int ch = 0; ch < 2; ch++) begin
         lookup[ch] = model_tx_lookup(slot, cyc, ch);
         bad[ch] = lookup[ch] >= 0 && fault_kind[4*lookup[ch]+1] == FaultDouble;
       end
 
-      // An input transfer that holds a lock completes before the lookup, so its writes may or
-      // may not be seen
+      // An input transfer that holds the lock of a looked-up buffer completes before the lookup,
+      // so its writes may or may not be seen
+      if (input_cmd != null && input_cmd.done_cycle < 0)
+        racing = input_cmd.buffer == lookup[0] || input_cmd.buffer == lookup[1];
       op_begin(ClientHeader, racing);
       if (racing) count("match during an input transfer, checked loosely");
       for (int ch = 0; ch < 2; ch++) begin
