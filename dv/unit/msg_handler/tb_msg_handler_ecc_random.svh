@@ -84,8 +84,9 @@
       end
     endfunction
 
-    function void fault_clear(input int addr);
-      if (addr == plant_guard || fault_kind[addr] == FaultNone) return;
+    // Forget the error of a word that was written, or repaired by a write-back
+    function void fault_clear(input int addr, input bit repair = 1'b0);
+      if ((addr == plant_guard && !repair) || fault_kind[addr] == FaultNone) return;
       if (fault_kind[addr] == FaultDouble && scrub_interval > 0) begin
         longint life = vif.cycle - fault_since[addr];
         longint sweep = longint'(RamWords) * scrub_interval - ScrubSlack;
@@ -176,7 +177,7 @@
       end
 
       // A corrected word is written back
-      if (!uncorrectable && now_ok) fault_clear(addr);
+      if (!uncorrectable && now_ok) fault_clear(addr, 1'b1);
     endfunction
 
     // The scrub walks up one word per request, never faster than its interval, and reads every
