@@ -527,7 +527,10 @@ The ecc tests plant errors the way the host interface does. The testbench
 arms ecc_ctrl_i for one word, has the handler write that word through a host
 transfer or a commit, and clears armed when inject_done_o pulses. Every check
 event on evt_o.ecc is recorded with its clock, address and client, and any
-event in a test that planted nothing fails it.
+event in a test that planted nothing fails it. The count and record registers
+of the host interface (stg_host_if_ecc) sit beside the unit, fed by its check
+events, with IRQ_STATUS[21] and [22] played by the testbench. Only ecc_random
+reads them.
 
 ==================== ==========================================================================
 Test                 Checks
@@ -637,11 +640,12 @@ ecc_random_a         Host transfers, fetches, header reads and commits into rece
                      clocks. A model of the planted errors checks every word a client gets,
                      the uncorrectable flag of fetches, OBF_STATUS[16] and IBF_STATUS[16],
                      the outcome of a bad word 1 for each client, and every check event with
-                     its word and client. Counts are exact where a read is certain and
-                     bounded where the number of reads or the scrub's order is free. The
-                     first event of each kind since the last clear, the scrub's walk, two
-                     quiet sweeps at interval 2 and output transfers over every word close
-                     the run. Marked known, for the FIFO case in the README's known issues
+                     its word and client. Reads are counted exactly where a read is certain
+                     and bounded where the number of reads or the scrub's order is free, and
+                     ECC_COUNT, ECC_CORR_REC and ECC_UNCORR_REC must agree after every round,
+                     which then clears both interrupt bits. The scrub's walk, two quiet
+                     sweeps at interval 2 and output transfers over every word close the run.
+                     Marked known, for the FIFO case in the README's known issues
 ecc_random_b         The random protection case with another seed and the scrub every 40
                      clocks
 ecc_random_c         The random protection case with another seed and the scrub every 400

@@ -27,6 +27,11 @@ interface tb_msg_handler_if (
   stg_ecc_ctrl_t    ecc_ctrl;
   logic             inject_done;
   logic             init_busy;
+  logic             [1:0] irq_status;
+  logic             [1:0] irq_clear;
+  logic             [31:0] ecc_count;
+  logic             [31:0] ecc_corr_rec;
+  logic             [31:0] ecc_uncorr_rec;
 endinterface
 
 module tb_msg_handler;
@@ -95,6 +100,32 @@ module tb_msg_handler;
       .inject_done_o      (tb.inject_done),
       .init_busy_o        (tb.init_busy),
       .evt_o              (tb.evt)
+  );
+
+  // Error counts and records of the host interface, fed by the unit's check events
+  stg_host_if_ecc u_ecc_regs (
+      .clk_i        (clk),
+      .rst_n_i      (tb.rst_n),
+      .cfg_sel_i    (1'b0),
+      .inject_sel_i (1'b0),
+      .cfg_wr_i     (1'b0),
+      .count_wr_i   (1'b0),
+      .inject_wr_i  (1'b0),
+      .wr_data_i    ('0),
+      .wr_strb_i    ('0),
+      .wr_refused_o (),
+      .irq_status_i (tb.irq_status),
+      .irq_clear_i  (tb.irq_clear),
+      .evt_i        (tb.evt.ecc),
+      .init_busy_i  (tb.init_busy),
+      .inject_done_i(1'b0),
+      .ctrl_o       (),
+      .cfg_o        (),
+      .status_o     (),
+      .count_o      (tb.ecc_count),
+      .corr_rec_o   (tb.ecc_corr_rec),
+      .uncorr_rec_o (tb.ecc_uncorr_rec),
+      .inject_o     ()
   );
 
 
@@ -1958,6 +1989,8 @@ module tb_msg_handler;
       vif.slot_result = '0;
       vif.slot_result_valid = 1'b0;
       vif.ecc_ctrl = '0;
+      vif.irq_status = '0;
+      vif.irq_clear = '0;
       for (int ch = 0; ch < 2; ch++) begin
         vif.tx_release[ch] = '0;
         vif.fetch_req[ch] = '0;

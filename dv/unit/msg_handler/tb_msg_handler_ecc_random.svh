@@ -71,6 +71,7 @@
     string  skip_reread_notes [$];
     int     full_skips    [128];
     int     mix_counts    [string];
+    longint last_event;
 
     // Print what the model and the reports say about one word
     function void show_word(input int addr);
@@ -222,7 +223,13 @@
       forever begin
         @(posedge vif.clk);
         if (!vif.rst_n || ignore_events) continue;
+        // Play IRQ_STATUS[21] and [22]: a clear starts new records, and a read in its clock is
+        // the first after it
+        for (int k = 0; k < 2; k++) if (vif.irq_clear[k]) record_valid[k] = 1'b0;
+        vif.irq_status <= (vif.irq_status & ~vif.irq_clear) |
+            {vif.evt.ecc.uncorrectable, vif.evt.ecc.corrected};
         if (vif.evt.ecc.corrected || vif.evt.ecc.uncorrectable) begin
+          last_event = vif.cycle;
           mix_event(vif.evt.ecc.uncorrectable, int'(vif.evt.ecc.addr), int'(vif.evt.ecc.client));
         end
         if (vif.inject_done) begin
@@ -903,9 +910,28 @@
       $display("[%0d] %s: ECC_COUNT corrected %0d uncorrectable %0d, scrub %0d and %0d", vif.cycle,
                where, total[0], total[1], seen_total[ClientScrub][0], seen_total[ClientScrub][1]);
 
+      // Compare the registers with the model, away from a report
+      while (vif.cycle < last_event + 4) @(negedge vif.clk);
+      if (vif.ecc_count !== {16'(total[1]), 16'(total[0])}) begin
+        fail($sformatf("%s: ECC_COUNT %08x, expected corrected %0d uncorrectable %0d", where,
+                       vif.ecc_count, total[0], total[1]));
+      end
+      for (int k = 0; k < 2; k++) begin
+        logic [31:0] register = k ? vif.ecc_uncorr_rec : vif.ecc_corr_rec;
+        logic [31:0] expected = {record_valid[k], 16'd0, 3'(record_client[k]), 1'b0,
+                                 11'(record_addr[k])};
+        if (register[31] !== record_valid[k] || (record_valid[k] && register !== expected)) begin
+          fail($sformatf("%s: record %0d (0 ECC_CORR_REC, 1 ECC_UNCORR_REC) %08x, expected %08x",
+                         where, k, register, expected));
+        end
+      end
+
       // Clear both interrupt bits, which starts new records
-      record_valid = '{0, 0};
-      record_due   = '{default: longint'(64'h7FFF_FFFF_FFFF_FFFF)};
+      @(negedge vif.clk);
+      vif.irq_clear <= 2'b11;
+      @(negedge vif.clk);
+      vif.irq_clear <= 2'b00;
+      record_due = '{default: longint'(64'h7FFF_FFFF_FFFF_FFFF)};
     endtask
 
     task set_scrub(input int interval);
