@@ -27,11 +27,11 @@ interface tb_msg_handler_if (
   stg_ecc_ctrl_t    ecc_ctrl;
   logic             inject_done;
   logic             init_busy;
-  logic             [1:0] irq_status;
-  logic             [1:0] irq_clear;
-  logic             [31:0] ecc_count;
-  logic             [31:0] ecc_corr_rec;
-  logic             [31:0] ecc_uncorr_rec;
+  logic [1:0]       irq_status;
+  logic [1:0]       irq_clear;
+  logic [31:0]      ecc_count;
+  logic [31:0]      ecc_corr_rec;
+  logic [31:0]      ecc_uncorr_rec;
 endinterface
 
 module tb_msg_handler;
