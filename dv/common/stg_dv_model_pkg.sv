@@ -210,19 +210,24 @@ package stg_dv_model_pkg;
       fifo_new_data.delete();
     endfunction
 
-    // FIFO commit of a delivered frame. Each buffer in turn has the full test, then its word 1 is
-    // read, and a buffer whose word 1 is uncorrectable is skipped for the one after it. Returns
-    // the buffer that took the frame, or -1 when the FIFO was full.
+    // FIFO commit of a delivered frame. The commit starts after the last buffer filled or
+    // skipped. Each buffer in turn has the full test, then its word 1 is read, and a buffer whose
+    // word 1 is uncorrectable is skipped for the one after it, at most twice. A skipped buffer
+    // becomes the last one, also when the frame is then dropped. Returns the buffer that took the
+    // frame, -1 when the FIFO was full, or -2 when the frame was dropped at a second bad buffer.
     function automatic int fifo_commit(byte unsigned payload[$]);
       int index;
+      int tries;
       if (fifo_members.size() == 0) return -1;
+      tries = fifo_members.size() < 2 ? fifo_members.size() : 2;
       index = (fifo_last + 1) % fifo_members.size();
-      for (int tries = 0; tries < fifo_members.size(); tries++) begin
+      for (int attempt = 0; attempt < tries; attempt++) begin
         int number;
         number = fifo_members[index];
         if (fifo_new_data.exists(number) && fifo_new_data[number]) return -1;
         if (commit(number, payload, 1'b1)) begin
           fifo_skips++;
+          fifo_last = index;
           index = (index + 1) % fifo_members.size();
           continue;
         end
@@ -231,7 +236,7 @@ package stg_dv_model_pkg;
         fifo_last = index;
         return number;
       end
-      return -1;
+      return -2;
     endfunction
 
     // FIFO pop of the oldest frame, its four header words and its data. Whether the pop reads

@@ -793,9 +793,14 @@ endtask
 // A delivered frame that no receive buffer takes goes to the FIFO through the filter
 task automatic ecc_fifo_store(int m, int slot, int cycle, int sender, byte unsigned payload[$]);
   ecc_fifo_frame_t f;
+  int number;
   if (ecc[m].fifo_members.size() == 0) return;
   if ((slot & node_cfg[m].fifo_mask) != (node_cfg[m].fifo_value & node_cfg[m].fifo_mask)) return;
-  if (ecc[m].fifo_commit(payload) < 0) fail_now($sformatf("node %0d: the FIFO would be full", m));
+  number = ecc[m].fifo_commit(payload);
+  if (number == -1) fail_now($sformatf("node %0d: the FIFO would be full", m));
+
+  // Drop the frame behind two bad buffers, without the overflow flag
+  if (number < 0) return;
   f.slot = slot;
   f.cycle = cycle;
   f.sender = sender;
