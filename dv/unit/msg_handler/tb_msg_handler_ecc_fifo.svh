@@ -42,12 +42,17 @@
       end
     endtask
 
+    function int ring_index(input int b);
+      foreach (spec_ring[i]) if (spec_ring[i] == b) return i;
+      return -1;
+    endfunction
+
     function bit spec_full(input int b);
       foreach (spec_stored[i]) if (spec_stored[i].buffer == b) return 1'b1;
       return 1'b0;
     endfunction
 
-    // Predict a commit: start after the last buffer filled, skip at most one bad word 1
+    // Predict a commit: start after the last buffer filled or skipped, skip at most one bad word 1
     function FifoOutcome spec_predict();
       FifoOutcome o = new();
       int n = spec_ring.size();
@@ -241,9 +246,11 @@
         e.words = words_of(FifoLength);
         e.number = spec_frames;
         spec_stored.push_back(e);
-        spec_last = -1;
-        foreach (spec_ring[i]) if (spec_ring[i] == o.target) spec_last = i;
       end
+
+      // Move the write position past every buffer skipped or filled
+      foreach (o.reads[i]) spec_last = ring_index(o.reads[i] / 4);
+      if (o.target >= 0) spec_last = ring_index(o.target);
       if (o.overflow) spec_overflow = 1'b1;
       check_fifo_state(what);
       $display("[%0d] %s, as expected", vif.cycle, what);
@@ -352,7 +359,8 @@
                vif.cycle, count, spec_first_addr, spec_first_client);
     endfunction
 
-    // A full FIFO behind a skipped buffer: every commit starts after the last buffer filled
+    // A full FIFO behind a skipped buffer: every commit starts after the last buffer filled or
+    // skipped, so the bad word is read again only on the next round
     task test_ecc_fifo_reread();
       fifo_configure('{60, 61, 62, 63}, '{61});
 
@@ -361,7 +369,7 @@
       repeat (3) fifo_frame();
       fifo_frame();
 
-      // Free 60 and fill it, then the skip finds 62 full, twice
+      // Free 60 and fill it, then the skip finds 62 full, and the next commit starts at 62
       $display("[%0d] skip into a full buffer", vif.cycle);
       fifo_pop();
       clear_overflow();
@@ -370,8 +378,8 @@
       clear_overflow();
       fifo_frame();
 
-      // Right after it was full, the skip finds 62 free
-      $display("[%0d] skip after the FIFO was full", vif.cycle);
+      // Right after it was full, 62 is free and takes the frame without a skip
+      $display("[%0d] commit after the FIFO was full", vif.cycle);
       fifo_pop();
       fifo_frame();
       fifo_frame();
@@ -382,24 +390,25 @@
       fifo_pop();
       repeat (4) fifo_frame();
       while (spec_stored.size() > 0) fifo_pop();
-      check_ecc_totals(5);
+      check_ecc_totals(3);
     endtask
 
     // Skips at the end of the ring wrap to the first member, which may be free, full or bad
     task test_ecc_fifo_wrap();
       fifo_configure('{60, 61, 62, 63}, '{63});
 
-      // Skip 63 into a full 60, then into a free 60
+      // Skip 63 into a full 60, then the next commit starts at the free 60
       $display("[%0d] skip that wraps into a full buffer", vif.cycle);
       repeat (3) fifo_frame();
       fifo_frame();
       fifo_pop();
       clear_overflow();
-      $display("[%0d] skip that wraps into a free buffer", vif.cycle);
+      $display("[%0d] commit after the skip into a free buffer", vif.cycle);
       fifo_frame();
       fifo_frame();
 
-      // Refill behind the wrap, then make the first member bad as well
+      // Refill behind the wrap, then make the first member bad as well, so the next commit
+      // starts after both bad buffers
       $display("[%0d] skip that wraps into a bad buffer", vif.cycle);
       fifo_pop();
       fifo_pop();
@@ -421,14 +430,15 @@
       fifo_pop();
       fifo_frame();
       fifo_pop();
-      check_ecc_totals(9);
+      check_ecc_totals(4);
     endtask
 
-    // Two bad neighbours drop every frame that reaches them, without the overflow flag
+    // Two bad neighbours drop the frame that meets them, without the overflow flag, and the
+    // next commit starts after them
     task test_ecc_fifo_double();
       fifo_configure('{60, 61, 62, 63}, '{61, 62});
 
-      // Frames behind 60 meet both bad buffers, also once the FIFO is empty
+      // The frame behind 60 meets both bad buffers, and later frames go on past them
       $display("[%0d] two skips", vif.cycle);
       fifo_frame();
       fifo_frame();
@@ -437,7 +447,7 @@
       fifo_frame();
       fifo_pop();
 
-      // Repair 62, then frames arrive and the ring fills behind the skip
+      // Repair 62, then frames arrive, the ring fills behind the skip, and a skip meets a full 62
       $display("[%0d] repair 62", vif.cycle);
       fifo_rewrite(62, 1'b0);
       repeat (3) fifo_frame();
@@ -447,7 +457,7 @@
       fifo_frame();
       while (spec_stored.size() > 0) fifo_pop();
       fifo_pop();
-      check_ecc_totals(9);
+      check_ecc_totals(4);
     endtask
 
     // Take a member out of the drained ring and back in, which starts the ring at its lowest member
