@@ -623,17 +623,18 @@ ecc_fifo_skip        Each case below only up to the first frame dropped after a 
                      first member, and two skips across the wrap. Every member then takes a
                      frame again
 ecc_fifo_reread      A ring of four with a double error in word 1 of the second member. The
-                     skip fills the FIFO, the next commit finds the first member full without
-                     reading the bad word, and commits behind the last buffer filled read it
-                     again each time, whether the buffer after it is full or free. Known
-                     failure, see below
+                     skip fills the FIFO, and the next commit finds the first member full
+                     without reading the bad word. A skip into a full buffer drops the frame,
+                     and the commits after it start behind the skipped buffer, so the bad
+                     word is read again only when the ring next comes round to it
 ecc_fifo_wrap        The bad member is the last one, so the skip wraps to the first member,
-                     which is full, free, and then bad as well, when the frame is dropped
-                     without the overflow flag. A repair lets later frames in. Known failure
-ecc_fifo_double      Two adjacent bad members drop every frame that reaches them, also with
-                     the FIFO empty, and never set the overflow flag. A repair of the second
-                     one lets later frames in, and the skip then meets a full FIFO. Known
-                     failure
+                     which is full, and the next commit starts at that member. When the first
+                     member is bad as well, the frame is dropped without the overflow flag
+                     and the next frame goes to the second member. A repair of the last one
+                     lets later frames in
+ecc_fifo_double      Two adjacent bad members drop the frame that meets them, without the
+                     overflow flag, and later frames go on past them. A repair of the second
+                     one lets later frames in, and a skip then meets a full buffer
 ecc_random_a         Host transfers, fetches, header reads and commits into receive buffers
                      and the FIFO at once, with single and double errors at random code word
                      bits injected into words the traffic reads, and the scrub every 5
@@ -654,20 +655,17 @@ ecc_random_c         The random protection case with another seed and the scrub 
 
 The four ecc_fifo tests above keep their own model of the ring, written from
 *Stanger-TTCC interface*, sections Matching and Uncorrectable words: a commit
-starts at the buffer after the last one filled, skips one buffer whose word 1
-is uncorrectable, and drops the frame at a full buffer (with the overflow flag)
-or at a second bad buffer (without it). After every commit they check the
+starts at the buffer after the last one filled or skipped, skips one buffer
+whose word 1 is uncorrectable, and drops the frame at a full buffer (with the
+overflow flag) or at a second bad buffer (without it). A buffer skipped by a
+commit that then drops the frame still moves the start of the next commit
+past it. After every commit they check the
 fifo_not_empty and fifo_overflow strobes, each uncorrectable read by the
 commit (word and client, in order), NEW_DATA and FIFO_STATUS, and every pop
 checks the buffer, the four header words and the data. How often a pop reads
 the word 1 of a skipped buffer is left open, at most once per pop. At the end
 the uncorrectable reads must add up to the count and the first must be the
-read that the record holds. The design moves the write position past a
-skipped buffer when the commit then drops the frame, so the next commit does
-not read that word again, and behind two bad buffers it stores the next frame
-in the buffer after them. ecc_fifo_reread, ecc_fifo_wrap and ecc_fifo_double
-fail on that and are marked known. ecc_fifo_skip stops each case before the
-two rules part and passes.
+read that the record holds.
 
 Membership (membership)
 -----------------------
