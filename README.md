@@ -487,18 +487,6 @@ Failing tests, marked known in their test lists:
   by just under the tolerance every cycle, and a two-faced sync node can drag
   them by twice the tolerance (tr3_two_faced_follow).
 
-- ecc_fifo_reread, ecc_fifo_wrap and ecc_fifo_double (message handler
-  unit), a deviation of the FIFO commit from *Stanger-TTCC interface*,
-  sections Matching and Uncorrectable words. When a commit skips a buffer
-  whose word 1 is uncorrectable and then drops the frame, because the next
-  buffer is full or bad as well, the design moves the write position past
-  the skipped buffer. The specification starts every commit at the buffer
-  after the last one filled. The next commit therefore does not read the
-  skipped word again, so ECC_COUNT[31:16] counts one read fewer for it, and
-  behind two adjacent bad buffers the design stores the next frame in the
-  buffer after them, where the specification drops it and every later frame
-  until a repair. Either the design or the specification must change.
-
 Open issues in what is built:
 
 - SECDED covers the message RAM only. The two transient buffers and the
