@@ -412,11 +412,11 @@ Not built or not tested yet:
   host model waits for an answer that never comes and stops on its AXI
   time-out. This is a testbench race, not a fault of the design, and the
   host model does not yet abandon a transaction cut by the node's reset.
-- The reference model of the top-level tests walks the whole FIFO ring past
-  buffers whose word 1 is uncorrectable, where *Stanger-TTCC interface*,
-  section Uncorrectable words, drops the frame at the second one. Its only
-  FIFO test, ecc_fifo, plants one bad buffer, so no top-level test meets
-  the difference. The model was not changed.
+- No top-level test drops a FIFO frame after a skip. ecc_fifo plants one
+  bad buffer and pops every frame before the FIFO fills, so the reference
+  model's drop at a full buffer behind a skipped one and at a second bad
+  buffer is not run. The message handler unit tests ecc_fifo_reread,
+  ecc_fifo_wrap and ecc_fifo_double cover those cases in the design.
 - The POC was not laid out again after the message RAM protection, which
   adds one term to its configuration check. Its layout row is from the
   earlier tree.
