@@ -342,7 +342,8 @@ verification* describes each test.
        uncorrectable word 1 skips that buffer, and a pop never returns it.
      - Top-level tests ecc_tx_header (the slot goes silent, a rewrite
        repairs it and the next frame arrives whole) and ecc_fifo. Message
-       handler tests ecc_config, ecc_header and ecc_fifo.
+       handler tests ecc_config, ecc_header, ecc_fifo and ecc_fifo_double
+       (two adjacent bad buffers, and later frames go on past them).
    * - SE-2
      - An uncorrectable payload word aborts the frame mid-way in the
        dynamic segment. The activity does not end as a frame, so every node
