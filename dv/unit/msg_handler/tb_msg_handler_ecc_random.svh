@@ -68,8 +68,7 @@
     int     mix_scratch;
     int     mix_seed;
     int     tx_slot_max;
-    string  skip_reread_notes [$];
-    int     full_skips    [128];
+    bit     passed_skip   [128];
     int     mix_counts    [string];
     longint last_event;
 
@@ -518,6 +517,7 @@
       bit double;
       bit accepted;
       bit receive = 1'b0;
+      bit repair = 1'b0;
       string what;
 
       // Choose with commits held off, because a commit changes which FIFO buffers hold frames
@@ -559,16 +559,12 @@
             foreach (fifo_q[k]) holds |= fifo_q[k].buffer == b;
             foreach (ring[k]) others += ring[k] != b && fault_kind[4*ring[k]+1] == FaultDouble;
 
-            // Keep one skipped buffer at a time, so that a commit never meets two, and repair a
+            // Keep at most two skipped buffers, so that one good member remains, and repair a
             // skipped buffer only in an empty FIFO, because the FIFO model keeps the frames in
             // one run of the ring
-            if (holds || (w == 1 && double && (others > 0 || ring.size() < 3))) continue;
+            if (holds || (w == 1 && double && (others > 1 || ring.size() < 3))) continue;
             if (fault_kind[4*b+1] == FaultDouble && fifo_q.size() > 0) continue;
-
-            // A commit that found the FIFO full with this skipped buffer next moves the write
-            // position past it in the design, which is reported with the reads it leaves out,
-            // so such a buffer is not repaired
-            if (fault_kind[4*b+1] == FaultDouble && full_skips[b] > 0) continue;
+            repair = fault_kind[4*b+1] == FaultDouble && !(w == 1 && double);
             addr = 4 * b + w;
             receive = 1'b1;
           end
@@ -579,6 +575,7 @@
         endcase
         if (fault_kind[addr] == FaultSingle || vif.cycle - cleared_at[addr] < 4 * WriteBackWindow)
           addr = -1;
+        if (addr < 0) repair = 1'b0;
       end
       if (addr < 0) begin
         rx_busy = 1'b0;
@@ -620,6 +617,9 @@
       else what = $sformatf("header word %0d", w);
       if (double) count({"plant double ", what});
       else count({"plant single ", what});
+      if (repair && passed_skip[b]) count("repair of a FIFO buffer skipped by a dropped frame");
+      else if (repair) count("repair of a skipped FIFO buffer");
+      if (repair) passed_skip[b] = 1'b0;
     endtask
 
     // Media access and encoder
@@ -728,6 +728,41 @@
       return model_rx_lookup(r);
     endfunction
 
+    function bit fifo_holds(input int b);
+      foreach (fifo_q[k]) if (fifo_q[k].buffer == b) return 1'b1;
+      return 1'b0;
+    endfunction
+
+    // Check where a FIFO commit put its frame, and move the write position past every buffer it
+    // skipped when it stored nothing, which the event monitor does for a stored frame
+    function void fifo_outcome(input int slot, input int next, input int target, input bit full,
+                               input int skipped, input int pushes_before,
+                               input int overflows_before, input int eligible_before);
+      string what = $sformatf("FIFO commit of slot %0d with buffer %0d next", slot, next);
+      int stored = pushes - pushes_before;
+      int dropped = overflows - overflows_before;
+      if (target >= 0) begin
+        if (stored != 1 || dropped != 0 || fifo_q[$].buffer != target) begin
+          fail($sformatf("%s: %0d frames stored, last in %0d, %0d overflows, expected the frame in %0d",
+                         what, stored, stored > 0 ? fifo_q[$].buffer : -1, dropped, target));
+        end
+        return;
+      end
+      if (full && (stored != 0 || dropped != 1)) begin
+        fail($sformatf("%s: %0d frames stored and %0d overflows, expected a full FIFO", what,
+                       stored, dropped));
+      end
+      if (!full) begin
+        if (stored != 0 || dropped != 0 || eligible_q.size() != eligible_before + 1) begin
+          fail($sformatf("%s: %0d frames stored and %0d overflows, expected a drop by two bad buffers",
+                         what, stored, dropped));
+        end
+        void'(eligible_q.pop_back());
+      end
+      for (int k = 0; k < skipped; k++) passed_skip[ring[(ring_write+k)%ring.size()]] = 1'b1;
+      ring_write = (ring_write + skipped) % ring.size();
+    endfunction
+
     task mix_commit();
       int slot;
       int cyc;
@@ -736,11 +771,13 @@
       int length;
       int b;
       int next = -1;
-      int probe = -1;
-      int probe_before;
-      int earlier_full_skips;
+      int after;
+      int target = -1;
+      int skipped = 0;
+      int overflows_before;
+      int eligible_before;
       bit to_fifo;
-      bit full;
+      bit full = 1'b0;
       bit bad = 1'b0;
       longint duration;
       mword_t saved[64];
@@ -774,44 +811,42 @@
       end else if (to_fifo) begin
         string held = "";
         foreach (fifo_q[k]) held = {held, $sformatf(" %0d", fifo_q[k].buffer)};
-        next = ring[ring_write];
+        next  = ring[ring_write];
+        after = ring[(ring_write+1)%ring.size()];
         $display("[%0d] FIFO commit of slot %0d, next buffer %0d, frames in%s, skipped %0d", vif.cycle,
                  slot, next, held, ring.size() - fifo_usable());
-        full = fifo_q.size() >= fifo_usable();
-        if (fifo_skip[next]) begin
-          int after = ring[(ring_write+1)%ring.size()];
-          bit after_full = 1'b0;
-          foreach (fifo_q[k]) after_full |= fifo_q[k].buffer == after;
 
-          // The read of the skipped buffer's word 1 is watched apart and reported at the end
-          probe = 4 * next + 1;
-          probe_before = seen_uncorr[ClientCommit][probe];
-          earlier_full_skips = full_skips[next];
-          if (full) full_skips[next]++;
-          op_read(ClientCommit, 4 * next + 1, 0, 1);
-          op_read(ClientCommit, 4 * after + 1, after_full ? 0 : 1, 1);
+        // Start at the buffer after the last one filled or skipped, skip a bad word 1 and try
+        // the buffer after it, and drop the frame at a full buffer or a second bad word 1
+        if (!fifo_skip[next]) begin
+          full = fifo_holds(next);
+          op_read(ClientCommit, 4 * next + 1, full ? 0 : 1, 1);
+          if (!full) target = next;
+        end else if (!fifo_skip[after]) begin
+          full = fifo_holds(after);
+          skipped = 1;
+          op_read(ClientCommit, 4 * next + 1, 1, 1);
+          op_read(ClientCommit, 4 * after + 1, full ? 0 : 1, 1);
+          if (!full) target = after;
           if (full) count("FIFO commit, skip with the FIFO full");
           else count("FIFO commit, skip");
         end else begin
-          op_read(ClientCommit, 4 * next + 1, full ? 0 : 1, 1);
+          skipped = 2;
+          op_read(ClientCommit, 4 * next + 1, 1, 1);
+          op_read(ClientCommit, 4 * after + 1, 1, 1);
+          count("FIFO commit, two skips");
         end
       end
       pushes_before = pushes;
+      overflows_before = overflows;
+      eligible_before = eligible_q.size();
       saved_seen_rx_done = seen_rx_done;
       slot_end(slot, cyc, kind, ch, length, duration);
       settle();
       op_end(ClientCommit, $sformatf("commit of slot %0d cycle %0d kind %0d into %0d", slot, cyc,
                                      kind, b >= 0 ? b : next));
-      if (probe >= 0 && seen_uncorr[ClientCommit][probe] == probe_before) begin
-        string fullness = "not full";
-        string note;
-        if (full) fullness = "full";
-        note = $sformatf(
-            "fifo_skip_reread: commit of slot %0d ending at cycle %0d, seed %0d, FIFO ring %p, FIFO %s, read no word 1 of skipped buffer %0d, which was next, after %0d earlier commits found the FIFO full with it next",
-            slot, vif.cycle, mix_seed, ring, fullness, next, earlier_full_skips);
-        $display("[%0d] %s", vif.cycle, note);
-        skip_reread_notes.push_back(note);
-      end
+      if (to_fifo) fifo_outcome(slot, next, target, full, skipped, pushes_before,
+                                overflows_before, eligible_before);
       if (b >= 0 && bad) begin
         // A bad word 1 drops the commit: the model keeps what the buffer held
         if (seen_rx_done != saved_seen_rx_done) fail("rx_done from a commit dropped by word 1");
@@ -1031,6 +1066,9 @@
           "match refused by word 1",
           "commit dropped by word 1",
           "FIFO commit, skip",
+          "FIFO commit, skip with the FIFO full",
+          "FIFO commit, two skips",
+          "repair of a FIFO buffer skipped by a dropped frame",
           "output with ecc_error",
           "pop with ecc_error",
           "data write refused by word 1"
@@ -1044,7 +1082,6 @@
         cleared_at[addr] = -1000;
       end
       for (int k = 0; k < 2; k++) record_due[k] = longint'(64'h7FFF_FFFF_FFFF_FFFF);
-      foreach (full_skips[b]) full_skips[b] = 0;
       fork
         mix_monitor();
       join_none
@@ -1102,9 +1139,5 @@
                plants_single, plants_double, writes_over_faults);
       foreach (outcomes[k]) begin
         if (!mix_counts.exists(outcomes[k])) fail({"the traffic never reached: ", outcomes[k]});
-      end
-      if (skip_reread_notes.size() > 0) begin
-        foreach (skip_reread_notes[k]) $display("%s", skip_reread_notes[k]);
-        fail($sformatf("%0d FIFO commits read no word 1 of a skipped buffer", skip_reread_notes.size()));
       end
     endtask
