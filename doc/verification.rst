@@ -644,9 +644,16 @@ ecc_random_a         Host transfers, fetches, header reads and commits into rece
                      its word and client. Reads are counted exactly where a read is certain
                      and bounded where the number of reads or the scrub's order is free, and
                      ECC_COUNT, ECC_CORR_REC and ECC_UNCORR_REC must agree after every round,
-                     which then clears both interrupt bits. The scrub's walk, two quiet
-                     sweeps at interval 2 and output transfers over every word close the run.
-                     Marked known, for the FIFO case in the README's known issues
+                     which then clears both interrupt bits. Each FIFO commit starts at the
+                     buffer after the last one filled or skipped, reads word 1 of every
+                     buffer it skips exactly once and no word of a buffer it does not try,
+                     and must store the frame in the buffer the model gives or drop it with
+                     or without the overflow flag as the model says.
+                     Up to two members hold an uncorrectable word 1 at once, a bad member is
+                     repaired only while the FIFO is empty, and every run must reach a skip
+                     into a full FIFO, two adjacent skips and the repair of a member that a
+                     dropped frame went past. The scrub's walk, two quiet sweeps at interval
+                     2 and output transfers over every word close the run
 ecc_random_b         The random protection case with another seed and the scrub every 40
                      clocks
 ecc_random_c         The random protection case with another seed and the scrub every 400
