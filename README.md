@@ -471,16 +471,6 @@ Not built or not tested yet:
 
 Failing tests, marked known in their test lists:
 
-- ecc_random_a, ecc_random_b and ecc_random_c (msg_handler unit). Once a
-  FIFO commit has skipped a buffer with an uncorrectable word 1 and found the
-  buffer after it full, the following FIFO commits do not read word 1 of the
-  skipped buffer until one of them stores a frame, where every FIFO commit
-  reads word 1 of the buffer after the last one filled (*Stanger-TTCC
-  interface*, Matching and Uncorrectable words). The frames land in the
-  buffers that the specification gives, so only the count of uncorrectable
-  reads differs. The runs list these commits and fail on them after all their
-  other checks. The case was not analysed further.
-
 - sr1_walk_no_sync (guardian unit), a limit of the specification
   (*Stanger-TTCC protocol*, Bus guardian, Limits). With no sync frame on the
   bus only the prediction is checked, so a faulty engine can walk the windows
