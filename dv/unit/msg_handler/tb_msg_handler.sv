@@ -32,6 +32,27 @@ interface tb_msg_handler_if (
   logic [31:0]      ecc_count;
   logic [31:0]      ecc_corr_rec;
   logic [31:0]      ecc_uncorr_rec;
+
+  // Host interface beside the unit, for the tests of its ECC registers
+  logic             host_ecc;
+  stg_ecc_ctrl_t    host_ecc_ctrl;
+  logic             axi_awvalid;
+  logic             axi_awready;
+  logic [15:0]      axi_awaddr;
+  logic             axi_wvalid;
+  logic             axi_wready;
+  logic [31:0]      axi_wdata;
+  logic [3:0]       axi_wstrb;
+  logic             axi_bvalid;
+  logic             axi_bready;
+  logic [1:0]       axi_bresp;
+  logic             axi_arvalid;
+  logic             axi_arready;
+  logic [15:0]      axi_araddr;
+  logic             axi_rvalid;
+  logic             axi_rready;
+  logic [31:0]      axi_rdata;
+  logic [1:0]       axi_rresp;
 endinterface
 
 module tb_msg_handler;
@@ -96,7 +117,7 @@ module tb_msg_handler;
       .slot_result_i      (tb.slot_result),
       .slot_result_valid_i(tb.slot_result_valid),
       .slot_result_ready_o(tb.slot_result_ready),
-      .ecc_ctrl_i         (tb.ecc_ctrl),
+      .ecc_ctrl_i         (tb.host_ecc ? tb.host_ecc_ctrl : tb.ecc_ctrl),
       .inject_done_o      (tb.inject_done),
       .init_busy_o        (tb.init_busy),
       .evt_o              (tb.evt)
@@ -128,6 +149,8 @@ module tb_msg_handler;
       .inject_o     ()
   );
 
+
+  `include "tb_msg_handler_host_if.svh"
 
   // A model word carries a known flag above its 32 bits, words never written are unknown
   typedef logic [32:0] mword_t;
@@ -1967,6 +1990,8 @@ module tb_msg_handler;
     `include "tb_msg_handler_ecc.svh"
     `include "tb_msg_handler_ecc_fifo.svh"
     `include "tb_msg_handler_ecc_random.svh"
+    `include "tb_msg_handler_ecc_inject.svh"
+    `include "tb_msg_handler_ecc_pop.svh"
 
     task run();
       string test_name;
@@ -1991,6 +2016,7 @@ module tb_msg_handler;
       vif.ecc_ctrl = '0;
       vif.irq_status = '0;
       vif.irq_clear = '0;
+      host_idle();
       for (int ch = 0; ch < 2; ch++) begin
         vif.tx_release[ch] = '0;
         vif.fetch_req[ch] = '0;
@@ -2038,6 +2064,9 @@ module tb_msg_handler;
         "ecc_fifo_wrap": test_ecc_fifo_wrap();
         "ecc_fifo_double": test_ecc_fifo_double();
         "ecc_random": test_ecc_random(ops);
+        "ecc_inject_rewrite": test_ecc_inject_rewrite();
+        "ecc_inject_init": test_ecc_inject_init();
+        "ecc_pop": test_ecc_pop();
         default: fail({"unknown test ", test_name});
       endcase
 

@@ -49,7 +49,8 @@
       forever begin
         @(posedge vif.clk);
         if (!vif.rst_n || ignore_events) continue;
-        if (vif.inject_done) begin
+        // The host interface plays this part itself while it drives the injection
+        if (vif.inject_done && !vif.host_ecc) begin
           if (!vif.ecc_ctrl.inject_armed) fail("injection applied while none was armed");
           vif.ecc_ctrl.inject_armed <= 1'b0;
           injections_applied++;
