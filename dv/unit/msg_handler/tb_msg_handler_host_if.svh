@@ -1,6 +1,7 @@
 // Host interface beside the message handler
 
-  // Connect its ECC side to the unit and its AXI port to the testbench
+  // Connect its ECC side to the unit and its AXI port to the testbench. It sees the unit's
+  // inject_done only while it drives the injection, because the other tests arm their own.
   stg_host_if u_host_if (
       .clk_i              (clk),
       .rst_n_i            (tb.rst_n),
@@ -42,7 +43,7 @@
       .lock_late_i        (1'b0),
       .mh_evt_i           (tb.evt),
       .init_busy_i        (tb.init_busy),
-      .inject_done_i      (tb.inject_done),
+      .inject_done_i      (tb.host_ecc && tb.inject_done),
       .ecc_ctrl_o         (tb.host_ecc_ctrl),
       .poc_evt_i          ('0),
       .mem_status_i       ('0),
