@@ -170,13 +170,13 @@
       begin
         int first_delta;
         int last_delta;
-        int inside = 0;
+        int reached = 0;
         string missed = "";
         void'(deltas.first(first_delta));
         void'(deltas.last(last_delta));
         for (int d = 0; d <= 10; d++) begin
           if (deltas.exists(d)) begin
-            inside++;
+            reached++;
             covered = $sformatf("%s %0d", covered, d);
           end else begin
             missed = $sformatf("%s %0d", missed, d);
@@ -185,7 +185,7 @@
         $display("[%0d] skip clocks after the pop end from %0d to %0d, within ten clocks:%s",
                  vif.cycle, first_delta, last_delta, covered);
         if (missed != "") $display("[%0d] no offset reached clocks%s", vif.cycle, missed);
-        if (first_delta >= 0 || last_delta <= 10 || inside == 0)
+        if (first_delta >= 0 || last_delta <= 10 || reached == 0)
           fail("the sweep did not carry the skip across the ten clocks after the pop end");
       end
     endtask
