@@ -168,12 +168,14 @@
       // listed, because the commit can wait for the FIFO to settle.
       if (last < PopSweepLast) return;
       begin
-        int first_delta;
-        int last_delta;
+        int first_delta = 1000;
+        int last_delta = -1000;
         int reached = 0;
         string missed = "";
-        void'(deltas.first(first_delta));
-        void'(deltas.last(last_delta));
+        foreach (deltas[d]) begin
+          if (d < first_delta) first_delta = d;
+          if (d > last_delta) last_delta = d;
+        end
         for (int d = 0; d <= 10; d++) begin
           if (deltas.exists(d)) begin
             reached++;
