@@ -531,6 +531,9 @@ event in a test that planted nothing fails it. The count and record registers
 of the host interface (stg_host_if_ecc) sit beside the unit, fed by its check
 events, with IRQ_STATUS[21] and [22] played by the testbench. Only ecc_random
 reads them.
+event in a test that planted nothing fails it. The ecc_inject tests instead
+drive the injection through a host interface placed beside the handler, and
+write and read its ECC registers over AXI.
 
 ==================== ==========================================================================
 Test                 Checks
@@ -658,6 +661,25 @@ ecc_random_b         The random protection case with another seed and the scrub 
                      clocks
 ecc_random_c         The random protection case with another seed and the scrub every 400
                      clocks
+ecc_inject_rewrite   ECC_INJECT is armed for word 41 and rewritten for word 45 at 48 offsets
+                     across the input transfer that writes word 41. After each, the register
+                     reads armed for 45, word 41 reads back whole, corrected once at most,
+                     and the next write of word 45 takes the flip, which its read reports as
+                     one corrected count and record. At least one offset must put the
+                     rewrite in the clock in which word 41 takes its injection
+ecc_inject_init      ECC_INJECT is armed for a double flip of word 401 at 0, 300 and 1,200
+                     clocks after a reset. It stays armed through the initialization, the
+                     word reads clean after it, and the first input transfer of the word
+                     takes the flip, also when issued during the initialization
+ecc_pop              Four FIFO buffers, three with a double error in word 1. One frame is
+                     stored, the next skips two buffers and is dropped, and a third is
+                     handed over 0 to 59 clocks after a pop of the first begins. It must
+                     skip only the third bad buffer and land in the good one, with the FIFO
+                     count at 1, and the next pop must return it. The skips must reach from
+                     before the end of the pop to past 10 clocks after it
+ecc_pop_later        The ecc_pop case at its first offset, then two more frames. The first
+                     skips the two bad buffers after the good one and is dropped, and the
+                     second skips the third and lands in the good buffer
 ==================== ==========================================================================
 
 The four ecc_fifo tests above keep their own model of the ring, written from

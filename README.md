@@ -476,6 +476,23 @@ Failing tests, marked known in their test lists:
   bus only the prediction is checked, so a faulty engine can walk the windows
   by just under the tolerance every cycle, and a two-faced sync node can drag
   them by twice the tolerance (tr3_two_faced_follow).
+- ecc_inject_rewrite (message handler unit). An ECC_INJECT write that takes
+  effect in the clock in which the armed injection is applied to its write is
+  lost: armed reads 0 afterwards and the next write to the new address stores
+  a clean word.
+- ecc_inject_init (message handler unit). An injection armed during the
+  message RAM initialization is applied to the initialization write of its
+  address, so the word is left uncorrectable and the first granted write
+  stores a clean word.
+- ecc_pop (message handler unit). With three FIFO buffers skipped for an
+  uncorrectable word 1, a commit that skips a buffer in the clock a pop of
+  the only frame ends leaves the FIFO one buffer out of step. The next pop
+  returns a skipped buffer that holds no frame, and the assertion
+  write_never_skipped fires.
+- ecc_pop_later (message handler unit). After the FIFO has been emptied, a
+  frame goes into the buffer just popped instead of trying the skipped
+  buffers that follow the last one filled, so those buffers are not tried
+  again when the FIFO comes round to them.
 
 Open issues in what is built:
 
