@@ -679,7 +679,7 @@ ecc_pop              Four FIFO buffers, three with a double error in word 1. One
                      before the end of the pop to past 10 clocks after it
 ecc_pop_later        The ecc_pop case at its first offset, then two more frames. The first
                      skips the two bad buffers after the good one and is dropped, and the
-                     second skips the third and lands in the good buffer
+                     second skips the third and lands in the good buffer. Marked known
 ==================== ==========================================================================
 
 The four ecc_fifo tests above keep their own model of the ring, written from

@@ -217,7 +217,7 @@ after the synthesis step of the same run.
 | msg_handler, 32 buffers, with SECDED | 21,923 | +0.221 | +2.921 | +0.344 | +0.157 | 0 | 0 of 25,187 | passed | `make pnr PNR_BLOCKS=msg_handler PNR_CORES=3` |
 | time_base | 10,772 | +1.477 | +5.786 | +0.282 | +0.191 | 0 | 0 of 10,686 | passed | `make pnr PNR_BLOCKS=time_base PNR_CORES=2` |
 | clock_sync | 6,332 | +2.456 | +4.528 | +0.348 | +0.196 | 0 | 0 of 6,699 | passed | `make pnr PNR_BLOCKS=clock_sync PNR_CORES=2` |
-| poc | 18,549 | +0.703 | +4.338 | +0.350 | +0.184 | 0 | 0 of 18,565 | passed | `make pnr PNR_BLOCKS=poc PNR_CORES=2`, detailed routing resumed on 6 cores (`PNR_CORES=6`) from its global route |
+| poc | 18,989 | +0.809 | +4.583 | +0.322 | +0.194 | 0 | 0 of 18,968 | passed | `make pnr PNR_BLOCKS=poc PNR_CORES=3` |
 | host_if | 11,061 | +2.551 | +6.237 | +0.266 | +0.193 | 0 | 0 of 13,461 | passed | `make pnr PNR_BLOCKS=host_if PNR_CORES=2` |
 | membership | 12,858 | +2.059 | +5.997 | +0.367 | +0.193 | 0 | 0 of 14,126 | passed | `make pnr PNR_BLOCKS=membership PNR_CORES=2` |
 | frame_proc | 5,769 | +1.784 | +5.912 | +0.287 | +0.194 | 0 | 0 of 6,998 | passed | `make pnr PNR_BLOCKS=frame_proc PNR_CORES=2` |
@@ -417,9 +417,6 @@ Not built or not tested yet:
   model's drop at a full buffer behind a skipped one and at a second bad
   buffer is not run. The message handler unit tests ecc_fifo_reread,
   ecc_fifo_wrap and ecc_fifo_double cover those cases in the design.
-- The POC was not laid out again after the message RAM protection, which
-  adds one term to its configuration check. Its layout row is from the
-  earlier tree.
 - No layout block contains a path between two units of the engine. `make
   synth` times those paths after floorplan only, with ideal clocks and
   without wires (+4.10 ns on clk_i at the slow corner). The worst clk_i
@@ -476,23 +473,13 @@ Failing tests, marked known in their test lists:
   bus only the prediction is checked, so a faulty engine can walk the windows
   by just under the tolerance every cycle, and a two-faced sync node can drag
   them by twice the tolerance (tr3_two_faced_follow).
-- ecc_inject_rewrite (message handler unit). An ECC_INJECT write that takes
-  effect in the clock in which the armed injection is applied to its write is
-  lost: armed reads 0 afterwards and the next write to the new address stores
-  a clean word.
-- ecc_inject_init (message handler unit). An injection armed during the
-  message RAM initialization is applied to the initialization write of its
-  address, so the word is left uncorrectable and the first granted write
-  stores a clean word.
-- ecc_pop (message handler unit). With three FIFO buffers skipped for an
-  uncorrectable word 1, a commit that skips a buffer in the clock a pop of
-  the only frame ends leaves the FIFO one buffer out of step. The next pop
-  returns a skipped buffer that holds no frame, and the assertion
-  write_never_skipped fires.
-- ecc_pop_later (message handler unit). After the FIFO has been emptied, a
-  frame goes into the buffer just popped instead of trying the skipped
-  buffers that follow the last one filled, so those buffers are not tried
-  again when the FIFO comes round to them.
+- ecc_pop_later (message handler unit), a deviation from *Stanger-TTCC
+  interface*, sections Matching and Uncorrectable words. Three of four FIFO
+  buffers hold an uncorrectable word 1. After the only frame has been popped
+  from the first buffer, the next frame goes into that buffer again, with no
+  read of word 1 of the two skipped buffers that follow it, where the
+  specification tries them and drops the frame. The frame itself is stored
+  whole and popped. The cause in the RTL was not analysed.
 
 Open issues in what is built:
 
