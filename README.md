@@ -165,19 +165,20 @@ scripts as the release, before the last RTL changes, which it does not
 read. The guardian
 layout was not run again, because its RTL has not changed since its
 routed run. `make test-extra` (the armed precision and restart runs and the
-16-byte noise run) was not run on the released tree, so the armed figures
-and the 16-byte noise figure in Measured results are from an earlier tree.
+16-byte noise run) was not run on the released tree. The armed figures and
+the 16-byte noise figure in Measured results are from a later tree, with the
+message RAM protection.
 
 ## Measured results
 
 | Figure | Requirement | Measured | Measured by |
 |---|---|---|---|
 | Clock precision, 8 nodes, 6 sync nodes with one two-faced, clk_i across +-1,500 ppm with jitter, 200 cycles of 250 us, guardians unarmed | within 1 us | 198.4 ns | `make test-cluster TEST=precision` |
-| The same with every guardian armed, empty payloads, D = 5 MT | within 1 us | 192.3 ns | `make test-cluster TEST=precision_armed`, one of the runs of `make test-extra` |
-| Restart from reset, 1 ms cycles, 4 coldstart nodes, the leader crashed before its CAS | within 10 ms | 6.140 ms unarmed, 8.197 ms armed | `make test-cluster TEST=restart_before_cas` and `TEST=restart_before_cas_armed` (`make test-extra`) |
-| The same, the leader crashed just after its CAS | within 10 ms | 7.188 ms unarmed, 9.245 ms armed | `make test-cluster TEST=restart_after_cas` and `TEST=restart_after_cas_armed` (`make test-extra`) |
-| The same, the leader crashed after its first startup frame | within 10 ms | 7.210 ms unarmed, 9.274 ms armed | `make test-cluster TEST=restart_cycle0` and `TEST=restart_cycle0_armed` (`make test-extra`) |
-| The same, the leader crashed in cycle 2 | within 10 ms | 6.082 ms unarmed, 8.143 ms armed | `make test-cluster TEST=restart_cycle2` and `TEST=restart_cycle2_armed` (`make test-extra`) |
+| The same with every guardian armed, empty payloads, D = 5 MT | within 1 us | 204.5 ns | `make test-cluster TEST=precision_armed`, one of the runs of `make test-extra` |
+| Restart from reset, 1 ms cycles, 4 coldstart nodes, the leader crashed before its CAS | within 10 ms | 6.140 ms unarmed, 8.196 ms armed | `make test-cluster TEST=restart_before_cas` and `TEST=restart_before_cas_armed` (`make test-extra`) |
+| The same, the leader crashed just after its CAS | within 10 ms | 7.188 ms unarmed, 9.243 ms armed | `make test-cluster TEST=restart_after_cas` and `TEST=restart_after_cas_armed` (`make test-extra`) |
+| The same, the leader crashed after its first startup frame | within 10 ms | 7.210 ms unarmed, 9.270 ms armed | `make test-cluster TEST=restart_cycle0` and `TEST=restart_cycle0_armed` (`make test-extra`) |
+| The same, the leader crashed in cycle 2 | within 10 ms | 6.082 ms unarmed, 8.139 ms armed | `make test-cluster TEST=restart_cycle2` and `TEST=restart_cycle2_armed` (`make test-extra`) |
 | Frames accepted with each sample inverted at 1e-3, two nodes, 16-byte payloads | at least 99.9% of 5,000 frames | 5,005 of 5,005 (100%), no wrong content delivered | `make test-top TEST=noise`, one of the runs of `make test-extra` |
 | The same with payloads of 0 to 254 bytes, four parts | at least 99.9% of 5,000 frames | 5,010 of 5,010 (100%), no wrong content delivered | `make test-top TEST=noise_254_a` to `_d` |
 | Cycle start agreement, two nodes at +1,500 and -1,500 ppm with jitter | within 1 us | 197.6 ns | `make test-top TEST=drift` |
@@ -382,12 +383,12 @@ took 1,384 s in all. Peak memory was not measured in these runs.
 
 Not built or not tested yet:
 
-- `make test-extra` was not run on the released tree, nor after the message
-  RAM protection. Its armed precision and restart runs and its 16-byte noise
-  run last passed on an earlier tree, before the range check of data writes
-  through a disabled buffer, the rule that output transfers move data only
-  through an enabled buffer and the shorter media access path to the frame
-  start.
+- `make test-extra` was run on the tree with the message RAM protection
+  before its last fixes (the FIFO skip with the read pointer still moving,
+  the ECC_INJECT rewrite in the clock of a hit and the injection during the
+  initialization), and all six runs passed (6,213 s with 2 jobs). The armed
+  figures and the 16-byte noise figure in Measured results are from that
+  run. It was not run again after those fixes.
 - `.ci/run` was run once on this work, on the tree before its last test
   fixes, beside a layout run and a coverage build (82.1 minutes on 8 cores,
   against the 30 of the requirements, not measured on an idle machine). Lint, elab and the mutants passed, 346 test runs passed and
