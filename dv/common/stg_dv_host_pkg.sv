@@ -5,6 +5,9 @@
 package stg_dv_host_pkg;
   import stg_dv_pkg::*;
 
+  // Response of a transfer lost to the node's reset (the DECERR code, which the port never answers)
+  localparam logic [1:0] RespLost = 2'b11;
+
   class stg_dv_host;
     virtual stg_dv_axi_if vif;
     string name;
@@ -16,6 +19,9 @@ package stg_dv_host_pkg;
     int unsigned writes;
     int unsigned reads;
     int unsigned slverrs;
+    int unsigned lost;
+    int unsigned lost_unexpected;
+    bit stop_on_unexpected_loss;
     bit verbose;
 
     function new(string name, virtual stg_dv_axi_if vif, longint unsigned seed);
@@ -24,6 +30,7 @@ package stg_dv_host_pkg;
       rng = rand_seed(seed, 77);
       delay_max = 3;
       timeout = 20000;
+      stop_on_unexpected_loss = 1'b1;
     endfunction
 
     function automatic int unsigned random_below(int unsigned limit);
@@ -62,107 +69,221 @@ package stg_dv_host_pkg;
       $fatal(1, "AXI time-out");
     endtask
 
-    task automatic write(input logic [15:0] addr, input logic [31:0] data, output logic [1:0] resp,
-                         input logic [3:0] strb = 4'hF);
+    // Count a transfer that the node's reset cut
+    // A caller that did not allow the loss stops the test, unless the self-test counts it instead.
+    task automatic lose(string what, logic [15:0] addr, bit may_lose);
+      lost++;
+      if (may_lose) begin
+        $display("%t %s: %s %04h lost to the node's reset", $realtime, name, what, addr);
+      end else begin
+        lost_unexpected++;
+        $display("%t %s: ERROR %s %04h lost to the node's reset where no loss was expected",
+                 $realtime, name, what, addr);
+        if (stop_on_unexpected_loss) begin
+          $display("TEST FAILED: %s: %s %04h lost to the node's reset", name, what, addr);
+          $fatal(1, "AXI transfer lost to a reset");
+        end
+      end
+    endtask
+
+    // Abandon a transfer when the node's reset cuts it, and return it with cut set. The port
+    // drops its ready and valid in reset, so the transfer would otherwise never end. A transfer
+    // that starts in reset is lost at once. The port's rst_n follows the testbench's reset only
+    // after the writing process yields, so a caller that releases the reset must wait a moment
+    // before its next transfer.
+    task automatic write_raw(input logic [15:0] addr, input logic [31:0] data,
+                             input logic [3:0] strb, input bit may_lose, output logic [1:0] resp,
+                             output bit cut);
       int unsigned count;
       bit ready_q;
       while (write_busy) @(vif.cb);
       write_busy = 1'b1;
-      @(vif.cb);
-      fork
-        begin
-          repeat (random_delay()) @(vif.cb);
-          vif.req.awvalid <= 1'b1;
-          vif.req.awaddr  <= addr;
-          vif.req.awprot  <= 3'(random_below(8));
-          count = 0;
-          do begin
-            @(vif.cb);
-            if (++count > timeout) timed_out("write address");
-          end while (!vif.cb.awready);
-          vif.req.awvalid <= 1'b0;
-        end
-        begin
-          repeat (random_delay()) @(vif.cb);
-          vif.req.wvalid <= 1'b1;
-          vif.req.wdata  <= data;
-          vif.req.wstrb  <= strb;
-          count = 0;
-          do begin
-            @(vif.cb);
-            if (++count > timeout) timed_out("write data");
-          end while (!vif.cb.wready);
-          vif.req.wvalid <= 1'b0;
-        end
-      join
+      resp = RespLost;
+      cut = !vif.rst_n;
+
+      // Issue the address and data unless the node is in reset
+      if (!cut) begin
+        @(vif.cb);
+        cut = !vif.rst_n;
+      end
+      if (!cut) begin
+        fork
+          begin
+            repeat (random_delay()) begin
+              @(vif.cb);
+              if (!vif.rst_n) cut = 1'b1;
+              if (cut) break;
+            end
+            if (!cut) begin
+              vif.req.awvalid <= 1'b1;
+              vif.req.awaddr  <= addr;
+              vif.req.awprot  <= 3'(random_below(8));
+              count = 0;
+              do begin
+                @(vif.cb);
+                if (!vif.rst_n) cut = 1'b1;
+                if (cut) break;
+                if (++count > timeout) timed_out("write address");
+              end while (!vif.cb.awready);
+              vif.req.awvalid <= 1'b0;
+            end
+          end
+          begin
+            repeat (random_delay()) begin
+              @(vif.cb);
+              if (!vif.rst_n) cut = 1'b1;
+              if (cut) break;
+            end
+            if (!cut) begin
+              vif.req.wvalid <= 1'b1;
+              vif.req.wdata  <= data;
+              vif.req.wstrb  <= strb;
+              count = 0;
+              do begin
+                @(vif.cb);
+                if (!vif.rst_n) cut = 1'b1;
+                if (cut) break;
+                if (++count > timeout) timed_out("write data");
+              end while (!vif.cb.wready);
+              vif.req.wvalid <= 1'b0;
+            end
+          end
+        join
+      end
 
       // Accept the response with random backpressure
-      ready_q = 1'b0;
-      count   = 0;
-      forever begin
-        if (ready_q && vif.cb.bvalid) break;
-        ready_q = (random_delay() == 0);
-        vif.req.bready <= ready_q;
-        @(vif.cb);
-        if (++count > timeout) timed_out("write response");
+      if (!cut) begin
+        ready_q = 1'b0;
+        count   = 0;
+        forever begin
+          if (ready_q && vif.cb.bvalid) break;
+          ready_q = (random_delay() == 0);
+          vif.req.bready <= ready_q;
+          @(vif.cb);
+          if (!vif.rst_n) begin
+            cut = 1'b1;
+            break;
+          end
+          if (++count > timeout) timed_out("write response");
+        end
+        if (!cut) resp = vif.cb.bresp;
       end
-      resp = vif.cb.bresp;
-      vif.req.bready <= 1'b0;
+
+      // Drop the write channels with the same kind of assignment that raised them
+      vif.req.awvalid <= 1'b0;
+      vif.req.wvalid  <= 1'b0;
+      vif.req.bready  <= 1'b0;
+      if (cut) begin
+        lose("write", addr, may_lose);
+        write_busy = 1'b0;
+        return;
+      end
       writes++;
       if (resp != RespOkay) slverrs++;
       if (verbose) $display("%t %s: write %04h = %08h resp %0d", $realtime, name, addr, data, resp);
       write_busy = 1'b0;
     endtask
 
-    task automatic read(input logic [15:0] addr, output logic [31:0] data, output logic [1:0] resp);
+    task automatic read_raw(input logic [15:0] addr, input bit may_lose, output logic [31:0] data,
+                            output logic [1:0] resp, output bit cut);
       int unsigned count;
       bit ready_q;
       while (read_busy) @(vif.cb);
       read_busy = 1'b1;
-      @(vif.cb);
-      repeat (random_delay()) @(vif.cb);
-      vif.req.arvalid <= 1'b1;
-      vif.req.araddr  <= addr;
-      vif.req.arprot  <= 3'(random_below(8));
-      count = 0;
-      do begin
+      data = '0;
+      resp = RespLost;
+      cut = !vif.rst_n;
+
+      // Issue the address unless the node is in reset
+      if (!cut) begin
         @(vif.cb);
-        if (++count > timeout) timed_out("read address");
-      end while (!vif.cb.arready);
-      vif.req.arvalid <= 1'b0;
+        cut = !vif.rst_n;
+        repeat (random_delay()) begin
+          if (cut) break;
+          @(vif.cb);
+          cut = !vif.rst_n;
+        end
+      end
+      if (!cut) begin
+        vif.req.arvalid <= 1'b1;
+        vif.req.araddr  <= addr;
+        vif.req.arprot  <= 3'(random_below(8));
+        count = 0;
+        do begin
+          @(vif.cb);
+          if (!vif.rst_n) begin
+            cut = 1'b1;
+            break;
+          end
+          if (++count > timeout) timed_out("read address");
+        end while (!vif.cb.arready);
+        vif.req.arvalid <= 1'b0;
+      end
 
       // Accept the data with random backpressure
-      ready_q = 1'b0;
-      count   = 0;
-      forever begin
-        if (ready_q && vif.cb.rvalid) break;
-        ready_q = (random_delay() == 0);
-        vif.req.rready <= ready_q;
-        @(vif.cb);
-        if (++count > timeout) timed_out("read data");
+      if (!cut) begin
+        ready_q = 1'b0;
+        count   = 0;
+        forever begin
+          if (ready_q && vif.cb.rvalid) break;
+          ready_q = (random_delay() == 0);
+          vif.req.rready <= ready_q;
+          @(vif.cb);
+          if (!vif.rst_n) begin
+            cut = 1'b1;
+            break;
+          end
+          if (++count > timeout) timed_out("read data");
+        end
+      end
+      vif.req.arvalid <= 1'b0;
+      vif.req.rready  <= 1'b0;
+      if (cut) begin
+        lose("read", addr, may_lose);
+        read_busy = 1'b0;
+        return;
       end
       data = vif.cb.rdata;
       resp = vif.cb.rresp;
-      vif.req.rready <= 1'b0;
       reads++;
       if (resp != RespOkay) slverrs++;
       if (verbose) $display("%t %s: read %04h = %08h resp %0d", $realtime, name, addr, data, resp);
       read_busy = 1'b0;
     endtask
 
+    // Plain transfers return a lost one as RespLost, a code that the port never answers
+    task automatic write(input logic [15:0] addr, input logic [31:0] data, output logic [1:0] resp,
+                         input logic [3:0] strb = 4'hF, input bit may_lose = 1'b0);
+      bit cut;
+      write_raw(addr, data, strb, may_lose, resp, cut);
+    endtask
+
+    task automatic read(input logic [15:0] addr, output logic [31:0] data, output logic [1:0] resp,
+                        input bit may_lose = 1'b0);
+      bit cut;
+      read_raw(addr, may_lose, data, resp, cut);
+    endtask
+
     // Accesses that must succeed
-    task automatic write_ok(input logic [15:0] addr, input logic [31:0] data);
+    // A loss that the caller allows returns quietly, and the caller compares the lost count
+    task automatic write_ok(input logic [15:0] addr, input logic [31:0] data,
+                            input bit may_lose = 1'b0);
       logic [1:0] resp;
-      write(addr, data, resp);
+      bit cut;
+      write_raw(addr, data, 4'hF, may_lose, resp, cut);
+      if (cut) return;
       if (resp != RespOkay) begin
         $display("TEST FAILED: %s: write %04h = %08h answered SLVERR", name, addr, data);
         $fatal(1, "unexpected SLVERR");
       end
     endtask
 
-    task automatic read_ok(input logic [15:0] addr, output logic [31:0] data);
+    task automatic read_ok(input logic [15:0] addr, output logic [31:0] data,
+                           input bit may_lose = 1'b0);
       logic [1:0] resp;
-      read(addr, data, resp);
+      bit cut;
+      read_raw(addr, may_lose, data, resp, cut);
+      if (cut) return;
       if (resp != RespOkay) begin
         $display("TEST FAILED: %s: read %04h answered SLVERR", name, addr);
         $fatal(1, "unexpected SLVERR");
@@ -195,9 +316,9 @@ package stg_dv_host_pkg;
       write_ok(RegPocCmd, 32'(cmd));
     endtask
 
-    task automatic poc_state(output poc_state_e state, output bit running);
+    task automatic poc_state(output poc_state_e state, output bit running, input bit may_lose = 1'b0);
       logic [31:0] value;
-      read_ok(RegPocStatus, value);
+      read_ok(RegPocStatus, value, may_lose);
       state   = poc_state_e'(int'(value[3:0]));
       running = value[8];
     endtask
@@ -219,9 +340,10 @@ package stg_dv_host_pkg;
     endtask
 
     // Position in the cycle as the host sees it
-    task automatic cycle_position(output int cycle, output int macrotick, output int segment);
+    task automatic cycle_position(output int cycle, output int macrotick, output int segment,
+                                  input bit may_lose = 1'b0);
       logic [31:0] value;
-      read_ok(RegCycleStatus, value);
+      read_ok(RegCycleStatus, value, may_lose);
       macrotick = int'(value[13:0]);
       cycle = int'(value[21:16]);
       segment = int'(value[25:24]);

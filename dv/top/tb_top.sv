@@ -344,6 +344,7 @@ module tb_top #(
     int total;
     total = errors + model.errors + driver_overlaps;
     for (int n = 0; n < nodes; n++) total += int'(axi_vif[n].violations);
+    for (int n = 0; n < nodes; n++) total += int'(host[n].lost_unexpected);
     total += int'(self_axi.violations);
     $display(
         "%t %s: %0d errors (testbench %0d, model %0d, driver overlaps %0d), %0.1f ms simulated",
