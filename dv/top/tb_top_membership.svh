@@ -36,12 +36,18 @@ task automatic watch_members(int n);
     bit running;
     realtime seen_at;
     logic [1:0] resp;
+    int unsigned lost_before;
     #(real'(poll_ns));
     if (crashed[n] || !rst_n[n] || member_watch_hold[n]) begin
       last_cycle = -1;
       continue;
     end
-    host[n].poc_state(state, running);
+    lost_before = host[n].lost;
+    host[n].poc_state(state, running, 1'b1);
+    if (host[n].lost != lost_before) begin
+      last_cycle = -1;
+      continue;
+    end
     if (state != last_state[n]) begin
       $display("%t node %0d: POC state %s", $realtime, n, state.name());
       if (state == PocNormalPassive) passive_entries[n]++;
@@ -51,7 +57,11 @@ task automatic watch_members(int n);
       last_cycle = -1;
       continue;
     end
-    host[n].cycle_position(cycle, macrotick, segment);
+    host[n].cycle_position(cycle, macrotick, segment, 1'b1);
+    if (host[n].lost != lost_before) begin
+      last_cycle = -1;
+      continue;
+    end
     if (cycle == last_cycle || segment != 0) continue;
     seen_at = $realtime - real'(macrotick) * 1000.0;
     last_cycle = cycle;
@@ -59,13 +69,21 @@ task automatic watch_members(int n);
     lo = '0;
     hi = '0;
     if (!members_unreadable) begin
-      host[n].read(RegMembershipLo, lo, resp);
-      if (resp == 2'b00) host[n].read(RegMembershipHi, hi, resp);
+      host[n].read(RegMembershipLo, lo, resp, 1'b1);
+      if (resp == 2'b00) host[n].read(RegMembershipHi, hi, resp, 1'b1);
+      if (host[n].lost != lost_before) begin
+        last_cycle = -1;
+        continue;
+      end
       if (resp != 2'b00) begin
         members_unreadable = 1'b1;
         $display("%t node %0d: MEMBERSHIP_LO or MEMBERSHIP_HI answered %0d", $realtime, n, resp);
       end
-      host[n].cycle_position(again, macrotick, segment);
+      host[n].cycle_position(again, macrotick, segment, 1'b1);
+      if (host[n].lost != lost_before) begin
+        last_cycle = -1;
+        continue;
+      end
       if (again != cycle || segment != 0) continue;
     end
     member_reads[n].push_back('{cycle: (cycle + 63) % 64, at_ns: $realtime,

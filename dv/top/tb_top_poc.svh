@@ -78,6 +78,7 @@ task automatic view_node(int n);
     logic [31:0] count;
     logic [31:0] status;
     realtime seen_at;
+    int unsigned lost_before;
     #(real'(ViewPollNs));
     if (crashed[n] || !rst_n[n]) begin
       last_cycle = -1;
@@ -86,7 +87,13 @@ task automatic view_node(int n);
     end
 
     // Log every state change
-    host[n].poc_state(state, running);
+    lost_before = host[n].lost;
+    host[n].poc_state(state, running, 1'b1);
+    if (host[n].lost != lost_before) begin
+      last_cycle = -1;
+      was_running = 1'b0;
+      continue;
+    end
     if (state != last_seen || running != last_running) begin
       $display("%t node %0d: POC state %s, schedule %s", $realtime, n, state.name(),
                running ? "running" : "stopped");
@@ -98,9 +105,9 @@ task automatic view_node(int n);
     // Check that a schedule stop cleared M
     if (!running) begin
       if (was_running) begin
-        host[n].read_ok(RegMembershipLo, lo);
-        host[n].read_ok(RegMembershipHi, hi);
-        if ({hi, lo} != '0)
+        host[n].read_ok(RegMembershipLo, lo, 1'b1);
+        host[n].read_ok(RegMembershipHi, hi, 1'b1);
+        if (host[n].lost == lost_before && {hi, lo} != '0)
           error($sformatf("node %0d: M reads %h with the schedule stopped", n, {hi, lo}));
       end
       was_running = 1'b0;
@@ -110,15 +117,28 @@ task automatic view_node(int n);
     was_running = 1'b1;
 
     // Take one view per cycle in its static segment
-    host[n].cycle_position(cycle, macrotick, segment);
+    host[n].cycle_position(cycle, macrotick, segment, 1'b1);
+    if (host[n].lost != lost_before) begin
+      last_cycle = -1;
+      continue;
+    end
     if (cycle == last_cycle || segment != 0) continue;
     seen_at = $realtime - real'(macrotick) * 1000.0;
-    host[n].read_ok(RegMembershipLo, lo);
-    host[n].read_ok(RegMembershipHi, hi);
-    host[n].read_ok(RegIrqStatus, irq);
-    host[n].read_ok(RegErrorCount, count);
-    host[n].read_ok(RegPocStatus, status);
-    host[n].cycle_position(again, macrotick, segment);
+    host[n].read_ok(RegMembershipLo, lo, 1'b1);
+    host[n].read_ok(RegMembershipHi, hi, 1'b1);
+    host[n].read_ok(RegIrqStatus, irq, 1'b1);
+    host[n].read_ok(RegErrorCount, count, 1'b1);
+    host[n].read_ok(RegPocStatus, status, 1'b1);
+    host[n].cycle_position(again, macrotick, segment, 1'b1);
+
+    // Drop a view in which the node's reset cut a read
+    if (host[n].lost != lost_before) begin
+      $display("%t node %0d: view of cycle %0d cut by the node's reset, dropped", $realtime, n,
+               (cycle + 63) % 64);
+      last_cycle = -1;
+      was_running = 1'b0;
+      continue;
+    end
     if (again != cycle || segment != 0) begin
       $display("%t node %0d: view of cycle %0d crossed a cycle start, dropped", $realtime, n,
                (cycle + 63) % 64);
@@ -128,7 +148,8 @@ task automatic view_node(int n);
       view_gaps[n]++;
       $display("%t node %0d: no view of cycle %0d", $realtime, n, (last_cycle + 64) % 64);
     end
-    if ((irq & 32'h0000_3000) != 0) host[n].write_ok(RegIrqStatus, irq & 32'h0000_3000);
+    if ((irq & 32'h0000_3000) != 0)
+      host[n].write_ok(RegIrqStatus, irq & 32'h0000_3000, 1'b1);
     last_cycle = cycle;
     views[n].push_back('{cycle: (cycle + 63) % 64, at_ns: $realtime, next_start_ns: seen_at,
                          state: poc_state_e'(int'(status[3:0])), members: {hi, lo}, irq: irq,

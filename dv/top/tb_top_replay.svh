@@ -63,9 +63,12 @@ task automatic watch_startup(int n);
   while (!replay_stop) begin
     logic [31:0] value;
     poc_state_e state;
+    int unsigned lost_before;
     #(real'(poll_ns));
     if (crashed[n] || !rst_n[n]) continue;
-    host[n].read_ok(RegPocStatus, value);
+    lost_before = host[n].lost;
+    host[n].read_ok(RegPocStatus, value, 1'b1);
+    if (host[n].lost != lost_before) continue;
     state = poc_state_e'(int'(value[3:0]));
     if (state == PocNormalActive && !was_active) replay_active_from[n].push_back($realtime);
     if (state != PocNormalActive && was_active) replay_active_to[n].push_back($realtime);
@@ -84,10 +87,15 @@ task automatic sample_position(int n);
   logic [31:0] first;
   logic [31:0] second;
   logic [31:0] where;
-  host[n].read_ok(RegPocStatus, first);
-  host[n].read_ok(RegCycleStatus, where);
+  int unsigned lost_before;
+  lost_before = host[n].lost;
+  host[n].read_ok(RegPocStatus, first, 1'b1);
+  host[n].read_ok(RegCycleStatus, where, 1'b1);
   sample_at[n] = $realtime;
-  host[n].read_ok(RegPocStatus, second);
+  host[n].read_ok(RegPocStatus, second, 1'b1);
+
+  // Leave the sample invalid when the node's reset cut a read
+  if (host[n].lost != lost_before) return;
   sample_state[n] = poc_state_e'(int'(first[3:0]));
   sample_valid[n] = first[8:0] == second[8:0] && first[8];
   sample_position_mt[n] = longint'(where[21:16]) * longint'(node_cfg[n].cycle_len) +

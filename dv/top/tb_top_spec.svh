@@ -258,12 +258,18 @@ task automatic lone_watch(int n);
   while (!lone_watch_stop) begin
     poc_state_e state;
     bit running;
+    int unsigned lost_before;
     #(1000.0);
     if (crashed[n] || !rst_n[n]) begin
       first = 1'b1;
       continue;
     end
-    host[n].poc_state(state, running);
+    lost_before = host[n].lost;
+    host[n].poc_state(state, running, 1'b1);
+    if (host[n].lost != lost_before) begin
+      first = 1'b1;
+      continue;
+    end
     if (first || state != last || running != last_running) begin
       lone_changes_at[n].push_back($realtime);
       lone_changes_state[n].push_back(state);

@@ -45,6 +45,7 @@ task automatic irq_watch(int n);
   irq_event_t e;
   logic [31:0] position;
   int seen[2];
+  int unsigned lost_before;
   seen = irq_rises[n];
   while (!irq_watch_stop) begin
     #(10.0);
@@ -57,12 +58,14 @@ task automatic irq_watch(int n);
       if (irq_rise_at[n][line] < e.at_ns) e.at_ns = irq_rise_at[n][line];
     end
     seen = irq_rises[n];
-    host[n].read_ok(RegCycleStatus, position);
-    host[n].read_ok(RegIrqStatus, e.status);
+    lost_before = host[n].lost;
+    host[n].read_ok(RegCycleStatus, position, 1'b1);
+    host[n].read_ok(RegIrqStatus, e.status, 1'b1);
+    if (host[n].lost != lost_before) continue;
     e.macrotick = int'(position[13:0]);
     e.cycle = int'(position[21:16]);
     irq_events[n].push_back(e);
-    host[n].write_ok(RegIrqStatus, e.status & IrqTimers);
+    host[n].write_ok(RegIrqStatus, e.status & IrqTimers, 1'b1);
   end
 endtask
 

@@ -711,6 +711,7 @@ task automatic node_service(int n);
   int segment;
   poc_state_e state;
   bit running;
+  int unsigned lost_before;
   last_cycle = -1;
   was_reset = 1'b0;
   while (!service_stop) begin
@@ -722,7 +723,12 @@ task automatic node_service(int n);
       was_reset = 1'b1;
       continue;
     end
-    host[n].poc_state(state, running);
+    lost_before = host[n].lost;
+    host[n].poc_state(state, running, 1'b1);
+    if (host[n].lost != lost_before) begin
+      last_cycle = -1;
+      continue;
+    end
     if (state == PocNormalActive && was_reset) begin
       model.set_live(n, 1'b1, $realtime, real'(cycle_ns(n)));
       was_reset = 1'b0;
@@ -744,7 +750,11 @@ task automatic node_service(int n);
       last_cycle = -1;
       continue;
     end
-    host[n].cycle_position(cycle, macrotick, segment);
+    host[n].cycle_position(cycle, macrotick, segment, 1'b1);
+    if (host[n].lost != lost_before) begin
+      last_cycle = -1;
+      continue;
+    end
     if (cycle == last_cycle) continue;
     if (last_cycle >= 0 && cycle != (last_cycle + 1) % 64)
       $display(
