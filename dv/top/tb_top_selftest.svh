@@ -1,5 +1,135 @@
 // Testbench self-test without the design
 
+// Check over some clocks that the host model drives no valid or ready to a node
+task automatic selftest_request_idle(int n, int clocks, string when);
+  int held;
+  held = 0;
+  repeat (clocks) begin
+    @(negedge clk[n]);
+    if (axi_vif[n].arvalid || axi_vif[n].rready || axi_vif[n].awvalid || axi_vif[n].wvalid ||
+        axi_vif[n].bready)
+      held++;
+  end
+  if (held != 0)
+    error($sformatf("the host model holds a valid or ready on %0d of %0d clocks %s", held, clocks,
+                    when));
+endtask
+
+// Start a transfer, pull the node's reset while it is in flight, and check that it returns lost
+task automatic selftest_cut_one(int n, bit write, bit data_phase);
+  logic [31:0] data;
+  logic [1:0] resp;
+  bit cut;
+  bit pulled;
+  int unsigned lost_before;
+  int unsigned unexpected_before;
+  string what;
+  what = write ? "write" : (data_phase ? "read in its data phase" : "read in its address phase");
+  lost_before = host[n].lost;
+  unexpected_before = host[n].lost_unexpected;
+  pulled = 1'b0;
+  cut = 1'b0;
+  fork
+    begin
+      if (write) host[n].write_raw(RegNodeCfg, 32'h0, 4'hF, 1'b1, resp, cut);
+      else host[n].read_raw(RegId, 1'b1, data, resp, cut);
+    end
+    begin
+      // Pull the reset between the clock edges, after the request is seen on the port
+      int count;
+      count = 0;
+      do begin
+        @(negedge clk[n]);
+        count++;
+      end while (count < 1000 && !(write ? axi_vif[n].awvalid || axi_vif[n].wvalid :
+                                   data_phase ? axi_vif[n].arvalid && axi_vif[n].arready :
+                                   axi_vif[n].arvalid));
+      if (data_phase) begin
+        @(posedge clk[n]);
+        #1.0;
+      end
+      if (count < 1000) begin
+        rst_n[n] = 1'b0;
+        pulled = 1'b1;
+      end
+    end
+  join
+  if (!pulled) error($sformatf("selftest: the %s never showed on the port", what));
+  if (!cut || resp != RespLost)
+    error($sformatf("a %s cut by the reset returned cut %0d resp %0d", what, cut, resp));
+  if (host[n].lost != lost_before + 1)
+    error($sformatf("the lost count rose by %0d for a %s cut by the reset",
+                    host[n].lost - lost_before, what));
+  if (host[n].lost_unexpected != unexpected_before)
+    error($sformatf("a %s that may be lost counted as unexpected", what));
+  selftest_request_idle(n, 20, {"after a ", what, " was cut"});
+endtask
+
+// Release a node's reset and read ID at once
+task automatic selftest_release_read(int n, string when);
+  logic [31:0] data;
+  logic [1:0] resp;
+  bit cut;
+  @(negedge clk[n]);
+  rst_n[n] = 1'b1;
+
+  // Let the port see the release before the read, which otherwise finds the reset still low
+  #0.1;
+  host[n].read_raw(RegId, 1'b0, data, resp, cut);
+  if (cut || resp != RespOkay || data !== IdValue)
+    error($sformatf("ID read %s returned cut %0d resp %0d data %08h, expected %08h", when, cut,
+                    resp, data, IdValue));
+endtask
+
+task automatic selftest_reset_cut(int n);
+  logic [31:0] data;
+  logic [1:0] resp;
+  bit cut;
+  int unsigned lost_before;
+  realtime issued_at;
+  $display("selftest: host transfers cut by the reset of node %0d", n);
+
+  // Bring the node out of reset with an idle port
+  host[n].reset_signals();
+  bg_rst_n[n] = 1'b1;
+  #(100.0);
+  selftest_release_read(n, "after the first release");
+
+  // Cut a read in each phase and a write
+  selftest_cut_one(n, 1'b0, 1'b0);
+  selftest_release_read(n, "after a read was cut in its address phase");
+  selftest_cut_one(n, 1'b0, 1'b1);
+  selftest_release_read(n, "after a read was cut in its data phase");
+  selftest_cut_one(n, 1'b1, 1'b0);
+
+  // Issue a read in reset, which is lost without reaching the port
+  lost_before = host[n].lost;
+  issued_at = $realtime;
+  host[n].read_raw(RegId, 1'b1, data, resp, cut);
+  if (!cut || resp != RespLost || $realtime != issued_at || host[n].lost != lost_before + 1)
+    error($sformatf("a read issued in reset returned cut %0d resp %0d after %0.1f ns", cut, resp,
+                    $realtime - issued_at));
+  selftest_request_idle(n, 10, "after a read issued in reset");
+
+  // Count a loss that the caller did not allow, without stopping the test
+  host[n].stop_on_unexpected_loss = 1'b0;
+  host[n].read_raw(RegId, 1'b0, data, resp, cut);
+  if (!cut || host[n].lost_unexpected != 1)
+    error($sformatf("a read lost where no loss was allowed counted %0d unexpected losses",
+                    host[n].lost_unexpected));
+  host[n].lost_unexpected = 0;
+  host[n].stop_on_unexpected_loss = 1'b1;
+
+  // Read at once after the release, then put the node back in reset
+  selftest_release_read(n, "in the first cycle after the release");
+  host[n].read_ok(RegId, data);
+  if (data !== IdValue) error($sformatf("ID reads %08h after the release", data));
+  $display("selftest: %0d transfers of node %0d lost to its reset", host[n].lost, n);
+  rst_n[n] = 1'b0;
+  bg_rst_n[n] = 1'b0;
+  host[n].reset_signals();
+endtask
+
 task automatic test_selftest();
   stg_dv_host self_host;
   logic [31:0] shadow[1024];
@@ -200,6 +330,9 @@ task automatic test_selftest();
            g_node[0].g_chan[0].u_trx.flips - flips_start,
            g_node[0].g_chan[0].u_trx.samples - samples_start, flip_rate);
   if (flip_rate < 0.75e-3 || flip_rate > 1.25e-3) error($sformatf("noise rate %0.2e", flip_rate));
+
+  // Cut host transfers of node 1 with its reset
+  selftest_reset_cut(1);
 
   // Show the nodes' line outputs in reset
   for (int n = 0; n < nodes; n++)
