@@ -88,9 +88,9 @@ package stg_dv_host_pkg;
 
     // Abandon a transfer when the node's reset cuts it, and return it with cut set. The port
     // drops its ready and valid in reset, so the transfer would otherwise never end. A transfer
-    // that starts in reset is lost at once. The port's rst_n follows the testbench's reset only
-    // after the writing process yields, so a caller that releases the reset must wait a moment
-    // before its next transfer.
+    // that finds the node in reset at its first clock edge is lost there without being issued.
+    // The reset is not looked at before that edge, because the port sees a release written by
+    // the caller only after the caller yields.
     task automatic write_raw(input logic [15:0] addr, input logic [31:0] data,
                              input logic [3:0] strb, input bit may_lose, output logic [1:0] resp,
                              output bit cut);
@@ -99,13 +99,10 @@ package stg_dv_host_pkg;
       while (write_busy) @(vif.cb);
       write_busy = 1'b1;
       resp = RespLost;
-      cut = !vif.rst_n;
 
       // Issue the address and data unless the node is in reset
-      if (!cut) begin
-        @(vif.cb);
-        cut = !vif.rst_n;
-      end
+      @(vif.cb);
+      cut = !vif.rst_n;
       if (!cut) begin
         fork
           begin
@@ -192,17 +189,14 @@ package stg_dv_host_pkg;
       read_busy = 1'b1;
       data = '0;
       resp = RespLost;
-      cut = !vif.rst_n;
 
       // Issue the address unless the node is in reset
-      if (!cut) begin
+      @(vif.cb);
+      cut = !vif.rst_n;
+      repeat (random_delay()) begin
+        if (cut) break;
         @(vif.cb);
         cut = !vif.rst_n;
-        repeat (random_delay()) begin
-          if (cut) break;
-          @(vif.cb);
-          cut = !vif.rst_n;
-        end
       end
       if (!cut) begin
         vif.req.arvalid <= 1'b1;

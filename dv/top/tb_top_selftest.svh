@@ -72,9 +72,6 @@ task automatic selftest_release_read(int n, string when);
   bit cut;
   @(negedge clk[n]);
   rst_n[n] = 1'b1;
-
-  // Let the port see the release before the read, which otherwise finds the reset still low
-  #0.1;
   host[n].read_raw(RegId, 1'b0, data, resp, cut);
   if (cut || resp != RespOkay || data !== IdValue)
     error($sformatf("ID read %s returned cut %0d resp %0d data %08h, expected %08h", when, cut,
@@ -87,6 +84,8 @@ task automatic selftest_reset_cut(int n);
   bit cut;
   int unsigned lost_before;
   realtime issued_at;
+  realtime lost_at;
+  int requests;
   $display("selftest: host transfers cut by the reset of node %0d", n);
 
   // Bring the node out of reset with an idle port
@@ -102,13 +101,25 @@ task automatic selftest_reset_cut(int n);
   selftest_release_read(n, "after a read was cut in its data phase");
   selftest_cut_one(n, 1'b1, 1'b0);
 
-  // Issue a read in reset, which is lost without reaching the port
+  // Issue a read in reset, which is lost at its first clock edge without reaching the port
   lost_before = host[n].lost;
   issued_at = $realtime;
-  host[n].read_raw(RegId, 1'b1, data, resp, cut);
-  if (!cut || resp != RespLost || $realtime != issued_at || host[n].lost != lost_before + 1)
-    error($sformatf("a read issued in reset returned cut %0d resp %0d after %0.1f ns", cut, resp,
-                    $realtime - issued_at));
+  requests = 0;
+  fork
+    begin
+      host[n].read_raw(RegId, 1'b1, data, resp, cut);
+      lost_at = $realtime;
+    end
+    repeat (4) begin
+      @(negedge clk[n]);
+      if (axi_vif[n].arvalid || axi_vif[n].rready) requests++;
+    end
+  join
+  if (!cut || resp != RespLost || host[n].lost != lost_before + 1 || requests != 0)
+    error($sformatf("a read issued in reset returned cut %0d resp %0d, %0d requests on the port",
+                    cut, resp, requests));
+  if (lost_at - issued_at > 12.7)
+    error($sformatf("a read issued in reset took %0.1f ns to be lost", lost_at - issued_at));
   selftest_request_idle(n, 10, "after a read issued in reset");
 
   // Count a loss that the caller did not allow, without stopping the test
