@@ -408,11 +408,13 @@ Not built or not tested yet:
   11,913 s on 2 cores (9,799 s of it in detailed routing). The fast-corner
   hold slack after routing is +0.100 ns in the guardian, at a pin of an
   SRAM macro, positive but under the flow's repair margin of 0.2 ns.
-- The cluster test membership_each_cycle fails. A view monitor's register
-  read of node 3 is in flight when the test holds that node's reset, so the
-  host model waits for an answer that never comes and stops on its AXI
-  time-out. This is a testbench race, not a fault of the design, and the
-  host model does not yet abandon a transaction cut by the node's reset.
+- The host model of the top-level tests abandons a transfer cut by the
+  node's reset, and only the background monitors allow that loss and drop
+  their sample. The buffer transfers of a node's own service loop still
+  allow none, so a test that crashes a node during one of them stops with
+  the loss as an error. A reset pulse shorter than one clock is not seen by
+  the host model, and a transfer to a node whose clocks are stopped waits as
+  long as they are.
 - No top-level test drops a FIFO frame after a skip. ecc_fifo plants one
   bad buffer and pops every frame before the FIFO fills, so the reference
   model's drop at a full buffer behind a skipped one and at a second bad
