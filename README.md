@@ -215,11 +215,11 @@ after the synthesis step of the same run.
 | Block | Cells after synthesis | Setup, slow | Setup, fast | Hold, slow | Hold, fast | Router DRC violations | Unrouted nets | Result | Measured by |
 |---|---|---|---|---|---|---|---|---|---|
 | guardian | 21,147 within the whole controller | +1.339 (bg_clk_i), +5.617 (clk_i) | +7.812 (bg_clk_i), +7.405 (clk_i) | +0.212 (bg_clk_i), +0.371 (clk_i) | +0.100 (bg_clk_i), +0.196 (clk_i) | 0 | 0 of 21,831 | passed | `make pnr PNR_BLOCKS=guardian PNR_CORES=2` on an earlier tree, cells by `make synth` |
-| msg_handler, 32 buffers, with SECDED | 21,923 | +0.221 | +2.921 | +0.344 | +0.157 | 0 | 0 of 25,187 | passed | `make pnr PNR_BLOCKS=msg_handler PNR_CORES=3` |
+| msg_handler, 32 buffers, with SECDED | 21,937 | +0.298 | +2.925 | +0.469 | +0.194 | 0 | 0 of 24,963 | passed | `make pnr PNR_BLOCKS=msg_handler PNR_CORES=3` |
 | time_base | 10,772 | +1.477 | +5.786 | +0.282 | +0.191 | 0 | 0 of 10,686 | passed | `make pnr PNR_BLOCKS=time_base PNR_CORES=2` |
 | clock_sync | 6,332 | +2.456 | +4.528 | +0.348 | +0.196 | 0 | 0 of 6,699 | passed | `make pnr PNR_BLOCKS=clock_sync PNR_CORES=2` |
 | poc | 18,989 | +0.809 | +4.583 | +0.322 | +0.194 | 0 | 0 of 18,968 | passed | `make pnr PNR_BLOCKS=poc PNR_CORES=3` |
-| host_if | 11,061 | +2.551 | +6.237 | +0.266 | +0.193 | 0 | 0 of 13,461 | passed | `make pnr PNR_BLOCKS=host_if PNR_CORES=2` |
+| host_if | 11,068 | +2.429 | +6.164 | +0.267 | +0.193 | 0 | 0 of 13,389 | passed | `make pnr PNR_BLOCKS=host_if PNR_CORES=2` |
 | membership | 12,858 | +2.059 | +5.997 | +0.367 | +0.193 | 0 | 0 of 14,126 | passed | `make pnr PNR_BLOCKS=membership PNR_CORES=2` |
 | frame_proc | 5,769 | +1.784 | +5.912 | +0.287 | +0.194 | 0 | 0 of 6,998 | passed | `make pnr PNR_BLOCKS=frame_proc PNR_CORES=2` |
 | media_access | 6,564 | +0.706 | +3.171 | +0.291 | +0.195 | 0 | 0 of 6,968 | passed | `make pnr PNR_BLOCKS=media_access PNR_CORES=2` |
@@ -232,28 +232,28 @@ sign-off check of that tree, which did not yet trace the reset pins. Its
 recovery and removal slacks at the reset synchronizer outputs were +7.629
 and +0.733 at the slow corner and +10.436 and +0.279 at the fast corner. The
 fast-corner hold slack of +0.100 on bg_clk_i, at a data pin of its SRAM
-macro, is positive but under the flow's repair margin of 0.2, and so is the
-+0.157 of the message handler at a data pin of its host buffer macro.
+macro, is positive but under the flow's repair margin of 0.2.
 
-The message handler, host interface, frame processing and channel encoder
-were laid out on this tree, with the message RAM protection. The worst setup
-path of the message handler runs from a data macro through the bank select
-and the syndrome to the decode stage's output register (rsp_o[33]), with
-+0.221 ns at the slow corner. The message handler took about 5,130 s on 3
-cores, host_if 3,605 s, frame_proc 1,531 s and chan_enc 610 s on 2 cores,
-beside other runs. The POC was not laid out again after the message RAM
-protection added the refusal of READY during the initialization, so its row
-is from the earlier tree. The four message RAM macros, the host buffer and
-the two transient buffers are placed by `syn/msg_handler_macros.tcl` (the message RAM
-macros side by side with the check macros between the data macros, pins
-towards the core), because the flow's macro placer stacked the transient
-buffers pin to pin and the global router then stopped on a known OpenROAD
-fault (GRT-0183) at a buffer that repair placed over a macro edge. The
-message handler took 4,465 s on 3 cores. The engine
-units other than media access and frame processing were laid out on the tree
-before the media access change, which touches no other block. Their sign-off
-reports were written again from each routed database and its extracted
-parasitics by `syn/signoff_report.tcl` of this tree and checked by its
+The message handler, host interface and POC were laid out on this tree, with
+the message RAM protection and its last fixes, and frame processing and the
+channel encoder on the tree before those fixes, which do not touch them. The
+worst setup path of the message handler now runs from the transient buffer
+write port to the event output (tbuf_wr_i to evt_o), with +0.298 ns at the
+slow corner. On the tree before the fixes it ran from a data macro through
+the bank select and the syndrome to the decode stage's output register
+(rsp_o[33]), with +0.221 ns. Beside other runs the message handler took
+5,837 s and the POC 5,068 s on 3 cores, and host_if 5,053 s, frame_proc
+1,531 s and chan_enc 610 s on 2 cores. The four message RAM macros, the host
+buffer and the two transient buffers are placed by
+`syn/msg_handler_macros.tcl` (the message RAM macros side by side with the
+check macros between the data macros, pins towards the core), because the
+flow's macro placer stacked the transient buffers pin to pin and the global
+router then stopped on a known OpenROAD fault (GRT-0183) at a buffer that
+repair placed over a macro edge. The time base, clock sync, membership and
+the channel decoder were laid out on the tree before the media access
+change, which touches no other block. Their sign-off reports were written
+again from each routed database and its extracted parasitics by
+`syn/signoff_report.tcl` of this tree and checked by its
 `scripts/timing_report.sh --signoff`, because the check of that tree failed
 every block without a reset synchronizer or an SRAM macro.
 
@@ -404,6 +404,11 @@ Not built or not tested yet:
   again and passed. The cluster tests mts, mts_short, mts_armed and
   passive_halt were not run again after their fixes, and neither was the
   whole of `.ci/run`.
+- `make synth` and `make gls` ran on the tree with the message RAM
+  protection before its last fixes (the FIFO skip with the read pointer
+  still moving and the two ECC_INJECT cases), and were not run again after
+  them. The fixes change the message handler and the host interface, whose
+  layouts were run again.
 - The guardian was not laid out again on this tree. Its last run took
   11,913 s on 2 cores (9,799 s of it in detailed routing). The fast-corner
   hold slack after routing is +0.100 ns in the guardian, at a pin of an
