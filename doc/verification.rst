@@ -430,7 +430,8 @@ position_stopped     CYCLE_STATUS, TIME_LO and TIME_HI read 0 with the schedule 
 ecc                  ECC_CFG takes 3,900 and refuses 3,901 and 4,095, ECC_INJECT refuses bit
                      positions past 38 and equal pairs and clears armed on the done strobe,
                      but not on a strobe of the injection replaced by a write in the clock
-                     of the hit, the counts saturate and clear by byte lane, and each record
+                     of the hit, and a write of the address alone in the clock of the strobe
+                     leaves it clear, the counts saturate and clear by byte lane, and each record
                      keeps the first error while its interrupt bit is set and takes a new
                      one in the clock of the clear
 ==================== ==========================================================================
