@@ -197,9 +197,10 @@ message RAM protection.
 | `.ci/run` on 8 cores (lint, elab, test, coverage, formal, mutants), release 1.0 | at most 30 minutes | 85.4 minutes, with four layout runs of two and three cores, `make synth` and `make gls` sharing the machine at a load average of 17 to 20. Builds 4,282 s of wall time and 3,624 s of processor time summed, test runs 26,936 s and 11,250 s, proofs 263 s of processor time. Missed | `.ci/run` |
 | `.ci/run` held to two cores (`taskset -c 0,1`, STG_JOBS=2), release 1.0 | at most 100 minutes | Not measured. The processor time of the 8-core run gives at least 132 minutes. Missed | `.ci/run` |
 | Build of the eight-node cluster testbench with coverage, in `make test` on 8 cores, release 1.0 | | 1,608 s, 1,681 s of processor time, beside the layout runs | `make test` |
-| Line and branch coverage of the RTL, this tree with SECDED | 90% in every unit | 99.3% of line points (2,420 of 2,438) and 99.0% of branch points (1,469 of 1,484) over the design, every unit at 90% or more | `make coverage` after `make test`, in `.ci/run` on the tree before the last test fixes (see Known issues) |
+| Line and branch coverage of the RTL, this tree with SECDED | 90% in every unit | 99.3% of line points (2,420 of 2,438) and 99.1% of branch points (1,471 of 1,484) over the design, every unit at 94.7% or more of its lines and 95.7% or more of its branches | `make coverage` after `make test`, in `.ci/run` |
 | Cover point bins of the test plan, this tree | every bin hit | 143 of 143 bins hit | the same run |
-| Mutants, this tree | every row killed or proved equivalent, at most two waived | 31 killed, 4 proved equivalent, none waived, 118 s | `make mutants`, the same run |
+| Mutants, this tree | every row killed or proved equivalent, at most two waived | 31 killed, 4 proved equivalent, none waived, 96 s | `make mutants`, the same run |
+| `.ci/run` on 8 cores, this tree | at most 30 minutes | 60.4 minutes (3,624 s), its first half beside two layout runs of two and three cores. 553 checks passed, among them 361 test runs, and the known sr1_walk_no_sync and ecc_pop_later failed as known. Missed | `.ci/run` |
 | Proofs of the message RAM protection | every proof passes | msg_codec passes at depth 1 (complete, 3 s), msg_handoff passes at 41 clocks (186 s of processor time), msg_lock passes with the drop of a lock after a bad header read | `make formal PROOF=<name>`, each run alone |
 
 ### Layout
@@ -389,21 +390,6 @@ Not built or not tested yet:
   initialization), and all six runs passed (6,213 s with 2 jobs). The armed
   figures and the 16-byte noise figure in Measured results are from that
   run. It was not run again after those fixes.
-- `.ci/run` was run once on this work, on the tree before its last test
-  fixes, beside a layout run and a coverage build (82.1 minutes on 8 cores,
-  against the 30 of the requirements, not measured on an idle machine). Lint, elab and the mutants passed, 346 test runs passed and
-  the known sr1_walk_no_sync failed as known. Four cluster tests failed: mts,
-  mts_short and mts_armed sent READY during the message RAM initialization,
-  which the configuration check refuses, and passive_halt checked the cycle in
-  which the host's HALT takes effect as a passive one. The host model now
-  waits for ECC_STATUS[0] before READY, and passive_halt checks the cycles
-  up to that one. The proof msg_lock failed because its harness left the new
-  lock drop input open. It now drives it with the rules the message handler
-  keeps. After these fixes msg_lock and the two-node tests ecc_init,
-  ecc_cfg, cover_host, dyn_cfg_check, cfg_rules and reset_regs were run
-  again and passed. The cluster tests mts, mts_short, mts_armed and
-  passive_halt were not run again after their fixes, and neither was the
-  whole of `.ci/run`.
 - `make synth` and `make gls` ran on the tree with the message RAM
   protection before its last fixes (the FIFO skip with the read pointer
   still moving and the two ECC_INJECT cases), and were not run again after
@@ -442,12 +428,14 @@ Not built or not tested yet:
   output port therefore has 4.75 ns at 80 MHz. The worst setup path of media
   access is of that kind, from tb_i through the minislot grid to tx_go_o,
   with +0.706 ns at the slow corner after routing.
-- `.ci/run` took 85.4 minutes on 8 cores beside four layout runs, `make
-  synth` and `make gls`, and about 15,800 s of processor time (builds,
+- `.ci/run` took 60.4 minutes on 8 cores on this tree, its first half
+  beside two layout runs, against the 30 minutes of the requirements, and
+  its test runs summed 15,544 s. It was not measured on an otherwise idle
+  machine. On release 1.0 it took 85.4 minutes on 8 cores beside four
+  layout runs, `make synth` and `make gls`, and about 15,800 s of processor time (builds,
   test runs, proofs and the mutant runs), so at least 132 minutes on 2
   cores, against 30 and 100 minutes. CI stops a run at 120 minutes, so a
-  machine with 2 cores would not finish it. It was not measured on an
-  otherwise idle machine. The run had 320 test runs, 319 passing and one
+  machine with 2 cores would not finish it. The run had 320 test runs, 319 passing and one
   known failure, with the message handler unit tests overlap and
   overlap_read and the top-level test overlap_write new. An earlier run of
   64.8 minutes beside a two-core layout run summed the wall time of the
