@@ -2447,6 +2447,25 @@ module tb_host_if;
     return {1'b1, 16'b0, 3'(client), 1'b0, addr};
   endfunction
 
+  // Pulse the done strobe of an applied injection for one clock
+  task automatic pulse_inject_done();
+    @(negedge clk);
+    inject_done = 1'b1;
+    @(negedge clk);
+    inject_done = 1'b0;
+  endtask
+
+  // Write ECC_INJECT and pulse the done strobe lag clocks after the clock that takes the write
+  task automatic write_inject_at_strobe(input logic [31:0] data, input logic [3:0] strb,
+                                        input int lag);
+    write_queue.push_back('{write: 1'b1, addr: 16'h054, data: data, strb: strb, aw_delay: 0,
+                            w_delay: 0, a_delay: 0});
+    wait (wr_apply);
+    repeat (lag) @(negedge clk);
+    pulse_inject_done();
+    wait_idle();
+  endtask
+
   // Message RAM protection registers, the interrupt bits and the control to the message handler
   task automatic test_ecc();
     logic [31:0] data;
@@ -2605,10 +2624,7 @@ module tb_host_if;
     $display("[%0d] ECC_INJECT armed until applied", edge_count);
     repeat (20) @(negedge clk);
     expect_read(16'h054, {1'b1, 1'b0, 6'd0, 2'b0, 6'd38, 5'b0, 11'd2047}, Okay);
-    @(negedge clk);
-    inject_done = 1'b1;
-    @(negedge clk);
-    inject_done = 1'b0;
+    pulse_inject_done();
     expect_read(16'h054, {1'b0, 1'b0, 6'd0, 2'b0, 6'd38, 5'b0, 11'd2047}, Okay);
     if (ecc_ctrl.inject_armed !== 1'b0) fail("applied injection still armed");
     expect_write(16'h054, {1'b1, 1'b1, 6'd32, 2'b0, 6'd0, 5'b0, 11'd513}, 4'hF, Okay);
@@ -2630,54 +2646,24 @@ module tb_host_if;
     expect_read(16'h054, {1'b1, 1'b1, 6'd32, 2'b0, 6'd33, 5'b0, 11'd513}, Okay);
 
     $display("[%0d] ECC_INJECT rewritten in the clock of the done strobe", edge_count);
-    write_queue.push_back('{write: 1'b1, addr: 16'h054,
-                          data: {1'b1, 1'b0, 6'd0, 2'b0, 6'd7, 5'b0, 11'd600}, strb: 4'hF,
-                          aw_delay: 0, w_delay: 0, a_delay: 0});
-    wait (wr_apply);
-    @(negedge clk);
-    inject_done = 1'b1;
-    @(negedge clk);
-    inject_done = 1'b0;
-    wait_idle();
+    write_inject_at_strobe({1'b1, 1'b0, 6'd0, 2'b0, 6'd7, 5'b0, 11'd600}, 4'hF, 0);
     expect_read(16'h054, {1'b1, 1'b0, 6'd0, 2'b0, 6'd7, 5'b0, 11'd600}, Okay);
     if (ecc_ctrl.inject_armed !== 1'b1) fail("rewritten injection disarmed by the done strobe");
-    @(negedge clk);
-    inject_done = 1'b1;
-    @(negedge clk);
-    inject_done = 1'b0;
+    pulse_inject_done();
     expect_read(16'h054, {1'b0, 1'b0, 6'd0, 2'b0, 6'd7, 5'b0, 11'd600}, Okay);
 
     $display("[%0d] ECC_INJECT address rewritten alone in the clock of the done strobe", edge_count);
     expect_write(16'h054, {1'b1, 1'b0, 6'd0, 2'b0, 6'd3, 5'b0, 11'd600}, 4'hF, Okay);
-    write_queue.push_back('{write: 1'b1, addr: 16'h054, data: 32'h0000_0010, strb: 4'h1,
-                          aw_delay: 0, w_delay: 0, a_delay: 0});
-    wait (wr_apply);
-    @(negedge clk);
-    inject_done = 1'b1;
-    @(negedge clk);
-    inject_done = 1'b0;
-    wait_idle();
+    write_inject_at_strobe(32'h0000_0010, 4'h1, 0);
     expect_read(16'h054, {1'b0, 1'b0, 6'd0, 2'b0, 6'd3, 5'b0, 11'h210}, Okay);
     if (ecc_ctrl.inject_armed !== 1'b0) fail("applied injection armed again by a write of its address");
 
     $display("[%0d] ECC_INJECT rewritten in the clock of the hit", edge_count);
     expect_write(16'h054, {1'b1, 1'b0, 6'd0, 2'b0, 6'd7, 5'b0, 11'd600}, 4'hF, Okay);
-    write_queue.push_back('{write: 1'b1, addr: 16'h054,
-                          data: {1'b1, 1'b0, 6'd0, 2'b0, 6'd9, 5'b0, 11'd600}, strb: 4'hF,
-                          aw_delay: 0, w_delay: 0, a_delay: 0});
-    wait (wr_apply);
-    @(negedge clk);
-    @(negedge clk);
-    inject_done = 1'b1;
-    @(negedge clk);
-    inject_done = 1'b0;
-    wait_idle();
+    write_inject_at_strobe({1'b1, 1'b0, 6'd0, 2'b0, 6'd9, 5'b0, 11'd600}, 4'hF, 1);
     expect_read(16'h054, {1'b1, 1'b0, 6'd0, 2'b0, 6'd9, 5'b0, 11'd600}, Okay);
     if (ecc_ctrl.inject_armed !== 1'b1) fail("rewritten injection disarmed by the strobe of the old one");
-    @(negedge clk);
-    inject_done = 1'b1;
-    @(negedge clk);
-    inject_done = 1'b0;
+    pulse_inject_done();
     expect_read(16'h054, {1'b0, 1'b0, 6'd0, 2'b0, 6'd9, 5'b0, 11'd600}, Okay);
     expect_write(16'h054, 32'h0, 4'hF, Okay);
     expect_write(16'h204, 32'h0, 4'hF, Okay);
