@@ -4,10 +4,11 @@
 #   timing_report.sh --signoff <flow make arguments>
 # The first form checks the setup slack of one stage report (2_floorplan_final by default).
 # The second checks a finished layout: every net routed, no router DRC violation, no negative
-# setup or hold slack at each corner and clock of the block's constraints, and no negative
-# recovery or removal slack at the reset synchronizer outputs, a connected VDD and VSS grid,
-# and every SRAM macro supply pin joined by Metal5 vias. A block without a reset synchronizer
-# or without SRAM macros passes those two checks only when its report shows exactly that.
+# setup or hold slack at each corner and clock of the block's constraints, no negative recovery
+# or removal slack at the asynchronous reset pins, no negative slack on the bounded paths
+# between two clocks, a connected VDD and VSS grid, and every SRAM macro supply pin joined by
+# Metal5 vias. A missing figure fails. A block without SRAM macros passes the last check only
+# when its report shows exactly that.
 
 set -u -o pipefail
 
@@ -93,9 +94,6 @@ if [ "$mode" = signoff ]; then
   fi
 
   # Sources of the asynchronous reset and set pins
-  # A block without a reset synchronizer, such as a unit laid out alone, has no recovery or
-  # removal path. That is accepted only when every reset pin is reached from reset ports that
-  # the constraints declare false paths, or is tied off.
   resets=$(sed -n '/^== resets$/,/^== [a-z]*$/p' "$report" | grep -v '^== ')
   reset_pins=$(sed -n 's/^reset_pins \([0-9][0-9]*\)$/\1/p' <<<"$resets")
   from_cells=$(sed -n 's/^reset_from_cells \([0-9][0-9]*\)$/\1/p' <<<"$resets")
@@ -126,26 +124,12 @@ if [ "$mode" = signoff ]; then
     echo "FAIL: $undriven reset pins without a driver"
     failed=1
   fi
-  false_ports=$(sed -e ':a' -e '/\\$/N' -e 's/\\\n//' -e 'ta' "$final_sdc" |
-    sed -n 's/^set_false_path *-from \[get_ports {\([^}]*\)}\]$/\1/p' | tr ' ' '\n')
-  resets_untimed=0
-  resets_reason=""
-  if [ "$from_cells" -eq 0 ] && [ "$from_ports" -gt 0 ]; then
-    resets_untimed=1
-    for port in $reset_ports; do
-      if ! grep -qx "$port" <<<"$false_ports"; then
-        resets_untimed=0
-      fi
-    done
-    resets_reason="no reset synchronizer, $from_ports reset pins driven only from the false-path reset ports (${reset_ports# }), $tied tied off"
-  fi
-
   # Worst slack per check, corner and clock
   lines=$(sed -n '/^== slack$/,/^== [a-z]*$/p' "$report" | grep -v '^== ')
   echo "check    corner clock        slack (ns)  startpoint -> endpoint"
   while read -r check corner group slack startpoint endpoint; do
     [ -z "$check" ] && continue
-    if [[ ! $check =~ ^(setup|hold|recovery|removal)$ ]] || [ -z "$endpoint" ]; then
+    if [[ ! $check =~ ^(setup|hold|recovery|removal|crossing)$ ]] || [ -z "$endpoint" ]; then
       echo "FAIL: line unparsed: $check $corner $group $slack $startpoint $endpoint"
       failed=1
       continue
@@ -160,7 +144,12 @@ if [ "$mode" = signoff ]; then
     fi
   done <<<"$lines"
 
-  # Every clock needs setup and hold at both corners, and the resets recovery and removal
+  # Every clock needs setup and hold at both corners, the reset pins recovery and removal, and
+  # two clocks the bounded paths between them both ways
+  crossings=""
+  if [ "$(wc -w <<<"$clocks")" -eq 2 ]; then
+    crossings="clk_to_bg_clk bg_clk_to_clk"
+  fi
   for corner in slow fast; do
     for clock in $clocks; do
       for check in setup hold; do
@@ -171,13 +160,14 @@ if [ "$mode" = signoff ]; then
       done
     done
     for check in recovery removal; do
-      if grep -q "^$check $corner asynchronous " <<<"$lines"; then
-        continue
+      if ! grep -q "^$check $corner asynchronous " <<<"$lines"; then
+        echo "FAIL: no $check figure of the reset pins at the $corner corner"
+        failed=1
       fi
-      if [ "$resets_untimed" = 1 ]; then
-        echo "no $check path at the $corner corner: $resets_reason"
-      else
-        echo "FAIL: no $check figure of the reset synchronizers at the $corner corner"
+    done
+    for crossing in $crossings; do
+      if ! grep -q "^crossing $corner $crossing " <<<"$lines"; then
+        echo "FAIL: no figure of the paths $crossing at the $corner corner"
         failed=1
       fi
     done

@@ -21,10 +21,16 @@ if {[llength [get_ports -quiet bg_clk_i]] > 0} {
 # Leave margin for oscillator jitter and the clock tree not yet built
 set_clock_uncertainty -setup 0.25 [all_clocks]
 
-# The two oscillators are asynchronous to each other. Every signal that crosses goes through a
-# synchronizer or handshake wrapper, so no path between the domains is timed.
+# Bound the paths between the two oscillators
+# Every crossing goes through a synchronizer or handshake wrapper. A handshake holds its data
+# from the request to the acknowledge, and the destination takes it two to three of its periods
+# after the request, so each data bit and each synchronizer or pulse input must arrive within one
+# destination period, without clock latency. Hold is not checked across the domains.
 if {[llength $clock_ports] == 2} {
-  set_clock_groups -asynchronous -group {clk} -group {bg_clk}
+  foreach {from to} {clk bg_clk bg_clk clk} {
+    set_max_delay -ignore_clock_latency $clk_period -from [get_clocks $from] -to [get_clocks $to]
+    set_false_path -hold -from [get_clocks $from] -to [get_clocks $to]
+  }
 }
 
 # Group the ports by domain
@@ -70,6 +76,12 @@ if {[llength $bg_clk_outputs] > 0} {
   set_output_delay -min $output_min -clock bg_clk $bg_clk_outputs
 }
 
-# Reset inputs are asserted asynchronously and released through the reset synchronizer
-# wrappers, so their paths from the pins are not timed.
-set_false_path -from [get_ports -quiet {rst_n_i bg_rst_n_i}]
+# Leave the raw reset pins untimed
+# The controller's rst_n_i and bg_rst_n_i and the guardian's bg_rst_n_i enter only reset
+# synchronizer wrappers. Every other block receives on rst_n_i the synchronized clk_i reset,
+# released on clk_i, so it is timed as a clk_i input, with recovery and removal at every flop.
+set raw_resets {bg_rst_n_i}
+if {$::env(DESIGN_NAME) eq "stg_ttcc"} {
+  lappend raw_resets rst_n_i
+}
+set_false_path -from [get_ports -quiet $raw_resets]

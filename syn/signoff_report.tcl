@@ -30,9 +30,11 @@ foreach name [lrange $unrouted 0 19] {
 # Report the worst path of each check, corner and clock
 # Slacks are in ns. A clock without a constrained path of a check gets no line, which the
 # reading script treats as a missing figure.
-proc stg_worst_path {out check delay corner group} {
-  set paths [find_timing_paths -path_delay $delay -corner $corner -path_group $group \
-    -group_path_count 1]
+proc stg_worst_path {out check delay corner group args} {
+  if { [llength $args] == 0 } {
+    set args [list -path_group $group]
+  }
+  set paths [find_timing_paths -path_delay $delay -corner $corner -group_path_count 1 {*}$args]
   foreach path $paths {
     set slack [format %.3f [expr { [$path slack] * 1e9 }]]
     set endpoint [get_full_name [$path pin]]
@@ -50,16 +52,21 @@ foreach corner $::env(CORNERS) {
     }
   }
 
-  # The reset synchronizer outputs are timed as recovery and removal in their own group
+  # Every asynchronous reset pin is timed as recovery and removal in its own group
   foreach {check delay} {recovery max removal min} {
     stg_worst_path $out $check $delay $corner asynchronous
+  }
+
+  # Report the bounded paths between the two clocks apart
+  if { [llength [all_clocks]] == 2 } {
+    foreach {from to} {clk bg_clk bg_clk clk} {
+      stg_worst_path $out crossing max $corner ${from}_to_$to \
+        -from [get_clocks $from] -to [get_clocks $to]
+    }
   }
 }
 
 # Trace each asynchronous reset and set pin back through buffers and inverters
-# A pin that reaches a port only has no recovery or removal path, because the reset ports are
-# false paths, and a pin tied off has none either. A pin that reaches any other cell, such as a
-# reset synchronizer, is timed in the asynchronous group.
 proc stg_reset_root {net} {
   if { [info exists ::stg_reset_roots($net)] } {
     return $::stg_reset_roots($net)
