@@ -1317,13 +1317,18 @@ because the cycle count has 6 bits.
   uses that buffer's configured length.
 
 The FIFO is the ring of enabled receive buffers with the fifo bit, in
-ascending number. A frame goes into the buffer after the last one filled or
-skipped (see Message RAM protection). When that buffer still has its new-data
-bit set the FIFO is full, so the new frame is dropped and FIFO_STATUS[8] and
-ERROR_FLAGS[12] are set. Every frame stored
-sets IRQ_STATUS[3]. A configuration write that changes which buffers belong to
-the FIFO empties it. FIFO_STATUS[7:0] returns to 0 and the next frame goes
-into the lowest-numbered member.
+ascending number. A member holds a FIFO frame while its new-data bit is set,
+and FIFO_STATUS[7:0] counts these frames. A frame goes into the buffer after
+the last one filled or skipped (see Message RAM protection). When that buffer
+still has its new-data bit set the FIFO is full, so the new frame is dropped
+and FIFO_STATUS[8] and ERROR_FLAGS[12] are set. Every frame stored sets
+IRQ_STATUS[3].
+
+A data read or a configuration write of a member that holds a frame removes
+that frame from the FIFO. The count falls by one and a pop passes that buffer
+by. A configuration write that changes which buffers belong to the FIFO
+empties it. The new-data bits of the members are cleared, FIFO_STATUS[7:0]
+returns to 0 and the next frame goes into the lowest-numbered member.
 
 A configuration write through IBF_CMD also updates the match table at once.
 It first clears the buffer's new-data and pending bits and sets words 2 and 3
