@@ -261,7 +261,7 @@ takes effect at the end of the cycle. The room of the dynamic segment is
 derived by shift and add from DYN_CFG and the rate, and this ends 13 clk_i
 cycles after the last write that changes them. A READY command issued earlier
 is held until then and taken at once after, so you can read READY in
-POC_STATUS at the latest 14 cycles after such a write.
+POC_STATUS at the latest 17 cycles after the handshake of such a write.
 
 **POC_STATUS** (0x0008)
 
@@ -1081,7 +1081,9 @@ in these cases:
   cycle_len,
 * a slot from 1 to 1,023 is marked shadow on either channel and the takeover
   delay in ticks (shadow_delay x 8 x 2^rate) is shorter than D x ticks_per_mt
-  plus twice the margin.
+  plus twice the margin,
+* the static slot is shorter than 24 ticks (static_slot_len x
+  ticks_per_mt).
 
 The clear bits of the same write act in either case.
 
@@ -1308,8 +1310,8 @@ because the cycle count has 6 bits.
   length / 2)) data words, then writes word 2 and word 3, and sets the
   new-data bit. For a null frame it writes word 3 alone, to a buffer that
   serves the chosen channel. For a slot without a valid frame on either
-  channel it writes word 3 alone to the lowest matching receive buffer,
-  whatever channels it serves. The new-data bit is left as it stood in both
+  channel it writes word 3 alone to the lowest matching receive buffer that
+  serves either channel. The new-data bit is left as it stood in both
   cases.
 * A delivered frame that no receive buffer takes goes to the FIFO when
   (slot ID & slot_mask) equals (slot_value & slot_mask) and its chosen channel

@@ -176,7 +176,10 @@ starts the TSS, exactly one clk_i cycle after the action-point microtick. Each
 bit lasts 8 microticks. txen_n_o rises at the end of the closing 1 of the frame
 end, and txd_o stays high. A CAS is 30 bits of 0 with txen_n_o low. A wakeup
 pattern is sent as two times 60 bits of 0 with txen_n_o low followed by 180
-bits of 1 with txen_n_o high.
+bits of 1 with txen_n_o high. A CAS or wakeup pattern starts on the clk_i
+cycle after its request, which can fall inside a microtick, and its bits end
+on the microtick grid. At 5 and 2.5 Mbit/s its first bit can therefore be
+short by up to one microtick less one clk_i cycle.
 
 A dynamic frame keeps txd_o at 0 after the first bit of its frame end until
 the first minislot action point at or after the end of that bit. txd_o rises
@@ -626,8 +629,10 @@ Listen
     most.
 
 Collision resolution
-    Cycle 0 starts 48 bit times after the CAS starts, so the node's own CAS and
-    any CAS overlapping it have passed. The node then sends startup frames in
+    Cycle 0 starts 48 bit times after the clk_i edge at which txen_n_o falls
+    for the CAS, at most 2 clk_i cycles later and, at 2.5 Mbit/s only, at most
+    1 clk_i cycle earlier. The node's own CAS and any CAS overlapping it have
+    then passed. The node then sends startup frames in
     its key slot in cycles 0 and 1. It aborts, stops its schedule and returns
     to LISTEN as soon as it receives a good startup frame from another node,
     a CAS, or a frame with an error flag on either channel (its own frames
