@@ -92,6 +92,12 @@ bg_rst_n_i alone             The guardian becomes unarmed, drives both bgen_n_o 
                              port and the protocol engine carry on.
 ============================ ==================================================================
 
+bg_clk_i must run. While it is stopped, bgen_n_o keeps its value, and an access
+to the guardian registers waits until bg_clk_i runs again or bg_rst_n_i is
+asserted. Meanwhile the port accepts no further access of the same kind (read
+or write), and no access of the other kind to the message handler (0x0400 to
+0x04FF and 0x1000 to 0x13FF) or to the guardian completes.
+
 The host port accepts a transfer from the first clk_i cycle after the internal
 release of rst_n_i, and a transfer presented in that cycle completes normally.
 
@@ -257,7 +263,8 @@ write, a command takes effect one clock after its last handshake. A FREEZE
 stops the schedule in that clock, so no frame starts at an action point or a
 shadow takeover microtick in it, and every read of POC_STATUS accepted from
 the B handshake on returns HALT with running 0. HALT from a running schedule
-takes effect at the end of the cycle. The room of the dynamic segment is
+takes effect at the end of the cycle. The next cycle starts, and raises
+cycle_start, before the schedule stops. The room of the dynamic segment is
 derived by shift and add from DYN_CFG and the rate, and this ends 13 clk_i
 cycles after the last write that changes them. A READY command issued earlier
 is held until then and taken at once after, so you can read READY in
@@ -486,11 +493,11 @@ Bits   Field   Access Reset Description
 ECC_CORR_REC records corrected reads and ECC_UNCORR_REC uncorrectable ones. A
 record takes the address and client of a read that finds its IRQ_STATUS bit
 (21 or 22) clear, which is the read that sets the bit, and keeps them while the
-bit stays set. Clearing the bit clears valid. A read in the clock in which the
-clearing write takes effect is the first since the clear, so it sets the bit
-again and is recorded. A stream of corrected reads therefore never overwrites
-the record of an uncorrectable one, and each record names the first error since
-you last cleared its bit.
+bit stays set. Clearing the bit clears valid and leaves address and client as
+they were. A read in the clock in which the clearing write takes effect is the
+first since the clear, so it sets the bit again and is recorded. A stream of
+corrected reads therefore never overwrites the record of an uncorrectable one,
+and each record names the first error since you last cleared its bit.
 
 **ECC_INJECT** (0x0054)
 
@@ -544,7 +551,10 @@ Bits   Field        Reset Description
 1:0    rate         0     0 10 Mbit/s, 1 5 Mbit/s, 2 2.5 Mbit/s, 3 is kept
                           and acts as 10 Mbit/s
 7:4    tss_len      5     TSS length in bits, 3 to 15
-9:8    channels     3     Bit 0 channel A, bit 1 channel B
+9:8    channels     3     Bit 0 channel A, bit 1 channel B. Channels of
+                          the key slot's null frame, the CAS and WAKEUP.
+                          Buffers and MTS_CTRL requests use the channels
+                          they name, and both channels always receive
 23:16  delay_comp_a 0     Delay compensation of channel A, microticks
 31:24  delay_comp_b 0     Delay compensation of channel B, microticks
 ====== ============ ===== ======================================================
@@ -596,8 +606,10 @@ Bits   Field         Reset Description
 Bits   Field        Reset Description
 ====== ============ ===== ===================================================
 15:0   offset_limit 0     Offset correction limit, microticks, 0 to 32,767
-31:16  rate_limit   0     Rate correction limit, microticks, values above
-                          32,767 act as 32,767
+31:16  rate_limit   0     Rate correction limit, microticks. Values above
+                          32,767 act as 32,767 in the corrections and the
+                          latest-transmit check. Rule 3 of the
+                          configuration check takes the field as written
 ====== ============ ===== ===================================================
 
 **SYNC_CFG** (0x011C)
@@ -762,10 +774,12 @@ fires, because no cycle reaches that macrotick.
   keeps its register, so a single-shot timer that has not fired stays enabled
   and fires at its next selected macrotick once the schedule runs again.
 * A write takes effect one clock after its last handshake, like every write.
-  Whether the timer fires in that clock is decided from the register as it
-  stood before the write, so a timer due in that clock still fires. The
-  written value then stands, enable bit included. A timer enabled by a write
-  fires at its next selected macrotick, which can be in the running cycle.
+  A write that takes effect at the edge at which macrotick m starts decides
+  the firing at m from the new value. A write that takes effect one edge
+  later leaves that firing to the old value, so a timer due at m still fires.
+  The written value then stands, enable bit included. A timer enabled by a
+  write fires at its next selected macrotick, which can be in the running
+  cycle.
 
 **REL_TIMER_CFG** (0x0218)
 
@@ -803,9 +817,9 @@ the corrected macroticks of the time base. While it does not run, the time base
 still makes macroticks at the nominal rate (*Stanger-TTCC protocol*, section
 Macrotick generation), and the timer counts those. One macrotick can be
 shorter or longer than nominal where the schedule starts or stops, and the
-load on integration is no macrotick start. A firing in the clock in which a
-write takes effect is decided from the old register, as for the absolute
-timers.
+load on integration is no macrotick start. A write that takes effect one edge
+after macrotick m starts leaves the firing at m to the old register, as for the
+absolute timers.
 
 Clock synchronization status
 ----------------------------
@@ -1635,8 +1649,11 @@ software must accept both.
      - The second command answers SLVERR and sets ERROR_FLAGS[10] or [11].
        Nothing else changes, and the first transfer completes.
    * - Timer register write and a firing of the same timer in one clock
-     - The firing is decided from the old register and sets its IRQ_STATUS
-       bit. The written value stands, enable bit included. A relative timer
+     - A write that takes effect at the edge at which the macrotick starts
+       decides the firing from the new value, and a new relative run counts
+       that macrotick as its first. A write that takes effect one edge later
+       leaves the firing to the old register, which sets its IRQ_STATUS bit.
+       The written value stands, enable bit included. A relative timer
        restarts from the written count.
    * - CHAN_ERR_A or CHAN_ERR_B clear and a counted slot end in one clock
      - The counter is cleared first and then counts the slot, so it reads 1.

@@ -582,10 +582,10 @@ pattern started.
 
 In every state the node flags each WUS that the decoder of a channel detects
 (see `Syntax`_) as a received wakeup pattern on that channel, in WAKEUP_STATUS
-and with the wakeup_rx interrupt. A pattern of two WUS thus flags twice. Only
-the node's own WUS on the wakeup channel is not flagged, from the start of the
-pattern until its 480 bit times have passed. A WUS during the listen is flagged
-and aborts the wakeup as traffic.
+and with the wakeup_rx interrupt. A pattern of two WUS thus flags twice. No
+WUS on the wakeup channel is flagged from the start of the node's own pattern
+until its 480 bit times have passed. A WUS during the listen is flagged and
+aborts the wakeup as traffic.
 
 Startup
 -------
@@ -652,8 +652,10 @@ Consistency check
 Integration
     In LISTEN, INTEGRATION_LISTEN and COLLISION_RES the node keeps the first
     good startup frame from another node in a static slot (slot ID 1 to N) of
-    an even cycle. A good startup frame from the same sender, in the same
-    slot, with the next cycle count completes a pair when it lies on the kept
+    an even cycle. A frame counts by the state in which the node judges it
+    (see Candidate drop below), also when it began before RUN. A good startup
+    frame from the same sender, in the same slot, with the next cycle count
+    completes a pair when it lies on the kept
     frame's schedule by the timed test of the candidate drop below, and the node
     integrates on it as in `Macrotick generation`_, using the odd frame's
     slot ID, cycle count and sender action point. It stays in
