@@ -3027,10 +3027,13 @@ following:
 - a DRC violation left by the detailed router,
 - negative setup or hold slack at either corner on a clock of the block's
   constraints, or such a corner and clock without a figure,
-- negative recovery or removal slack at the reset synchronizer outputs, or a
-  corner without these figures, unless every asynchronous reset pin of the
-  block is driven from a reset port that the constraints declare a false
-  path or is tied off, which the report shows pin by pin,
+- negative recovery or removal slack at the asynchronous reset pins, or a
+  corner without these figures. A block laid out alone times its rst_n_i,
+  which carries the synchronized reset, as a clk_i input, so every block has
+  them,
+- in the guardian, which has both clocks, negative slack on the paths from
+  one clock to the other, each bounded by one period without clock latency,
+  or a corner and direction without a figure,
 - a VDD or VSS grid that check_power_grid finds unconnected,
 - an SRAM macro whose VDD!, VDDARRAY! or VSS! pin is on the wrong net or has
   no Metal4 to Metal5 via on its supply bars, or a block without macros whose

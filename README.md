@@ -208,10 +208,12 @@ message RAM protection.
 Each block is laid out by `make pnr` to the end of detailed routing and
 checked by `scripts/timing_report.sh --signoff` on its final report. The
 slacks are in ns, from the routed database with extracted parasitics, setup
-and hold at both corners (slow: 1.08 V, 125 C; fast: 1.32 V, -40 C). The
-engine units and the message handler have one clock (clk_i) and no reset
-synchronizer, so they have no recovery or removal path. Cells are counted
-after the synthesis step of the same run.
+and hold at both corners (slow: 1.08 V, 125 C; fast: 1.32 V, -40 C), and
+recovery and removal at every asynchronous reset pin. The engine units and
+the message handler have one clock (clk_i) and receive the synchronized
+reset on rst_n_i, which is timed as a clk_i input, so their recovery and
+removal figures are those of their own reset trees. Cells are counted after
+the synthesis step of the same run.
 
 | Block | Cells after synthesis | Setup, slow | Setup, fast | Hold, slow | Hold, fast | Router DRC violations | Unrouted nets | Result | Measured by |
 |---|---|---|---|---|---|---|---|---|---|
@@ -302,9 +304,21 @@ one configuration (`syn/config.mk`, selected by STG_BLOCK) and SDC
   the message handler is past 40,000 cells, and each unit is well below it.
 
 A unit laid out alone is timed at its own ports with the input and output
-delays of the controller's pins (30% of the period each), and its reset
-input is not timed. The paths between units are therefore not timed in any
-layout block, only by `make synth` after floorplan.
+delays of the controller's pins (30% of the period each). Its rst_n_i
+carries the output of the controller's reset synchronizer and gets the same
+delays, which leave 3.75 ns for the synchronizer and the reset tree between
+the units. Only the controller's raw reset pins and the guardian's
+bg_rst_n_i, which enter reset synchronizers alone, are false paths. The
+paths between units are not timed in any layout block, only by `make synth`
+after floorplan, which leaves recovery and removal out because the reset
+nets are not buffered before placement.
+
+The two clocks are asynchronous. Every path from one to the other runs
+through a synchronizer or the data of a handshake, which the destination
+takes two to three of its periods after the request, so each such path is
+bounded by one destination period (12.5 ns) without clock latency, and hold
+is not checked across. The guardian block has both clocks, and its sign-off
+report gives the worst of these paths each way.
 
 The message RAM read word of the encoder fetch is registered before
 fetch_rsp_o, because without that register the message handler missed setup
@@ -326,18 +340,17 @@ and VDDARRAY! on VDD and VSS! on VSS (`syn/pdn.tcl`).
 
 After the flow's final report, `syn/signoff_report.tcl` writes the nets left
 without wires, the worst setup and hold path of each corner and clock, the
-worst recovery and removal path of the reset synchronizer outputs, the
+worst recovery and removal path to the asynchronous reset pins, in a block
+with both clocks the worst path from each clock to the other, the
 source of every asynchronous reset and set pin, the connection of the VDD
 and VSS grids and the Metal4 to Metal5 vias on each macro supply pin. It
 finds the source by tracing each pin back through buffers and inverters to
 a port, a tie cell or another cell. `scripts/timing_report.sh --signoff`
 checks these figures together with the router's DRC count and takes the
-clocks to expect from the routed block's constraints. A block without a
-reset synchronizer, such as an engine unit, has no recovery or removal
-path. The check accepts that only when every reset pin is reached from
-ports that the constraints declare false paths (rst_n_i) or is tied off,
-and prints the reason. It accepts a block without SRAM macros only when its
-synthesized netlist has none either.
+clocks to expect from the routed block's constraints. It fails on a missing
+figure, also a missing recovery, removal or crossing figure, and accepts a
+block without SRAM macros only when its synthesized netlist has none
+either.
 
 `make gls` takes the full-size netlist of `make synth` and runs two checks.
 The reset check (`dv/gls/tb_gls_reset.sv`) starts the netlist in Icarus with
@@ -423,8 +436,10 @@ Not built or not tested yet:
   PDK's Verilog models that the reset check uses in Icarus. It runs one
   test, two_nodes_static, and `make gls` is not part of CI.
 - A unit laid out alone is timed at its own ports with the input and output
-  delays of the controller's pins (30% of the period each), and its reset
-  input is not timed. A path that crosses a unit from an input port to an
+  delays of the controller's pins (30% of the period each), its reset input
+  included. The reset tree between the units is budgeted, not laid out, and
+  `make synth` does not time the recovery and removal of the whole
+  controller. A path that crosses a unit from an input port to an
   output port therefore has 4.75 ns at 80 MHz. The worst setup path of media
   access is of that kind, from tb_i through the minislot grid to tx_go_o,
   with +0.706 ns at the slow corner after routing.
