@@ -24,6 +24,7 @@ module stg_msg_commit
     input  logic                               filter_reject_null_i,
     input  logic                               fifo_ready_i,
     input  logic                               fifo_present_i,
+    input  logic                               fifo_restart_i,
     input  logic             [       BufW-1:0] fifo_buffer_i,
     output logic                               fifo_push_o,
     output logic                               fifo_skip_o,
@@ -87,6 +88,8 @@ module stg_msg_commit
   logic             [ TbufIndexW-1:0] tbuf_read_addr;
   logic             [           31:0] tbuf_rdata        [NumChannels];
   logic                               tbuf_collision;
+  logic             [ WordCountW-1:0] tbuf_write_word;
+  logic                               tbuf_overrun_q;
   logic                               active_q;
   logic             [MsgRamAddrW-1:0] target_pointer_q;
   logic             [    LengthW-1:0] target_length_q;
@@ -95,6 +98,8 @@ module stg_msg_commit
   logic                               target_pending_q;
   logic                               discard_q;
   logic                               skipped_q;
+  logic                               fifo_stale_q;
+  logic                               fifo_current;
 
   // Port A of each transient buffer only writes
   /* verilator lint_off UNUSEDSIGNAL */
@@ -260,6 +265,7 @@ module stg_msg_commit
   end
 
   assign tbuf_read_addr = index_d[TbufIndexW-1:0];
+  assign tbuf_write_word = WordCountW'(tbuf_wr_i[result_q.channel].addr[TbufIndexW-1:0]);
   assign tbuf_collision = tbuf_wr_i[result_q.channel].valid &&
                           tbuf_wr_i[result_q.channel].addr[TbufIndexW-1:0] == tbuf_read_addr;
 
@@ -286,6 +292,8 @@ module stg_msg_commit
       read_valid_q      <= 1'b0;
       discard_q         <= 1'b0;
       skipped_q         <= 1'b0;
+      fifo_stale_q      <= 1'b0;
+      tbuf_overrun_q    <= 1'b0;
     end else begin
       state_q           <= state_d;
       encode_start_q    <= state_q == COMMIT_COMPARE;
@@ -307,6 +315,19 @@ module stg_msg_commit
       end
       if (state_q == COMMIT_SKIP) begin
         skipped_q <= 1'b1;
+      end
+
+      // Flag a transient buffer write to a word that the copy has yet to read or write
+      // The flag goes out a clock late, to keep the compare off the path from the transient
+      // buffer port to the event outputs.
+      tbuf_overrun_q <= state_q == COMMIT_COPY && tbuf_wr_i[result_q.channel].valid &&
+                        tbuf_write_word >= index_d && tbuf_write_word < words_q;
+
+      // Note a FIFO restart after the decide state chose the FIFO buffer
+      if (state_q == COMMIT_IDLE || state_q == COMMIT_DECIDE) begin
+        fifo_stale_q <= 1'b0;
+      end else if (fifo_restart_i) begin
+        fifo_stale_q <= 1'b1;
       end
 
       // Restart the lookup when the table changes before the lock is taken
@@ -408,15 +429,19 @@ module stg_msg_commit
   assign lock_release_o = state_q == COMMIT_FINISH || state_q == COMMIT_SKIP;
 
   // Report the outcome as the lock is released, nothing when word 1 was uncorrectable
-  assign set_new_data_o.valid = state_q == COMMIT_FINISH && result_q.delivered && !discard_q;
+  // A FIFO commit that ends after a change of the members belongs to the FIFO that the change
+  // emptied, so it leaves the new-data bit clear and neither fills nor skips a buffer.
+  assign fifo_current = !to_fifo_q || !fifo_stale_q;
+  assign set_new_data_o.valid = state_q == COMMIT_FINISH && result_q.delivered && !discard_q &&
+                                fifo_current;
   assign set_new_data_o.buffer = target_q;
-  assign fifo_push_o = state_q == COMMIT_FINISH && to_fifo_q;
-  assign fifo_skip_o = state_q == COMMIT_SKIP;
+  assign fifo_push_o = state_q == COMMIT_FINISH && to_fifo_q && !fifo_stale_q;
+  assign fifo_skip_o = state_q == COMMIT_SKIP && !fifo_stale_q;
   assign rx_done_o             = state_q == COMMIT_FINISH && result_q.delivered && !to_fifo_q &&
                                  target_irq_q && !discard_q;
   assign fifo_overflow_o       = state_q == COMMIT_DECIDE && !changed_q && !encode_found &&
                                  fifo_accepts && fifo_ready_i && new_data_i[fifo_buffer_i];
-  assign tbuf_overrun_o = state_q == COMMIT_COPY && tbuf_wr_i[result_q.channel].valid;
+  assign tbuf_overrun_o = tbuf_overrun_q;
 
   `STG_ASSERT(result_held, slot_result_valid_i && !slot_result_ready_o |=> slot_result_valid_i)
   `STG_ASSERT(check_answered, ram_rsp_valid_i |-> state_q == COMMIT_VERIFY)

@@ -6,17 +6,22 @@ module stg_msg_fifo
 #(
     parameter int unsigned Buffers = NumBuffers
 ) (
-    input  logic                      clk_i,
-    input  logic                      rst_n_i,
-    input  stg_buf_entry_t            entries_i     [Buffers],
-    input  logic                      push_i,
-    input  logic                      skip_i,
-    input  logic                      pop_i,
-    output logic                      ready_o,
-    output logic                      present_o,
-    output logic           [BufW-1:0] write_buffer_o,
-    output logic           [BufW-1:0] read_buffer_o,
-    output logic           [     7:0] count_o
+    input  logic                         clk_i,
+    input  logic                         rst_n_i,
+    input  stg_buf_entry_t               entries_i       [Buffers],
+    input  logic                         push_i,
+    input  logic                         skip_i,
+    input  logic                         pop_i,
+    input  logic           [Buffers-1:0] new_data_i,
+    input  stg_buf_sel_t                 clear_flags_i,
+    input  stg_buf_sel_t                 clear_new_data_i,
+    output logic           [Buffers-1:0] flush_o,
+    output logic                         restart_o,
+    output logic                         ready_o,
+    output logic                         present_o,
+    output logic           [   BufW-1:0] write_buffer_o,
+    output logic           [   BufW-1:0] read_buffer_o,
+    output logic           [        7:0] count_o
 );
 
   `include "stg_assert.svh"
@@ -43,6 +48,11 @@ module stg_msg_fifo
   logic               advance_read_q;
   logic               restart_q;
   logic               present_q;
+  logic               members_changed;
+  logic               release_valid;
+  logic [   BufW-1:0] release_buffer;
+  logic               remove_q;
+  logic [   BufW-1:0] remove_buffer_q;
   logic               settled;
   logic               both_on_write;
   logic               mask_enable;
@@ -68,7 +78,8 @@ module stg_msg_fifo
   // The masks load only when the membership or a pointer has moved. A pointer moves only in a
   // clock that also loads the settle count, so the masks keep exactly the values that reloading
   // them every clock would give, and a simulator skips the compares in the other clocks.
-  assign mask_enable = members_d != members_q || settle_q == 3'(SettleClocks);
+  assign members_changed = members_d != members_q;
+  assign mask_enable = members_changed || settle_q == 3'(SettleClocks);
 
   always_ff @(posedge clk_i) begin
     if (mask_enable) begin
@@ -129,6 +140,11 @@ module stg_msg_fifo
 
   assign settled = settle_q == '0 && first_valid && write_next_valid && read_next_valid;
 
+  // Find a member frame cleared by a data read or a configuration write
+  // A pop clears the new-data bit of the frame it takes, which the pop itself counts.
+  assign release_valid = clear_flags_i.valid || (clear_new_data_i.valid && !pop_i);
+  assign release_buffer = clear_flags_i.valid ? clear_flags_i.buffer : clear_new_data_i.buffer;
+
   // Find both pointers on the write buffer with no frame stored
   assign both_on_write = count_q == '0 && !pop_i && !advance_read_q && read_q == write_q &&
                          !skipped_q[read_q];
@@ -146,14 +162,20 @@ module stg_msg_fifo
       restart_q       <= 1'b1;
       present_q       <= 1'b0;
       skipped_q       <= '0;
+      remove_q        <= 1'b0;
+      remove_buffer_q <= '0;
     end else begin
       members_q <= members_d;
       if (settle_q != '0) begin
         settle_q <= settle_q - 1'b1;
       end
 
+      // Note a frame that leaves the FIFO other than by a pop
+      remove_q        <= release_valid && members_q[release_buffer] && new_data_i[release_buffer];
+      remove_buffer_q <= release_buffer;
+
       // Restart the ring whenever its membership changes
-      if (members_d != members_q) begin
+      if (members_changed) begin
         restart_q <= 1'b1;
         settle_q  <= 3'(SettleClocks);
       end else if (settled && restart_q) begin
@@ -163,7 +185,6 @@ module stg_msg_fifo
         present_q       <= first_found;
         write_q         <= first_index;
         read_q          <= first_index;
-        count_q         <= '0;
         skipped_q       <= '0;
         settle_q        <= 3'(SettleClocks);
       end else if (settled && (advance_write_q || advance_read_q)) begin
@@ -184,28 +205,46 @@ module stg_msg_fifo
 
       // Pass a skipped buffer by, on the write side now and on the read side when it gets there
       // An empty FIFO moves both pointers on only once the read pointer stands on the write
-      // pointer, because after a pop it may still be stepping past marked buffers.
-      if (push_i || skip_i) begin
-        advance_write_q <= 1'b1;
+      // pointer, because after a pop it may still be stepping past marked buffers. A removed
+      // frame is marked like a skipped buffer, so a pop passes it by. The ring ignores every
+      // event while it restarts, because the restart empties it.
+      if (!restart_q) begin
+        if (push_i || skip_i) begin
+          advance_write_q <= 1'b1;
+        end
+        if (skip_i && both_on_write) begin
+          advance_read_q <= 1'b1;
+        end else if (skip_i) begin
+          skipped_q[write_q] <= 1'b1;
+        end
+        if (remove_q) begin
+          skipped_q[remove_buffer_q] <= 1'b1;
+        end
+        if (pop_i) begin
+          advance_read_q <= 1'b1;
+        end
+        if (push_i && !(pop_i || remove_q)) begin
+          count_q <= count_q + 1'b1;
+        end else if ((pop_i || remove_q) && !push_i) begin
+          count_q <= count_q - 1'b1;
+        end
       end
-      if (skip_i && both_on_write) begin
-        advance_read_q <= 1'b1;
-      end else if (skip_i && !restart_q) begin
-        skipped_q[write_q] <= 1'b1;
-      end
-      if (pop_i) begin
-        advance_read_q <= 1'b1;
-      end
-      if (push_i && !pop_i) begin
-        count_q <= count_q + 1'b1;
-      end else if (pop_i && !push_i) begin
-        count_q <= count_q - 1'b1;
+
+      // Empty the count as soon as the membership changes
+      if (members_changed || restart_q) begin
+        count_q <= '0;
       end
     end
   end
 
+  // Clear the new-data bits of every member while the ring restarts
+  // A commit that holds a member's lock across the membership change may still set its bit in
+  // the first clocks of the restart, and the clear must win over that set.
+  assign flush_o = restart_q ? members_q : '0;
+  assign restart_o = restart_q;
+
   assign ready_o        = settled && !restart_q && !advance_write_q && !advance_read_q &&
-                          !skipped_q[read_q];
+                          !skipped_q[read_q] && !remove_q;
   assign present_o = present_q;
   assign write_buffer_o = write_q;
   assign read_buffer_o = read_q;
@@ -221,5 +260,11 @@ module stg_msg_fifo
   `STG_ASSERT(read_advance_unmarked,
               !(settled && !restart_q && advance_read_q && skipped_q[read_q]))
   `STG_ASSERT(empty_pointers_meet, ready_o && count_q == '0 |-> read_q == write_q)
+  `STG_ASSERT(remove_alone, !(remove_q && pop_i))
+  `STG_ASSERT(no_remove_underflow, !(remove_q && !restart_q && count_q == '0))
+  `STG_ASSERT(count_is_frames, !restart_q && !remove_q |-> count_q == 8'($countones
+                               (members_q & new_data_i)))
+  `STG_ASSERT(read_holds_frame, ready_o && count_q != '0 |-> new_data_i[read_q])
+  `STG_ASSERT(skipped_hold_no_frame, restart_q || (skipped_q & members_q & new_data_i) == '0)
 
 endmodule

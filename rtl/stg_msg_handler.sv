@@ -83,6 +83,8 @@ module stg_msg_handler
   logic            [         BufW-1:0] fifo_read_buffer;
   logic            [              7:0] fifo_count;
   logic                                fifo_overflow;
+  logic            [      Buffers-1:0] fifo_flush;
+  logic                                fifo_restart;
   logic            [        SlotW-1:0] filter_value;
   logic            [        SlotW-1:0] filter_mask;
   logic            [  NumChannels-1:0] filter_channels;
@@ -118,6 +120,7 @@ module stg_msg_handler
       .clear_new_data_i(clear_new_data),
       .set_pending_i   (set_pending),
       .clear_flags_i   (clear_flags),
+      .flush_new_data_i(fifo_flush),
       .tx_sent_i       (tx_sent),
       .tx_dynamic_i    (tx_dynamic),
       .range_req_i     (range_req),
@@ -276,17 +279,22 @@ module stg_msg_handler
   stg_msg_fifo #(
       .Buffers(Buffers)
   ) u_fifo (
-      .clk_i         (clk_i),
-      .rst_n_i       (rst_n_i),
-      .entries_i     (entries),
-      .push_i        (fifo_push),
-      .skip_i        (fifo_skip),
-      .pop_i         (fifo_pop),
-      .ready_o       (fifo_ready),
-      .present_o     (fifo_present),
-      .write_buffer_o(fifo_write_buffer),
-      .read_buffer_o (fifo_read_buffer),
-      .count_o       (fifo_count)
+      .clk_i           (clk_i),
+      .rst_n_i         (rst_n_i),
+      .entries_i       (entries),
+      .push_i          (fifo_push),
+      .skip_i          (fifo_skip),
+      .pop_i           (fifo_pop),
+      .new_data_i      (new_data),
+      .clear_flags_i   (clear_flags),
+      .clear_new_data_i(clear_new_data),
+      .flush_o         (fifo_flush),
+      .restart_o       (fifo_restart),
+      .ready_o         (fifo_ready),
+      .present_o       (fifo_present),
+      .write_buffer_o  (fifo_write_buffer),
+      .read_buffer_o   (fifo_read_buffer),
+      .count_o         (fifo_count)
   );
 
   stg_msg_commit #(
@@ -309,6 +317,7 @@ module stg_msg_handler
       .filter_reject_null_i(filter_reject_null),
       .fifo_ready_i        (fifo_ready),
       .fifo_present_i      (fifo_present),
+      .fifo_restart_i      (fifo_restart),
       .fifo_buffer_i       (fifo_write_buffer),
       .fifo_push_o         (fifo_push),
       .fifo_skip_o         (fifo_skip),

@@ -15,6 +15,7 @@ module stg_msg_table
     input  stg_buf_sel_t                 clear_new_data_i,
     input  stg_buf_sel_t                 set_pending_i,
     input  stg_buf_sel_t                 clear_flags_i,
+    input  logic           [Buffers-1:0] flush_new_data_i,
     input  stg_buf_sel_t                 tx_sent_i       [NumChannels],
     input  logic                         tx_dynamic_i    [NumChannels],
     input  stg_range_req_t               range_req_i,
@@ -82,6 +83,7 @@ module stg_msg_table
     if (clear_new_data_i.valid) begin
       new_data_d[clear_new_data_i.buffer] = 1'b0;
     end
+    new_data_d = new_data_d & ~flush_new_data_i;
     for (int ch = 0; ch < NumChannels; ch++) begin
       if (tx_sent_i[ch].valid &&
           (tx_dynamic_i[ch] || !entries_q[tx_sent_i[ch].buffer].continuous)) begin
