@@ -51,8 +51,7 @@ module stg_msg_fifo
   logic               members_changed;
   logic               release_valid;
   logic [   BufW-1:0] release_buffer;
-  logic               remove_q;
-  logic [   BufW-1:0] remove_buffer_q;
+  logic               remove;
   logic               settled;
   logic               both_on_write;
   logic               mask_enable;
@@ -144,6 +143,7 @@ module stg_msg_fifo
   // A pop clears the new-data bit of the frame it takes, which the pop itself counts.
   assign release_valid = clear_flags_i.valid || (clear_new_data_i.valid && !pop_i);
   assign release_buffer = clear_flags_i.valid ? clear_flags_i.buffer : clear_new_data_i.buffer;
+  assign remove = release_valid && members_q[release_buffer] && new_data_i[release_buffer];
 
   // Find both pointers on the write buffer with no frame stored
   assign both_on_write = count_q == '0 && !pop_i && !advance_read_q && read_q == write_q &&
@@ -162,17 +162,11 @@ module stg_msg_fifo
       restart_q       <= 1'b1;
       present_q       <= 1'b0;
       skipped_q       <= '0;
-      remove_q        <= 1'b0;
-      remove_buffer_q <= '0;
     end else begin
       members_q <= members_d;
       if (settle_q != '0) begin
         settle_q <= settle_q - 1'b1;
       end
-
-      // Note a frame that leaves the FIFO other than by a pop
-      remove_q        <= release_valid && members_q[release_buffer] && new_data_i[release_buffer];
-      remove_buffer_q <= release_buffer;
 
       // Restart the ring whenever its membership changes
       if (members_changed) begin
@@ -217,15 +211,15 @@ module stg_msg_fifo
         end else if (skip_i) begin
           skipped_q[write_q] <= 1'b1;
         end
-        if (remove_q) begin
-          skipped_q[remove_buffer_q] <= 1'b1;
+        if (remove) begin
+          skipped_q[release_buffer] <= 1'b1;
         end
         if (pop_i) begin
           advance_read_q <= 1'b1;
         end
-        if (push_i && !(pop_i || remove_q)) begin
-          count_q <= count_q + 1'b1;
-        end else if ((pop_i || remove_q) && !push_i) begin
+        if (push_i && !pop_i) begin
+          count_q <= remove ? count_q : count_q + 1'b1;
+        end else if ((pop_i || remove) && !push_i) begin
           count_q <= count_q - 1'b1;
         end
       end
@@ -244,7 +238,7 @@ module stg_msg_fifo
   assign restart_o = restart_q;
 
   assign ready_o        = settled && !restart_q && !advance_write_q && !advance_read_q &&
-                          !skipped_q[read_q] && !remove_q;
+                          !skipped_q[read_q];
   assign present_o = present_q;
   assign write_buffer_o = write_q;
   assign read_buffer_o = read_q;
@@ -260,10 +254,9 @@ module stg_msg_fifo
   `STG_ASSERT(read_advance_unmarked,
               !(settled && !restart_q && advance_read_q && skipped_q[read_q]))
   `STG_ASSERT(empty_pointers_meet, ready_o && count_q == '0 |-> read_q == write_q)
-  `STG_ASSERT(remove_alone, !(remove_q && pop_i))
-  `STG_ASSERT(no_remove_underflow, !(remove_q && !restart_q && count_q == '0))
-  `STG_ASSERT(count_is_frames, !restart_q && !remove_q |-> count_q == 8'($countones
-                               (members_q & new_data_i)))
+  `STG_ASSERT(release_alone, !(clear_flags_i.valid && clear_new_data_i.valid))
+  `STG_ASSERT(no_remove_underflow, !(remove && !restart_q && count_q == '0))
+  `STG_ASSERT(count_is_frames, restart_q || count_q == 8'($countones(members_q & new_data_i)))
   `STG_ASSERT(read_holds_frame, ready_o && count_q != '0 |-> new_data_i[read_q])
   `STG_ASSERT(skipped_hold_no_frame, restart_q || (skipped_q & members_q & new_data_i) == '0)
 
