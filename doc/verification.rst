@@ -521,6 +521,10 @@ Message handler (msg_handler)
 
 The model keeps every version of every buffer with the cycles in which it was
 current, so it can judge any order that the locks allow and no mixed one.
+Its FIFO takes a member's frame out when a data read or a configuration write
+of that member ends, and empties the ring when a configuration write changes
+the members. A commit must then fill the buffer after the last one filled or
+skipped, and overflow only when that buffer holds a frame.
 The handoff checker of `Proofs`_ (stg_msg_handoff_check) is bound into the
 handler in every test.
 
@@ -681,6 +685,38 @@ ecc_pop              Four FIFO buffers, three with a double error in word 1. One
 ecc_pop_later        The ecc_pop case at its first offset, then two more frames. The first
                      skips the two bad buffers after the good one and is dropped, and the
                      second skips the third and lands in the good buffer. Marked known
+fifo_join            Buffer 20 joins a FIFO of three members while the first two hold
+                     frames, and later buffer 8 leaves while two hold frames. After each
+                     write NEW_DATA of every member and FIFO_STATUS must read 0, and the
+                     frames that follow must fill the members from the lowest one on,
+                     overflow only at a full member and pop oldest first. On the earlier
+                     RTL it fails at the NEW_DATA check after the join
+fifo_rewrite         Configuration writes, with their own words, of FIFO members that hold
+                     frames: the oldest of a full FIFO, then a middle and the newest frame,
+                     then members between pops. Each must lower the count by one. The next
+                     frame must go into the rewritten buffer, the one after must overflow at
+                     the next full member, and the pops must return the other frames oldest
+                     first, never a removed frame and never one twice. On the earlier RTL
+                     it fails at the FIFO_STATUS count after the first rewrite
+fifo_read            Data reads of FIFO members that hold frames: the middle, the newest
+                     and the oldest of a full FIFO, and the oldest after a pop. Each read
+                     must return that frame whole with new_data set and lower the count by
+                     one, and the pops pass the buffers by. A header read and a data read
+                     of a member without a frame change nothing. A commit that meets the
+                     oldest frame in the next buffer must overflow with members free. On
+                     the earlier RTL it fails at the FIFO_STATUS count after the first data
+                     read
+tbuf_overrun         The next frame writes the transient buffer of a channel at every clock
+                     of a commit. The commit of a slot without a valid frame and of a null
+                     frame on that channel, of a frame on the other channel, and of ten
+                     words with the writes at words 10 to 63 must raise no tbuf_overrun, and
+                     the buffers must read back whole. Writes to word 63 during the copy of
+                     64 words must raise it at least once. On the earlier RTL it fails at
+                     the slot without a valid frame
+leave_a              The random case with data reads and configuration rewrites of random
+                     FIFO members among the host operations. At least one frame must leave
+                     the FIFO that way
+leave_b              The FIFO leave case with another seed
 ==================== ==========================================================================
 
 The four ecc_fifo tests above keep their own model of the ring, written from

@@ -274,6 +274,11 @@ module tb_msg_handler;
     int              seen_tx_done;
     int              pushes;
     int              overflows;
+    int              fifo_released;
+    int              fifo_leave;
+    int              fifo_emptied;
+    bit              overrun_allowed;
+    int              overruns;
     int              frames_committed;
     int              frames_sent;
     int              words_fetched;
@@ -356,10 +361,40 @@ module tb_msg_handler;
     function void rebuild_ring();
       ring.delete();
       for (int b = 0; b < 128; b++) begin
-        if (m_cfg[b][CfgEnable] && m_cfg[b][CfgFifo] && !m_cfg[b][CfgTransmit]) ring.push_back(b);
+        if (fifo_member(b)) ring.push_back(b);
       end
       ring_write = 0;
       fifo_q.delete();
+    endfunction
+
+    function bit fifo_member(input int b);
+      return m_cfg[b][CfgEnable] && m_cfg[b][CfgFifo] && !m_cfg[b][CfgTransmit];
+    endfunction
+
+    // A member holds a FIFO frame while the model has one stored in it
+    function bit fifo_holds(input int b);
+      foreach (fifo_q[k]) if (fifo_q[k].buffer == b) return 1'b1;
+      return 1'b0;
+    endfunction
+
+    // Ring position of the next commit, past the buffers with a bad word 1
+    function int fifo_next();
+      int w = ring_write;
+      for (int k = 0; k < ring.size() && fifo_skip[ring[w]]; k++) w = (w + 1) % ring.size();
+      return w;
+    endfunction
+
+    // Take the frame of a member out of the FIFO, for a data read or a configuration write
+    function FifoFrame fifo_release(input int b);
+      foreach (fifo_q[k]) begin
+        if (fifo_q[k].buffer == b) begin
+          FifoFrame f = fifo_q[k];
+          fifo_q.delete(k);
+          fifo_released++;
+          return f;
+        end
+      end
+      return null;
     endfunction
 
     // Input command outcome
@@ -389,9 +424,18 @@ module tb_msg_handler;
       int b = cmd.buffer;
       Version v;
       if (cmd.write_cfg) begin
+        bit was_member = fifo_member(b);
         m_cfg[b] = cmd.cfg;
         m_ptr[b] = cmd.ptr;
         m_pending[b] = 1'b0;
+
+        // A change of the members empties the FIFO, a rewrite of a member removes its frame
+        if (fifo_member(b) != was_member) begin
+          if (fifo_q.size() > 0) fifo_emptied++;
+          rebuild_ring();
+        end else if (was_member) begin
+          void'(fifo_release(b));
+        end
       end
       if (cmd.write_data) begin
         for (int i = 0; i < words_of(length_of(b)); i++) m_ram[ptr_of(b)+i] = known(cmd.data[i]);
@@ -475,10 +519,10 @@ module tb_msg_handler;
           FifoFrame f;
           int b;
           if (eligible_q.size() == 0) fail("FIFO push without a FIFO frame in flight");
-          if (fifo_q.size() >= fifo_usable()) fail("FIFO push into a full ring");
           f = eligible_q.pop_front();
-          while (fifo_skip[ring[ring_write]]) ring_write = (ring_write + 1) % ring.size();
+          ring_write = fifo_next();
           b = ring[ring_write];
+          if (fifo_holds(b)) fail($sformatf("FIFO push into buffer %0d, which holds a frame", b));
           ring_write = (ring_write + 1) % ring.size();
           f.buffer = b;
           f.words = words_of(f.rx_length) < words_of(length_of(b)) ? words_of(f.rx_length) :
@@ -490,9 +534,9 @@ module tb_msg_handler;
         end
         if (vif.evt.fifo_overflow && !fifo_direct) begin
           if (eligible_q.size() == 0) fail("FIFO overflow without a FIFO frame in flight");
-          if (fifo_q.size() != fifo_usable()) begin
-            fail($sformatf("FIFO overflow with %0d of %0d buffers used", fifo_q.size(), fifo_usable()
-                 ));
+          if (!fifo_holds(ring[fifo_next()])) begin
+            fail($sformatf("FIFO overflow with buffer %0d free, %0d of %0d buffers used",
+                           ring[fifo_next()], fifo_q.size(), fifo_usable()));
           end
           void'(eligible_q.pop_front());
           overflows++;
@@ -510,13 +554,18 @@ module tb_msg_handler;
           if (output_cmd.pop) begin
             if (fifo_q.size() == 0) output_cmd.expect_empty = 1'b1;
             else output_cmd.entry = fifo_q.pop_front();
+          end else if (output_cmd.read_data) begin
+            output_cmd.entry = fifo_release(output_cmd.buffer);
           end
         end
         if (vif.evt.ibf_refused) seen_ibf_refused++;
         if (vif.evt.obf_refused) seen_obf_refused++;
         if (vif.evt.rx_done) seen_rx_done++;
         if (vif.evt.tx_done) seen_tx_done++;
-        if (vif.evt.tbuf_overrun) fail("transient buffer overrun");
+        if (vif.evt.tbuf_overrun) begin
+          if (!overrun_allowed) fail("transient buffer overrun");
+          overruns++;
+        end
         if (vif.evt.fetch_underrun || vif.evt.lock_late)
           fail("unexpected underrun or late lock event");
         if (!ecc_allowed && (vif.evt.ecc.corrected || vif.evt.ecc.uncorrectable || vif.inject_done))
@@ -1208,6 +1257,8 @@ module tb_msg_handler;
               host_output(b, 1'b1, 1'b1, $urandom_range(0, 4) == 0);
             end else if (choice == 7) begin
               host_pop();
+            end else if (choice == 9 && fifo_leave && $urandom_range(0, 1) == 0) begin
+              leave_random();
             end else if (choice == 8) begin
               int b = $urandom_range(
                   0, 1
@@ -1236,7 +1287,14 @@ module tb_msg_handler;
     task test_random(input int ops, input bit hot);
       if (hot) configure_random(2, 2, 3, 3, 2);
       else configure_random(24, 24, 6, 12, 16);
+      void'($value$plusargs("fifo_leave=%d", fifo_leave));
+      verbose_leave = 1'b0;
       traffic(ops, hot);
+      if (fifo_leave) begin
+        $display("%0d data reads and %0d rewrites of FIFO members, %0d frames taken out",
+                 leave_reads, leave_rewrites, fifo_released);
+        if (fifo_released == 0) fail("no FIFO frame left by a data read or a rewrite");
+      end
       quiet_check("after traffic");
       while (fifo_q.size() > 0) host_pop();
       host_pop();
@@ -1992,6 +2050,7 @@ module tb_msg_handler;
     `include "tb_msg_handler_ecc_random.svh"
     `include "tb_msg_handler_ecc_inject.svh"
     `include "tb_msg_handler_ecc_pop.svh"
+    `include "tb_msg_handler_fifo_leave.svh"
 
     task run();
       string test_name;
@@ -2067,6 +2126,10 @@ module tb_msg_handler;
         "ecc_inject_rewrite": test_ecc_inject_rewrite();
         "ecc_inject_init": test_ecc_inject_init();
         "ecc_pop": test_ecc_pop();
+        "fifo_join": test_fifo_join();
+        "fifo_rewrite": test_fifo_rewrite();
+        "fifo_read": test_fifo_read();
+        "tbuf_overrun": test_tbuf_overrun();
         default: fail({"unknown test ", test_name});
       endcase
 

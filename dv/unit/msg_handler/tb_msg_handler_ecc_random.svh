@@ -728,11 +728,6 @@
       return model_rx_lookup(r);
     endfunction
 
-    function bit fifo_holds(input int b);
-      foreach (fifo_q[k]) if (fifo_q[k].buffer == b) return 1'b1;
-      return 1'b0;
-    endfunction
-
     // Check where a FIFO commit put its frame, and move the write position past every buffer it
     // skipped when it stored nothing, which the event monitor does for a stored frame
     function void fifo_outcome(input int slot, input int next, input int target, input bit full,
