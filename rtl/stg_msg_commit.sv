@@ -431,12 +431,12 @@ module stg_msg_commit
   // Report the outcome as the lock is released, nothing when word 1 was uncorrectable
   // A FIFO commit that ends after a change of the members belongs to the FIFO that the change
   // emptied, so it leaves the new-data bit clear and neither fills nor skips a buffer.
-  assign fifo_current = !to_fifo_q || !fifo_stale_q;
+  assign fifo_current = !to_fifo_q || !(fifo_stale_q || fifo_restart_i);
   assign set_new_data_o.valid = state_q == COMMIT_FINISH && result_q.delivered && !discard_q &&
                                 fifo_current;
   assign set_new_data_o.buffer = target_q;
-  assign fifo_push_o = state_q == COMMIT_FINISH && to_fifo_q && !fifo_stale_q;
-  assign fifo_skip_o = state_q == COMMIT_SKIP && !fifo_stale_q;
+  assign fifo_push_o = state_q == COMMIT_FINISH && to_fifo_q && fifo_current;
+  assign fifo_skip_o = state_q == COMMIT_SKIP && fifo_current;
   assign rx_done_o             = state_q == COMMIT_FINISH && result_q.delivered && !to_fifo_q &&
                                  target_irq_q && !discard_q;
   assign fifo_overflow_o       = state_q == COMMIT_DECIDE && !changed_q && !encode_found &&

@@ -13,7 +13,7 @@ module stg_msg_fifo
     input  logic                         skip_i,
     input  logic                         pop_i,
     input  logic           [Buffers-1:0] new_data_i,
-    input  stg_buf_sel_t                 clear_flags_i,
+    input  stg_table_wr_t                table_wr_i,
     input  stg_buf_sel_t                 clear_new_data_i,
     output logic           [Buffers-1:0] flush_o,
     output logic                         restart_o,
@@ -49,6 +49,8 @@ module stg_msg_fifo
   logic               restart_q;
   logic               present_q;
   logic               members_changed;
+  logic               member_write;
+  logic               change_q;
   logic               release_valid;
   logic [   BufW-1:0] release_buffer;
   logic               remove;
@@ -141,8 +143,8 @@ module stg_msg_fifo
 
   // Find a member frame cleared by a data read or a configuration write
   // A pop clears the new-data bit of the frame it takes, which the pop itself counts.
-  assign release_valid = clear_flags_i.valid || (clear_new_data_i.valid && !pop_i);
-  assign release_buffer = clear_flags_i.valid ? clear_flags_i.buffer : clear_new_data_i.buffer;
+  assign release_valid = table_wr_i.valid || (clear_new_data_i.valid && !pop_i);
+  assign release_buffer = table_wr_i.valid ? table_wr_i.buffer : clear_new_data_i.buffer;
   assign remove = release_valid && members_q[release_buffer] && new_data_i[release_buffer];
 
   // Find both pointers on the write buffer with no frame stored
@@ -162,8 +164,10 @@ module stg_msg_fifo
       restart_q       <= 1'b1;
       present_q       <= 1'b0;
       skipped_q       <= '0;
+      change_q        <= 1'b0;
     end else begin
       members_q <= members_d;
+      change_q  <= member_write;
       if (settle_q != '0) begin
         settle_q <= settle_q - 1'b1;
       end
@@ -232,10 +236,15 @@ module stg_msg_fifo
   end
 
   // Clear the new-data bits of every member while the ring restarts
-  // A commit that holds a member's lock across the membership change may still set its bit in
-  // the first clocks of the restart, and the clear must win over that set.
+  // This also takes out the frame of a commit that ended in the clock of the table write.
   assign flush_o = restart_q ? members_q : '0;
-  assign restart_o = restart_q;
+
+  // Announce the restart from the clock after the table write that changes the membership
+  // The membership compare would tell a clock later than the commit must stop a push.
+  assign member_write = table_wr_i.valid &&
+      (table_wr_i.entry.enable && table_wr_i.entry.fifo && !table_wr_i.entry.transmit) !=
+      members_d[table_wr_i.buffer];
+  assign restart_o = change_q || restart_q;
 
   assign ready_o        = settled && !restart_q && !advance_write_q && !advance_read_q &&
                           !skipped_q[read_q];
@@ -254,7 +263,8 @@ module stg_msg_fifo
   `STG_ASSERT(read_advance_unmarked,
               !(settled && !restart_q && advance_read_q && skipped_q[read_q]))
   `STG_ASSERT(empty_pointers_meet, ready_o && count_q == '0 |-> read_q == write_q)
-  `STG_ASSERT(release_alone, !(clear_flags_i.valid && clear_new_data_i.valid))
+  `STG_ASSERT(release_alone, !(table_wr_i.valid && clear_new_data_i.valid))
+  `STG_ASSERT(change_announced, members_changed |-> change_q)
   `STG_ASSERT(no_remove_underflow, !(remove && !restart_q && count_q == '0))
   `STG_ASSERT(count_is_frames, restart_q || count_q == 8'($countones(members_q & new_data_i)))
   `STG_ASSERT(read_holds_frame, ready_o && count_q != '0 |-> new_data_i[read_q])

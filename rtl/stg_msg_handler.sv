@@ -286,7 +286,7 @@ module stg_msg_handler
       .skip_i          (fifo_skip),
       .pop_i           (fifo_pop),
       .new_data_i      (new_data),
-      .clear_flags_i   (clear_flags),
+      .table_wr_i      (table_wr),
       .clear_new_data_i(clear_new_data),
       .flush_o         (fifo_flush),
       .restart_o       (fifo_restart),
