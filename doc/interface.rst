@@ -1661,10 +1661,12 @@ software must accept both.
        and makes room.
    * - Configuration write that changes the FIFO members and a commit into
        the FIFO
-     - A commit that holds the lock of its FIFO buffer when the write ends is
-       emptied with the FIFO. Its words are written, but its new-data bit
-       stays clear and neither IRQ_STATUS[3] nor FIFO_STATUS[8] is set. A
-       commit that takes its lock after the write goes into the new ring.
+     - A commit that took the lock of its FIFO buffer before the write ended,
+       and ends after it, is emptied with the FIFO. Its words are written, but
+       its new-data bit stays clear and neither IRQ_STATUS[3] nor
+       FIFO_STATUS[8] is set. A commit that ends no later than the write is a
+       stored frame that the write empties, and one that takes its lock after
+       the write goes into the new ring.
    * - Message RAM port, several requests in one cycle
      - Fixed priority, word by word: encoder fetch, transmit header read,
        write-back, host transfer, receive commit, scrub. Within one level,

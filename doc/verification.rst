@@ -713,6 +713,14 @@ tbuf_overrun         The next frame writes the transient buffer of a channel at 
                      the buffers must read back whole. Writes to word 63 during the copy of
                      64 words must raise it at least once. On the earlier RTL it fails at
                      the slot without a valid frame
+fifo_race            Buffer 20 joins a FIFO of three while a frame of 64 words is committed
+                     into it, with the join command issued from 40 clocks before to 80
+                     clocks after the handover. A commit that ended no later than the write
+                     must have been stored and emptied. One that ended later must either
+                     raise no fifo_not_empty and leave no frame, or land in buffer 2, the
+                     lowest member. NEW_DATA, FIFO_STATUS and two more frames popped in
+                     order are checked after each, and the sweep must reach all three
+                     outcomes
 leave_a              The random case with data reads and configuration rewrites of random
                      FIFO members among the host operations. At least one frame must leave
                      the FIFO that way

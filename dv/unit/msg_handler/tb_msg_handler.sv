@@ -276,6 +276,7 @@ module tb_msg_handler;
     int              overflows;
     int              fifo_released;
     int              fifo_leave;
+    longint          last_push;
     int              fifo_emptied;
     bit              overrun_allowed;
     int              overruns;
@@ -529,6 +530,7 @@ module tb_msg_handler;
               words_of(length_of(b));
           f.status.length_mismatch = f.rx_length != length_of(b);
           f.pushed = vif.cycle;
+          last_push = vif.cycle;
           fifo_q.push_back(f);
           pushes++;
         end
@@ -2129,6 +2131,7 @@ module tb_msg_handler;
         "fifo_join": test_fifo_join();
         "fifo_rewrite": test_fifo_rewrite();
         "fifo_read": test_fifo_read();
+        "fifo_race": test_fifo_race();
         "tbuf_overrun": test_tbuf_overrun();
         default: fail({"unknown test ", test_name});
       endcase

@@ -235,6 +235,113 @@
       leave_drain("after the drain");
     endtask
 
+    localparam int RaceFirst = -40;
+    localparam int RaceLast = 80;
+
+    // First clock, as the monitor counts, in which the commit takes a result again
+    task watch_commit_end(output longint ready_again);
+      do @(posedge vif.clk); while (!(vif.slot_result_valid && vif.slot_result_ready));
+      do @(posedge vif.clk); while (!vif.slot_result_ready);
+      ready_again = vif.cycle;
+    endtask
+
+    // A change of the members swept across a FIFO commit of 64 words
+    task test_fifo_race();
+      logic [31:0] fifo_cfg = make_cfg(1, 0, 1, 0, 0, 1, 1, 0, 0, 0);
+      int members[3] = '{2, 5, 8};
+      int outcomes[string];
+      int last = RaceLast;
+      void'($value$plusargs("race_last=%d", last));
+      verbose_leave = 1'b0;
+      configure_start();
+      for (int offset = RaceFirst; offset <= last; offset++) begin
+        longint duration;
+        longint ready_again;
+        longint finish;
+        longint join_done;
+        int pointer;
+        int pushed;
+        bit accepted;
+        string outcome;
+
+        // Start clean with one frame stored in buffer 2
+        reset_unit(3);
+        configure_start();
+        foreach (members[i]) config_buffer(members[i], fifo_cfg, 127, 1'b0, 1'b0);
+        pointer = next_pointer;
+        filter_word   = 32'h0;
+        fifo_cfg_word = 3'b011;
+        write_ok(RegFifoFilter, filter_word);
+        write_ok(RegFifoCfg, {29'd0, fifo_cfg_word});
+        rebuild_ring();
+        vif.poc.state <= POC_NORMAL_ACTIVE;
+        leave_frames(1, 100);
+
+        // Join buffer 20 with its command issued offset clocks after a frame of 64 words is
+        // handed over, or before it for a negative offset
+        pushed = pushes;
+        handoff_hold = 1'b1;
+        handoff_go   = 1'b0;
+        tbuf_written = 1'b0;
+        bus_gap_max  = 0;
+        fork
+          slot_end(101, 1, 0, 0, 127, duration);
+          watch_commit_end(ready_again);
+          begin
+            while (!tbuf_written) @(negedge vif.clk);
+            if (offset >= 0) begin
+              handoff_go = 1'b1;
+              repeat (offset) @(negedge vif.clk);
+            end
+            fork
+              host_input(20, 1'b1, 1'b0, 1'b0, fifo_cfg, make_ptr(pointer, 16), accepted);
+              if (offset < 0) begin
+                repeat (-offset) @(negedge vif.clk);
+                handoff_go = 1'b1;
+              end
+            join
+            if (!accepted) fail("configuration write of buffer 20 refused");
+            wait_input_idle();
+          end
+        join
+        handoff_hold = 1'b0;
+        bus_gap_max  = 3;
+        join_done = input_cmd.done_cycle;
+        finish = ready_again - 1;
+
+        // A commit that ended with or before the write was stored and emptied. One that ended
+        // later either held its lock across the write and is dropped, or took its lock after
+        // it and went into the lowest member of the new ring.
+        if (finish <= join_done) begin
+          if (pushes != pushed + 1 || last_push > join_done)
+            fail($sformatf("offset %0d: commit ended in clock %0d, the write in %0d, %0d pushes",
+                           offset, finish, join_done, pushes - pushed));
+          outcome = "stored, then emptied";
+        end else if (pushes == pushed) begin
+          if (eligible_q.size() != 1) fail($sformatf("offset %0d: model out of step", offset));
+          void'(eligible_q.pop_front());
+          outcome = "emptied in flight";
+        end else begin
+          if (last_push <= join_done || fifo_q.size() != 1 || fifo_q[0].buffer != members[0])
+            fail($sformatf("offset %0d: push in clock %0d after the write in %0d, frames in %s",
+                           offset, last_push, join_done, held_text()));
+          outcome = "stored in the new ring";
+        end
+        if (!outcomes.exists(outcome)) outcomes[outcome] = 0;
+        outcomes[outcome]++;
+        $display("[%0d] offset %0d: write ended in clock %0d, commit in %0d, %s", vif.cycle,
+                 offset, join_done, finish, outcome);
+        quiet_check($sformatf("offset %0d, after the join", offset));
+
+        // The ring restarts at buffer 2 and pops return every frame in order
+        leave_frames(2, 110);
+        leave_drain($sformatf("offset %0d, after the drain", offset));
+      end
+      foreach (outcomes[o]) $display("%0d offsets: %s", outcomes[o], o);
+      if (last == RaceLast && outcomes.size() != 3)
+        fail("the sweep did not reach all three outcomes of the race");
+    endtask
+
     // Write a channel's transient buffer every clock, at words first to last in turn
     task overrun_writes(input int ch, input int first, input int last, input int clocks);
       for (int k = 0; k < clocks; k++) begin
