@@ -304,7 +304,8 @@ Bits   Field                 Access Reset Set when
 6      tx_lock_late          W1C    0     A transmit lock was not granted by the action point
 7      fetch_underrun_a      W1C    0     A frame on channel A was aborted for a missing word
 8      fetch_underrun_b      W1C    0     A frame on channel B was aborted for a missing word
-9      transient_overrun     W1C    0     A slot result was dropped before its commit
+9      transient_overrun     W1C    0     A transient buffer word was overwritten before its
+                                          commit copied it
 10     ibf_refused           W1C    0     IBF_CMD was refused, for a busy shadow or its range
 11     obf_refused           W1C    0     OBF_CMD was refused because the shadow was busy
 12     fifo_overflow         W1C    0     A frame was dropped because the FIFO was full
