@@ -9,6 +9,7 @@ module stg_clock_sync
     input  stg_tb_t        tb_i,
     input  stg_poc_ctrl_t  poc_i,
     input  stg_sync_evt_t  sync_evt_i,
+    input  logic           sync_started_i,
     output stg_corr_t      corr_o,
     output logic           corr_ok_o,
     output logic           corr_fail_o,
@@ -51,15 +52,19 @@ module stg_clock_sync
   assign compute = timer_q == ComputeAt;
 
   // Reading intake, frame events first and the own reading when free
+  // The own reading follows the sync frame that media access started in the key slot, never the
+  // POC state at the action point, because the frame got its sync flag when it was prepared and
+  // may not start at all.
   logic own_pending_q, own_pending_d;
-  logic own_request;
+  logic own_start;
+  logic own_due;
   logic take_event;
   logic take_own;
 
-  assign own_request = tb_i.running && tb_i.action_point && tb_i.slot == cfg_i.key_slot &&
-      poc_i.tx_sync;
+  assign own_start = sync_started_i && cfg_i.sync_node;
+  assign own_due = own_pending_q || own_start;
   assign take_event = accept && sync_evt_i.valid;
-  assign take_own = accept && own_pending_q && !sync_evt_i.valid;
+  assign take_own = accept && own_due && !sync_evt_i.valid;
 
   logic reading_valid_q;
   logic reading_own_q;
@@ -287,10 +292,10 @@ module stg_clock_sync
       timer_d = TimerW'(1);
       odd_cycle_d = tb_i.cycle[0];
     end
-    if (own_request) begin
-      own_pending_d = 1'b1;
-    end else if (take_own) begin
+    if (take_own) begin
       own_pending_d = 1'b0;
+    end else if (own_start) begin
+      own_pending_d = 1'b1;
     end
     if (new_cycle) begin
       closed_d = 1'b0;

@@ -26,6 +26,7 @@ module stg_media_access
     input  logic            [1:0] enc_done_i,
     input  logic            [1:0] enc_fetch_i,
     output logic            [1:0] own_tx_o,
+    output logic                  sync_started_o,
     output logic                  lock_late_o,
     output stg_dyn_slot_t         dyn_slot_o   [NumChannels],
     output stg_dyn_evt_t          dyn_evt_o,
@@ -98,6 +99,8 @@ module stg_media_access
   logic               [              1:0] own_d;
   logic               [              1:0] own_q;
   logic               [              1:0] go;
+  logic                                   sync_started_d;
+  logic                                   sync_started_q;
   stg_tx_release_t                        release_d    [NumChannels];
   stg_tx_release_t                        release_q    [NumChannels];
   logic               [              1:0] quiet_q;
@@ -392,6 +395,7 @@ module stg_media_access
         (tb_i.slot == cfg_i.key_slot && (poc_i.tx_startup || poc_i.tx_sync));
     takeover_at = TakeoverW'(cfg_i.shadow_delay) << 3;
     stage_overwrite = 1'b0;
+    sync_started_d = 1'b0;
     dyn_evt_d = '0;
     for (int unsigned ch = 0; ch < NumChannels; ch++) begin
       act_d[ch] = act_q[ch];
@@ -442,6 +446,7 @@ module stg_media_access
       if (go[ch]) begin
         act_d[ch].started = 1'b1;
         own_d[ch]         = 1'b1;
+        sync_started_d    = sync_started_d || act_q[ch].header.sync;
       end
 
       // Release after encoder done, or once the frame can no longer start
@@ -579,6 +584,7 @@ module stg_media_access
       running_q   <= 1'b0;
       lock_late_q <= 1'b0;
       own_q       <= '0;
+      sync_started_q <= 1'b0;
       quiet_q     <= '0;
       dyn_evt_q   <= '0;
     end else begin
@@ -591,6 +597,7 @@ module stg_media_access
       running_q   <= tb_i.running;
       lock_late_q <= lock_late_d;
       own_q       <= own_d;
+      sync_started_q <= sync_started_d;
       quiet_q     <= quiet_d;
       dyn_evt_q   <= dyn_evt_d;
     end
@@ -611,6 +618,7 @@ module stg_media_access
 
   assign tx_go_o       = go;
   assign own_tx_o      = own_q;
+  assign sync_started_o = sync_started_q;
   assign lock_late_o   = lock_late_q;
   assign cas_go_o      = (poc_i.cas_req ? cfg_i.channels : 2'b00) | mts_go;
   assign wus_go_o      = poc_i.wus_req ? cfg_i.channels : 2'b00;
@@ -630,6 +638,8 @@ module stg_media_access
   `STG_ASSERT(GoPreparedA, tx_go_o[ChA] |-> tx_req_o[ChA].valid && tb_i.utick)
   `STG_ASSERT(GoPreparedB, tx_go_o[ChB] |-> tx_req_o[ChB].valid && tb_i.utick)
   `STG_ASSERT(DynamicFrameSent, tx_go_o[ChA] && act_q[ChA].dynamic |-> act_q[ChA].pending)
+  `STG_ASSERT(SyncAtKeyAction,
+              sync_started_d |-> tb_i.action_point && tb_i.slot == cfg_i.key_slot)
   `STG_ASSERT(ShadowAfterDelay, tx_go_o[ChB] && act_q[ChB].shadow |-> act_q[ChB].armed)
   `STG_ASSERT(ArmedStaticA, act_q[ChA].armed |-> !act_q[ChA].dynamic)
   `STG_ASSERT(ArmedStaticB, act_q[ChB].armed |-> !act_q[ChB].dynamic)

@@ -78,6 +78,7 @@ module stg_ttcc
   logic [1:0]       cas_go;
   logic [1:0]       wus_go;
   logic [1:0]       own_tx;
+  logic             sync_started;
   logic             lock_late;
   logic [1:0]       enc_busy;
   logic [1:0]       enc_done;
@@ -241,6 +242,7 @@ module stg_ttcc
     .tb_i       (tb),
     .poc_i      (poc),
     .sync_evt_i (sync_evt),
+    .sync_started_i(sync_started),
     .corr_o     (corr),
     .corr_ok_o  (corr_ok),
     .corr_fail_o(corr_fail),
@@ -328,6 +330,7 @@ module stg_ttcc
     .enc_done_i  (enc_done),
     .enc_fetch_i (enc_fetch),
     .own_tx_o    (own_tx),
+    .sync_started_o(sync_started),
     .lock_late_o (lock_late),
     .dyn_slot_o  (dyn_slot),
     .dyn_evt_o   (dyn_evt),

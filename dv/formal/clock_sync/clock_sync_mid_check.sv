@@ -10,7 +10,7 @@ module clock_sync_mid_check
     input logic                          static_end_i,
     input logic                          action_point_i,
     input logic        [StaticSlotW-1:0] slot_i,
-    input logic                          tx_sync_i,
+    input logic                          sync_frame_i,
     input logic                          event_i,
     input logic        [StaticSlotW-1:0] event_slot_i,
     input logic signed [       DevW-1:0] deviation_i,
@@ -68,6 +68,7 @@ module clock_sync_mid_check
   end
 
   // Record the readings of the cycle and which of them are faulty
+  logic own_frame;
   logic own_reading;
   logic take_reading;
   logic signed [DevW-1:0] reading;
@@ -77,8 +78,9 @@ module clock_sync_mid_check
   logic signed [DevW-1:0] good_min_q = '0;
   logic signed [DevW-1:0] good_max_q = '0;
 
-  assign own_reading = running_i && in_static_q && action_point_i && slot_i == cfg_i.key_slot &&
-      tx_sync_i;
+  assign own_frame = running_i && in_static_q && action_point_i && slot_i == cfg_i.key_slot &&
+      sync_frame_i;
+  assign own_reading = own_frame && cfg_i.sync_node;
   assign take_reading = own_reading || event_i;
   assign reading = own_reading ? '0 : deviation_i;
 
@@ -111,7 +113,7 @@ module clock_sync_mid_check
     if (nit_q != '0) assume (!cycle_start_i);
     if (new_cycle || !(in_static_q || late_q != '0)) assume (!event_i);
     if (!in_static_q || static_end_i || new_cycle) assume (!action_point_i);
-    assume (!(own_reading && event_i));
+    assume (!(own_frame && event_i));
     if (take_reading) assume (count_q < MaxReadings);
 `ifndef CHECK_SELECTION
     assume (deviation_i[DevW-1:ReadingBits] == '0 || deviation_i[DevW-1:ReadingBits] == '1);
@@ -120,11 +122,12 @@ module clock_sync_mid_check
 `endif
   end
 
-  // Keep the own reading apart from the next frame reading, as slots are
+  // Report the started sync frame a clock later, as media access does, and keep it apart from
+  // the next frame reading, as slots are
   logic own_q = 1'b0;
 
   always_ff @(posedge clk_i) begin
-    own_q <= own_reading;
+    own_q <= own_frame;
   end
 
   always_comb begin
@@ -151,7 +154,6 @@ module clock_sync_mid_check
     tb.static_end = static_end_i;
     poc = '0;
     poc.state = POC_NORMAL_ACTIVE;
-    poc.tx_sync = tx_sync_i;
     sync_evt = '0;
     sync_evt.valid = event_i;
     sync_evt.slot = event_slot_i;
@@ -166,6 +168,7 @@ module clock_sync_mid_check
       .tb_i       (tb),
       .poc_i      (poc),
       .sync_evt_i (sync_evt),
+      .sync_started_i(own_q),
       .corr_o     (corr),
       .corr_ok_o  (corr_ok),
       .corr_fail_o(corr_fail),

@@ -9,6 +9,7 @@ module stg_clock_sync_check
     input stg_tb_t       tb_i,
     input stg_poc_ctrl_t poc_i,
     input stg_sync_evt_t sync_evt_i,
+    input logic          sync_started_i,
     input stg_corr_t     corr_o
 );
 
@@ -30,8 +31,7 @@ module stg_clock_sync_check
   logic [CountW-1:0] count_q;
   logic signed [MaxSyncSlots-1:0][DevW-1:0] reading_q;
 
-  assign own_reading = tb_i.running && tb_i.action_point && tb_i.slot == cfg_i.key_slot &&
-      poc_i.tx_sync;
+  assign own_reading = sync_started_i && cfg_i.sync_node;
 
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
@@ -110,5 +110,6 @@ bind stg_clock_sync stg_clock_sync_check u_midpoint_check (
     .tb_i      (tb_i),
     .poc_i     (poc_i),
     .sync_evt_i(sync_evt_i),
+    .sync_started_i(sync_started_i),
     .corr_o    (corr_o)
 );

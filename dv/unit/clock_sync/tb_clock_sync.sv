@@ -34,18 +34,22 @@ module tb_clock_sync;
   logic corr_ok;
   logic corr_fail;
   stg_cs_status_t status;
+  stg_sync_evt_t shown;
+  logic sync_started;
 
   stg_clock_sync dut (
-      .clk_i      (clk),
-      .rst_n_i    (rst_n),
-      .cfg_i      (cfg),
-      .tb_i       (tb),
-      .poc_i      (poc),
-      .sync_evt_i (evt),
-      .corr_o     (corr),
-      .corr_ok_o  (corr_ok),
-      .corr_fail_o(corr_fail),
-      .status_o   (status)
+      .clk_i         (clk),
+      .rst_n_i       (rst_n),
+      .cfg_i         (cfg),
+      .tb_i          (tb),
+      .poc_i         (poc),
+      .sync_evt_i    (evt),
+      .sync_started_i(sync_started),
+      .corr_o        (corr),
+      .corr_ok_o     (corr_ok),
+      .corr_fail_o   (corr_fail),
+      .status_o      (status),
+      .reading_o     (shown)
   );
 
   // Run control
@@ -75,6 +79,11 @@ module tb_clock_sync;
   int rate_latency;
   int ok_strobes;
   int fail_strobes;
+  int slot_clock;
+  int shown_count;
+  int shown_own;
+  int shown_own_slot;
+  int shown_own_clock;
 
   always @(posedge clk) begin
     clocks++;
@@ -97,6 +106,17 @@ module tb_clock_sync;
     end
     if (corr_ok) ok_strobes++;
     if (corr_fail) fail_strobes++;
+
+    // Count the readings shown, the own one under the key slot
+    slot_clock = tb.slot_start ? 0 : slot_clock + 1;
+    if (shown.valid) begin
+      shown_count++;
+      if (shown.slot == cfg.key_slot) begin
+        shown_own++;
+        shown_own_slot  = int'(tb.slot);
+        shown_own_clock = slot_clock;
+      end
+    end
   end
 
   function automatic void clear_monitor();
@@ -104,15 +124,21 @@ module tb_clock_sync;
     got_rate = 1'b0;
     ok_strobes = 0;
     fail_strobes = 0;
+    shown_count = 0;
+    shown_own = 0;
+    shown_own_slot = -1;
+    shown_own_clock = -1;
   endfunction
 
-  // Drive one compressed cycle: remote readings by slot, own reading in the key slot
+  // Drive one compressed cycle: remote readings by slot, own sync frame in the key slot
+  // Media access shows a started sync frame one clock after the action point. The POC's
+  // tx_sync follows the own frame unless tx_sync is given (0 or 1).
   task automatic run_cycle(int cycle, int slots[$], int devs[$], bit own, int last_delay,
-                           int reset_slot = 0);
+                           int reset_slot = 0, int tx_sync = -1);
     int dev_of_slot[int];
     foreach (slots[i]) dev_of_slot[slots[i]] = devs[i];
     clear_monitor();
-    poc.tx_sync = own;
+    poc.tx_sync = tx_sync < 0 ? own : tx_sync[0];
     for (int s = 1; s <= Slots; s++) begin
       for (int c = 0; c < SlotClocks; c++) begin
         tb.running = 1'b1;
@@ -123,6 +149,7 @@ module tb_clock_sync;
         tb.slot_start = c == 0;
         tb.slot_end = s > 1 && c == 0;
         tb.action_point = c == ApClock;
+        sync_started = own && s == int'(cfg.key_slot) && c == ApClock + 1;
         // Reset the unit for two clocks in the middle of this slot
         if (s == reset_slot && c == 10) rst_n = 1'b0;
         if (s == reset_slot && c == 12) rst_n = 1'b1;
@@ -143,6 +170,7 @@ module tb_clock_sync;
       tb.cycle_start = 1'b0;
       tb.slot_start = 1'b0;
       tb.action_point = 1'b0;
+      sync_started = 1'b0;
       tb.slot_end = c == 0;
       tb.static_end = c == 0;
       tb.nit_start = c == 0;
@@ -650,6 +678,47 @@ module tb_clock_sync;
     $display("[%0t] directed cases done", $time);
   endtask
 
+  // Own reading from the frame started in key slot 1, not from the POC state
+  task automatic test_own_frame();
+    cs_model m;
+    int slots[$];
+    int devs[$];
+    bit frame[7];
+    int tx_sync[7];
+    string what[7];
+    m = new(int'(cfg.offset_limit), int'(cfg.rate_limit), int'(cfg.rate_damp));
+    cfg.key_slot = StaticSlotW'(1);
+    slots = '{2, 3, 4, 5};
+    frame = '{1'b0, 1'b1, 1'b1, 1'b1, 1'b0, 1'b1, 1'b0};
+    tx_sync = '{1, 1, 1, 1, 1, 1, 0};
+    what[0] = "active again, slot 1 frame prepared passive";
+    what[1] = "sync frame, no own even reading";
+    what[2] = "sync frame";
+    what[3] = "sync frame, own rate reading";
+    what[4] = "active, key slot frame not started";
+    what[5] = "sync frame, no own even reading";
+    what[6] = "passive, no frame";
+    for (int c = 0; c < 7; c++) begin
+      devs.delete();
+      foreach (slots[i]) devs.push_back(30 + 3 * c + 7 * i + (c % 2) * 5 * i);
+      run_cycle(c, slots, devs, frame[c], 3, 0, tx_sync[c]);
+      m.step(c, slots, devs, frame[c]);
+      check_cycle(m, c);
+      $display("[%0t] own_frame cycle %0d (%s): %0d readings shown, own %0d at slot %0d clock %0d,",
+               $time, c, what[c], shown_count, shown_own, shown_own_slot, shown_own_clock,
+               " offset %0d, rate strobe %0d", got_offset_value, got_rate);
+
+      // A reading of 0 under the key slot exactly when a sync frame started, within that slot
+      if (shown_count != m.readings)
+        fail($sformatf("cycle %0d: %0d readings shown, model %0d", c, shown_count, m.readings));
+      if (shown_own != int'(frame[c]))
+        fail($sformatf(
+             "cycle %0d: %0d own readings shown for %0d sync frames", c, shown_own, frame[c]));
+      if (shown_own != 0 && shown_own_slot != int'(cfg.key_slot))
+        fail($sformatf("cycle %0d: own reading shown in slot %0d", c, shown_own_slot));
+    end
+  endtask
+
   // Cycle 63 to 0 with a rate correction pending, then a clear
   task automatic test_wrap();
     cs_model m;
@@ -753,6 +822,7 @@ module tb_clock_sync;
 
     cfg = '0;
     cfg.key_slot = StaticSlotW'(6);
+    cfg.sync_node = 1'b1;
     cfg.offset_limit = CorrW'(off_limit);
     cfg.rate_limit = CorrW'(rate_limit);
     cfg.rate_damp = 4'(damp);
@@ -760,6 +830,7 @@ module tb_clock_sync;
     poc = '0;
     poc.state = POC_NORMAL_ACTIVE;
     evt = '0;
+    sync_started = 1'b0;
     repeat (5) @(negedge clk);
     rst_n = 1'b1;
     repeat (5) @(negedge clk);
@@ -771,6 +842,7 @@ module tb_clock_sync;
       "directed": test_directed();
       "wrap": test_wrap();
       "reset": test_reset();
+      "own_frame": test_own_frame();
       default: fail({"unknown test ", test_name});
     endcase
 

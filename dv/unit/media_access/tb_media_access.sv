@@ -55,6 +55,7 @@ module tb_media_access;
   logic            [1:0] enc_done;
   logic            [1:0] enc_fetch;
   logic            [1:0] own_tx;
+  logic                  sync_started;
   logic                  lock_late;
   stg_dec_evt_t          dec_evt     [NumChannels];
   logic                  minislot_ap;
@@ -85,6 +86,7 @@ module tb_media_access;
       .enc_done_i   (enc_done),
       .enc_fetch_i  (enc_fetch),
       .own_tx_o     (own_tx),
+      .sync_started_o(sync_started),
       .lock_late_o  (lock_late),
       .dyn_slot_o   (dyn_slot),
       .dyn_evt_o    (dyn_evt),
@@ -153,6 +155,7 @@ module tb_media_access;
   int unsigned enc_left           [NumChannels];
   bit          own_model          [NumChannels];
   bit          lock_late_expected;
+  bit          sync_started_expected;
   stg_tx_req_t tx_req_prev        [NumChannels];
   longint      shadow_due         [NumChannels];
   int          shadow_token       [NumChannels];
@@ -171,6 +174,7 @@ module tb_media_access;
   int unsigned n_release_sent;
   int unsigned n_release_unsent;
   int unsigned n_null;
+  int unsigned n_sync_go;
   int unsigned n_cas;
   int unsigned n_stops;
   int unsigned n_shadow_halts;
@@ -544,6 +548,12 @@ module tb_media_access;
     end
     lock_late_expected = 1'b0;
 
+    // Started sync frame one clock after the action point
+    if (sync_started != sync_started_expected) begin
+      fail($sformatf("sync_started %0b, expected %0b", sync_started, sync_started_expected));
+    end
+    sync_started_expected = 1'b0;
+
     // Own transmission from go to slot end
     for (int ch = 0; ch < NumChannels; ch++) begin
       if (dyn_mode && tb.segment != SEG_STATIC) continue;
@@ -659,6 +669,7 @@ module tb_media_access;
         if (go_expected) begin
           n_go++;
           if (tokens[ti].key_null[ch]) n_null++;
+          if (tokens[ti].header[ch].sync) sync_started_expected = 1'b1;
           enc_left[ch] = rand_range(20, (slot_len - 2 * ap) * ClocksPerMt);
         end
         foreach (locks[i]) begin
@@ -668,6 +679,7 @@ module tb_media_access;
           end
         end
       end
+      if (sync_started_expected) n_sync_go++;
     end
 
     // Response of this clock: prepare or discard
@@ -939,6 +951,7 @@ module tb_media_access;
       released_buffer[ch] = 0;
     end
     lock_late_expected = 1'b0;
+    sync_started_expected = 1'b0;
     cas_start_at = -1;
     cas_due = 1'b0;
     for (int ch = 0; ch < NumChannels; ch++) begin
@@ -1077,6 +1090,8 @@ module tb_media_access;
       $display("fetch summary: %0d fetches, %0d clocks of releases held by a fetch", n_fetches,
                n_fetch_holds);
     if (n_go == 0 || n_release_sent == 0) fail("no frame was sent");
+    $display("sync summary: %0d action points with a sync frame started", n_sync_go);
+    if (need_null && n_sync_go == 0) fail("no sync frame was started");
     if (dyn_mode || dyn_shadow)
       $display(
           "dynamic summary: %0d segments, %0d dynamic frames, %0d deferred, %0d muted, %0d other frames, %0d shadow frames, %0d shadows kept quiet, %0d MTS",
