@@ -321,9 +321,11 @@ Every valid sync frame in a static slot from another node gives a deviation
 where local_ap is the stamp of the local action point of that slot. A positive
 deviation means that the sender is late against the local clock, that is, the
 local clock is ahead. Deviations saturate to 16 bits signed. When both channels
-give one, the smaller signed value is used. A sync node that sends its sync
-frame adds its own reading of 0, taken at the action point of its key slot. A
-sync frame in the last static slot still counts in its own cycle. A cluster has
+give one, the smaller signed value is used. A sync node adds its own reading
+of 0 when it starts a frame with the sync flag at the action point of its key
+slot. The flag is set when the frame is prepared (see `Media access`_), so a
+key slot frame without it, or one that is not started, gives no own reading.
+A sync frame in the last static slot still counts in its own cycle. A cluster has
 at most 15 sync nodes.
 
 Offset correction

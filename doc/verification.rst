@@ -332,26 +332,31 @@ The model sorts every reading of a cycle and applies the midpoint, clamp,
 damping and pairing rules directly. The closed-loop tests place the unit in a
 cluster of modelled nodes with oscillator offsets and compare the skew.
 
-======================== ======================================================================
-Test                     Checks
-======================== ======================================================================
-directed                 Wild readings at both ends, clamps counted as failures, 3 readings
-                         flagged only, no reading a failure with a zero offset
-random_wide              600 cycles of random readings with faulty values, damping 2, the
-                         midpoint inside the range of the non-faulty readings
-random_tight             The random case with tight limits and no damping, many clamps
-wrap_63_to_0             A rate from cycle 63 applies from cycle 0 unchanged, state cleared on
-                         a stop and on entry to STARTUP
-pure_offset              A node 45 uT off learns no rate and converges
-pure_drift_fast          A node at +1,500 ppm learns its rate within 3 double cycles
-pure_drift_slow          The drift case at -1,500 ppm
-closed_loop_pair         Two nodes at opposite 1,500 ppm settle and learn their rates
-closed_loop_pair_jitter  The closed loop with jitter
-cluster_two_faced        Six sync nodes across the ppm range, one of them two-faced
-symmetric_rounding       Two nodes reading x and -x keep a common rate of 0 over 150 double
-                         cycles, while a floor-rounding control pair drifts
-reset_mid_cycle          A reset inside a cycle, the unit restarting clean
-======================== ======================================================================
+========================= ======================================================================
+Test                      Checks
+========================= ======================================================================
+directed                  Wild readings at both ends, clamps counted as failures, 3 readings
+                          flagged only, no reading a failure with a zero offset
+random_wide               600 cycles of random readings with faulty values, damping 2, the
+                          midpoint inside the range of the non-faulty readings
+random_tight              The random case with tight limits and no damping, many clamps
+wrap_63_to_0              A rate from cycle 63 applies from cycle 0 unchanged, state cleared on
+                          a stop and on entry to STARTUP
+pure_offset               A node 45 uT off learns no rate and converges
+pure_drift_fast           A node at +1,500 ppm learns its rate within 3 double cycles
+pure_drift_slow           The drift case at -1,500 ppm
+closed_loop_pair          Two nodes at opposite 1,500 ppm settle and learn their rates
+closed_loop_pair_jitter   The closed loop with jitter
+cluster_two_faced         Six sync nodes across the ppm range, one of them two-faced
+symmetric_rounding        Two nodes reading x and -x keep a common rate of 0 over 150 double
+                          cycles, while a floor-rounding control pair drifts
+reset_mid_cycle           A reset inside a cycle, the unit restarting clean
+own_reading_follows_frame Key slot 1 with four other sync nodes. The own reading of 0 is taken
+                          only in cycles in which a sync frame is started, not when the node
+                          may send sync frames but its key slot frame carries no sync flag (as
+                          after a return to NORMAL_ACTIVE) or is not started, and an odd cycle
+                          after such an even cycle has no own rate reading
+========================= ======================================================================
 
 Frame processing (frame_proc)
 -----------------------------
@@ -450,7 +455,9 @@ POC predicts every match request, transmit request, start and release. In the
 dynamic tests the testbench also plays both decoders, and a reference slot
 count per channel, written from the slot counting rules, predicts every
 dynamic slot start and stop, frame start, deferral and mute. The slot edges
-are compared within 4 clocks, frame and symbol starts within 1 clock.
+are compared within 4 clocks, frame and symbol starts within 1 clock. Every
+test also checks that the start of a frame with the sync flag is reported to
+clock sync one clock after the action point, and never otherwise.
 
 ==================== ==========================================================================
 Test                 Checks
@@ -2780,8 +2787,9 @@ Clock correction limits and midpoint (clock_sync_mid, clock_sync_sort, clock_syn
     clock_sync_mid takes the clock sync unit (stg_clock_sync) from a free
     schedule that starts once, has a static segment with its end, a NIT of at
     least 20 clocks and cycle starts, and takes up to 15 readings a cycle, one
-    a clock, from frame events and the node's own reading of 0 at its key
-    slot's action point. The configuration is free and fixed. The harness
+    a clock, from frame events and the node's own reading of 0, which a sync
+    frame started at the key slot's action point gives one clock later, as
+    media access reports it. The configuration is free and fixed. The harness
     keeps its own record of the readings and marks each as faulty by a free
     choice. Its tasks are:
 
