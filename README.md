@@ -494,6 +494,25 @@ Failing tests, marked known in their test lists:
 
 Open issues in what is built:
 
+- A dynamic frame still on the line when FREEZE or HALT stops the schedule
+  does not end, by a reading of the encoder and media access RTL that no
+  test has run yet. Its closing 0 waits for a minislot action point that the
+  stopped schedule never raises, so txen_n_o stays low (the guardian, which
+  drops to unsynchronized, blocks the line), the encoder stays busy and the
+  buffer keeps its lock until a later dynamic segment or a reset. A static
+  frame, CAS or MTS runs to its end. The specification does not yet say what
+  happens to a frame in flight at FREEZE or HALT.
+- A commit into the FIFO tests whether the next FIFO buffer is free before
+  it takes that buffer's lock, where *Stanger-TTCC interface* (Requests that
+  meet, FIFO pop and commit into the FIFO) has it test after the lock. With
+  the FIFO full and a pop of that buffer in progress, the frame is therefore
+  dropped with the overflow flag instead of taking the room that the pop
+  makes.
+- The FIFO read pointer passes a buffer whose frame left by a data read or a
+  configuration write in about five clk_i cycles. When the host reads or
+  rewrites many members one after the other, a FIFO commit can wait for the
+  ring up to about 8 us, close to the 9 us before its transient buffer is
+  needed again. This was worked out from the RTL, not measured.
 - SECDED covers the message RAM only. The two transient buffers and the
   halves of the input and output buffers (stg_ram_2p macros) carry no check
   bits, so a flipped bit there reaches a frame or the host unnoticed.
