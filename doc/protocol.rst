@@ -1635,16 +1635,18 @@ ticks.
 The guardian counts cycles modulo 64 as the cluster does. A candidate (see
 below) sets the count to the cycle count of its frame, an unchecked start sets
 it to 0, the first cycle of a coldstart leader, and every other accepted start
-adds 1.
+adds 1. In SYNC an accepted start first takes the count that the cycle's sync
+frames vote for (rule 4 below), so a wrong count from a candidate lasts at most
+one cycle.
 
 In SYNC and PROVISIONAL every frame whose edge falls in the static segment is
 checked against the guardian's own schedule, with s the slot that holds p_e:
 
 #. A frame whose slot ID differs from s, or whose cycle count differs from the
-   guardian's count, is a violation and is used for nothing else. When it is
-   the node's own frame, the guardian also blocks that channel from the tick
-   after the header until the next slot start or the end of the static
-   segment. The frame is then cut after its header CRC, before its frame CRC
+   guardian's count, is a violation and is used only for the vote of rule 4.
+   When it is the node's own frame, the guardian also blocks that channel from
+   the tick after the header until the next slot start or the end of the
+   static segment. The frame is then cut after its header CRC, before its frame CRC
    and end sequence, so no receiver takes it as a good frame.
 #. A sync frame that is not the node's own gives the deviation
 
@@ -1656,6 +1658,12 @@ checked against the guardian's own schedule, with s the slot that holds p_e:
    dropped.
 #. A startup frame that is not the node's own marks the cycle as one with a
    startup frame from another node.
+#. A sync frame that is not the node's own and whose slot ID equals s votes for
+   its cycle count, whether or not that count equals the guardian's. Only the
+   first such frame of a slot votes, and up to 15 votes are kept for the cycle.
+   At an accepted start in SYNC, when more than half of the cycle's votes, and
+   at least two, name one count, the guardian takes that count before it adds
+   1.
 
 d includes the delay from the sender's pins to this node's rxd_i, which the
 guardian does not compensate.
@@ -1664,11 +1672,13 @@ In UNSYNC and BLOCKED every sync frame that is not the node's own, with a
 slot ID from 1 to N, becomes the candidate. The guardian sets its time base to
 the position that the frame gives, p = (slot ID - 1) x S + D x T + (tss_len +
 3) x b at the frame's edge, and counts on from there with the windows closed.
-A later candidate replaces it. The guardian also keeps the slot ID and edge
-time of one candidate frame, and when a sync frame with that slot ID comes
-again within C + B_c ticks (see `Cycle start check`_), the ticks between the
-two edges are a measured cycle length, accepted and used like one measured
-between cycle starts. The time base then runs at the cluster's rate before
+A later candidate replaces it. The guardian also keeps the slot ID, channel
+and edge time of one candidate frame, and when a sync frame with that slot ID
+comes again on that channel within C + B_c ticks (see `Cycle start check`_),
+the ticks between the two edges are a measured cycle length, accepted and used
+like one measured between cycle starts. A copy on the other channel neither
+gives a length nor replaces the kept frame, because the line delays of the two
+channels differ. The time base then runs at the cluster's rate before
 the engine's first cycle start, even when the engine's oscillator differs
 from it. A frame decoded before a rate has been learned
 becomes a candidate too, and the time base carries it at one microtick per
@@ -1701,9 +1711,9 @@ A cycle start that is not accepted while the guardian is armed is a violation
 and changes nothing else. In UNARMED cycle starts are ignored.
 
 An accepted start sets p to 0 as of the tick at which the guardian took it,
-although the decision can take up to 20 ticks, and clears the deviations and
-the startup mark of the cycle. When the previous accepted start was in the
-same run of SYNC and PROVISIONAL, the ticks M' between the two are the
+although the decision can take up to 20 ticks, and clears the deviations, the
+votes and the startup mark of the cycle. When the previous accepted start was
+in the same run of SYNC and PROVISIONAL, the ticks M' between the two are the
 measured cycle length. It is accepted, and shown in GD_MEASURED, when
 
     \|M' - C\| <= B_c, with B_c = floor(cycle_len x B_r / 1,024)
@@ -1817,6 +1827,25 @@ again.
 A two-faced sync node that shows this guardian frames shifted the same way as
 a faulty engine's starts gives deviations that agree with the engine, so the
 two together can drag the windows by up to twice tol.
+
+A candidate's cycle count is taken without confirmation, because a coldstart
+follower integrates on the frames of the leader alone. A faulty sync node can
+therefore give a guardian that integrates on its frame a wrong count, and the
+node's frames are cut in its first cycle of SYNC. The vote of rule 4 then
+restores the cluster's count, because the faulty node's sync frame is one vote
+and the sync frames of two or more correct nodes outvote it. One vote alone
+never changes a count, so the faulty node cannot move a correct one. The vote
+counts slots, not nodes, and the deviations do the same. It cannot correct the
+count in these cases:
+
+* fewer than two other correct sync nodes are heard, so one correct vote ties
+  with the faulty node's vote,
+* the faulty node sends sync frames in as many slots as there are other
+  correct sync nodes, or more (its own guardian does not check the sync flag),
+* in the cycle with the wrong count the faulty node's frame is the only
+  deviation kept, so by sending it more than tol off time the node has the
+  start refused, and the guardian falls back to UNSYNC before any vote is
+  taken.
 
 Resets
 ------
