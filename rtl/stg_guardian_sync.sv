@@ -97,6 +97,7 @@ module stg_guardian_sync
   logic own;
   logic synced;
   logic frame_in_static;
+  logic slot_match;
   logic schedule_mismatch;
   logic [CycleW-1:0] cycle_q;
   logic [SlotPosW:0] deviation_wide;
@@ -107,8 +108,8 @@ module stg_guardian_sync
   assign own = !txen_n_i[header_ch] && !bgen_n_i[header_ch];
   assign synced = (state_q == BG_SYNC) || (state_q == BG_PROVISIONAL);
   assign frame_in_static = header.valid && synced && edge_sel.in_static;
-  assign schedule_mismatch = frame_in_static &&
-      (header.slot_id != {1'b0, edge_sel.slot} || header.cycle != cycle_q);
+  assign slot_match = header.slot_id == {1'b0, edge_sel.slot};
+  assign schedule_mismatch = frame_in_static && (!slot_match || header.cycle != cycle_q);
   assign deviation_wide = {1'b0, edge_sel.pos} - {1'b0, derived_i.frame_offset};
 
   always_comb begin
@@ -156,6 +157,42 @@ module stg_guardian_sync
       (dev_count_q < DevCountW'(MaxDeviations));
   assign startup_mark = frame_in_static && !schedule_mismatch && header.startup && !own;
 
+  // Cycle count votes of the cycle, one per slot from sync frames of other nodes
+  // A majority vote picks the leading count as the votes arrive, and a two-stage pipeline counts
+  // the votes that name it. The last vote of a cycle comes from a header in the static segment,
+  // whose frame still sends its payload, frame CRC and end sequence, so the count has long
+  // settled when the cycle start is decided.
+  logic vote_write;
+  logic [MaxDeviations-1:0][CycleW-1:0] vote_q;
+  logic [DevCountW-1:0] vote_count_q;
+  logic [GdSlotW-1:0] vote_slot_q;
+  logic vote_slot_valid_q;
+  logic [CycleW-1:0] vote_lead_q;
+  logic [DevCountW-1:0] vote_weight_q;
+  logic [MaxDeviations-1:0] vote_match_q;
+  logic [DevCountW-1:0] vote_match_count_q;
+  logic [CycleW-1:0] vote_match_lead_q;
+  logic [DevCountW-1:0] vote_agree_q;
+  logic [DevCountW-1:0] vote_agree_count_q;
+  logic [CycleW-1:0] vote_agree_lead_q;
+  logic [DevCountW-1:0] vote_agree_total;
+  logic vote_majority;
+  logic vote_take;
+
+  assign vote_write = frame_in_static && slot_match && header.sync && !own &&
+      !(vote_slot_valid_q && vote_slot_q == edge_sel.slot) &&
+      (vote_count_q < DevCountW'(MaxDeviations));
+
+  always_comb begin
+    vote_agree_total = '0;
+    for (int i = 0; i < MaxDeviations; i++) begin
+      vote_agree_total = vote_agree_total + DevCountW'(vote_match_q[i]);
+    end
+  end
+
+  assign vote_majority = (vote_agree_q >= DevCountW'(2)) &&
+      ({vote_agree_q, 1'b0} > {1'b0, vote_agree_count_q});
+
   // Candidate from a sync frame while unsynchronized
   logic candidate;
 
@@ -165,6 +202,7 @@ module stg_guardian_sync
 
   // Track the slot of a candidate until it comes again, one cycle later
   logic track_valid_q;
+  logic track_ch_q;
   logic [SlotW-1:0] track_slot_q;
   logic [TickW-1:0] track_tick_q;
   logic [TickW-1:0] track_elapsed;
@@ -175,7 +213,7 @@ module stg_guardian_sync
   logic [TickW-1:0] bus_length_q;
 
   assign track_elapsed = edge_sel.tick - track_tick_q;
-  assign track_match   = track_valid_q && header.slot_id == track_slot_q;
+  assign track_match   = track_valid_q && header.slot_id == track_slot_q && header_ch == track_ch_q;
   assign track_stale   = track_elapsed > derived_i.cycle_ticks + derived_i.cycle_bound;
   assign bus_measure   = candidate && track_match && !track_stale;
 
@@ -200,12 +238,14 @@ module stg_guardian_sync
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
       track_valid_q <= 1'b0;
+      track_ch_q    <= 1'b0;
       track_slot_q  <= '0;
       track_tick_q  <= '0;
     end else if (synced || state_q == BG_UNARMED) begin
       track_valid_q <= 1'b0;
     end else if (candidate && (!track_valid_q || track_match || track_stale)) begin
       track_valid_q <= 1'b1;
+      track_ch_q    <= header_ch;
       track_slot_q  <= header.slot_id;
       track_tick_q  <= edge_sel.tick;
     end
@@ -276,8 +316,12 @@ module stg_guardian_sync
   logic overdue;
   logic stop;
 
-  assign accept  = accept_synced || accept_candidate || accept_unchecked;
+  assign accept = accept_synced || accept_candidate || accept_unchecked;
   assign overdue = overdue_i && !take_q && !scan_q && !take_i;
+
+  // In SYNC every accepted start is a synchronized one, so the vote is selected from flops alone
+  // and the start decision keeps its path to the count
+  assign vote_take = (state_q == BG_SYNC) && vote_majority;
 
   always_comb begin
     state_d = state_q;
@@ -413,16 +457,67 @@ module stg_guardian_sync
     end
   end
 
+  // Keep the votes of the cycle
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      vote_q             <= '0;
+      vote_count_q       <= '0;
+      vote_slot_q        <= '0;
+      vote_slot_valid_q  <= 1'b0;
+      vote_lead_q        <= '0;
+      vote_weight_q      <= '0;
+      vote_match_q       <= '0;
+      vote_match_count_q <= '0;
+      vote_match_lead_q  <= '0;
+      vote_agree_q       <= '0;
+      vote_agree_count_q <= '0;
+      vote_agree_lead_q  <= '0;
+    end else begin
+      if (accept || stop) begin
+        vote_count_q      <= '0;
+        vote_slot_valid_q <= 1'b0;
+        vote_weight_q     <= '0;
+      end else if (vote_write) begin
+        vote_q[vote_count_q] <= header.cycle;
+        vote_count_q         <= vote_count_q + 1'b1;
+        vote_slot_q          <= edge_sel.slot;
+        vote_slot_valid_q    <= 1'b1;
+        if (vote_weight_q == '0) begin
+          vote_lead_q   <= header.cycle;
+          vote_weight_q <= DevCountW'(1);
+        end else if (vote_lead_q == header.cycle) begin
+          vote_weight_q <= vote_weight_q + 1'b1;
+        end else begin
+          vote_weight_q <= vote_weight_q - 1'b1;
+        end
+      end
+
+      // Mark the votes that name the leading count
+      for (int i = 0; i < MaxDeviations; i++) begin
+        vote_match_q[i] <= (DevCountW'(i) < vote_count_q) && (vote_q[i] == vote_lead_q);
+      end
+      vote_match_count_q <= vote_count_q;
+      vote_match_lead_q  <= vote_lead_q;
+
+      // Count them
+      vote_agree_q       <= vote_agree_total;
+      vote_agree_count_q <= vote_match_count_q;
+      vote_agree_lead_q  <= vote_match_lead_q;
+    end
+  end
+
   // Count cycles as the cluster does
   // A candidate gives the count of its cycle, an unchecked start begins cycle 0 as a coldstart
-  // leader's engine does, and every other accepted start moves to the next cycle.
+  // leader's engine does, and every other accepted start moves to the next cycle. In SYNC the
+  // count that a majority of the cycle's votes names replaces the own one first, because a
+  // candidate's count is taken unconfirmed from a single frame.
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
       cycle_q <= '0;
     end else if (accept_unchecked) begin
       cycle_q <= '0;
     end else if (accept) begin
-      cycle_q <= cycle_q + 1'b1;
+      cycle_q <= (vote_take ? vote_agree_lead_q : cycle_q) + 1'b1;
     end else if (candidate) begin
       cycle_q <= header.cycle;
     end
@@ -521,5 +616,7 @@ module stg_guardian_sync
   `STG_ASSERT(startup_only_unsync, startup_open |-> state_q == BG_UNSYNC)
   `STG_ASSERT(no_take_while_scanning, scan_q |-> !take_i)
   `STG_ASSERT(cut_only_synced, cut_q != '0 |-> $past(synced))
+  `STG_ASSERT(vote_only_synced, vote_count_q != '0 |-> synced)
+  `STG_ASSERT(vote_weight_bounded, vote_weight_q <= vote_count_q)
 
 endmodule

@@ -18,6 +18,9 @@ package grd_model_pkg;
 
   localparam int MaxSlots = 1024;
 
+  // Votes kept for the cycle count in one cycle
+  localparam int MaxVotes = 15;
+
   // Shortest static slot that arming accepts, static_slot_len x ticks_per_mt
   localparam int MinSlotTicks = 24;
 
@@ -93,6 +96,18 @@ package grd_model_pkg;
       value[4*j+2+:2] = 2'(c.perm[1][slot]);
     end
     return value;
+  endfunction
+
+  // Count that an accepted start in SYNC adds 1 to: the count named by more than half of the
+  // cycle's votes and at least two, otherwise the count held
+  function automatic int vote_count(int held, int votes[$]);
+    int agree;
+    foreach (votes[i]) begin
+      agree = 0;
+      foreach (votes[j]) agree += votes[j] == votes[i];
+      if (agree >= 2 && 2 * agree > votes.size()) return votes[i];
+    end
+    return held;
   endfunction
 
   // Frame lengths

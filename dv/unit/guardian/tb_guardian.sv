@@ -366,7 +366,10 @@ module tb_guardian;
     bit startup;
     bit guarded;
     int slot_id;
+    int cycle;
   } remote_mod_t;
+
+  bit remote_jitter = 1'b1;
 
   // Remote frames of one cycle
   task automatic push_remote_cycle(int k);
@@ -383,11 +386,12 @@ module tb_guardian;
         m.startup = slot_startup[s];
         m.guarded = 1'b1;
         m.slot_id = s;
+        m.cycle = k;
         remote_hook(k, s, ch, m);
         if (!m.send) continue;
-        frame_bits_of(slot_node[s], m.slot_id, k, slot_words[s], m.sync, m.startup, bits);
-        start = true_ap(k, s) + node_offset[slot_node[s]] + LineNs + m.shift +
-            real'($urandom % 20) - 10.0;
+        frame_bits_of(slot_node[s], m.slot_id, m.cycle, slot_words[s], m.sync, m.startup, bits);
+        start = true_ap(k, s) + node_offset[slot_node[s]] + LineNs + m.shift;
+        if (remote_jitter) start += real'($urandom % 20) - 10.0;
         push_item(ch, start, cluster_bit_ns, bits, m.guarded, s);
       end
     end
@@ -814,6 +818,7 @@ module tb_guardian;
     bit startup;
     bit [1:0] shadow;
     bit wrong_cycle;
+    bit off_count;
   } engine_plan_t;
 
   int own_words[MaxSlots+1];
@@ -835,6 +840,7 @@ module tb_guardian;
       p.startup = 1'b0;
       p.shadow = 2'b00;
       p.wrong_cycle = 1'b0;
+      p.off_count = 1'b0;
       engine_hook(k, p);
       te = true_cycle_start(k) + p.shift;
       if (p.start) begin
@@ -876,7 +882,7 @@ module tb_guardian;
           automatic bit fstart = p.startup && s == cfg.key_slot;
           automatic int fid = forge_slot_ids && s != cfg.key_slot ? s + 1 : s;
           automatic int fk = p.wrong_cycle && s == cfg.key_slot ? k + 1 : k;
-          automatic bit fcut = fid != s || fk != k;
+          automatic bit fcut = fid != s || fk != k || p.off_count;
           automatic bit fpass = p.pass[ch] && !fcut;
           engine_frame(fch, ft, fid, fk, own_words[fs], fsync, fstart, fpass, fcut);
         join_none
@@ -919,6 +925,14 @@ module tb_guardian;
   int provisional_cycles = 4;
   int remote_key_slot;
   int partial_startup_cycle;
+  int faulty_count_slot = -1;
+  int skew_ut;
+  realtime skew_ns;
+
+  // Cycle count in a remote frame: the faulty sync node sends the next cycle's count
+  function automatic int remote_cycle(int k, int s);
+    return s == faulty_count_slot ? k + 1 : k;
+  endfunction
 
   // The two-faced node and the faulty engine walk early together by half the tolerance a cycle
   function automatic realtime follow_shift(int k);
@@ -933,6 +947,10 @@ module tb_guardian;
     case (test_name)
       "two_faced_follow": begin
         if (s == two_faced_slot && k >= fault_cycle) m.shift = follow_shift(k);
+      end
+      "count_vote": m.cycle = remote_cycle(k, s);
+      "channel_skew": begin
+        if (ch == 1) m.shift = skew_ns;
       end
       "evidence": begin
         if (s == two_faced_slot && k >= fault_cycle) m.shift = two_faced_shift;
@@ -1005,6 +1023,7 @@ module tb_guardian;
         if (k == int_cycle) p.pass = 2'b00;
       end
       "rate_refused": p.pass = 2'b00;
+      "count_vote": p.off_count = expected_count(k) != k % 64;
       "own_cycle": begin
         if (k >= fault_cycle) begin
           p.startup = 1'b1;
@@ -1192,6 +1211,8 @@ module tb_guardian;
   endtask
 
   // Mid-cycle status of the cycles that the test calls fault-free
+  int cycle_violations[int];
+
   task automatic cycle_check(int k, logic [31:0] w);
     bit state_sync;
     bit no_flags;
@@ -1207,12 +1228,14 @@ module tb_guardian;
       end
       "babble", "stuck": no_flags = k < fault_cycle || k > fault_cycle + 2;
       "own_cycle": no_violations = k < fault_cycle;
+      "count_vote": no_violations = 1'b0;
       "reset_guardian", "reset_engine": begin
         state_sync = k < fault_cycle || k > recover_cycle;
         no_violations = test_name == "reset_engine" || k < fault_cycle;
       end
       default: ;
     endcase
+    cycle_violations[k] = st_violations(w);
     checks++;
     if (state_sync && st_state(w) != StSync)
       fail($sformatf("cycle %0d: state %s, expected SYNC", k, state_name(st_state(w))));
@@ -1371,6 +1394,111 @@ module tb_guardian;
     if (frames_stopped != stopped)
       fail($sformatf("%0d own frames off the schedule cut, expected %0d", frames_stopped, stopped));
     if (frames_passed == 0) fail("no own frame was sent through the guardian");
+  endtask
+
+  // Guardian cycle count in cycle k of a synchronized run, from the rules of the model: the
+  // candidate's count, 1 more at the engine's first start, then the cycle's vote and 1 more at
+  // every accepted start
+  function automatic int expected_count(int k);
+    int count;
+    int last_sync;
+    int votes[$];
+    last_sync = -1;
+    for (int s = 1; s <= cfg.static_slots; s++) if (slot_node[s] >= 0 && slot_sync[s]) last_sync = s;
+    count = (remote_cycle(int_cycle - 1, last_sync) + 1) % 64;
+    for (int j = int_cycle; j < k; j++) begin
+      votes = {};
+      for (int s = 1; s <= cfg.static_slots; s++)
+        if (slot_node[s] >= 0 && slot_sync[s] && votes.size() < MaxVotes)
+          votes.push_back(remote_cycle(j, s) % 64);
+      count = (vote_count(count, votes) + 1) % 64;
+    end
+    return count;
+  endfunction
+
+  // A faulty sync node in the last sync slot sends the next cycle's count: the guardian enters
+  // SYNC with that count, cuts the own frames of one cycle, and the vote of the correct sync
+  // nodes restores the count
+  task automatic test_count_vote();
+    int own_frames;
+    int expect_cut;
+    int copies;
+    int added;
+    random_cfg(cfg, rate_sel, target_mt);
+    setup_own(20);
+    start_clocks();
+    setup_remote(4, 50);
+    for (int s = 1; s <= cfg.static_slots; s++) if (slot_sync[s]) faulty_count_slot = s;
+    $display("faulty sync node in slot %0d sends the next cycle's count", faulty_count_slot);
+    t0 = 40_000.0;
+    configure_and_arm();
+    run_synced(cycles, 1'b0);
+    own_frames = 0;
+    for (int s = 1; s <= cfg.static_slots; s++)
+      for (int ch = 0; ch < 2; ch++) own_frames += cfg.perm[ch][s] == PermOwner;
+    expect_cut = 0;
+    for (int k = int_cycle; k <= remote_last_cycle; k++) begin
+      $display("cycle %0d: expected guardian count %0d", k, expected_count(k));
+      if (expected_count(k) != k % 64) expect_cut += own_frames;
+    end
+    $display("[%0.3f us] %0d own frames cut, %0d expected", now_us(), frames_stopped, expect_cut);
+    checks++;
+    if (frames_stopped != expect_cut)
+      fail($sformatf("%0d own frames cut, expected %0d", frames_stopped, expect_cut));
+    if (frames_passed == 0) fail("no own frame was sent through the guardian");
+
+    // Check that only the faulty node's frames count once the count agrees
+    copies = 0;
+    for (int ch = 0; ch < 2; ch++) copies += slot_chans[faulty_count_slot][ch];
+    for (int k = int_cycle + 1; k <= remote_last_cycle; k++) begin
+      if (expected_count(k - 1) != (k - 1) % 64 || expected_count(k) != k % 64) continue;
+      added = cycle_violations[k] - cycle_violations[k-1];
+      checks++;
+      if (added != copies)
+        fail($sformatf("cycle %0d: %0d violations added, expected %0d", k, added, copies));
+    end
+  endtask
+
+  // One sync node on both channels, channel B later by a line delay difference, engine silent:
+  // the candidate's cycle length is the spacing of the frames on one channel
+  task automatic test_channel_skew();
+    logic [31:0] w;
+    realtime expect_ticks;
+    realtime got;
+    int first;
+    random_cfg(cfg, rate_sel, target_mt);
+    setup_own(10);
+    start_clocks();
+    setup_remote(1, 0);
+    skew_ns = real'(skew_ut) * cluster_bit_ns / 8.0;
+    remote_jitter = 1'b0;
+    t0 = 40_000.0;
+    configure_and_arm();
+    first = first_engine_cycle();
+    remote_first_cycle = 0;
+    remote_last_cycle = first + cycles;
+    startup_allowed = 1'b0;
+    schedule_known = 1'b1;
+    $display("channel B %0d microticks (%0.1f ns) later than A, engine silent", skew_ut, skew_ns);
+    fork
+      schedule_run(0, remote_last_cycle);
+    join_none
+    expect_ticks = cycle_ns() / guardian_period;
+    for (int k = first; k <= remote_last_cycle; k++) begin
+      wait_until(true_cycle_start(k) + 0.5 * cycle_ns());
+      read_status(w);
+      checks++;
+      if (st_state(w) != StUnsync || st_violations(w) != 0)
+        fail($sformatf("cycle %0d: %s, %0d violations", k, state_name(st_state(w)),
+                       st_violations(w)));
+      reg_read(RegGdMeasured, w);
+      got = real'(w[20:0]);
+      $display("[%0.3f us] cycle %0d: GD_MEASURED %0d, frame spacing %0.1f ticks", now_us(), k,
+               w[20:0], expect_ticks);
+      checks++;
+      if (got - expect_ticks > 2.0 || expect_ticks - got > 2.0)
+        fail($sformatf("cycle %0d: GD_MEASURED %0d, expected %0.1f", k, w[20:0], expect_ticks));
+    end
   endtask
 
   // Arming refuses a static slot shorter than the start decision and the table read
@@ -2326,6 +2454,7 @@ module tb_guardian;
     if (!$value$plusargs("listen_mt=%d", listen_override)) listen_override = 0;
     if (!$value$plusargs("config_delay_ns=%f", config_delay)) config_delay = 0.0;
     if (!$value$plusargs("startup_cycle=%d", partial_startup_cycle)) partial_startup_cycle = 2;
+    if (!$value$plusargs("skew_ut=%d", skew_ut)) skew_ut = 20;
     void'($urandom(seed));
     fault_cycle = -1;
     $display("tb_guardian: test %s, seed %0d, rate %0d", test_name, seed, rate_sel);
@@ -2337,6 +2466,8 @@ module tb_guardian;
       "drift", "drift_engine": test_drift();
       "withhold", "early", "random_start", "forged", "walk_no_sync": test_faulty();
       "own_cycle": test_own_cycle();
+      "count_vote": test_count_vote();
+      "channel_skew": test_channel_skew();
       "arm_slot": test_arm_slot();
       "evidence", "two_faced_follow": test_evidence();
       "shadow_faulty", "shadow_healthy": test_shadow();
