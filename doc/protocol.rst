@@ -1646,8 +1646,8 @@ checked against the guardian's own schedule, with s the slot that holds p_e:
    guardian's count, is a violation and is used only for the vote of rule 4.
    When it is the node's own frame, the guardian also blocks that channel from
    the tick after the header until the next slot start or the end of the
-   static segment. The frame is then cut after its header CRC, before its frame CRC
-   and end sequence, so no receiver takes it as a good frame.
+   static segment. The frame is then cut after its header CRC, before its
+   frame CRC and end sequence, so no receiver takes it as a good frame.
 #. A sync frame that is not the node's own gives the deviation
 
        d = p_e - ((s - 1) x S + D x T + (tss_len + 3) x b)

@@ -845,8 +845,8 @@ Bus guardian (guardian)
 The testbench runs the guardian with its engine side and its oscillator as
 two clocks with their own ppm offsets, drives rxd_i from remote senders and
 the node's own pad, and reaches the registers through the register bus of the
-host interface. The table gives the reset, listen, own-frame and slot length
-lines of its list.
+host interface. The table gives the reset, listen, own-frame, slot length,
+cycle count vote and channel skew lines of its list.
 
 ==================== ==========================================================================
 Test                 Checks
@@ -876,6 +876,19 @@ own_cycle            From the third synchronized cycle the engine sends startup 
 own_cycle_5m         The same at 5 Mbit/s with cycles of 2,000 MT
 arm_slot             Arming with static slots of 23 ticks (static_slot_len x ticks_per_mt)
                      answers SLVERR, and with 24 ticks it arms
+count_vote_10m       Four remote sync nodes, the last of which always sends the next cycle's
+                     count, so the guardian enters SYNC with a wrong count. The model's count
+                     (candidate, then the vote at each accepted start) decides which own
+                     frames must be cut before their last byte and which must pass whole.
+                     Once the count agrees, each cycle adds exactly the faulty node's frames
+                     as violations, and the guardian stays in SYNC
+count_vote_5m        The same at 5 Mbit/s with cycles of 2,000 MT
+channel_skew_10m     One remote sync node on both channels, B 12 microticks later than A,
+                     the engine silent and no line jitter. GD_MEASURED must be the frames'
+                     spacing within 2 ticks in every cycle after the rate is learned, and
+                     the guardian must stay UNSYNC without violations
+channel_skew_5m      The same at 5 Mbit/s with cycles of 2,000 MT and B 23 microticks later
+channel_skew_2m5     The same at 2.5 Mbit/s with cycles of 3,000 MT and B 30 microticks later
 ==================== ==========================================================================
 
 Time base (time_base)
