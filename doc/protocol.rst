@@ -1636,8 +1636,8 @@ The guardian counts cycles modulo 64 as the cluster does. A candidate (see
 below) sets the count to the cycle count of its frame, an unchecked start sets
 it to 0, the first cycle of a coldstart leader, and every other accepted start
 adds 1. In SYNC an accepted start first takes the count that the cycle's sync
-frames vote for (rule 4 below), so a wrong count from a candidate lasts at most
-one cycle.
+frames vote for (rule 4 below), so a wrong count from a candidate is corrected
+at the end of the first cycle in SYNC, except in the cases of `Limits`_.
 
 In SYNC and PROVISIONAL every frame whose edge falls in the static segment is
 checked against the guardian's own schedule, with s the slot that holds p_e:
@@ -1841,7 +1841,9 @@ count in these cases:
 * fewer than two other correct sync nodes are heard, so one correct vote ties
   with the faulty node's vote,
 * the faulty node sends sync frames in as many slots as there are other
-  correct sync nodes, or more (its own guardian does not check the sync flag),
+  correct sync nodes, or more (its own guardian does not check the sync flag).
+  With more such slots than correct sync nodes, and at least two, it can also
+  move a correct count,
 * in the cycle with the wrong count the faulty node's frame is the only
   deviation kept, so by sending it more than tol off time the node has the
   start refused, and the guardian falls back to UNSYNC before any vote is
