@@ -228,26 +228,29 @@ if [ ! -s "$report" ]; then
   echo "FAIL: report missing"
   exit 1
 fi
-# List the worst path of each path group as: check group corner slack
+# List the worst path of each path group as: check group corner slack endpoint kind, where kind
+# is reset for a path that ends at an asynchronous reset pin
 paths=$(awk '
   /report_checks -path_delay max$/ { check = "setup"; next }
   /report_checks -path_delay min$/ { check = "hold"; next }
   /report_checks -unconstrained$/ || /^====/ && check != "" && seen { check = "" }
+  check != "" && /^Startpoint:/ { kind = "data" }
+  check != "" && /library (recovery|removal) time/ { kind = "reset" }
   check != "" && /^Path Group:/ { group = $3; seen = 1 }
   check != "" && /^Corner:/ { corner = $2 }
-  check != "" && /slack \((MET|VIOLATED)\)/ { print check, group, corner, $1 }
+  check != "" && /slack \((MET|VIOLATED)\)/ { print check, group, corner, $1, kind }
 ' "$report")
-echo "check  group         corner  slack (ns)"
-awk '{ printf "%-6s %-13s %-7s %8s\n", $1, $2, $3, $4 }' <<<"$paths"
+echo "check  group         corner  slack (ns)  path end"
+awk '{ printf "%-6s %-13s %-7s %8s    %s\n", $1, $2, $3, $4, $5 }' <<<"$paths"
 
 failed=0
 if ! grep -q '^setup clk ' <<<"$paths"; then
   echo "FAIL: no setup path of clock clk in the report"
   failed=1
 fi
-while read -r check group corner slack; do
+while read -r check group corner slack kind; do
   [ -z "$check" ] && continue
-  if [[ ! $slack =~ ^-?[0-9]+\.[0-9]+$ ]]; then
+  if [[ ! $slack =~ ^-?[0-9]+\.[0-9]+$ ]] || [[ ! ${kind:-} =~ ^(data|reset)$ ]]; then
     echo "FAIL: $check slack of $group unparsed: $slack"
     failed=1
     continue
@@ -259,6 +262,12 @@ while read -r check group corner slack; do
   # recovery and removal paths show that fanout and not the design.
   if [ "$group" = asynchronous ] && [[ $stem =~ ^(2_|3_global) ]]; then
     echo "not checked: $check of the asynchronous group before the reset nets are buffered"
+    continue
+  fi
+  # A bounded path between the clocks can end at the reset pin of a reset synchronizer, and
+  # then it hides the other bounded paths of its group, which are not reported at this stage.
+  if [ "$group" = path ] && [ "$kind" = reset ] && [[ $stem =~ ^(2_|3_global) ]]; then
+    echo "not checked: the bounded paths between the clocks, whose worst ends at a reset pin before the reset nets are buffered"
     continue
   fi
 
