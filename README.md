@@ -182,13 +182,13 @@ message RAM protection.
 | Frames accepted with each sample inverted at 1e-3, two nodes, 16-byte payloads | at least 99.9% of 5,000 frames | 5,005 of 5,005 (100%), no wrong content delivered | `make test-top TEST=noise`, one of the runs of `make test-extra` |
 | The same with payloads of 0 to 254 bytes, four parts | at least 99.9% of 5,000 frames | 5,010 of 5,010 (100%), no wrong content delivered | `make test-top TEST=noise_254_a` to `_d` |
 | Cycle start agreement, two nodes at +1,500 and -1,500 ppm with jitter | within 1 us | 197.6 ns | `make test-top TEST=drift` |
-| Cells after synthesis, with the guardian | | 153,219 cells with the eight SRAM macros, 3.22 mm2 (release 1.0: 149,034 with six, 3.05 mm2) | `make synth` |
-| Cells per unit in that synthesis (hierarchical) | | message handler 54,186, guardian 21,184, POC 18,517, membership 12,513, time base 11,115, host interface 11,039, media access 6,623, clock sync 6,379, frame processing 5,844, channel encoder 1,597 and 1,621, channel decoder 2 x 1,288, top level 22, reset synchronizer 3 | `make synth` |
-| Setup slack at 80 MHz after floorplan, slow corner | no negative slack | +2.10 ns on clk_i (from a message RAM data macro through the decode to its register), +4.25 ns on bg_clk_i | `make synth` |
+| Cells after synthesis, with the guardian | | 153,948 cells with the eight SRAM macros, 3.23 mm2 (release 1.0: 149,034 with six, 3.05 mm2) | `make synth` |
+| Cells per unit in that synthesis (hierarchical) | | message handler 54,736, guardian 21,975, POC 18,235, membership 12,513, time base 11,024, host interface 11,030, media access 6,575, clock sync 6,157, frame processing 5,844, channel encoder 1,612 and 1,646, channel decoder 2 x 1,288, top level 22, reset synchronizer 3 | `make synth` |
+| Setup slack at 80 MHz after floorplan, slow corner | no negative slack | +2.10 ns on clk_i (from a message RAM data macro through the decode to its register), +4.76 ns on bg_clk_i. The bounded paths between the clocks are not checked at this stage (see Layout) | `make synth` |
 | Setup slack at 80 MHz after detailed placement, slow corner | no negative slack | -0.13 ns on clk_i, -0.87 ns on bg_clk_i, before the repair of the next stage | the flow's `place` target, then `scripts/timing_report.sh -r 3_detailed_place` |
 | Slack at 80 MHz after clock tree synthesis and the flow's timing repair, setup at the slow corner, hold at the fast corner | no negative slack | setup +0.20 ns on clk_i, +0.05 ns on bg_clk_i, hold +0.20 ns on both | the flow's `cts` target, then `scripts/timing_report.sh -r 4_cts_final` |
 | Layout of every block, routed | every net routed, no router DRC violation, no negative setup, hold, recovery or removal slack at either corner | see Layout below | `make pnr`, one block at a time |
-| Control outputs after reset from unknown state, Icarus with the PDK's cell models, full-size netlist with SECDED (153,219 cells) | every control output known | 2,449 samples (one in reset and 2,448 cycles after the release, past the end of the message RAM initialization), none unknown (with the resets left released, all 2,449 unknown, as the check requires) | the reset check of `make gls` (`dv/gls/tb_gls_reset.sv`) |
+| Control outputs after reset from unknown state, Icarus with the PDK's cell models, full-size netlist with SECDED (153,948 cells) | every control output known | 2,449 samples (one in reset and 2,448 cycles after the release, past the end of the message RAM initialization), none unknown (with the resets left released, all 2,449 unknown, as the check requires) | the reset check of `make gls` (`dv/gls/tb_gls_reset.sv`) |
 | Top-level test on the full-size netlist with SECDED, two_nodes_static with the netlist as node 0 beside an RTL node 1, from random register contents | passes | passed, 0 errors. 100 received frames checked against the model at the two hosts, 190 frames of both nodes checked on the wire, ECC_COUNT 0 in both nodes, 38.6 ms simulated | the top-level test of `make gls` |
 | Line and branch coverage of the RTL (Verilator's statement and branch points), from the runs of `make test`, release 1.0 | 90% in every unit | 99.2% of line points (2,258 of 2,276) and 99.2% of branch points (1,375 of 1,386) over the design, every unit at 94.7% or more of its lines and 95.7% or more of its branches | `make coverage` after `make test` |
 | Cover point bins of the test plan, release 1.0 | every bin hit | 126 of 126 bins hit | `make coverage` after `make test` |
@@ -377,21 +377,18 @@ bind to RTL modules, and the tests that read internal registers
 (`dv/gls/include`).
 
 Each step of `STG_BUILD_JOBS=2 make gls` on this tree took the following
-wall time on the 8-core machine, shared with layout runs and testbench
-builds at a load average of 2 to 9. The first run synthesized the netlist
-with the flow's synthesis step alone, which is not the `make synth` figure
-(that one includes the floorplan). The second run reused the netlist and
-took 1,384 s in all. Peak memory was not measured in these runs.
+wall time on the 8-core machine, shared with layout runs at a load average
+of 10 to 13. The run reused the netlist of `make synth` and took 2,222 s in
+all. Peak memory was not measured.
 
-| Step | Wall time, first run | Wall time, second run |
-|---|---|---|
-| Synthesis of the full design (the flow's synthesis step) | 365 s | netlist reused |
-| Reset check in Icarus, build and run | 45 s | 36 s |
-| Reset check with the resets left released | 32 s | 18 s |
-| Flattening of the netlist in Yosys | 77 s | 78 s |
-| Verilator translation of tb_top with the netlist node | 271 s | 280 s |
-| C++ compile, 2 jobs | 584 s | 509 s |
-| two_nodes_static, 38.6 ms simulated | 492 s | 459 s |
+| Step | Wall time |
+|---|---|
+| Reset check in Icarus, build and run | 81 s |
+| Reset check with the resets left released | 68 s |
+| Flattening of the netlist in Yosys | 125 s |
+| Verilator translation of tb_top with the netlist node | 510 s |
+| C++ compile, 2 jobs | 840 s |
+| two_nodes_static, 38.6 ms simulated | 590 s |
 
 ## Known issues
 
