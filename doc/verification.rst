@@ -1151,6 +1151,20 @@ ecc_rx_header         A single and then a double flip in word 1 of a receive buf
 ecc_fifo              A buffer joins the FIFO with an uncorrectable word 1: each commit that
                       meets it stores the frame in the next member, a pop never returns it,
                       and a configuration write repairs it (SE-1)
+fifo_members          A FIFO of buffers 2, 5 and 8 with two frames held, then buffer 20 joins
+                      and later buffer 5 leaves while members hold frames. Each change must
+                      empty the FIFO and clear the members' new-data bits, the next frame
+                      must go to the lowest member, and pops spread over the odd cycles return
+                      every frame oldest first while the ring wraps, fills and drops
+fifo_frame_out        The FIFO full and overflowing, then the configuration of the member that
+                      holds the oldest frame written again with its own words, two cycles
+                      without a pop, and pops until it is empty. Then the same with the member
+                      of the second frame, which takes a new frame before the older ones are
+                      popped, and a data read of the member with the oldest frame, which
+                      returns it with new_data set, and a second read with new_data clear.
+                      FIFO_STATUS never counts more frames than members, pops return the
+                      frames oldest first and pass the members whose frame was taken out, and
+                      no frame comes out twice
 ===================== =========================================================================
 
 The message RAM tests plant errors through ECC_INJECT and a write of the
@@ -1169,6 +1183,17 @@ even cycle is predicted in slot order, and the odd cycle after it checks the
 wire, every delivery, each sender's own slot status from SLOT_STATUS read
 throughout the cycle, the vectors of the next cycle, ERROR_FLAGS[9:6] and the
 message RAM registers of both nodes.
+
+The FIFO tests use the same model. It keeps the FIFO of a node as its members
+in ascending number, the last member filled or skipped, and the members that
+hold a frame, oldest first, as *Stanger-TTCC interface*, section Matching,
+gives them. A member holds a frame while its new-data bit is set, so a data
+read or a configuration write of that member takes the frame out, and a
+configuration write that changes the members empties the FIFO and clears the
+members' new-data bits. From this the model predicts FIFO_STATUS, the NEW_DATA
+bits, ERROR_FLAGS[12] and the buffer and frame of every pop. Node 0 sends in
+the even cycles only, so the host writes, reads and pops in the odd cycles, and
+the commits of an even cycle are predicted in slot order.
 
 overlap_write rewrites the transmit buffer half a cycle ahead of its action
 point, well before the lock, so the model allows only that rewrite in the
@@ -1709,6 +1734,14 @@ dyn_latest_pass       A frame that meets the latest-transmit check exactly is se
 dyn_latest_fail       The frame one microtick past the limit is deferred, stays pending and is
                       reported in DYN_STATUS
 dyn_cfg_check         Rules 9 to 12 of the configuration check at their limits and one step past
+dyn_one_channel       Node 39 with key slot 6, TSS of 12 bits, six static slots of 33 MT with D
+                      of 2 MT, 14 minislots of 5 MT with their action point at 2 MT, a symbol
+                      window of 8 MT, a NIT of 10 MT (a cycle of 286 MT) and delay
+                      compensation of 57 and 44 microticks, with a receive buffer for every
+                      dynamic slot ID. The other node sends a frame of 6 to 21 words in the
+                      first dynamic slot on channel A alone, so channel B ends empty slots
+                      while channel A receives. ERROR_FLAGS[9:6] must stay clear from the
+                      startup on, read once a cycle, and the dynamic checks of dyn_random hold
 shadow_takeover       Four nodes, with a master silent by a disabled buffer and by a crash:
                       the shadow's full-length frame, started at its takeover delay in the
                       shortest slot rule 11 allows, reaches every node, and the master takes
@@ -1736,9 +1769,10 @@ mts_armed             mts with every guardian armed and its symbol window permit
                       and minislots that keep their action point D from both ends
 ===================== =========================================================================
 
-The tests lookahead and dyn_cfg_check are in the top-level list. The other
-dynamic segment, shadow and media test symbol tests need three nodes, so they
-are in the cluster list (``make test-cluster``) with ``+nodes=3``. In these
+The tests lookahead, dyn_cfg_check and dyn_one_channel are in the top-level
+list. The other dynamic segment, shadow and media test symbol tests need three
+nodes, so they are in the cluster list (``make test-cluster``) with
+``+nodes=3``. In these
 tests a dynamic reference model, written from *Stanger-TTCC protocol*, section
 Dynamic segment, walks the minislots of both channels and predicts every
 dynamic frame, its minislot and stretched end, every deferral and the result

@@ -154,13 +154,19 @@ package stg_dv_model_pkg;
     // Reads seen, by client and outcome
     int reads[5][3];
 
-    // Receive FIFO: the members in ascending number, the index of the last one filled (-1 when
-    // the next frame goes to the lowest member), the stored frames oldest first, new-data bits
+    // Receive FIFO: the members in ascending number, the index of the last one filled or skipped
+    // (-1 when the next frame goes to the lowest member), the members that hold a frame, oldest
+    // first, and the new-data bit of every member. A member holds a frame exactly while its
+    // new-data bit is set, and FIFO_STATUS[7:0] counts these members.
     int fifo_members[$];
     int fifo_last;
     int fifo_frames[$];
     bit fifo_new_data[int];
+    bit fifo_overflow;
     int fifo_skips;
+    int fifo_drops;
+    int fifo_removed;
+    int fifo_emptied;
 
     function new(string name);
       this.name = name;
@@ -198,16 +204,73 @@ package stg_dv_model_pkg;
       obf_error = 1'b0;
       foreach (reads[i, j]) reads[i][j] = 0;
       fifo_reset(none);
+      fifo_overflow = 1'b0;
       fifo_skips = 0;
+      fifo_drops = 0;
+      fifo_removed = 0;
+      fifo_emptied = 0;
     endfunction
 
-    // A configuration write that changes the members empties the FIFO
+    // A configuration write that changes the members empties the FIFO and clears the new-data
+    // bits of the members
     function automatic void fifo_reset(int members[$]);
       fifo_members = members;
       fifo_members.sort();
       fifo_last = -1;
       fifo_frames = {};
       fifo_new_data.delete();
+    endfunction
+
+    function automatic bit fifo_member(buffer_t b);
+      return b.enable && b.fifo && !b.transmit;
+    endfunction
+
+    function automatic bit fifo_holds(int number);
+      return fifo_new_data.exists(number) && fifo_new_data[number];
+    endfunction
+
+    // FIFO_STATUS[7:0], the members whose new-data bit is set
+    function automatic int fifo_count();
+      int count;
+      count = 0;
+      foreach (fifo_members[i]) if (fifo_holds(fifo_members[i])) count++;
+      if (count != fifo_frames.size())
+        report($sformatf("FIFO model: %0d members hold a frame, %0d frames listed", count,
+                         fifo_frames.size()));
+      return count;
+    endfunction
+
+    function automatic logic [31:0] fifo_status_word();
+      return 32'(fifo_count()) | (32'(fifo_overflow) << 8);
+    endfunction
+
+    // A data read or a configuration write of a member that holds a frame takes the frame out,
+    // so a pop passes that member by. Returns 1 when a frame was taken out.
+    function automatic bit fifo_remove(int number);
+      int index[$];
+      if (!fifo_holds(number)) return 1'b0;
+      fifo_new_data[number] = 1'b0;
+      index = fifo_frames.find_first_index(x) with (x == number);
+      if (index.size() == 0) report($sformatf("FIFO model: buffer %0d holds no listed frame", number));
+      else fifo_frames.delete(index[0]);
+      fifo_removed++;
+      return 1'b1;
+    endfunction
+
+    // Configuration write through IBF_CMD: a change of the members empties the FIFO, and a write
+    // that keeps them takes out the frame the buffer holds
+    function automatic void fifo_configure(buffer_t b);
+      int members[$];
+      bit was;
+      was = b.number inside {fifo_members};
+      if (was == fifo_member(b)) begin
+        void'(fifo_remove(b.number));
+        return;
+      end
+      foreach (fifo_members[i]) if (fifo_members[i] != b.number) members.push_back(fifo_members[i]);
+      if (fifo_member(b)) members.push_back(b.number);
+      fifo_reset(members);
+      fifo_emptied++;
     endfunction
 
     // FIFO commit of a delivered frame. The commit starts after the last buffer filled or
@@ -224,7 +287,11 @@ package stg_dv_model_pkg;
       for (int attempt = 0; attempt < tries; attempt++) begin
         int number;
         number = fifo_members[index];
-        if (fifo_new_data.exists(number) && fifo_new_data[number]) return -1;
+        if (fifo_holds(number)) begin
+          fifo_overflow = 1'b1;
+          fifo_drops++;
+          return -1;
+        end
         if (commit(number, payload, 1'b1)) begin
           fifo_skips++;
           fifo_last = index;
@@ -253,13 +320,18 @@ package stg_dv_model_pkg;
       foreach (header_known[i]) header_known[i] = 1'b0;
       if (fifo_frames.size() == 0) return -1;
       number = fifo_frames.pop_front();
+      fifo_new_data[number] = 1'b0;
       foreach (fifo_members[i]) begin
         logic [31:0] value;
         if (peek(4 * fifo_members[i] + 1, value) == EccUncorrectable) maybe_read(4 * fifo_members[i] + 1);
       end
       error_seen = output_transfer(number, 1'b1, 1'b1, header, data, header_known, data_known);
-      fifo_new_data[number] = 1'b0;
       return number;
+    endfunction
+
+    // W1C write of FIFO_STATUS[8]
+    function automatic void fifo_clear_overflow();
+      fifo_overflow = 1'b0;
     endfunction
 
 
@@ -385,8 +457,9 @@ package stg_dv_model_pkg;
     endfunction
 
     // Input transfer through IBF_CMD. A configuration write stores words 0 to 3 from the command
-    // without reading them. A data write alone reads word 1 first and writes nothing when it is
-    // uncorrectable. Returns IBF_STATUS[16]. The buffer range check may read word 1 once more.
+    // without reading them and acts on the FIFO. A data write alone reads word 1 first and writes
+    // nothing when it is uncorrectable. Returns IBF_STATUS[16]. The buffer range check may read
+    // word 1 once more.
     function automatic bit input_transfer(buffer_t b, logic [31:0] data[$], bit write_cfg,
                                           bit write_data);
       buffer_t target;
@@ -399,6 +472,7 @@ package stg_dv_model_pkg;
         write(base + 2, 32'h0);
         write(base + 3, 32'h0);
         buffer_cfg[b.number] = b;
+        fifo_configure(b);
       end else if (write_data) begin
         logic [31:0] word1;
         maybe_read(base + 1);
@@ -420,7 +494,8 @@ package stg_dv_model_pkg;
     // Output transfer through OBF_CMD of the header words, the data or both, with the words the
     // host half then holds, each with a flag that the model knows its content. Returns
     // OBF_STATUS[16]. A data read takes its length and pointer from word 1, which it may read
-    // again after a header read.
+    // again after a header read, and clears the new-data bit, so it takes a FIFO member's frame
+    // out of the FIFO.
     function automatic bit output_transfer(int number, bit read_hdr, bit read_data,
                                            output logic [31:0] header[4],
                                            output logic [31:0] data[$],
@@ -451,6 +526,7 @@ package stg_dv_model_pkg;
         if (outcome == EccUncorrectable)
           report($sformatf("buffer %0d: data read through an uncorrectable word 1 is not predicted",
                            number));
+        void'(fifo_remove(number));
         if (buffer_cfg.exists(number) && buffer_cfg[number].enable) begin
           for (int i = 0; i < (int'(word1[6:0]) + 1) / 2; i++) begin
             logic [31:0] value;

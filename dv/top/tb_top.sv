@@ -392,6 +392,7 @@ module tb_top #(
   `include "tb_top_cover2.svh"
   `include "tb_top_spec.svh"
   `include "tb_top_ecc.svh"
+  `include "tb_top_fifo.svh"
 
   // Test selection
   initial begin
@@ -487,6 +488,7 @@ module tb_top #(
       "dyn_cut": test_dyn_cut();
       "dyn_latest": test_dyn_latest();
       "dyn_cfg_check": test_dyn_cfg_check();
+      "dyn_one_channel": test_dyn_one_channel();
       "shadow_takeover": test_shadow_takeover();
       "shadow_lag": test_shadow_lag();
       "mts": test_mts();
@@ -508,6 +510,8 @@ module tb_top #(
       "ecc_tx_header": test_ecc_tx_header();
       "ecc_rx_header": test_ecc_rx_header();
       "ecc_fifo": test_ecc_fifo();
+      "fifo_members": test_fifo_members();
+      "fifo_frame_out": test_fifo_frame_out();
       default: fail_now($sformatf("unknown or missing test name \"%s\" (+test=<name>)", test_name));
     endcase
     finish_test();

@@ -1341,3 +1341,133 @@ task automatic test_dyn_lookahead();
   if (hammer_transfers < 2 * cycles)
     error($sformatf("only %0d host transfers, the RAM port was rarely busy", hammer_transfers));
 endtask
+
+// A legal configuration in which node 1 sends a dynamic frame from the first minislot on channel
+// A alone, so that channel B ends empty dynamic slots while node 0 receives the frame on A. Node
+// 0 (node ID 39, key slot 6) has a receive buffer for every dynamic slot ID. ERROR_FLAGS[6] to
+// [9] must never be set. The flags are sticky, so the first check also covers the startup.
+
+int dyn_flag_checks;
+bit dyn_flag_stop;
+int dyn_skew_base_ps[2];
+int dyn_skew_step_ps;
+int dyn_skew_span_ps;
+
+// Line from node 1 to node 0 whose delay matches node 0's delay compensation
+function automatic int dyn_matched_skew_ps(int ch, int comp);
+  int line_ps;
+  line_ps = int'((12.5 * real'(comp) - 12.5) * 1000.0);
+  return line_ps - tx_fall_ps[1][ch] - star_delay_ps[ch] - rx_fall_ps[0][ch];
+endfunction
+
+// Read the flags of both nodes once a cycle in the symbol window or NIT, clear any of 6 to 9
+// that rose, and move the line from node 1 to node 0 by one step while no frame is on it
+task automatic dyn_watch_flags();
+  int step;
+  int last_cycle;
+  step = 0;
+  last_cycle = -1;
+  while (!dyn_flag_stop) begin
+    int cycle;
+    int macrotick;
+    int segment;
+    host[0].cycle_position(cycle, macrotick, segment);
+    if (segment < 2 || cycle == last_cycle) begin
+      #(2000.0);
+      continue;
+    end
+    last_cycle = cycle;
+    if (dyn_skew_step_ps > 0) begin
+      step++;
+      for (int ch = 0; ch < 2; ch++)
+        star_skew_ps[ch][0] = dyn_skew_base_ps[ch] + (step * dyn_skew_step_ps) % dyn_skew_span_ps;
+    end
+    for (int n = 0; n < nodes; n++) begin
+      logic [31:0] flags;
+      host[n].read_ok(RegErrorFlags, flags);
+      dyn_flag_checks++;
+      if (flags[9:6] == 0) continue;
+      error($sformatf("node %0d: ERROR_FLAGS %08h by the end of cycle %0d (%s%s%s%s), line skew %0d ps",
+                      n, flags, cycle, flags[6] ? "tx_lock_late " : "",
+                      flags[7] ? "fetch_underrun_a " : "", flags[8] ? "fetch_underrun_b " : "",
+                      flags[9] ? "transient_overrun" : "", star_skew_ps[0][0]));
+      host[n].write_ok(RegErrorFlags, flags & 32'h0000_03C0);
+    end
+  end
+endtask
+
+task automatic test_dyn_one_channel();
+  int cycles;
+  int lengths[4] = '{6, 11, 16, 21};
+  if (!$value$plusargs("cycles=%d", cycles)) cycles = 12;
+  if (!$value$plusargs("skew_step_ps=%d", dyn_skew_step_ps)) dyn_skew_step_ps = 0;
+  if (!$value$plusargs("skew_span_ps=%d", dyn_skew_span_ps)) dyn_skew_span_ps = 1_000_000;
+  if (nodes != 2) fail_now("this test needs +nodes=2");
+  if (rate != 0) fail_now("this test runs at 10 Mbit/s");
+  dyn_nodes = 2;
+  dyn_pending_pct = 100;
+
+  // Lengthen the line from node 1 to node 0 to what node 0's delay compensation gives
+  for (int ch = 0; ch < 2; ch++) begin
+    star_skew_input[ch] = 1;
+    dyn_skew_base_ps[ch] = dyn_matched_skew_ps(ch, ch == 0 ? 57 : 44);
+    star_skew_ps[ch][0] = dyn_skew_base_ps[ch];
+  end
+  for (int n = 0; n < nodes; n++) begin
+    node_cfg_t c;
+    c = make_cfg(n, 0, 6, 0);
+    c.node_id = n == 0 ? 39 : 12;
+    c.key_slot = n == 0 ? 6 : 1;
+    c.tss_len = 12;
+    c.action_point = 2;
+    c.static_payload = 0;
+    c.slot_len = 33;
+    c.minislots = 14;
+    c.minislot_len = 5;
+    c.minislot_ap = 2;
+    c.symbol_window = 8;
+    c.nit_len = 10;
+    c.cycle_len = c.static_slots * c.slot_len + c.minislots * c.minislot_len + c.symbol_window +
+        c.nit_len;
+    c.rate_limit = c.cycle_len * ut_per_mt(rate) * 4 / 1000 + 8;
+    if (c.offset_limit > rule3_offset_limit(c)) c.offset_limit = rule3_offset_limit(c);
+    c.listen_timeout = c.cycle_len * 11 / 10;
+    c.noise_timeout = c.cycle_len * 2;
+    node_cfg[n] = c;
+    model.add_node(c);
+  end
+  if (node_cfg[0].cycle_len != 286 || node_cfg[0].delay_comp_a != 57 ||
+      node_cfg[0].delay_comp_b != 44)
+    fail_now($sformatf("cycle of %0d MT and delay compensation %0d and %0d, 286, 57 and 44 planned",
+                       node_cfg[0].cycle_len, node_cfg[0].delay_comp_a, node_cfg[0].delay_comp_b));
+  $display("dyn_one_channel: line from node 1 to node 0 lengthened by %0d and %0d ps, moved by %0d ps a cycle within %0d ps",
+           dyn_skew_base_ps[0], dyn_skew_base_ps[1], dyn_skew_step_ps, dyn_skew_span_ps);
+
+  // One frame in the first dynamic slot on channel A, its length changing with the cycle
+  dyn = new(dyn_timing_of(node_cfg[0]), dyn_nodes);
+  foreach (lengths[k]) dyn_add_tx(1, k, node_cfg[0].static_slots + 1, lengths[k], 1'b1, 1'b0, 2, k);
+  for (int j = 0; j < node_cfg[0].minislots; j++)
+    model.add_buffer(0, make_buffer(j, 1'b0, node_cfg[0].static_slots + 1 + j, 0, 0, 1'b1, 1'b1,
+                                    24));
+  watchdog_cycles = longint'(cycles + 60) * longint'(node_cfg[0].cycle_len) * 80;
+  dyn_start();
+
+  // Watch the flags from normal operation on
+  dyn_flag_checks = 0;
+  dyn_flag_stop = 1'b0;
+  fork
+    dyn_watch_flags();
+  join_none
+  dyn_run(cycles, DynQuiet);
+  dyn_flag_stop = 1'b1;
+  #(real'(cycle_ns(0)) + 1000.0);
+  for (int n = 0; n < nodes; n++) begin
+    logic [31:0] flags;
+    host[n].read_ok(RegErrorFlags, flags);
+    if (flags[9:6] != 0) error($sformatf("node %0d: ERROR_FLAGS %08h at the end", n, flags));
+  end
+  $display("dyn_one_channel: %0d flag checks, %0d dynamic deliveries, %0d empty slots checked",
+           dyn_flag_checks, dyn_delivered, dyn_empty_checked);
+  if (dyn_flag_checks < 2 * cycles) error($sformatf("only %0d flag checks", dyn_flag_checks));
+  if (dyn_delivered < cycles) error($sformatf("only %0d dynamic deliveries checked", dyn_delivered));
+endtask

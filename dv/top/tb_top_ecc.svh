@@ -705,19 +705,21 @@ task automatic ecc_fifo_drain(int n);
   end
   if (!value[15]) fail_now($sformatf("node %0d: FIFO not empty after %0d pops", n, 2 * members.size() + 1));
   host[n].write_ok(RegFifoStatus, 32'h100);
+  ecc[n].fifo_clear_overflow();
   ecc[n].fifo_reset(members);
   foreach (members[i]) if (members[i] == last) ecc[n].fifo_last = i;
   $display("%t node %0d: FIFO drained, last frame in buffer %0d", $realtime, n, last);
 endtask
 
-// Expected FIFO frames of each node, oldest first
+// Expected FIFO frame of each member that holds one, by node and buffer. The model gives the
+// order of the pops.
 typedef struct {
   int slot;
   int cycle;
   int sender;
   byte unsigned payload[$];
 } ecc_fifo_frame_t;
-ecc_fifo_frame_t ecc_fifo_want[MaxNodes][$];
+ecc_fifo_frame_t ecc_fifo_held[MaxNodes][int];
 
 // Pop every frame the model holds, then find the FIFO empty
 task automatic ecc_fifo_check(int n);
@@ -725,9 +727,9 @@ task automatic ecc_fifo_check(int n);
   bit ok;
   if (ecc[n].fifo_members.size() == 0) return;
   host[n].read_ok(RegFifoStatus, value);
-  if (int'(value[7:0]) != ecc[n].fifo_frames.size() || value[8])
-    error($sformatf("node %0d: FIFO_STATUS %08h, expected %0d frames and no overflow", n, value,
-                    ecc[n].fifo_frames.size()));
+  if (value !== ecc[n].fifo_status_word())
+    error($sformatf("node %0d: FIFO_STATUS %08h, expected %08h", n, value,
+                    ecc[n].fifo_status_word()));
   forever begin
     logic [31:0] want_header[4];
     logic [31:0] want_data[$];
@@ -749,7 +751,13 @@ task automatic ecc_fifo_check(int n);
     if (value[15] || int'(value[14:8]) != number || value[16] !== want_error)
       error($sformatf("node %0d: OBF_STATUS %08h after a FIFO pop, expected buffer %0d, ecc_error %0d",
                       n, value, number, want_error));
-    f = ecc_fifo_want[n].pop_front();
+    if (!ecc_fifo_held[n].exists(number)) begin
+      error($sformatf("node %0d: the FIFO model pops buffer %0d, which holds no expected frame", n,
+                      number));
+      continue;
+    end
+    f = ecc_fifo_held[n][number];
+    ecc_fifo_held[n].delete(number);
     host[n].read_ok(RegObfHdr, value);
     h = decode_rx_header(value);
     if (h.slot_id != f.slot || h.cycle != f.cycle || h.node_id != node_cfg[f.sender].node_id ||
@@ -805,7 +813,7 @@ task automatic ecc_fifo_store(int m, int slot, int cycle, int sender, byte unsig
   f.cycle = cycle;
   f.sender = sender;
   f.payload = payload;
-  ecc_fifo_want[m].push_back(f);
+  ecc_fifo_held[m][number] = f;
 endtask
 
 // Predict a cycle in slot order: the header read and payload fetch of every transmission, the
@@ -1337,7 +1345,6 @@ endtask
 // comes round to it, until a configuration write repairs it
 task automatic test_ecc_fifo();
   bit skip[MaxNodes][int];
-  int members[$];
   buffer_t b;
   logic [31:0] empty[$];
   bit wrote;
@@ -1350,8 +1357,6 @@ task automatic test_ecc_fifo();
   void'(model.find_buffer(1, 16, b));
   ecc_inject(1, 4 * 16 + 1, 16, 17, 1'b1);
   ecc_write(1, b, empty, 1'b1, 1'b0, 1'b0, wrote);
-  ecc_fifo_members(1, members);
-  ecc[1].fifo_reset(members);
   ecc_write_all(skip);
   ecc_run_cycle("ecc_fifo: buffer 16 joins the FIFO with an uncorrectable word 1");
   ecc_write_all(skip);
