@@ -1159,8 +1159,8 @@ fifo_members          A FIFO of buffers 2, 5 and 8 with two frames held, then bu
 fifo_frame_out        The FIFO full and overflowing, then the configuration of the member that
                       holds the oldest frame written again with its own words, two cycles
                       without a pop, and pops until it is empty. Then the same with the member
-                      of the second frame, which takes a new frame before the older ones are
-                      popped, and a data read of the member with the oldest frame, which
+                      of the second frame, which takes a new frame while an older one still
+                      waits, and a data read of the member with the oldest frame, which
                       returns it with new_data set, and a second read with new_data clear.
                       FIFO_STATUS never counts more frames than members, pops return the
                       frames oldest first and pass the members whose frame was taken out, and
