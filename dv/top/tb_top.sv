@@ -392,6 +392,7 @@ module tb_top #(
   `include "tb_top_cover2.svh"
   `include "tb_top_spec.svh"
   `include "tb_top_ecc.svh"
+  `include "tb_top_rejoin.svh"
 
   // Test selection
   initial begin
@@ -508,6 +509,8 @@ module tb_top #(
       "ecc_tx_header": test_ecc_tx_header();
       "ecc_rx_header": test_ecc_rx_header();
       "ecc_fifo": test_ecc_fifo();
+      "guardian_faulty_count": test_guardian_faulty_count();
+      "return_own_reading": test_return_own_reading();
       default: fail_now($sformatf("unknown or missing test name \"%s\" (+test=<name>)", test_name));
     endcase
     finish_test();

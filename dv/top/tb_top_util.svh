@@ -50,6 +50,9 @@ realtime dont_care_to[2][$];
 realtime stuck_from[2][$];
 realtime stuck_to[2][$];
 int frames_read[MaxNodes];
+
+// Receive buffer reads checked against the model, per receiving node and slot
+int rx_checked[MaxNodes][int];
 int service_loops;
 cycle_sample_t samples[MaxNodes][$];
 realtime inject_from[2][$];
@@ -638,6 +641,8 @@ task automatic read_rx(int n, buffer_t b, int cycle, bit check);
     end
   end
   model.check_receive(n, b.number, cycle, header, data, seen, lookahead_ns(n, b.slot_id));
+  if (!rx_checked[n].exists(b.slot_id)) rx_checked[n][b.slot_id] = 0;
+  rx_checked[n][b.slot_id]++;
   for (int ch = 0; ch < 2; ch++) begin
     if (injected_frames[ch].exists(64 * b.slot_id + cycle))
       injected_frames[ch].delete(64 * b.slot_id + cycle);
