@@ -1390,6 +1390,16 @@ guardian_own_cut         In two cycles of normal operation the engine of the pla
                          the same M in every cycle, and M of the second forged cycle and of
                          the cycle after it must hold exactly the good nodes. From the fault
                          on, the model checks leave out the forging node's frames and slot
+guardian_faulty_count    A sync node in slot 1 joins two coldstart nodes and a sync node in
+                         slot 4, with its guardian armed and in UNSYNC. In the cycle in which
+                         it integrates, the testbench sends the slot 4 frame in place of that
+                         node's own, on time with good CRCs and the cycle count one ahead, so
+                         the joiner's guardian enters SYNC with a wrong count. It must count
+                         one violation per frame with another count in its first cycle in
+                         SYNC and none from then on. Every frame that the joiner starts from
+                         its second cycle in SYNC must reach the wire whole with the cluster's
+                         cycle count, and every other host reads its slot against the model.
+                         guardian_faulty_count_cut cuts the faulty frame after its header CRC
 ======================== ======================================================================
 
 guardian_sr1 holds the engine's clock rather than forcing the cycle start
@@ -1506,6 +1516,15 @@ deaf_sync_node        Both receivers of a coldstart node held idle for 10 cycles
                       active_return of 1. It goes passive, and it must neither return to
                       NORMAL_ACTIVE nor send until it hears the cluster again, although its M
                       is empty and every clique test finds it in the majority
+return_own_reading    Five nodes, node 0 a sync node in slot 1 and the others coldstart nodes,
+                      with an offset correction limit of 1 MT and an active_return of 1.
+                      Node 0's clk_i is held for 1.5 MT in the NIT before an even cycle c, so
+                      its correction of c is clamped and it goes passive. It must send
+                      nothing in c + 1 to c + 3, be in NORMAL_ACTIVE from the cycle end of
+                      c + 3, and send its slot 1 frame of c + 4 without the sync and startup
+                      flags. From c - 2 to c + 8, SYNC_FLAGS, SYNC_COUNT and the sync ID list
+                      of every cycle must list exactly the valid sync frames of that cycle on
+                      the wire, node 0's own only where its frame carried the sync flag
 passive_halt          Both receivers of node 0, which owns slot 1, held idle for good, with a
                       passive limit of 3 and a halt limit of 6. It goes passive at the end of
                       its first deaf cycle and enters HALT once its failed corrections reach

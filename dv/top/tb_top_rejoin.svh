@@ -67,10 +67,12 @@ endtask
 // sync frame as its candidate. In the cycle in which the node integrates, the faulty sync node
 // sends its slot 4 frame on time and with a good header CRC but with the cycle count one ahead,
 // and with +cut_after_header it stops the frame after its header CRC, as its own guardian does.
-// Slot 5 is empty, so this frame is the last candidate before the node's first cycle start. Every
-// frame that the node then starts must reach the wire whole, be delivered at the other hosts and
-// carry the cycle count of the cluster, and every guardian must end in SYNC and count no
-// violation over the last 4 cycles.
+// No sync frame follows in that cycle, so this frame is the last candidate before the node's
+// first cycle start, and the guardian enters SYNC there with a count one ahead. It must count a
+// violation for each frame of that first cycle, take the cluster's count from the vote at the
+// next start and count none from then on. Every frame that the node starts from its second cycle
+// in SYNC must reach the wire whole, be delivered at the other hosts and carry the cycle count of
+// the cluster.
 task automatic test_guardian_faulty_count();
   int joiner;
   int liar;
@@ -84,6 +86,13 @@ task automatic test_guardian_faulty_count();
   int started;
   int counted;
   int late_syncs;
+  int early;
+  int cut_frames;
+  int guardian_count;
+  int off_count;
+  int violations_at_sync;
+  int violations_first;
+  int violations_after;
   bit cut;
   header_t h;
   logic [31:0] poc;
@@ -95,6 +104,7 @@ task automatic test_guardian_faulty_count();
   realtime due;
   realtime fall_at;
   realtime first_start;
+  realtime second_start;
   realtime joined_at;
   realtime end_ns;
   joiner = CountJoiner;
@@ -244,18 +254,56 @@ task automatic test_guardian_faulty_count();
     error($sformatf("%0d sync frames between the faulty frame and the first cycle start",
                     late_syncs));
 
+  // Expect SYNC from the first cycle start, with the candidate's count
+  show_guardian(joiner, "first cycle in SYNC", status);
+  if (int'(status[2:0]) != GuardianSync)
+    error($sformatf("node %0d guardian in state %0d after its first cycle start, expected SYNC",
+                    joiner, status[2:0]));
+  violations_at_sync = int'(status[31:16]);
+
+  // Expect one violation per frame of the first cycle in SYNC with another cycle count
+  guardian_count = (wrong_count + 1) % 64;
+  second_start = first_start + real'(cycle_ns(0));
+  wait_until(second_start + 5000.0);
+  show_guardian(joiner, "second cycle in SYNC", status);
+  if (int'(status[2:0]) != GuardianSync)
+    error($sformatf("node %0d guardian in state %0d in its second cycle, expected SYNC", joiner,
+                    status[2:0]));
+  off_count = 0;
+  for (int ch = 0; ch < 2; ch++)
+    foreach (wire_frames[ch][i])
+      if (wire_frames[ch][i].start_ns > first_start + 5000.0 &&
+          wire_frames[ch][i].start_ns < second_start && !wire_frames[ch][i].is_symbol &&
+          wire_frames[ch][i].header_crc_ok &&
+          int'(wire_frames[ch][i].header[24:19]) != guardian_count)
+        off_count++;
+  violations_first = int'(status[31:16]) - violations_at_sync;
+  violations_after = int'(status[31:16]);
+  $display("guardian_faulty_count: %0d frames of the first cycle in SYNC carry a count other than %0d, %0d violations counted",
+           off_count, guardian_count, violations_first);
+  if (off_count < 2)
+    error($sformatf("only %0d frames of the cluster in node %0d's first cycle in SYNC", off_count,
+                    joiner));
+  if (violations_first != off_count)
+    error($sformatf("node %0d guardian counted %0d violations in its first cycle in SYNC, %0d frames carry a count other than %0d",
+                    joiner, violations_first, off_count, guardian_count));
+
   // Follow the joiner's guardian once per cycle until the joiner has sent for 9 cycles
-  wait_until(first_start + 0.5 * real'(cycle_ns(0)));
+  wait_until(second_start + 0.5 * real'(cycle_ns(0)));
   joined_at = -1;
-  for (int k = 1; k <= 24; k++) begin
-    show_guardian(joiner, $sformatf("cycle %0d after the faulty frame", k), status);
+  for (int k = 2; k <= 24; k++) begin
+    show_guardian(joiner, $sformatf("cycle %0d in SYNC", k), status);
+    if (int'(status[2:0]) != GuardianSync)
+      error($sformatf("node %0d guardian in state %0d in its cycle %0d in SYNC", joiner,
+                      status[2:0], k));
     if (joined_at < 0 && normal_since[joiner] >= 0) joined_at = normal_since[joiner];
     if (joined_at >= 0 && $realtime - joined_at > 9.0 * real'(cycle_ns(0))) break;
     #(real'(cycle_ns(0)));
   end
   if (joined_at < 0) fail_now($sformatf("node %0d reached no normal operation", joiner));
 
-  // Every guardian ends in SYNC and counts no violation over the last 4 cycles
+  // Expect every guardian in SYNC at the end, the joiner's without a violation since its first
+  // cycle in SYNC and the others' without one over the last 4 cycles
   read_guardians(before_end);
   #(4.0 * real'(cycle_ns(0)));
   read_guardians(at_end);
@@ -264,12 +312,18 @@ task automatic test_guardian_faulty_count();
     if (at_end[n][31:16] != before_end[n][31:16])
       error($sformatf("node %0d guardian counted %0d violations in the last 4 cycles", n,
                       at_end[n][31:16] - before_end[n][31:16]));
+  if (int'(at_end[joiner][31:16]) != violations_after)
+    error($sformatf("node %0d guardian counted %0d violations after its first cycle in SYNC",
+                    joiner, int'(at_end[joiner][31:16]) - violations_after));
   end_ns = $realtime;
   stop_services();
 
-  // Every frame that the joiner started is on the wire whole, in the cluster's cycle count
+  // Expect every frame that the joiner started from its second cycle in SYNC on the wire whole,
+  // in the cluster's cycle count. Frames of the first cycle may be cut.
   started = 0;
+  early = 0;
   whole = 0;
+  cut_frames = 0;
   counted = 0;
   for (int ch = 0; ch < 2; ch++) begin
     foreach (txen_fall[joiner][ch][i]) begin
@@ -278,15 +332,21 @@ task automatic test_guardian_faulty_count();
       realtime t;
       t = txen_fall[joiner][ch][i];
       if (t < run_at || t > end_ns - 50_000.0) continue;
+      if (t < second_start) begin
+        early++;
+        continue;
+      end
       started++;
       j = frame_at_pins(joiner, ch, t);
       if (j < 0) begin
+        cut_frames++;
         error($sformatf("node %0d started a frame on %s at %0.1f us, none with a good header on the wire",
                         joiner, ch ? "B" : "A", t / 1000.0));
         continue;
       end
       f = wire_frames[ch][j];
       if (!frame_valid(f)) begin
+        cut_frames++;
         error($sformatf(
               "node %0d frame on %s at %0.1f us (slot %0d, cycle %0d) reached the wire cut: %0d bytes, complete %0d, coding %0d, frame CRC %0d",
               joiner, ch ? "B" : "A", t / 1000.0, f.header[35:25], f.header[24:19],
@@ -312,8 +372,8 @@ task automatic test_guardian_faulty_count();
       end
     end
   end
-  $display("guardian_faulty_count: node %0d started %0d frames after its RUN, %0d whole on the wire, %0d compared with the cluster's count",
-           joiner, started, whole, counted);
+  $display("guardian_faulty_count: node %0d started %0d frames before its second cycle in SYNC and %0d from then on, %0d passed whole and %0d cut, %0d compared with the cluster's count",
+           joiner, early, started, whole, cut_frames, counted);
   if (started < 16) error($sformatf("only %0d frames of node %0d to check", started, joiner));
 
   // Every other host read the joiner's slot against the model
