@@ -393,6 +393,7 @@ module tb_top #(
   `include "tb_top_spec.svh"
   `include "tb_top_ecc.svh"
   `include "tb_top_fifo.svh"
+  `include "tb_top_rejoin.svh"
 
   // Test selection
   initial begin
@@ -512,6 +513,8 @@ module tb_top #(
       "ecc_fifo": test_ecc_fifo();
       "fifo_members": test_fifo_members();
       "fifo_frame_out": test_fifo_frame_out();
+      "guardian_faulty_count": test_guardian_faulty_count();
+      "return_own_reading": test_return_own_reading();
       default: fail_now($sformatf("unknown or missing test name \"%s\" (+test=<name>)", test_name));
     endcase
     finish_test();
