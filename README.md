@@ -215,50 +215,42 @@ reset on rst_n_i, which is timed as a clk_i input, so their recovery and
 removal figures are those of their own reset trees. Cells are counted after
 the synthesis step of the same run.
 
-| Block | Cells after synthesis | Setup, slow | Setup, fast | Hold, slow | Hold, fast | Router DRC violations | Unrouted nets | Result | Measured by |
-|---|---|---|---|---|---|---|---|---|---|
-| guardian | 21,147 within the whole controller | +1.339 (bg_clk_i), +5.617 (clk_i) | +7.812 (bg_clk_i), +7.405 (clk_i) | +0.212 (bg_clk_i), +0.371 (clk_i) | +0.100 (bg_clk_i), +0.196 (clk_i) | 0 | 0 of 21,831 | passed | `make pnr PNR_BLOCKS=guardian PNR_CORES=2` on an earlier tree, cells by `make synth` |
-| msg_handler, 32 buffers, with SECDED | 21,937 | +0.298 | +2.925 | +0.469 | +0.194 | 0 | 0 of 24,963 | passed | `make pnr PNR_BLOCKS=msg_handler PNR_CORES=3` |
-| time_base | 10,772 | +1.477 | +5.786 | +0.282 | +0.191 | 0 | 0 of 10,686 | passed | `make pnr PNR_BLOCKS=time_base PNR_CORES=2` |
-| clock_sync | 6,332 | +2.456 | +4.528 | +0.348 | +0.196 | 0 | 0 of 6,699 | passed | `make pnr PNR_BLOCKS=clock_sync PNR_CORES=2` |
-| poc | 18,989 | +0.809 | +4.583 | +0.322 | +0.194 | 0 | 0 of 18,968 | passed | `make pnr PNR_BLOCKS=poc PNR_CORES=3` |
-| host_if | 11,068 | +2.429 | +6.164 | +0.267 | +0.193 | 0 | 0 of 13,389 | passed | `make pnr PNR_BLOCKS=host_if PNR_CORES=2` |
-| membership | 12,858 | +2.059 | +5.997 | +0.367 | +0.193 | 0 | 0 of 14,126 | passed | `make pnr PNR_BLOCKS=membership PNR_CORES=2` |
-| frame_proc | 5,769 | +1.784 | +5.912 | +0.287 | +0.194 | 0 | 0 of 6,998 | passed | `make pnr PNR_BLOCKS=frame_proc PNR_CORES=2` |
-| media_access | 6,564 | +0.706 | +3.171 | +0.291 | +0.195 | 0 | 0 of 6,968 | passed | `make pnr PNR_BLOCKS=media_access PNR_CORES=2` |
-| chan_dec | 1,273 | +6.678 | +7.798 | +0.257 | +0.191 | 0 | 0 of 1,526 | passed | `make pnr PNR_BLOCKS=chan_dec PNR_CORES=2` |
-| chan_enc | 1,622 | +5.141 | +7.182 | +0.384 | +0.196 | 0 | 0 of 2,034 | passed | `make pnr PNR_BLOCKS=chan_enc PNR_CORES=2` |
+Every block was laid out by `make pnr PNR_BLOCKS=<block> PNR_CORES=2` on
+commit eb839b6, whose RTL, constraints and flow configuration are those of
+this tree. Three or four blocks ran at a time, beside `make synth`, `make
+gls` and `.ci/run`, at a load average of 10 to 14 on 8 cores, so the wall
+times are those of a shared machine.
 
-The guardian was not laid out again. Its figures are from a run on an
-earlier tree whose guardian RTL is the same as this one, checked by the
-sign-off check of that tree, which did not yet trace the reset pins. Its
-recovery and removal slacks at the reset synchronizer outputs were +7.629
-and +0.733 at the slow corner and +10.436 and +0.279 at the fast corner. The
-fast-corner hold slack of +0.100 on bg_clk_i, at a data pin of its SRAM
-macro, is positive but under the flow's repair margin of 0.2.
+| Block | Cells after synthesis | Setup, slow | Setup, fast | Hold, slow | Hold, fast | Recovery / removal, slow | Recovery / removal, fast | Router DRC violations | Unrouted nets | Wall time | Result |
+|---|---|---|---|---|---|---|---|---|---|---|---|
+| guardian | 22,670 | +5.685 (clk), +1.144 (bg_clk) | +7.434 (clk), +7.848 (bg_clk) | +0.390 (clk), +0.121 (bg_clk) | +0.193 (clk), +0.069 (bg_clk) | +5.819 / +0.640 | +7.481 / +0.249 | 0 | 0 of 23,003 | 7,596 s | passed |
+| msg_handler | 22,434 | +0.662 | +3.169 | +0.230 | +0.193 | +5.424 / +1.065 | +7.373 / +0.617 | 0 | 0 of 25,449 | 8,944 s | passed |
+| time_base | 10,772 | +1.399 | +5.726 | +0.286 | +0.193 | +5.686 / +0.628 | +7.435 / +0.500 | 0 | 0 of 10,680 | 3,584 s | passed |
+| clock_sync | 6,470 | +2.762 | +4.578 | +0.353 | +0.194 | +5.725 / +0.499 | +7.462 / +0.434 | 0 | 0 of 6,807 | 2,110 s | passed |
+| poc | 18,989 | +0.836 | +4.588 | +0.267 | +0.200 | +5.793 / +0.727 | +7.475 / +0.523 | 0 | 0 of 19,010 | 6,679 s | passed |
+| host_if | 11,068 | +1.962 | +6.007 | +0.248 | +0.192 | +5.304 / +0.877 | +7.298 / +0.597 | 0 | 0 of 13,439 | 5,369 s | passed |
+| membership | 12,858 | +1.870 | +5.924 | +0.405 | +0.193 | +5.340 / +1.115 | +7.312 / +0.691 | 0 | 0 of 14,137 | 5,022 s | passed |
+| frame_proc | 5,769 | +1.597 | +5.860 | +0.282 | +0.192 | +5.691 / +0.633 | +7.442 / +0.503 | 0 | 0 of 6,987 | 2,327 s | passed |
+| media_access | 6,367 | +0.846 | +3.207 | +0.254 | +0.192 | +5.565 / +0.709 | +7.386 / +0.531 | 0 | 0 of 6,824 | 2,479 s | passed |
+| chan_dec | 1,277 | +6.250 | +7.628 | +0.271 | +0.190 | +6.396 / +0.479 | +7.704 / +0.475 | 0 | 0 of 1,526 | 584 s | passed |
+| chan_enc | 1,622 | +5.141 | +7.191 | +0.387 | +0.194 | +5.698 / +0.576 | +7.424 / +0.498 | 0 | 0 of 2,032 | 873 s | passed |
 
-The message handler, host interface and POC were laid out on this tree, with
-the message RAM protection and its last fixes, and frame processing and the
-channel encoder on the tree before those fixes, which do not touch them. The
-worst setup path of the message handler now runs from the transient buffer
-write port to the event output (tbuf_wr_i to evt_o), with +0.298 ns at the
-slow corner. On the tree before the fixes it ran from a data macro through
+The guardian has both clocks. Its bounded paths between them have +6.994
+(slow) and +8.051 (fast) from clk_i to bg_clk_i, where the worst path runs
+from rst_n_i to the reset pin of the bridge reset synchronizer, and +11.666
+and +12.168 from bg_clk_i to clk_i, from the response handshake's data
+register to its capture register. The fast-corner hold slack of +0.069 on
+bg_clk_i, at a data pin of its SRAM macro, is positive but under the flow's
+repair margin of 0.2.
+
+The worst setup path of the message handler runs from a data macro through
 the bank select and the syndrome to the decode stage's output register
-(rsp_o[33]), with +0.221 ns. Beside other runs the message handler took
-5,837 s and the POC 5,068 s on 3 cores, and host_if 5,053 s, frame_proc
-1,531 s and chan_enc 610 s on 2 cores. The four message RAM macros, the host
-buffer and the two transient buffers are placed by
-`syn/msg_handler_macros.tcl` (the message RAM macros side by side with the
-check macros between the data macros, pins towards the core), because the
-flow's macro placer stacked the transient buffers pin to pin and the global
-router then stopped on a known OpenROAD fault (GRT-0183) at a buffer that
-repair placed over a macro edge. The time base, clock sync, membership and
-the channel decoder were laid out on the tree before the media access
-change, which touches no other block. Their sign-off reports were written
-again from each routed database and its extracted parasitics by
-`syn/signoff_report.tcl` of this tree and checked by its
-`scripts/timing_report.sh --signoff`, because the check of that tree failed
-every block without a reset synchronizer or an SRAM macro.
+(rsp_o[33]). The four message RAM macros, the host buffer and the two
+transient buffers are placed by `syn/msg_handler_macros.tcl` (the message
+RAM macros side by side with the check macros between the data macros, pins
+towards the core), because the flow's macro placer stacked the transient
+buffers pin to pin and the global router then stopped on a known OpenROAD
+fault (GRT-0183) at a buffer that repair placed over a macro edge.
 
 The precision figure fell from 649.4 ns in the previous measurement of the
 same test. Between the two runs the testbench's line delay model was
@@ -318,7 +310,10 @@ through a synchronizer or the data of a handshake, which the destination
 takes two to three of its periods after the request, so each such path is
 bounded by one destination period (12.5 ns) without clock latency, and hold
 is not checked across. The guardian block has both clocks, and its sign-off
-report gives the worst of these paths each way.
+report gives the worst of these paths each way. After floorplan the whole
+controller's reset net from its synchronizer is not yet buffered, and the
+worst of these paths runs on it to the guardian's bridge reset synchronizer,
+so `make synth` leaves the bounded paths out at that stage and says so.
 
 The message RAM read word of the encoder fetch is registered before
 fetch_rsp_o, because without that register the message handler missed setup
@@ -400,15 +395,6 @@ Not built or not tested yet:
   initialization), and all six runs passed (6,213 s with 2 jobs). The armed
   figures and the 16-byte noise figure in Measured results are from that
   run. It was not run again after those fixes.
-- `make synth` and `make gls` ran on the tree with the message RAM
-  protection before its last fixes (the FIFO skip with the read pointer
-  still moving and the two ECC_INJECT cases), and were not run again after
-  them. The fixes change the message handler and the host interface, whose
-  layouts were run again.
-- The guardian was not laid out again on this tree. Its last run took
-  11,913 s on 2 cores (9,799 s of it in detailed routing). The fast-corner
-  hold slack after routing is +0.100 ns in the guardian, at a pin of an
-  SRAM macro, positive but under the flow's repair margin of 0.2 ns.
 - The host model of the top-level tests abandons a transfer cut by the
   node's reset, and only the background monitors allow that loss and drop
   their sample. The buffer transfers of a node's own service loop still
@@ -423,7 +409,7 @@ Not built or not tested yet:
   ecc_fifo_wrap and ecc_fifo_double cover those cases in the design.
 - No layout block contains a path between two units of the engine. `make
   synth` times those paths after floorplan only, with ideal clocks and
-  without wires (+4.10 ns on clk_i at the slow corner). The worst clk_i
+  without wires (+2.10 ns on clk_i at the slow corner). The worst clk_i
   path of the whole controller after clock tree synthesis, measured on an
   earlier tree, ran from the time base to an encoder. The encoder registers
   taken off the start strobe, which are to remove that path, are timed
@@ -438,8 +424,8 @@ Not built or not tested yet:
   `make synth` does not time the recovery and removal of the whole
   controller. A path that crosses a unit from an input port to an
   output port therefore has 4.75 ns at 80 MHz. The worst setup path of media
-  access is of that kind, from tb_i through the minislot grid to tx_go_o,
-  with +0.706 ns at the slow corner after routing.
+  access is of that kind, from tb_i to cas_go_o, with +0.846 ns at the slow
+  corner after routing.
 - `.ci/run` took 60.4 minutes on 8 cores on this tree, its first half
   beside two layout runs, against the 30 minutes of the requirements, and
   its test runs summed 15,544 s. It was not measured on an otherwise idle
