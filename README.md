@@ -173,15 +173,15 @@ message RAM protection.
 
 | Figure | Requirement | Measured | Measured by |
 |---|---|---|---|
-| Clock precision, 8 nodes, 6 sync nodes with one two-faced, clk_i across +-1,500 ppm with jitter, 200 cycles of 250 us, guardians unarmed | within 1 us | 198.4 ns | `make test-cluster TEST=precision` |
+| Clock precision, 8 nodes, 6 sync nodes with one two-faced, clk_i across +-1,500 ppm with jitter, 200 cycles of 250 us, guardians unarmed | within 1 us | 204.8 ns | `make test-cluster TEST=precision` |
 | The same with every guardian armed, empty payloads, D = 5 MT | within 1 us | 204.5 ns | `make test-cluster TEST=precision_armed`, one of the runs of `make test-extra` |
-| Restart from reset, 1 ms cycles, 4 coldstart nodes, the leader crashed before its CAS | within 10 ms | 6.140 ms unarmed, 8.196 ms armed | `make test-cluster TEST=restart_before_cas` and `TEST=restart_before_cas_armed` (`make test-extra`) |
-| The same, the leader crashed just after its CAS | within 10 ms | 7.188 ms unarmed, 9.243 ms armed | `make test-cluster TEST=restart_after_cas` and `TEST=restart_after_cas_armed` (`make test-extra`) |
-| The same, the leader crashed after its first startup frame | within 10 ms | 7.210 ms unarmed, 9.270 ms armed | `make test-cluster TEST=restart_cycle0` and `TEST=restart_cycle0_armed` (`make test-extra`) |
-| The same, the leader crashed in cycle 2 | within 10 ms | 6.082 ms unarmed, 8.139 ms armed | `make test-cluster TEST=restart_cycle2` and `TEST=restart_cycle2_armed` (`make test-extra`) |
+| Restart from reset, 1 ms cycles, 4 coldstart nodes, the leader crashed before its CAS | within 10 ms | 6.163 ms unarmed, 8.196 ms armed | `make test-cluster TEST=restart_before_cas` and `TEST=restart_before_cas_armed` (`make test-extra`) |
+| The same, the leader crashed just after its CAS | within 10 ms | 7.208 ms unarmed, 9.243 ms armed | `make test-cluster TEST=restart_after_cas` and `TEST=restart_after_cas_armed` (`make test-extra`) |
+| The same, the leader crashed after its first startup frame | within 10 ms | 7.234 ms unarmed, 9.270 ms armed | `make test-cluster TEST=restart_cycle0` and `TEST=restart_cycle0_armed` (`make test-extra`) |
+| The same, the leader crashed in cycle 2 | within 10 ms | 6.105 ms unarmed, 8.139 ms armed | `make test-cluster TEST=restart_cycle2` and `TEST=restart_cycle2_armed` (`make test-extra`) |
 | Frames accepted with each sample inverted at 1e-3, two nodes, 16-byte payloads | at least 99.9% of 5,000 frames | 5,005 of 5,005 (100%), no wrong content delivered | `make test-top TEST=noise`, one of the runs of `make test-extra` |
-| The same with payloads of 0 to 254 bytes, four parts | at least 99.9% of 5,000 frames | 5,010 of 5,010 (100%), no wrong content delivered | `make test-top TEST=noise_254_a` to `_d` |
-| Cycle start agreement, two nodes at +1,500 and -1,500 ppm with jitter | within 1 us | 197.6 ns | `make test-top TEST=drift` |
+| The same with payloads of 0 to 254 bytes, four parts | at least 99.9% of 5,000 frames | 5,009 of 5,010 (99.98%), no wrong content delivered | `make test-top TEST=noise_254_a` to `_d` |
+| Cycle start agreement, two nodes at +1,500 and -1,500 ppm with jitter | within 1 us | 206.9 ns | `make test-top TEST=drift` |
 | Cells after synthesis, with the guardian | | 153,948 cells with the eight SRAM macros, 3.23 mm2 (release 1.0: 149,034 with six, 3.05 mm2) | `make synth` |
 | Cells per unit in that synthesis (hierarchical) | | message handler 54,736, guardian 21,975, POC 18,235, membership 12,513, time base 11,024, host interface 11,030, media access 6,575, clock sync 6,157, frame processing 5,844, channel encoder 1,612 and 1,646, channel decoder 2 x 1,288, top level 22, reset synchronizer 3 | `make synth` |
 | Setup slack at 80 MHz after floorplan, slow corner | no negative slack | +2.10 ns on clk_i (from a message RAM data macro through the decode to its register), +4.76 ns on bg_clk_i. The bounded paths between the clocks are not checked at this stage (see Layout) | `make synth` |
@@ -197,10 +197,10 @@ message RAM protection.
 | `.ci/run` on 8 cores (lint, elab, test, coverage, formal, mutants), release 1.0 | at most 30 minutes | 85.4 minutes, with four layout runs of two and three cores, `make synth` and `make gls` sharing the machine at a load average of 17 to 20. Builds 4,282 s of wall time and 3,624 s of processor time summed, test runs 26,936 s and 11,250 s, proofs 263 s of processor time. Missed | `.ci/run` |
 | `.ci/run` held to two cores (`taskset -c 0,1`, STG_JOBS=2), release 1.0 | at most 100 minutes | Not measured. The processor time of the 8-core run gives at least 132 minutes. Missed | `.ci/run` |
 | Build of the eight-node cluster testbench with coverage, in `make test` on 8 cores, release 1.0 | | 1,608 s, 1,681 s of processor time, beside the layout runs | `make test` |
-| Line and branch coverage of the RTL, this tree with SECDED | 90% in every unit | 99.3% of line points (2,420 of 2,438) and 99.1% of branch points (1,471 of 1,484) over the design, every unit at 94.7% or more of its lines and 95.7% or more of its branches | `make coverage` after `make test`, in `.ci/run` |
+| Line and branch coverage of the RTL, this tree with SECDED | 90% in every unit | 99.3% of line points (2,442 of 2,460) and 99.1% of branch points (1,488 of 1,502) over the design, every unit at 94.7% or more of its lines and 95.7% or more of its branches | `make coverage` after `make test`, in `.ci/run` |
 | Cover point bins of the test plan, this tree | every bin hit | 143 of 143 bins hit | the same run |
-| Mutants, this tree | every row killed or proved equivalent, at most two waived | 31 killed, 4 proved equivalent, none waived, 96 s | `make mutants`, the same run |
-| `.ci/run` on 8 cores, this tree | at most 30 minutes | 60.4 minutes (3,624 s), its first half beside two layout runs of two and three cores. 553 checks passed, among them 361 test runs, and the known sr1_walk_no_sync and ecc_pop_later failed as known. Missed | `.ci/run` |
+| Mutants, this tree | every row killed or proved equivalent, at most two waived | 31 killed, 4 proved equivalent, none waived, 285 s | `make mutants`, the same run |
+| `.ci/run` on 8 cores, this tree | at most 30 minutes | 84.0 minutes (5,040 s), beside four layout runs of two cores each and, in its first half, `make gls`. 572 checks passed, among them 379 test runs and 9 of 9 proofs, and the known sr1_walk_no_sync and ecc_pop_later failed as known. Missed | `.ci/run` |
 | Proofs of the message RAM protection | every proof passes | msg_codec passes at depth 1 (complete, 3 s), msg_handoff passes at 41 clocks (186 s of processor time), msg_lock passes with the drop of a lock after a bad header read | `make formal PROOF=<name>`, each run alone |
 
 ### Layout
@@ -426,10 +426,10 @@ Not built or not tested yet:
   output port therefore has 4.75 ns at 80 MHz. The worst setup path of media
   access is of that kind, from tb_i to cas_go_o, with +0.846 ns at the slow
   corner after routing.
-- `.ci/run` took 60.4 minutes on 8 cores on this tree, its first half
-  beside two layout runs, against the 30 minutes of the requirements, and
-  its test runs summed 15,544 s. It was not measured on an otherwise idle
-  machine. On release 1.0 it took 85.4 minutes on 8 cores beside four
+- `.ci/run` took 84.0 minutes on 8 cores on this tree, beside four layout
+  runs, against the 30 minutes of the requirements. Its test runs summed
+  21,343 s of wall time and 17,243 s of processor time, and `make test`
+  alone took 4,736 s. It was not measured on an otherwise idle machine. On release 1.0 it took 85.4 minutes on 8 cores beside four
   layout runs, `make synth` and `make gls`, and about 15,800 s of processor time (builds,
   test runs, proofs and the mutant runs), so at least 132 minutes on 2
   cores, against 30 and 100 minutes. CI stops a run at 120 minutes, so a
