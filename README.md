@@ -217,7 +217,8 @@ the synthesis step of the same run.
 
 Every block was laid out by `make pnr PNR_BLOCKS=<block> PNR_CORES=2` on
 commit eb839b6, whose RTL, constraints and flow configuration are those of
-this tree. Three or four blocks ran at a time, beside `make synth`, `make
+this tree. The runs started on its parent, which differs only in the stage
+check of `make synth`, and the tree was moved to eb839b6 while they ran. Three or four blocks ran at a time, beside `make synth`, `make
 gls` and `.ci/run`, at a load average of 10 to 14 on 8 cores, so the wall
 times are those of a shared machine.
 
