@@ -228,8 +228,8 @@ if [ ! -s "$report" ]; then
   echo "FAIL: report missing"
   exit 1
 fi
-# List the worst path of each path group as: check group corner slack endpoint kind, where kind
-# is reset for a path that ends at an asynchronous reset pin
+# List the worst path of each path group as: check group corner slack kind, where kind is reset
+# for a path that ends at an asynchronous reset pin and data for any other
 paths=$(awk '
   /report_checks -path_delay max$/ { check = "setup"; next }
   /report_checks -path_delay min$/ { check = "hold"; next }
@@ -251,23 +251,18 @@ fi
 while read -r check group corner slack kind; do
   [ -z "$check" ] && continue
   if [[ ! $slack =~ ^-?[0-9]+\.[0-9]+$ ]] || [[ ! ${kind:-} =~ ^(data|reset)$ ]]; then
-    echo "FAIL: $check slack of $group unparsed: $slack"
+    echo "FAIL: $check slack of $group unparsed: $slack ${kind:-}"
     failed=1
     continue
   fi
   negative=$(awk -v s="$slack" 'BEGIN { print (s < 0) }')
   [ "$negative" = 1 ] || continue
 
-  # Before the resizer buffers them, the reset nets drive every flop from one pin, so their
-  # recovery and removal paths show that fanout and not the design.
-  if [ "$group" = asynchronous ] && [[ $stem =~ ^(2_|3_global) ]]; then
-    echo "not checked: $check of the asynchronous group before the reset nets are buffered"
-    continue
-  fi
-  # A bounded path between the clocks can end at the reset pin of a reset synchronizer, and
-  # then it hides the other bounded paths of its group, which are not reported at this stage.
-  if [ "$group" = path ] && [ "$kind" = reset ] && [[ $stem =~ ^(2_|3_global) ]]; then
-    echo "not checked: the bounded paths between the clocks, whose worst ends at a reset pin before the reset nets are buffered"
+  # Before the resizer buffers them, the reset nets drive every flop from one pin, so a path that
+  # ends at a reset pin shows that fanout and not the design. Such a path also leads the bounded
+  # group between the clocks there, and hides the other paths of that group.
+  if [ "$kind" = reset ] && [[ $stem =~ ^(2_|3_global) ]]; then
+    echo "not checked: $check of the $group group, whose worst path ends at a reset pin before the reset nets are buffered"
     continue
   fi
 
