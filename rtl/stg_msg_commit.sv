@@ -100,6 +100,8 @@ module stg_msg_commit
   logic                               skipped_q;
   logic                               fifo_stale_q;
   logic                               fifo_current;
+  logic                               fifo_full;
+  logic                               full_q;
 
   // Port A of each transient buffer only writes
   /* verilator lint_off UNUSEDSIGNAL */
@@ -197,7 +199,7 @@ module stg_msg_commit
         end else if (!fifo_accepts) begin
           state_d = COMMIT_IDLE;
         end else if (fifo_ready_i) begin
-          state_d = new_data_i[fifo_buffer_i] ? COMMIT_IDLE : COMMIT_TARGET;
+          state_d = COMMIT_TARGET;
         end
       end
       COMMIT_TARGET: begin
@@ -211,9 +213,13 @@ module stg_msg_commit
         end
       end
 
-      // Read word 1 of the target under the lock before writing anything
+      // Test a FIFO buffer for a frame, then read word 1, both under the lock
+      // The FIFO buffer is tested only here, so that a pop that holds its lock finishes first
+      // and makes room. A full buffer ends the commit with nothing read or written.
       COMMIT_CHECK: begin
-        if (ram_gnt_i) begin
+        if (fifo_full) begin
+          state_d = COMMIT_FINISH;
+        end else if (ram_gnt_i) begin
           state_d = COMMIT_VERIFY;
         end
       end
@@ -292,6 +298,7 @@ module stg_msg_commit
       read_valid_q      <= 1'b0;
       discard_q         <= 1'b0;
       skipped_q         <= 1'b0;
+      full_q            <= 1'b0;
       fifo_stale_q      <= 1'b0;
       tbuf_overrun_q    <= 1'b0;
     end else begin
@@ -301,6 +308,8 @@ module stg_msg_commit
       read_valid_q      <= read_valid_d;
 
       // Sample the target flags, which stay put while the commit holds the lock
+      // In the first clock under the lock the sample already shows the clear made by a transfer
+      // that released the lock before the grant.
       target_new_data_q <= new_data_i[target_q];
       target_pending_q  <= pending_i[target_q];
       if (slot_result_ready_o && slot_result_valid_i) begin
@@ -309,6 +318,10 @@ module stg_msg_commit
       if (state_q == COMMIT_IDLE) begin
         discard_q <= 1'b0;
         skipped_q <= 1'b0;
+        full_q    <= 1'b0;
+      end
+      if (state_q == COMMIT_CHECK && fifo_full) begin
+        full_q <= 1'b1;
       end
       if (state_q == COMMIT_VERIFY && ram_rsp_valid_i) begin
         discard_q <= ram_rsp_i.uncorrectable;
@@ -384,11 +397,13 @@ module stg_msg_commit
     slot_status.status_a = result_q.status_a;
   end
 
+  assign fifo_full = to_fifo_q && target_new_data_q;
+
   always_comb begin
     ram_req_o = '0;
     unique case (state_q)
       COMMIT_CHECK: begin
-        ram_req_o.req  = 1'b1;
+        ram_req_o.req  = !fifo_full;
         ram_req_o.addr = header_addr(target_q, 2'(HdrPtr));
       end
       COMMIT_COPY: begin
@@ -430,23 +445,26 @@ module stg_msg_commit
 
   // Report the outcome as the lock is released, nothing when word 1 was uncorrectable
   // A FIFO commit that ends after a change of the members belongs to the FIFO that the change
-  // emptied, so it leaves the new-data bit clear and neither fills nor skips a buffer.
+  // emptied, so it leaves the new-data bit clear, neither fills nor skips a buffer and reports
+  // no overflow.
   assign fifo_current = !to_fifo_q || !(fifo_stale_q || fifo_restart_i);
   assign set_new_data_o.valid = state_q == COMMIT_FINISH && result_q.delivered && !discard_q &&
-                                fifo_current;
+                                !full_q && fifo_current;
   assign set_new_data_o.buffer = target_q;
-  assign fifo_push_o = state_q == COMMIT_FINISH && to_fifo_q && fifo_current;
+  assign fifo_push_o = state_q == COMMIT_FINISH && to_fifo_q && !full_q && fifo_current;
   assign fifo_skip_o = state_q == COMMIT_SKIP && fifo_current;
   assign rx_done_o             = state_q == COMMIT_FINISH && result_q.delivered && !to_fifo_q &&
                                  target_irq_q && !discard_q;
-  assign fifo_overflow_o       = state_q == COMMIT_DECIDE && !changed_q && !encode_found &&
-                                 fifo_accepts && fifo_ready_i && new_data_i[fifo_buffer_i];
+  assign fifo_overflow_o = state_q == COMMIT_FINISH && full_q && fifo_current;
   assign tbuf_overrun_o = tbuf_overrun_q;
 
   `STG_ASSERT(result_held, slot_result_valid_i && !slot_result_ready_o |=> slot_result_valid_i)
   `STG_ASSERT(check_answered, ram_rsp_valid_i |-> state_q == COMMIT_VERIFY)
   `STG_ASSERT(discard_writes_nothing, !(discard_q && ram_req_o.req && ram_req_o.write))
   `STG_ASSERT(fifo_push_clean, !(fifo_push_o && discard_q))
+  `STG_ASSERT(fifo_push_free, fifo_push_o |-> !target_new_data_q)
+  `STG_ASSERT(fifo_overflow_full, fifo_overflow_o |-> target_new_data_q && full_q)
+  `STG_ASSERT(fifo_full_reads_nothing, full_q |-> !ram_req_o.req)
   `STG_ASSERT(copy_inside_tbuf, state_q != COMMIT_COPY || words_q <= WordCountW'(PayloadWords))
   `STG_ASSERT(delivered_is_valid,
               !(slot_result_valid_i && slot_result_i.delivered && slot_result_i.header.null_frame))

@@ -2053,6 +2053,7 @@ module tb_msg_handler;
     `include "tb_msg_handler_ecc_inject.svh"
     `include "tb_msg_handler_ecc_pop.svh"
     `include "tb_msg_handler_fifo_leave.svh"
+    `include "tb_msg_handler_fifo_pop.svh"
 
     task run();
       string test_name;
@@ -2132,6 +2133,8 @@ module tb_msg_handler;
         "fifo_rewrite": test_fifo_rewrite();
         "fifo_read": test_fifo_read();
         "fifo_race": test_fifo_race();
+        "fifo_pop_room": test_fifo_pop_room();
+        "fifo_pop_late": test_fifo_pop_late();
         "tbuf_overrun": test_tbuf_overrun();
         default: fail({"unknown test ", test_name});
       endcase

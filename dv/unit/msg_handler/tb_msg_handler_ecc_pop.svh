@@ -64,6 +64,7 @@
         longint skip;
         bit stop = 1'b0;
         int pushed;
+        int dropped;
         int mark;
         $display("[%0d] offset %0d", vif.cycle, offset);
 
@@ -107,6 +108,8 @@
         frame.data = words;
         bus_gap_max = 0;
         mark = ecc_events.size();
+        pushed = pushes;
+        dropped = overflows;
         fork
           begin
             fork
@@ -129,6 +132,11 @@
 
         // The new frame skips F3 only, sits in F0 as the only frame, and the next pop returns it
         wait_stored("frame after the pop");
+        if (pushes != pushed + 1 || overflows != dropped || fifo_q.size() != 1 ||
+            fifo_q[0].buffer != members[0]) begin
+          fail($sformatf("offset %0d: frame during the pop not stored in buffer %0d", offset,
+                         members[0]));
+        end
         expect_skips($sformatf("offset %0d, frame during the pop", offset), mark, members[3]);
         quiet_check($sformatf("offset %0d, after the skip", offset));
         host_pop();
