@@ -688,10 +688,12 @@ ecc_pop              Four FIFO buffers, three with a double error in word 1. One
                      handed over 0 to 59 clocks after a pop of the first begins. It must
                      skip only the third bad buffer and land in the good one, with the FIFO
                      count at 1, and the next pop must return it. The skips must reach from
-                     before the end of the pop to past 10 clocks after it
+                     before the end of the pop to past 10 clocks after it. On the earlier
+                     RTL it fails at offset 0, where the frame is dropped with the overflow
+                     flag while the pop runs
 ecc_pop_later        The ecc_pop case at its first offset, then two more frames. The first
                      skips the two bad buffers after the good one and is dropped, and the
-                     second skips the third and lands in the good buffer. Marked known
+                     second skips the third and lands in the good buffer
 fifo_join            Buffer 20 joins a FIFO of three members while the first two hold
                      frames, and later buffer 8 leaves while two hold frames. After each
                      write NEW_DATA of every member and FIFO_STATUS must read 0, and the
@@ -728,6 +730,21 @@ fifo_race            Buffer 20 joins a FIFO of three while a frame of 64 words i
                      lowest member. NEW_DATA, FIFO_STATUS and two more frames popped in
                      order are checked after each, and the sweep must reach all three
                      outcomes
+fifo_pop_room        A FIFO of three members of 127 words, full with frames of 64 words,
+                     and a pop accepted 16 to 130 clocks before the handover of a frame for
+                     the FIFO, so that the pop holds the lock of the oldest member before
+                     the commit can ask for it. Every frame must be stored in that member,
+                     with FIFO_STATUS 0x003 and no fifo_overflow, and the pops that follow
+                     must return the frames oldest first. The sweep must reach pops that end
+                     before the handover and pops that end 20 clocks or more after it. On
+                     the earlier RTL it fails at the first lead, 16 clocks, and with a lead
+                     of 69 clocks, where the pop ends 9 clocks after the handover
+fifo_pop_late        The same full FIFO, with the pop accepted 0 to 3 clocks after the
+                     commit of the next frame holds the lock of the oldest member. The commit
+                     must take that lock, and the frame must be dropped with fifo_overflow
+                     before the pop ends, FIFO_STATUS 0x102, then 0x002 once the overflow
+                     bit is cleared. On the earlier RTL it fails because the commit drops
+                     the frame without taking the lock
 leave_a              The random case with data reads and configuration rewrites of random
                      FIFO members among the host operations. At least one frame must leave
                      the FIFO that way

@@ -468,13 +468,6 @@ Failing tests, marked known in their test lists:
   bus only the prediction is checked, so a faulty engine can walk the windows
   by just under the tolerance every cycle, and a two-faced sync node can drag
   them by twice the tolerance (tr3_two_faced_follow).
-- ecc_pop_later (message handler unit), a deviation from *Stanger-TTCC
-  interface*, sections Matching and Uncorrectable words. Three of four FIFO
-  buffers hold an uncorrectable word 1. After the only frame has been popped
-  from the first buffer, the next frame goes into that buffer again, with no
-  read of word 1 of the two skipped buffers that follow it, where the
-  specification tries them and drops the frame. The frame itself is stored
-  whole and popped. The cause in the RTL was not analysed.
 
 Open issues in what is built:
 
@@ -494,12 +487,6 @@ Open issues in what is built:
   correct sync nodes a wrong count stays (*Stanger-TTCC protocol*, Bus
   guardian, Limits). The vote counts slots, because the guardian cannot tell
   senders apart.
-- A commit into the FIFO tests whether the next FIFO buffer is free before
-  it takes that buffer's lock, where *Stanger-TTCC interface* (Requests that
-  meet, FIFO pop and commit into the FIFO) has it test after the lock. With
-  the FIFO full and a pop of that buffer in progress, the frame is therefore
-  dropped with the overflow flag instead of taking the room that the pop
-  makes.
 - The FIFO read pointer passes a buffer whose frame left by a data read or a
   configuration write in about five clk_i cycles. When the host reads or
   rewrites many members one after the other, a FIFO commit can wait for the
