@@ -13,6 +13,7 @@ module stg_chan_enc
     input  logic                  wus_go_i,
     input  logic                  wus_stop_i,
     input  logic                  minislot_ap_i,
+    input  logic                  minislot_off_i,
     input  logic           [63:0] vector_i,
     output stg_fetch_req_t        fetch_req_o,
     input  stg_fetch_rsp_t        fetch_rsp_i,
@@ -89,6 +90,7 @@ module stg_chan_enc
   logic                           underrun_d;
   logic                           crc_inverted_q;
   logic                           bit_end;
+  logic                           stretch_end;
   logic                           byte_load;
 
   // Frame content
@@ -180,6 +182,10 @@ module stg_chan_enc
   assign wus_start = wus_go_i && !tx_go_i && !cas_go_i && !busy_q;
   assign bit_end = utick_i && (sample_q == 3'(SamplesPerBit - 1));
   assign valid_rise = tx_req_i.valid && !req_valid_seen_q;
+
+  // End the closing 0 of a dynamic frame at a minislot action point, or at any microtick while
+  // the minislot grid is off, because a stopped schedule or an ended segment raises no action point
+  assign stretch_end = minislot_ap_i || minislot_off_i;
 
   // Header CRC, frame CRC and payload size
   stg_crc16 u_crc16 (
@@ -293,7 +299,7 @@ module stg_chan_enc
         end
       end
     end else if (phase_q == PhStretch) begin
-      if (utick_i && minislot_ap_i) begin
+      if (utick_i && stretch_end) begin
         phase_d  = PhEnd;
         sample_d = 3'd0;
         txd_d    = 1'b1;
@@ -332,7 +338,7 @@ module stg_chan_enc
         PhEnd: begin
           if (bit_count_q == '0) begin
             bit_count_d = 8'd1;
-            if (dynamic_q && !minislot_ap_i) begin
+            if (dynamic_q && !stretch_end) begin
               phase_d = PhStretch;
             end else begin
               txd_d = 1'b1;
@@ -751,6 +757,8 @@ module stg_chan_enc
   // Check the line outputs
   `STG_ASSERT(txen_with_busy, !txen_n_q |-> busy_q)
   `STG_ASSERT(stretch_low, phase_q == PhStretch |-> !txd_q && !txen_n_q && dynamic_q)
+  `STG_ASSERT(stretch_ends_off_grid,
+              phase_q == PhStretch && utick_i && minislot_off_i |=> phase_q == PhEnd)
   `STG_ASSERT(done_ends_busy, done_q |-> !busy_q)
   `STG_ASSERT(idle_when_free, !busy_q |-> phase_q == PhIdle)
 

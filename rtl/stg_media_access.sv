@@ -22,6 +22,7 @@ module stg_media_access
     output logic            [1:0] cas_go_o,
     output logic            [1:0] wus_go_o,
     output logic                  minislot_ap_o,
+    output logic                  minislot_off_o,
     input  logic            [1:0] enc_busy_i,
     input  logic            [1:0] enc_done_i,
     input  logic            [1:0] enc_fetch_i,
@@ -134,6 +135,7 @@ module stg_media_access
   logic                                   dyn_fits     [NumChannels];
   logic                                   dyn_end;
   logic                                   minislot_ap;
+  logic                                   minislot_off;
 
   // Symbol window
   logic               [     MtCycleW-1:0] symbol_ap_mt_q;
@@ -155,6 +157,7 @@ module stg_media_access
       .dec_evt_i    (dec_evt_i),
       .need_i       (dyn_need),
       .minislot_ap_o(minislot_ap),
+      .grid_off_o   (minislot_off),
       .dyn_slot_o   (dyn_slot),
       .start_o      (dyn_start),
       .start_slot_o (dyn_start_slot),
@@ -624,6 +627,7 @@ module stg_media_access
   assign wus_go_o      = poc_i.wus_req ? cfg_i.channels : 2'b00;
   assign mts_sent_o    = mts_go;
   assign minislot_ap_o = minislot_ap;
+  assign minislot_off_o = minislot_off;
   assign dyn_evt_o     = dyn_evt_q;
 
 `ifndef STG_NO_ASSERT

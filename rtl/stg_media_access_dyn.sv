@@ -16,6 +16,7 @@ module stg_media_access_dyn
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic             [NeedW-1:0]   need_i     [NumChannels],
     output logic                           minislot_ap_o,
+    output logic                           grid_off_o,
     output stg_dyn_slot_t                  dyn_slot_o [NumChannels],
     output logic                           start_o    [NumChannels],
     output logic             [SlotW-1:0]   start_slot_o[NumChannels],
@@ -331,10 +332,12 @@ module stg_media_access_dyn
   end
 
   assign minislot_ap_o = ap_now;
+  assign grid_off_o    = !active_q || over;
   assign segment_end_o = over;
   assign cfg_ready_o   = !derive_busy_q && !cfg_changed;
 
   `STG_ASSERT(minislot_ap_on_utick, minislot_ap_o |-> tb_i.utick)
+  `STG_ASSERT(minislot_ap_on_grid, minislot_ap_o && !begin_now |-> !grid_off_o)
   `STG_ASSERT(minislot_len_held, active_q || begin_now |-> minislot_len_q == cfg_i.minislot_len)
   `STG_ASSERT(minislot_ap_held, active_q || begin_now |-> minislot_ap_q == cfg_i.minislot_ap)
   `STG_ASSERT(room_ready_at_segment, begin_now |-> cfg_ready_o)

@@ -108,6 +108,7 @@ module stg_ttcc
   logic             majority;
   logic             wus_mute;
   logic             minislot_ap;
+  logic             minislot_off;
   stg_dyn_slot_t    dyn_slot [NumChannels];
   stg_dyn_evt_t     dyn_evt;
 
@@ -274,6 +275,7 @@ module stg_ttcc
       .wus_go_i   (wus_go[ch] && cfg.wakeup_channel == 1'(ch)),
       .wus_stop_i (wus_mute),
       .minislot_ap_i(minislot_ap),
+      .minislot_off_i(minislot_off),
       .vector_i   (tx_vector),
       .fetch_req_o(fetch_req[ch]),
       .fetch_rsp_i(fetch_rsp[ch]),
@@ -326,6 +328,7 @@ module stg_ttcc
     .cas_go_o    (cas_go),
     .wus_go_o    (wus_go),
     .minislot_ap_o(minislot_ap),
+    .minislot_off_o(minislot_off),
     .enc_busy_i  (enc_busy),
     .enc_done_i  (enc_done),
     .enc_fetch_i (enc_fetch),

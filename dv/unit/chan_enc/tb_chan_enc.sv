@@ -120,6 +120,7 @@ module tb_chan_enc;
         .wus_go_i   (wus_go[ch]),
         .wus_stop_i (1'b0),
         .minislot_ap_i(1'b0),
+        .minislot_off_i(1'b0),
         .vector_i   (vector[ch]),
         .fetch_req_o(fetch_req[ch]),
         .fetch_rsp_i(fetch_rsp[ch]),

@@ -59,11 +59,33 @@ module tb_media_access;
   logic                  lock_late;
   stg_dec_evt_t          dec_evt     [NumChannels];
   logic                  minislot_ap;
+  logic                  minislot_off;
   stg_dyn_slot_t         dyn_slot    [NumChannels];
   stg_dyn_evt_t          dyn_evt;
   logic            [1:0] mts_pending;
   logic            [1:0] mts_sent;
   logic                  cfg_ready;
+
+  // Encoder side of the DUT: the encoder model, or the real encoders in the freeze tests
+  bit                    freeze_mode;
+  logic            [1:0] enc_busy_in;
+  logic            [1:0] enc_done_in;
+  logic            [1:0] enc_fetch_in;
+  stg_fetch_req_t        real_fetch_req [NumChannels];
+  stg_fetch_rsp_t        real_fetch_rsp [NumChannels];
+  int unsigned           real_fetch_wait[NumChannels];
+  int unsigned           real_fetch_count[NumChannels];
+  logic            [1:0] real_txd;
+  logic            [1:0] real_txen_n;
+  logic            [1:0] real_busy;
+  logic            [1:0] real_done;
+  logic            [1:0] real_underrun;
+  logic            [1:0] real_crc_inverted;
+
+  assign enc_busy_in  = freeze_mode ? real_busy : enc_busy;
+  assign enc_done_in  = freeze_mode ? real_done : enc_done;
+  assign enc_fetch_in = freeze_mode ? {real_fetch_req[ChB].valid, real_fetch_req[ChA].valid} :
+      enc_fetch;
 
   stg_media_access dut (
       .clk_i        (clk),
@@ -82,9 +104,10 @@ module tb_media_access;
       .cas_go_o     (cas_go),
       .wus_go_o     (wus_go),
       .minislot_ap_o(minislot_ap),
-      .enc_busy_i   (enc_busy),
-      .enc_done_i   (enc_done),
-      .enc_fetch_i  (enc_fetch),
+      .minislot_off_o(minislot_off),
+      .enc_busy_i   (enc_busy_in),
+      .enc_done_i   (enc_done_in),
+      .enc_fetch_i  (enc_fetch_in),
       .own_tx_o     (own_tx),
       .sync_started_o(sync_started),
       .lock_late_o  (lock_late),
@@ -94,6 +117,56 @@ module tb_media_access;
       .mts_sent_o   (mts_sent),
       .cfg_ready_o  (cfg_ready)
   );
+
+  // Send with the real encoders in the freeze tests, and keep them quiet otherwise
+  for (genvar ch = 0; ch < NumChannels; ch++) begin : g_enc
+    stg_chan_enc u_enc (
+        .clk_i         (clk),
+        .rst_n_i       (rst_n),
+        .cfg_i         (cfg),
+        .utick_i       (tb.utick),
+        .tx_req_i      (tx_req[ch]),
+        .tx_go_i       (freeze_mode && tx_go[ch]),
+        .cas_go_i      (freeze_mode && cas_go[ch]),
+        .wus_go_i      (1'b0),
+        .wus_stop_i    (1'b0),
+        .minislot_ap_i (minislot_ap),
+        .minislot_off_i(minislot_off),
+        .vector_i      (64'd0),
+        .fetch_req_o   (real_fetch_req[ch]),
+        .fetch_rsp_i   (real_fetch_rsp[ch]),
+        .txd_o         (real_txd[ch]),
+        .txen_n_o      (real_txen_n[ch]),
+        .busy_o        (real_busy[ch]),
+        .done_o        (real_done[ch]),
+        .underrun_o    (real_underrun[ch]),
+        .crc_inverted_o(real_crc_inverted[ch])
+    );
+
+    // Answer each payload fetch after 1 to 6 clocks, as the message RAM does
+    // The latency and data come from the request and a count, not from $urandom, so that the
+    // random stream of the other tests stays as it was.
+    always @(posedge clk) begin
+      if (!rst_n) begin
+        real_fetch_rsp[ch]  <= '0;
+        real_fetch_wait[ch] <= 0;
+        real_fetch_count[ch] <= 0;
+      end else begin
+        real_fetch_rsp[ch] <= '0;
+        if (real_fetch_req[ch].valid && !real_fetch_rsp[ch].valid) begin
+          if (real_fetch_wait[ch] == 0) begin
+            real_fetch_rsp[ch].valid <= 1'b1;
+            real_fetch_rsp[ch].data  <= {2'b10, real_fetch_req[ch].buffer, 17'(real_fetch_count[ch]),
+                                         real_fetch_req[ch].word};
+            real_fetch_wait[ch]      <= (real_fetch_count[ch] * 7 + ch) % 6;
+            real_fetch_count[ch]     <= real_fetch_count[ch] + 1;
+          end else begin
+            real_fetch_wait[ch] <= real_fetch_wait[ch] - 1;
+          end
+        end
+      end
+    end
+  end
 
   // Test knobs
   int unsigned seed;
@@ -210,7 +283,7 @@ module tb_media_access;
     int unsigned  hit_pct;
     hit_pct   = (slot == int'(cfg.key_slot)) ? key_hit_pct : 70;
     d         = '0;
-    d.hit     = ($urandom % 100) < hit_pct;
+    d.hit     = ($urandom % 100) < hit_pct && !freeze_mode;
     d.buffer  = BufW'($urandom % NumBuffers);
     d.pending = ($urandom % 100) < 80;
     d.length  = LengthW'($urandom % 128);
@@ -433,6 +506,9 @@ module tb_media_access;
       // listen on the channel takes longer than a frame
       if (halt_at >= 0) idle_left = rand_range(slot_len * ClocksPerMt, slot_len * ClocksPerMt + 3000);
 
+      // Stay stopped after a freeze until the testbench resets the node
+      if (freeze_mode) idle_left = 1 << 30;
+
       // Integrate again at once now and then, with the run request held high through the stop
       if (!ending && ($urandom % 100) < restart_pct) begin
         quick_restart = 1'b1;
@@ -556,7 +632,8 @@ module tb_media_access;
 
     // Own transmission from go to slot end
     for (int ch = 0; ch < NumChannels; ch++) begin
-      if (dyn_mode && tb.segment != SEG_STATIC) continue;
+      // The freeze clock ends a dynamic frame's own transmission, which the model leaves out
+      if (dyn_mode && (tb.segment != SEG_STATIC || (freeze_mode && now == freeze_stop_at))) continue;
       if (own_tx[ch] != own_model[ch]) begin
         fail($sformatf("own_tx[%0d] %0b, expected %0b", ch, own_tx[ch], own_model[ch]));
       end
@@ -578,7 +655,7 @@ module tb_media_access;
         int si;
         bit want;
         si = shadow_token[ch];
-        want = !low_since_slot[ch] && poc.tx_allowed && !enc_busy[ch];
+        want = !low_since_slot[ch] && poc.tx_allowed && !enc_busy_in[ch];
 
         // The slot end or a stop on the takeover microtick leaves the slot to the next owner
         if (!tb.running || tb.slot_end || tb.static_end) begin
@@ -623,7 +700,7 @@ module tb_media_access;
         bit prepared;
         bit go_expected;
         prepared = ti >= 0 && tokens[ti].is_answered && tokens[ti].prepared[ch];
-        go_expected = prepared && permit && !enc_busy[ch] && !tokens[ti].desc[ch].shadow;
+        go_expected = prepared && permit && !enc_busy_in[ch] && !tokens[ti].desc[ch].shadow;
         if (prepared && tokens[ti].desc[ch].shadow && poc.tx_allowed) begin
           shadow_due[ch] = now + longint'(8 * int'(cfg.shadow_delay) * int'(clocks_per_ut(cfg.rate)));
           shadow_token[ch] = ti;
@@ -728,7 +805,7 @@ module tb_media_access;
 
     // Encoder done: release with sent in the next clock
     for (int ch = 0; ch < NumChannels; ch++) begin
-      if (enc_done[ch]) begin
+      if (enc_done_in[ch]) begin
         foreach (locks[i]) begin
           if (locks[i].ch == ch && locks[i].went && locks[i].deadline < 0) begin
             locks[i].deadline = now + 2;
@@ -782,7 +859,8 @@ module tb_media_access;
     // An unsent frame waits for the encoder's fetch or frame before its release
     foreach (locks[i]) begin
       if (locks[i].deadline >= 0 && !locks[i].went &&
-          (fetch_left[locks[i].ch] > 0 || enc_busy[locks[i].ch])) begin
+          (fetch_left[locks[i].ch] > 0 || enc_busy_in[locks[i].ch] ||
+           enc_fetch_in[locks[i].ch] && freeze_mode)) begin
         locks[i].deadline++;
         if (fetch_left[locks[i].ch] > 0 && fetch_buffer[locks[i].ch] == locks[i].buffer)
           n_fetch_holds++;
@@ -904,11 +982,12 @@ module tb_media_access;
       expect_request(1, 0, cas_start_at + 1 + longint'(ap) * ClocksPerMt);
       tokens[tokens.size()-1].at_cas = 1'b1;
     end
-    if (!tb.running && cas_start_at < 0 && ($urandom % 3000) == 0) p.wus_req = 1'b1;
+    if (!tb.running && cas_start_at < 0 && !freeze_mode && ($urandom % 3000) == 0) p.wus_req = 1'b1;
 
     // Collision resolution follows the CAS, and the POC runs the schedule from the CAS on
     if (!tb.running && cas_start_at >= 0 && now + 100 >= cas_start_at) p.startup = SU_COLLISION_RES;
     p.tb_run = tb.running || cas_start_at >= 0 || quick_restart;
+    if (freeze_mode) freeze_poc(p);
 
     // Hold HALT from the takeover microtick until the time base has stopped, then draw the flags
     // afresh for the next start
@@ -979,11 +1058,13 @@ module tb_media_access;
   endtask
 
   `include "tb_media_access_dyn.svh"
+  `include "tb_media_access_freeze.svh"
 
   // Run the clock-by-clock model
   always @(posedge clk) begin
     if (rst_n) begin
       check_outputs();
+      if (freeze_mode) freeze_check();
       if (dyn_mode) dyn_record();
       dyn_decoders();
       drive_models();
@@ -1033,6 +1114,8 @@ module tb_media_access;
     need_restarts = $test$plusargs("need_restarts");
     need_fetch_holds = $test$plusargs("need_fetch_holds");
     dyn_mode   = $test$plusargs("dyn");
+    freeze_mode = $value$plusargs("freeze=%d", freeze_point);
+    if (!$value$plusargs("freezes=%d", freezes_to_run)) freezes_to_run = 6;
     dyn_shadow = $test$plusargs("shadow");
     mts_test   = $test$plusargs("mts");
     if (!$value$plusargs("noise=%d", dyn_noise_pct)) dyn_noise_pct = 0;
@@ -1053,8 +1136,22 @@ module tb_media_access;
     idle_left = rand_range(5, 100);
     rst_n <= 1'b1;
 
-    while (cycles_done < cycles_to_run) begin
+    while (freeze_mode ? n_freezes < freezes_to_run : cycles_done < cycles_to_run) begin
       @(posedge clk);
+
+      // Reset the node once a freeze has been checked, and start again from a static slot
+      if (freeze_mode && freeze_state == FreezeSettled) begin
+        rst_n <= 1'b0;
+        @(posedge clk);
+        clear_models();
+        freeze_clear();
+        @(posedge clk);
+        rst_n <= 1'b1;
+        idle_left = rand_range(20, 200);
+        tb.mtick  = 1'b1;
+        continue;
+      end
+
       // Reset in mid-traffic, then start the schedule in the first clock after it
       if (resets_left > 0 && cycles_done > 0 && cycles_done % 7 == 0 && tb.running &&
           ($urandom % 3000) == 0) begin
@@ -1110,6 +1207,7 @@ module tb_media_access;
     if (dyn_shadow && !shadow_end && (dyn_n_shadow_go == 0 || dyn_n_shadow_quiet == 0))
       fail("shadow frames sent and held back were not both exercised");
     if (mts_test && dyn_n_mts == 0) fail("no media test symbol was sent");
+    if (freeze_mode) freeze_summary();
     if (need_late && n_late == 0) fail("no late lock was exercised");
     if (need_null && n_null == 0) fail("no key slot null frame was exercised");
     if (need_stops && n_stops == 0) fail("no schedule stop was exercised");
