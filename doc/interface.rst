@@ -262,13 +262,16 @@ refused, before its B response is sent, except READY as below. Like every
 write, a command takes effect one clock after its last handshake. A FREEZE
 stops the schedule in that clock, so no frame starts at an action point or a
 shadow takeover microtick in it, and every read of POC_STATUS accepted from
-the B handshake on returns HALT with running 0. HALT from a running schedule
-takes effect at the end of the cycle. The next cycle starts, and raises
-cycle_start, before the schedule stops. The room of the dynamic segment is
-derived by shift and add from DYN_CFG and the rate, and this ends 13 clk_i
-cycles after the last write that changes them. A READY command issued earlier
-is held until then and taken at once after, so you can read READY in
-POC_STATUS at the latest 17 cycles after the handshake of such a write.
+the B handshake on returns HALT with running 0. A frame, CAS or MTS that has
+started runs to its end (a dynamic frame as in *Stanger-TTCC protocol*,
+section Transmit timing), and its transmit lock is released when it ends.
+HALT from a running schedule takes effect at the end of the cycle. The next
+cycle starts, and raises cycle_start, before the schedule stops. The room of
+the dynamic segment is derived by shift and add from DYN_CFG and the rate, and
+this ends 13 clk_i cycles after the last write that changes them. A READY
+command issued earlier is held until then and taken at once after, so you can
+read READY in POC_STATUS at the latest 17 cycles after the handshake of such a
+write.
 
 **POC_STATUS** (0x0008)
 

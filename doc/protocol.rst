@@ -186,6 +186,13 @@ the first minislot action point at or after the end of that bit. txd_o rises
 exactly one clk_i cycle after that action-point microtick, the closing 1 lasts
 one bit, and txen_n_o then rises.
 
+When the node enters HALT while a dynamic frame is on the line, the closing 0
+of that frame ends at the first microtick at or after the end of its first bit
+that is either a minislot action point or later than the first clk_i cycle in
+HALT. txd_o rises exactly one clk_i cycle after that microtick, and the
+closing 1 and txen_n_o follow as above, so the frame never ends later than it
+would have with the schedule running.
+
 The encoder fetches the payload from the message buffer while it sends. If a
 payload word has not arrived when the byte start of its first byte is due, the
 frame is aborted at that bit. txen_n_o and txd_o go high, and the fetch
@@ -516,7 +523,7 @@ HALT             STARTUP, NORMAL_ACTIVE,          HALT at the end of the cycle, 
 FREEZE           every state but CONFIG           HALT at once
 ================ ================================ ==================================================
 
-In HALT the schedule stops and the node sends nothing. Coldstart allowed is
+In HALT the schedule stops and the node starts nothing. Coldstart allowed is
 cleared when the node enters CONFIG or HALT.
 
 ======================= ============================================================

@@ -458,6 +458,8 @@ dynamic slot start and stop, frame start, deferral and mute. The slot edges
 are compared within 4 clocks, frame and symbol starts within 1 clock. Every
 test also checks that the start of a frame with the sync flag is reported to
 clock sync one clock after the action point, and never otherwise.
+In the freeze tests the two real encoders take the place of the encoder model,
+and their payload fetches are answered after 1 to 6 clocks.
 
 ==================== ==========================================================================
 Test                 Checks
@@ -497,6 +499,24 @@ underrun_fetch       About a third of the static frames end by an encoder underr
 shadow_halts         The shadow case with a POC halt on the takeover microtick in about a third
                      of the shadow slots: transmit permission and the run request fall in
                      that clock, the time base runs on for 1 to 3 clocks, and no frame starts
+freeze_start_10m     The dynamic case with both real encoders, six times stopped 10 clocks after
+                     a dynamic frame starts, with the POC in HALT from the stop or one clock
+                     before: every dynamic frame, stopped or not, holds txen_n_o and busy_o and
+                     ends its closing 0 and closing 1 at the clocks of Transmit timing, never
+                     after its natural end, nothing starts after the stop, and 40 clocks after
+                     the last frame both encoders are idle and every lock is released
+freeze_middle_10m    The freeze case stopped in the middle of the frame
+freeze_closing_10m   The freeze case stopped in the closing 0, in three of four frames inside its
+                     stretch
+freeze_last_bit_10m  The freeze case stopped in the last bit before the closing 0
+freeze_start_5m      The freeze_start case at 5 Mbit/s
+freeze_middle_5m     The freeze_middle case at 5 Mbit/s
+freeze_closing_5m    The freeze_closing case at 5 Mbit/s
+freeze_last_bit_5m   The freeze_last_bit case at 5 Mbit/s
+freeze_start_2m5     The freeze_start case at 2.5 Mbit/s
+freeze_middle_2m5    The freeze_middle case at 2.5 Mbit/s
+freeze_closing_2m5   The freeze_closing case at 2.5 Mbit/s
+freeze_last_bit_2m5  The freeze_last_bit case at 2.5 Mbit/s
 ==================== ==========================================================================
 
 Message RAM codec (msg_codec)

@@ -478,14 +478,6 @@ Failing tests, marked known in their test lists:
 
 Open issues in what is built:
 
-- A dynamic frame still on the line when FREEZE or HALT stops the schedule
-  does not end, by a reading of the encoder and media access RTL that no
-  test has run yet. Its closing 0 waits for a minislot action point that the
-  stopped schedule never raises, so txen_n_o stays low (the guardian, which
-  drops to unsynchronized, blocks the line), the encoder stays busy and the
-  buffer keeps its lock until a later dynamic segment or a reset. A static
-  frame, CAS or MTS runs to its end. The specification does not yet say what
-  happens to a frame in flight at FREEZE or HALT.
 - A guardian takes its first cycle count from a single sync frame and, in
   SYNC, the count that more than half of a cycle's sync frames of other
   nodes name, at least two. A faulty node that sends sync frames in as many
