@@ -11,6 +11,7 @@ module stg_guardian
     input  stg_rbus_req_t                   rbus_req_i,
     output stg_rbus_rsp_t                   rbus_rsp_o,
     input  logic                            cycle_start_i,
+    input  logic          [     CycleW-1:0] cycle_i,
     input  logic          [NumChannels-1:0] txen_n_i,
     input  logic          [NumChannels-1:0] rxd_i,
     output logic          [NumChannels-1:0] bgen_n_o,
@@ -144,6 +145,27 @@ module stg_guardian
       .dst_rst_n_i(bg_rst_n),
       .dst_pulse_o(bg_take)
   );
+
+  // Carry the count of the cycle that starts as data of the cycle start crossing
+  // The register is loaded with the strobe and then holds for a whole cycle, so it has settled
+  // long before the synchronized strobe samples it. It is kept out of reset, like the data of a
+  // handshake, so that an engine reset cannot change it under a strobe in flight.
+  logic [CycleW-1:0] start_cycle_q;
+  logic [CycleW-1:0] bg_take_cycle_q;
+
+  always_ff @(posedge clk_i) begin
+    if (cycle_start_i) begin
+      start_cycle_q <= cycle_i;
+    end
+  end
+
+  always_ff @(posedge bg_clk_i or negedge bg_rst_n) begin
+    if (!bg_rst_n) begin
+      bg_take_cycle_q <= '0;
+    end else if (bg_take) begin
+      bg_take_cycle_q <= start_cycle_q;
+    end
+  end
 
   for (genvar ch = 0; ch < NumChannels; ch++) begin : g_txen
     stg_sync #(
@@ -369,6 +391,7 @@ module stg_guardian
   stg_gd_pos_t pos;
   logic [ErrW-1:0] error;
   logic overdue;
+  logic [PosW-1:0] stamp;
 
   stg_guardian_time u_time (
       .clk_i        (bg_clk_i),
@@ -392,6 +415,7 @@ module stg_guardian
       .error_o      (error),
       .overdue_o    (overdue),
       .rate_known_o (rate_known),
+      .stamp_o      (stamp),
       .measured_o   (measured),
       .rate_o       (rate),
       .table_en_o   (table_b_en),
@@ -410,7 +434,9 @@ module stg_guardian
       .derived_i     (derived),
       .arm_i         (arm),
       .take_i        (bg_take),
+      .take_cycle_i  (bg_take_cycle_q),
       .pos_i         (pos),
+      .stamp_i       (stamp),
       .error_i       (error),
       .overdue_i     (overdue),
       .rate_known_i  (rate_known),
@@ -489,6 +515,9 @@ module stg_guardian
   `STG_ASSERT(response_to_request, rbus_rsp_o.valid |-> rbus_req_i.valid)
   `STG_ASSERT(request_held, rbus_req_i.valid && !rbus_rsp_o.valid |=> rbus_req_i.valid)
   `STG_ASSERT(launch_only_waited, req_src_valid && req_src_ready |=> bridge_q == BridgeWait)
+  // Check that the count has settled while the strobe passed the synchronizer
+  `STG_ASSERT_CLK(start_cycle_stable, bg_clk_i, bg_rst_n && armed,
+                  bg_take |-> $stable(start_cycle_q) && $past($stable(start_cycle_q)))
   // Check the enables in reset, evaluated also while reset is low
   `STG_ASSERT_CLK(enables_high_in_reset, bg_clk_i, 1'b1, !bg_rst_n ##1 !bg_rst_n |-> bgen_n_o == '1)
 

@@ -10,7 +10,9 @@ module stg_guardian_sync
     input  stg_gd_derived_t                   derived_i,
     input  logic                              arm_i,
     input  logic                              take_i,
+    input  logic            [     CycleW-1:0] take_cycle_i,
     input  stg_gd_pos_t                       pos_i,
+    input  logic            [       PosW-1:0] stamp_i,
     input  logic            [       ErrW-1:0] error_i,
     input  logic                              overdue_i,
     input  logic                              rate_known_i,
@@ -93,7 +95,6 @@ module stg_guardian_sync
 
   // Judge a frame against the guardian's schedule
   stg_gd_edge_t edge_sel;
-  logic unused_age;
   logic own;
   logic synced;
   logic frame_in_static;
@@ -104,7 +105,6 @@ module stg_guardian_sync
   logic [GdDevW-1:0] deviation;
 
   assign edge_sel = edge_i[header_ch];
-  assign unused_age = ^edge_sel.age;
   assign own = !txen_n_i[header_ch] && !bgen_n_i[header_ch];
   assign synced = (state_q == BG_SYNC) || (state_q == BG_PROVISIONAL);
   assign frame_in_static = header.valid && synced && edge_sel.in_static;
@@ -132,6 +132,7 @@ module stg_guardian_sync
   logic startup_mark;
 
   // Cycle start decision, then a scan over the kept deviations one per tick
+  logic take_new;
   logic take_q;
   logic [ErrW-1:0] take_error_q;
   logic take_static_q;
@@ -157,48 +158,39 @@ module stg_guardian_sync
       (dev_count_q < DevCountW'(MaxDeviations));
   assign startup_mark = frame_in_static && !schedule_mismatch && header.startup && !own;
 
-  // Cycle count votes of the cycle, one per slot from sync frames of other nodes
-  // A majority vote picks the leading count as the votes arrive, and a two-stage pipeline counts
-  // the votes that name it. The last vote of a cycle comes from a header in the static segment,
-  // whose frame still sends its payload, frame CRC and end sequence, so the count has long
-  // settled when the cycle start is decided.
-  logic vote_write;
-  logic [MaxDeviations-1:0][CycleW-1:0] vote_q;
-  logic [DevCountW-1:0] vote_count_q;
-  logic [GdSlotW-1:0] vote_slot_q;
-  logic vote_slot_valid_q;
-  logic [CycleW-1:0] vote_lead_q;
-  logic [DevCountW-1:0] vote_weight_q;
-  logic [MaxDeviations-1:0] vote_match_q;
-  logic [DevCountW-1:0] vote_match_count_q;
-  logic [CycleW-1:0] vote_match_lead_q;
-  logic [DevCountW-1:0] vote_agree_q;
-  logic [DevCountW-1:0] vote_agree_count_q;
-  logic [CycleW-1:0] vote_agree_lead_q;
-  logic [DevCountW-1:0] vote_agree_total;
-  logic vote_majority;
-  logic vote_take;
-
-  assign vote_write = frame_in_static && slot_match && header.sync && !own &&
-      !(vote_slot_valid_q && vote_slot_q == edge_sel.slot) &&
-      (vote_count_q < DevCountW'(MaxDeviations));
-
-  always_comb begin
-    vote_agree_total = '0;
-    for (int i = 0; i < MaxDeviations; i++) begin
-      vote_agree_total = vote_agree_total + DevCountW'(vote_match_q[i]);
-    end
-  end
-
-  assign vote_majority = (vote_agree_q >= DevCountW'(2)) &&
-      ({vote_agree_q, 1'b0} > {1'b0, vote_agree_count_q});
-
   // Candidate from a sync frame while unsynchronized
+  logic unsynced;
   logic candidate;
 
-  assign candidate = header.valid && !synced && (state_q != BG_UNARMED) && header.sync && !own &&
-      header.slot_id != '0 &&
+  assign unsynced = (state_q == BG_UNSYNC) || (state_q == BG_BLOCKED);
+  assign candidate = header.valid && unsynced && header.sync && !own && header.slot_id != '0 &&
       header.slot_id <= {1'b0, cfg_i.static_slots};
+
+  // Engine count at its last start in this run of UNSYNC and BLOCKED
+  logic engine_valid_q;
+  logic [CycleW-1:0] engine_cycle_q;
+  logic confirm;
+
+  assign confirm = candidate && engine_valid_q && (header.cycle == engine_cycle_q);
+
+  // Span of the candidates that name the engine's next count
+  logic span_held;
+  logic span_within;
+
+  stg_guardian_span u_span (
+      .clk_i      (clk_i),
+      .rst_n_i    (rst_n_i),
+      .derived_i  (derived_i),
+      .tolerance_i(cfg_i.tolerance),
+      .stamp_i    (stamp_i),
+      .flush_i    (!unsynced),
+      .add_i      (confirm),
+      .add_index_i(GdSlotW'(header.slot_id - 1'b1)),
+      .add_age_i  (edge_sel.age),
+      .take_i     (take_new),
+      .held_o     (span_held),
+      .within_o   (span_within)
+  );
 
   // Track the slot of a candidate until it comes again, one cycle later
   logic track_valid_q;
@@ -260,18 +252,28 @@ module stg_guardian_sync
   assign startup_open = (window_q != WinClosed);
 
   // Decide the cycle start
+  // While unsynchronized the span check takes two more ticks, so the decision waits for it.
+  logic [CycleW-1:0] take_named_q;
+  logic take_count_ok_q;
+  logic [1:0] check_q;
   logic take_error_ok;
+  logic latest_ok;
   logic accept_synced;
   logic accept_candidate;
   logic accept_unchecked;
   logic take_violation;
   logic scan_start;
   logic scan_last;
+  logic check_start;
+  logic check_last;
 
   assign take_error_ok = within_tolerance(
       $signed({take_error_q[ErrW-1], take_error_q}), cfg_i.tolerance
   );
   assign scan_last = scan_q && (scan_index_q + 1'b1 >= dev_count_q);
+  assign check_last = check_q[1];
+  assign take_new = take_i && !take_q && !scan_q && check_q == '0;
+  assign latest_ok = take_running_q && !take_static_q && take_error_ok && take_count_ok_q;
 
   always_comb begin
     accept_synced    = 1'b0;
@@ -279,13 +281,20 @@ module stg_guardian_sync
     accept_unchecked = 1'b0;
     take_violation   = 1'b0;
     scan_start       = 1'b0;
+    check_start      = 1'b0;
     if (scan_last) begin
       if ({agree_total, 1'b0} > (DevCountW + 2)'(dev_count_q)) begin
         accept_synced = 1'b1;
       end else begin
         take_violation = 1'b1;
       end
-    end else if (take_q && state_q != BG_UNARMED && !scan_q) begin
+    end else if (check_last) begin
+      if (latest_ok || span_within) begin
+        accept_candidate = 1'b1;
+      end else begin
+        take_violation = 1'b1;
+      end
+    end else if (take_q && state_q != BG_UNARMED && !scan_q && check_q == '0) begin
       if (!rate_known_i) begin
         take_violation = 1'b1;
       end else if (synced) begin
@@ -296,9 +305,8 @@ module stg_guardian_sync
         end else begin
           scan_start = 1'b1;
         end
-      end else if (take_running_q) begin
-        accept_candidate = !take_static_q && take_error_ok;
-        take_violation   = take_static_q || !take_error_ok;
+      end else if (take_running_q || span_held) begin
+        check_start = 1'b1;
       end else if (state_q == BG_UNSYNC && startup_open) begin
         accept_unchecked = 1'b1;
       end else begin
@@ -316,12 +324,8 @@ module stg_guardian_sync
   logic overdue;
   logic stop;
 
-  assign accept = accept_synced || accept_candidate || accept_unchecked;
-  assign overdue = overdue_i && !take_q && !scan_q && !take_i;
-
-  // In SYNC every accepted start is a synchronized one, so the vote is selected from flops alone
-  // and the start decision keeps its path to the count
-  assign vote_take = (state_q == BG_SYNC) && vote_majority;
+  assign accept  = accept_synced || accept_candidate || accept_unchecked;
+  assign overdue = overdue_i && !take_q && !scan_q && !take_i && check_q == '0;
 
   always_comb begin
     state_d = state_q;
@@ -383,6 +387,11 @@ module stg_guardian_sync
       take_error_q     <= '0;
       take_static_q    <= 1'b0;
       take_running_q   <= 1'b0;
+      take_named_q     <= '0;
+      take_count_ok_q  <= 1'b0;
+      check_q          <= '0;
+      engine_valid_q   <= 1'b0;
+      engine_cycle_q   <= '0;
       scan_q           <= 1'b0;
       scan_index_q     <= '0;
       agree_q          <= '0;
@@ -398,11 +407,26 @@ module stg_guardian_sync
       state_q <= state_d;
 
       // Snapshot the position at the cycle start
-      take_q  <= take_i && !scan_q;
-      if (take_i && !scan_q) begin
+      take_q  <= take_new;
+      if (take_new) begin
         take_error_q   <= error_i;
         take_static_q  <= pos_i.in_static;
         take_running_q <= pos_i.running;
+        take_named_q   <= cycle_q + 1'b1;
+      end
+
+      // Match the engine's count against the latest candidate's, then wait for the span
+      if (take_q) begin
+        take_count_ok_q <= (take_cycle_i == take_named_q);
+      end
+      check_q <= {check_q[0], check_start};
+
+      // Keep the engine's count for the candidates of the next cycle
+      if (!unsynced) begin
+        engine_valid_q <= 1'b0;
+      end else if (take_q) begin
+        engine_valid_q <= 1'b1;
+        engine_cycle_q <= take_cycle_i;
       end
 
       // Scan the deviations
@@ -457,67 +481,19 @@ module stg_guardian_sync
     end
   end
 
-  // Keep the votes of the cycle
-  always_ff @(posedge clk_i or negedge rst_n_i) begin
-    if (!rst_n_i) begin
-      vote_q             <= '0;
-      vote_count_q       <= '0;
-      vote_slot_q        <= '0;
-      vote_slot_valid_q  <= 1'b0;
-      vote_lead_q        <= '0;
-      vote_weight_q      <= '0;
-      vote_match_q       <= '0;
-      vote_match_count_q <= '0;
-      vote_match_lead_q  <= '0;
-      vote_agree_q       <= '0;
-      vote_agree_count_q <= '0;
-      vote_agree_lead_q  <= '0;
-    end else begin
-      if (accept || stop) begin
-        vote_count_q      <= '0;
-        vote_slot_valid_q <= 1'b0;
-        vote_weight_q     <= '0;
-      end else if (vote_write) begin
-        vote_q[vote_count_q] <= header.cycle;
-        vote_count_q         <= vote_count_q + 1'b1;
-        vote_slot_q          <= edge_sel.slot;
-        vote_slot_valid_q    <= 1'b1;
-        if (vote_weight_q == '0) begin
-          vote_lead_q   <= header.cycle;
-          vote_weight_q <= DevCountW'(1);
-        end else if (vote_lead_q == header.cycle) begin
-          vote_weight_q <= vote_weight_q + 1'b1;
-        end else begin
-          vote_weight_q <= vote_weight_q - 1'b1;
-        end
-      end
-
-      // Mark the votes that name the leading count
-      for (int i = 0; i < MaxDeviations; i++) begin
-        vote_match_q[i] <= (DevCountW'(i) < vote_count_q) && (vote_q[i] == vote_lead_q);
-      end
-      vote_match_count_q <= vote_count_q;
-      vote_match_lead_q  <= vote_lead_q;
-
-      // Count them
-      vote_agree_q       <= vote_agree_total;
-      vote_agree_count_q <= vote_match_count_q;
-      vote_agree_lead_q  <= vote_match_lead_q;
-    end
-  end
-
   // Count cycles as the cluster does
-  // A candidate gives the count of its cycle, an unchecked start begins cycle 0 as a coldstart
-  // leader's engine does, and every other accepted start moves to the next cycle. In SYNC the
-  // count that a majority of the cycle's votes names replaces the own one first, because a
-  // candidate's count is taken unconfirmed from a single frame.
+  // A candidate gives the count of its cycle, and a checked start in UNSYNC or BLOCKED the
+  // engine's count. An unchecked start begins cycle 0 as a coldstart leader's engine does, and
+  // every other accepted start moves to the next cycle.
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
       cycle_q <= '0;
     end else if (accept_unchecked) begin
       cycle_q <= '0;
+    end else if (accept_candidate) begin
+      cycle_q <= take_cycle_i;
     end else if (accept) begin
-      cycle_q <= (vote_take ? vote_agree_lead_q : cycle_q) + 1'b1;
+      cycle_q <= cycle_q + 1'b1;
     end else if (candidate) begin
       cycle_q <= header.cycle;
     end
@@ -611,12 +587,12 @@ module stg_guardian_sync
 
   // Decision invariants
   `STG_ASSERT(one_outcome, $onehot0({accept_synced, accept_candidate, accept_unchecked,
-                                     take_violation, scan_start}))
+                                     take_violation, scan_start, check_start}))
   `STG_ASSERT(scan_only_synced, scan_q |-> synced)
   `STG_ASSERT(startup_only_unsync, startup_open |-> state_q == BG_UNSYNC)
   `STG_ASSERT(no_take_while_scanning, scan_q |-> !take_i)
+  `STG_ASSERT(check_only_unsynced, check_q != '0 |-> unsynced)
+  `STG_ASSERT(no_take_while_checking, take_q || check_q != '0 |-> !take_i)
   `STG_ASSERT(cut_only_synced, cut_q != '0 |-> $past(synced))
-  `STG_ASSERT(vote_only_synced, vote_count_q != '0 |-> synced)
-  `STG_ASSERT(vote_weight_bounded, vote_weight_q <= vote_count_q)
 
 endmodule

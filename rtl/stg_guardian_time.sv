@@ -25,6 +25,7 @@ module stg_guardian_time
     output logic            [         ErrW-1:0] error_o,
     output logic                                overdue_o,
     output logic                                rate_known_o,
+    output logic            [         PosW-1:0] stamp_o,
     output logic            [        TickW-1:0] measured_o,
     output logic            [        TickW-1:0] rate_o,
     output logic                                table_en_o,
@@ -188,12 +189,26 @@ module stg_guardian_time
     end
   end
 
+  // Free-running microtick count for predicted cycle starts
+  logic [PosW-1:0] stamp_q;
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      stamp_q <= '0;
+    end else begin
+      stamp_q <= stamp_q + PosW'(inc);
+    end
+  end
+
+  assign stamp_o = stamp_q;
+
   // Microticks since the first byte-start edge of each channel's last frame
   logic [NumChannels-1:0][SlotPosW-1:0] age_q;
   stg_gd_edge_t [NumChannels-1:0] edge_q;
 
   // Position in the schedule
   logic [CodeW-1:0] next_code_q;
+  logic [CodeW-1:0] first_code_q;
   logic [CodeW-1:0] code_q;
   logic running_q;
   logic in_static_q;
@@ -268,7 +283,7 @@ module stg_guardian_time
         slot_pos_q   <= since_take_q + SlotPosW'(inc);
         rest_pos_q   <= '0;
         slot_start_q <= 1'b1;
-        code_q       <= next_code_q;
+        code_q       <= first_code_q;
       end else if (load_i) begin
         // Take the position that a sync frame gives
         running_q    <= 1'b1;
@@ -432,6 +447,7 @@ module stg_guardian_time
 
   // Read the slot table one slot ahead
   logic [2:0] nibble_q;
+  logic first_read_q;
   logic table_valid_q;
 
   assign table_en_o   = armed_i;
@@ -440,13 +456,23 @@ module stg_guardian_time
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
       nibble_q      <= '0;
+      first_read_q  <= 1'b0;
       next_code_q   <= '0;
+      first_code_q  <= '0;
       table_valid_q <= 1'b0;
     end else begin
       nibble_q      <= in_static_q ? slot_q[2:0] : 3'd0;
+      first_read_q  <= !in_static_q;
       table_valid_q <= armed_i;
       if (table_valid_q) begin
         next_code_q <= table_rdata_i[4*nibble_q+:CodeW];
+      end
+
+      // Keep the code of slot 1 for a start accepted at any position
+      // The table is locked while armed, and outside the static segment the read above is the
+      // one of slot 1, so this is loaded within two ticks of arming and never changes after.
+      if (table_valid_q && first_read_q) begin
+        first_code_q <= table_rdata_i[CodeW-1:0];
       end
     end
   end

@@ -390,6 +390,7 @@ module stg_ttcc
     .rbus_req_i   (gd_rbus_req),
     .rbus_rsp_o   (gd_rbus_rsp),
     .cycle_start_i(tb.cycle_start),
+    .cycle_i      (tb.cycle),
     .txen_n_i     (txen_n_o),
     .rxd_i        (rxd_i),
     .bgen_n_o     (bgen_n_o),

@@ -9,6 +9,7 @@ module guardian_enable_check
     input logic                   clk_i,
     input logic                   arm_i,
     input logic                   take_i,
+    input logic [     CycleW-1:0] take_cycle_i,
     input logic                   rate_mark_i,
     input logic [NumChannels-1:0] txen_n_i,
     input logic [NumChannels-1:0] idle_i,
@@ -197,6 +198,7 @@ module guardian_enable_check
   logic rate_known;
   logic [TickW-1:0] measured;
   logic [TickW-1:0] rate;
+  logic [PosW-1:0] stamp;
 
   stg_guardian_time u_time (
       .clk_i        (clk_i),
@@ -220,6 +222,7 @@ module guardian_enable_check
       .error_o      (error),
       .overdue_o    (overdue),
       .rate_known_o (rate_known),
+      .stamp_o      (stamp),
       .measured_o   (measured),
       .rate_o       (rate),
       .table_en_o   (table_en),
@@ -240,7 +243,9 @@ module guardian_enable_check
       .derived_i     (derived),
       .arm_i         (arm_i && !armed_q),
       .take_i        (take_i),
+      .take_cycle_i  (take_cycle_i),
       .pos_i         (pos),
+      .stamp_i       (stamp),
       .error_i       (error),
       .overdue_i     (overdue),
       .rate_known_i  (rate_known),

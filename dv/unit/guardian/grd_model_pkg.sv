@@ -18,8 +18,8 @@ package grd_model_pkg;
 
   localparam int MaxSlots = 1024;
 
-  // Votes kept for the cycle count in one cycle
-  localparam int MaxVotes = 15;
+  // Deviations kept for one cycle
+  localparam int MaxDeviations = 15;
 
   // Shortest static slot that arming accepts, static_slot_len x ticks_per_mt
   localparam int MinSlotTicks = 24;
@@ -98,17 +98,72 @@ package grd_model_pkg;
     return value;
   endfunction
 
-  // Count that an accepted start in SYNC adds 1 to: the count named by more than half of the
-  // cycle's votes and at least two, otherwise the count held
-  function automatic int vote_count(int held, int votes[$]);
+  // Cycle start check in SYNC and PROVISIONAL: the error within tol, and more than half of the
+  // cycle's deviations within tol of it. Times in any one unit.
+  function automatic bit synced_start_ok(real error, real deviations[$], real tolerance);
     int agree;
-    foreach (votes[i]) begin
-      agree = 0;
-      foreach (votes[j]) agree += votes[j] == votes[i];
-      if (agree >= 2 && 2 * agree > votes.size()) return votes[i];
-    end
-    return held;
+    if (error > tolerance || error < -tolerance) return 1'b0;
+    agree = 0;
+    foreach (deviations[i])
+      if (error - deviations[i] <= tolerance && deviations[i] - error <= tolerance) agree++;
+    return deviations.size() == 0 || 2 * agree > deviations.size();
   endfunction
+
+  // Cycle start check in UNSYNC and BLOCKED, fed in time order with the candidates (sync frames
+  // of other nodes with a slot ID from 1 to N) and the engine's cycle starts. A candidate
+  // predicts the next start and names its cycle count + 1. A start is accepted when the latest
+  // candidate names the engine's count and predicts the start within tol, or when it lies
+  // within tol of the span of the candidates that named the engine's count + 1 since the
+  // engine's last start. Times are in one unit, counts modulo 64.
+  class grd_unsync_check;
+    real tolerance;
+    bit latest_held;
+    int latest_count;
+    real latest_start;
+    bit engine_seen;
+    int engine_next;
+    bit span_held;
+    real span_first;
+    real span_last;
+
+    function new(real tolerance);
+      this.tolerance = tolerance;
+      restart();
+    endfunction
+
+    // Begin a run of UNSYNC and BLOCKED
+    function void restart();
+      latest_held = 1'b0;
+      engine_seen = 1'b0;
+      span_held = 1'b0;
+    endfunction
+
+    function void candidate(int count, real predicted);
+      int named;
+      named = (count + 1) % 64;
+      latest_held = 1'b1;
+      latest_count = named;
+      latest_start = predicted;
+      if (!engine_seen || named != engine_next) return;
+      if (!span_held || predicted < span_first) span_first = predicted;
+      if (!span_held || predicted > span_last) span_last = predicted;
+      span_held = 1'b1;
+    endfunction
+
+    // Judge the engine's start of cycle count at time t, and return 1 when it is accepted
+    function bit start(int count, real t);
+      bit accept;
+      accept = 1'b0;
+      if (latest_held && latest_count == count % 64 && t - latest_start <= tolerance &&
+          latest_start - t <= tolerance)
+        accept = 1'b1;
+      if (span_held && t >= span_first - tolerance && t <= span_last + tolerance) accept = 1'b1;
+      engine_seen = 1'b1;
+      engine_next = (count + 1) % 64;
+      span_held = 1'b0;
+      return accept;
+    endfunction
+  endclass
 
   // Frame lengths
   function automatic int frame_bits(int payload_words, int tss_len);

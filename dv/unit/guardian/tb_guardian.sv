@@ -74,6 +74,7 @@ module tb_guardian;
   stg_rbus_req_t rbus_req;
   stg_rbus_rsp_t rbus_rsp;
   logic cycle_start;
+  logic [5:0] engine_cycle;
   logic [1:0] txen_n;
   logic [1:0] rxd;
   logic [1:0] bgen_n;
@@ -87,6 +88,7 @@ module tb_guardian;
       .rbus_req_i   (rbus_req),
       .rbus_rsp_o   (rbus_rsp),
       .cycle_start_i(cycle_start),
+      .cycle_i      (engine_cycle),
       .txen_n_i     (txen_n),
       .rxd_i        (rxd),
       .bgen_n_o     (bgen_n),
@@ -365,6 +367,7 @@ module tb_guardian;
     bit sync;
     bit startup;
     bit guarded;
+    bit cut;
     int slot_id;
     int cycle;
   } remote_mod_t;
@@ -385,11 +388,15 @@ module tb_guardian;
         m.sync = slot_sync[s];
         m.startup = slot_startup[s];
         m.guarded = 1'b1;
+        m.cut = 1'b0;
         m.slot_id = s;
         m.cycle = k;
         remote_hook(k, s, ch, m);
         if (!m.send) continue;
         frame_bits_of(slot_node[s], m.slot_id, m.cycle, slot_words[s], m.sync, m.startup, bits);
+
+        // Keep the start sequences, the header and its CRC of a frame cut after its header
+        if (m.cut) bits = bits[0:cfg.tss_len+1+7*10];
         start = true_ap(k, s) + node_offset[slot_node[s]] + LineNs + m.shift;
         if (remote_jitter) start += real'($urandom % 20) - 10.0;
         push_item(ch, start, cluster_bit_ns, bits, m.guarded, s);
@@ -726,10 +733,11 @@ module tb_guardian;
   // Engine model on clk_i
   realtime cs_times[$];
 
-  task automatic engine_cycle_start(realtime t);
+  task automatic engine_cycle_start(realtime t, int k);
     wait_until(t);
     @(posedge clk);
     cycle_start <= 1'b1;
+    engine_cycle <= 6'(k % 64);
     cs_times.push_back($realtime);
     @(posedge clk);
     cycle_start <= 1'b0;
@@ -818,7 +826,6 @@ module tb_guardian;
     bit startup;
     bit [1:0] shadow;
     bit wrong_cycle;
-    bit off_count;
   } engine_plan_t;
 
   int own_words[MaxSlots+1];
@@ -840,11 +847,10 @@ module tb_guardian;
       p.startup = 1'b0;
       p.shadow = 2'b00;
       p.wrong_cycle = 1'b0;
-      p.off_count = 1'b0;
       engine_hook(k, p);
       te = true_cycle_start(k) + p.shift;
       if (p.start) begin
-        engine_cycle_start(te);
+        engine_cycle_start(te, k);
         engine_last_started = k;
       end else begin
         wait_until(te);
@@ -882,7 +888,7 @@ module tb_guardian;
           automatic bit fstart = p.startup && s == cfg.key_slot;
           automatic int fid = forge_slot_ids && s != cfg.key_slot ? s + 1 : s;
           automatic int fk = p.wrong_cycle && s == cfg.key_slot ? k + 1 : k;
-          automatic bit fcut = fid != s || fk != k || p.off_count;
+          automatic bit fcut = fid != s || fk != k;
           automatic bit fpass = p.pass[ch] && !fcut;
           engine_frame(fch, ft, fid, fk, own_words[fs], fsync, fstart, fpass, fcut);
         join_none
@@ -926,6 +932,11 @@ module tb_guardian;
   int remote_key_slot;
   int partial_startup_cycle;
   int faulty_count_slot = -1;
+  int faulty_slot = -1;
+  realtime late_ns;
+  bit count_ahead;
+  bit cut_header;
+  int flood_slots[$];
   int skew_ut;
   realtime skew_ns;
 
@@ -949,6 +960,19 @@ module tb_guardian;
         if (s == two_faced_slot && k >= fault_cycle) m.shift = follow_shift(k);
       end
       "count_vote": m.cycle = remote_cycle(k, s);
+      "late_candidate": begin
+        if (s == faulty_slot) begin
+          m.shift = late_ns;
+          m.cut = cut_header;
+          if (count_ahead) m.cycle = k + 1;
+        end
+      end
+      "count_flood": begin
+        if (in_list(s, flood_slots) && k >= fault_cycle) begin
+          m.sync = 1'b1;
+          m.cycle = k + 1;
+        end
+      end
       "channel_skew": begin
         if (ch == 1) m.shift = skew_ns;
       end
@@ -1023,7 +1047,9 @@ module tb_guardian;
         if (k == int_cycle) p.pass = 2'b00;
       end
       "rate_refused": p.pass = 2'b00;
-      "count_vote": p.off_count = expected_count(k) != k % 64;
+      "count_vote", "late_candidate", "count_flood": begin
+        p.pass = model_sync.exists(k) && model_sync[k] ? 2'b11 : 2'b00;
+      end
       "own_cycle": begin
         if (k >= fault_cycle) begin
           p.startup = 1'b1;
@@ -1058,6 +1084,7 @@ module tb_guardian;
     tolerance_ns = real'(cfg.tolerance) * guardian_period;
     rbus_req = '0;
     cycle_start = 1'b0;
+    engine_cycle = '0;
     txen_n_ch = '{1'b1, 1'b1};
     osc_start = 1'b1;
     #200;
@@ -1228,7 +1255,13 @@ module tb_guardian;
       end
       "babble", "stuck": no_flags = k < fault_cycle || k > fault_cycle + 2;
       "own_cycle": no_violations = k < fault_cycle;
-      "count_vote": no_violations = 1'b0;
+      "count_vote", "late_candidate", "count_flood": begin
+        state_sync = model_sync.exists(k) && model_sync[k];
+        no_violations = 1'b0;
+        checks++;
+        if (!state_sync && st_state(w) == StSync)
+          fail($sformatf("cycle %0d: state SYNC, expected %s", k, state_name(StUnsync)));
+      end
       "reset_guardian", "reset_engine": begin
         state_sync = k < fault_cycle || k > recover_cycle;
         no_violations = test_name == "reset_engine" || k < fault_cycle;
@@ -1396,34 +1429,100 @@ module tb_guardian;
     if (frames_passed == 0) fail("no own frame was sent through the guardian");
   endtask
 
-  // Guardian cycle count in cycle k of a synchronized run, from the rules of the model: the
-  // candidate's count, 1 more at the engine's first start, then the cycle's vote and 1 more at
-  // every accepted start
-  function automatic int expected_count(int k);
-    int count;
-    int last_sync;
-    int votes[$];
-    last_sync = -1;
-    for (int s = 1; s <= cfg.static_slots; s++) if (slot_node[s] >= 0 && slot_sync[s]) last_sync = s;
-    count = (remote_cycle(int_cycle - 1, last_sync) + 1) % 64;
-    for (int j = int_cycle; j < k; j++) begin
-      votes = {};
-      for (int s = 1; s <= cfg.static_slots; s++)
-        if (slot_node[s] >= 0 && slot_sync[s] && votes.size() < MaxVotes)
-          votes.push_back(remote_cycle(j, s) % 64);
-      count = (vote_count(count, votes) + 1) % 64;
-    end
-    return count;
-  endfunction
+  // Expected guardian state of every cycle of a synchronized run and its violations, from the
+  // model fed with the frames and starts in time order. The remote frames are taken without
+  // jitter, and a start is judged 4 ticks after the engine's clock edge, the middle of the
+  // crossing.
+  bit model_sync[int];
+  int model_violations;
 
-  // A faulty sync node in the last sync slot sends the next cycle's count: the guardian enters
-  // SYNC with that count, cuts the own frames of one cycle, and the vote of the correct sync
-  // nodes restores the count
+  task automatic predict_guardian(int first, int last);
+    grd_unsync_check unsync_check;
+    remote_mod_t m;
+    real deviations[$];
+    realtime take;
+    realtime last_take;
+    realtime edge_at;
+    realtime nominal;
+    int slot_seen;
+    bit synced;
+    unsync_check = new(tolerance_ns);
+    synced = 1'b0;
+    last_take = 0.0;
+    model_violations = 0;
+    for (int k = 0; k <= last; k++) begin
+      // Judge the engine's start of cycle k
+      if (k >= first) begin
+        take = true_cycle_start(k) + 4.0 * guardian_period;
+        if (!synced) begin
+          synced = unsync_check.start(k % 64, take);
+        end else if (!synced_start_ok(take - last_take - cycle_ns(), deviations, tolerance_ns)) begin
+          fail($sformatf("model: start of cycle %0d refused in SYNC, which the test does not expect",
+                         k));
+        end
+        if (synced) last_take = take;
+        else model_violations++;
+        model_sync[k] = synced;
+        if (synced) $display("model: cycle %0d start accepted, SYNC", k);
+        else $display("model: cycle %0d start refused", k);
+      end
+      deviations = {};
+      slot_seen = -1;
+
+      // Feed the frames of cycle k in slot order, channel A first
+      for (int s = 1; s <= cfg.static_slots; s++) begin
+        if (slot_node[s] < 0) continue;
+        for (int ch = 0; ch < 2; ch++) begin
+          if (!slot_chans[s][ch]) continue;
+          m.send = 1'b1;
+          m.shift = 0.0;
+          m.sync = slot_sync[s];
+          m.startup = slot_startup[s];
+          m.guarded = 1'b1;
+          m.cut = 1'b0;
+          m.slot_id = s;
+          m.cycle = k;
+          remote_hook(k, s, ch, m);
+          if (!m.send) continue;
+          edge_at = true_ap(k, s) + node_offset[slot_node[s]] + LineNs + m.shift;
+          nominal = real'((m.slot_id - 1) * cfg.slot_len + cfg.action_point) * mt_ns;
+          if (!synced) begin
+            if (m.sync && m.slot_id >= 1 && m.slot_id <= cfg.static_slots)
+              unsync_check.candidate(m.cycle % 64, edge_at - nominal + cycle_ns());
+          end else if (m.slot_id != s || m.cycle % 64 != k % 64) begin
+            model_violations++;
+          end else if (m.sync && slot_seen != s && deviations.size() < MaxDeviations) begin
+            deviations.push_back(edge_at - last_take - nominal);
+            slot_seen = s;
+          end
+        end
+      end
+    end
+  endtask
+
+  // Run a synchronized cluster against the model: the state of every cycle, the own frames of
+  // every cycle in SYNC passed and never cut, and the violations at the end
+  task automatic run_against_model();
+    logic [31:0] w;
+    int first;
+    first = first_engine_cycle();
+    if (fault_cycle < 0) fault_cycle = first + 2;
+    predict_guardian(first, first + cycles);
+    run_synced(cycles, 1'b0);
+    read_status(w);
+    $display("[%0.3f us] %0d violations, %0d expected, %0d own frames passed", now_us(),
+             st_violations(w), model_violations, frames_passed);
+    checks++;
+    if (st_violations(w) != model_violations)
+      fail($sformatf("%0d violations, expected %0d", st_violations(w), model_violations));
+    if (frames_passed == 0) fail("no own frame was sent through the guardian");
+    if (frames_stopped != 0) fail($sformatf("%0d own frames cut after their header", frames_stopped));
+  endtask
+
+  // A faulty sync node in the last sync slot sends the next cycle's count: its frames never give
+  // the guardian a count, so the first start is refused, the next one is accepted through the
+  // correct sync nodes, and the own frames pass from then on
   task automatic test_count_vote();
-    int own_frames;
-    int expect_cut;
-    int copies;
-    int added;
     random_cfg(cfg, rate_sel, target_mt);
     setup_own(20);
     start_clocks();
@@ -1432,31 +1531,94 @@ module tb_guardian;
     $display("faulty sync node in slot %0d sends the next cycle's count", faulty_count_slot);
     t0 = 40_000.0;
     configure_and_arm();
-    run_synced(cycles, 1'b0);
-    own_frames = 0;
-    for (int s = 1; s <= cfg.static_slots; s++)
-      for (int ch = 0; ch < 2; ch++) own_frames += cfg.perm[ch][s] == PermOwner;
-    expect_cut = 0;
-    for (int k = int_cycle; k <= remote_last_cycle; k++) begin
-      $display("cycle %0d: expected guardian count %0d", k, expected_count(k));
-      if (expected_count(k) != k % 64) expect_cut += own_frames;
-    end
-    $display("[%0.3f us] %0d own frames cut, %0d expected", now_us(), frames_stopped, expect_cut);
-    checks++;
-    if (frames_stopped != expect_cut)
-      fail($sformatf("%0d own frames cut, expected %0d", frames_stopped, expect_cut));
-    if (frames_passed == 0) fail("no own frame was sent through the guardian");
+    run_against_model();
+  endtask
 
-    // Check that only the faulty node's frames count once the count agrees
-    copies = 0;
-    for (int ch = 0; ch < 2; ch++) copies += slot_chans[faulty_count_slot][ch];
-    for (int k = int_cycle + 1; k <= remote_last_cycle; k++) begin
-      if (expected_count(k - 1) != (k - 1) % 64 || expected_count(k) != k % 64) continue;
-      added = cycle_violations[k] - cycle_violations[k-1];
-      checks++;
-      if (added != copies)
-        fail($sformatf("cycle %0d: %0d violations added, expected %0d", k, added, copies));
+  // Cluster configurations at 10 and 5 Mbit/s with the margin and tolerance rules kept
+  task automatic cluster_cfg(int rate);
+    random_cfg(cfg, rate, 1000);
+    cfg.action_point = 4;
+    cfg.dyn_len = 0;
+    cfg.symbol_len = 0;
+    cfg.dyn_a = 1'b0;
+    cfg.dyn_b = 1'b0;
+    cfg.sym_a = 1'b0;
+    cfg.sym_b = 1'b0;
+    if (rate == 0) begin
+      cfg.cycle_len = 492;
+      cfg.static_slots = 8;
+      cfg.slot_len = 35;
+      cfg.margin = 174;
+      cfg.tolerance = 125;
+    end else begin
+      cfg.cycle_len = 1142;
+      cfg.static_slots = 13;
+      cfg.slot_len = 64;
+      cfg.margin = 199;
+      cfg.tolerance = 222;
     end
+    cfg.listen_timeout = cfg.cycle_len + cfg.cycle_len / 10;
+    cfg.babble_limit = cfg.slot_len;
+  endtask
+
+  // Own key slot and the given sync slots of other nodes on both channels, every other slot a
+  // node without the sync flag
+  task automatic cluster_nodes(int key_slot, int sync_slots[$]);
+    cfg.key_slot = key_slot;
+    setup_own(0);
+    setup_remote(0, 100);
+    foreach (sync_slots[i]) begin
+      slot_sync[sync_slots[i]] = 1'b1;
+      slot_chans[sync_slots[i]] = 2'b11;
+    end
+    own_words[key_slot] = max_payload(cfg, 0);
+  endtask
+
+  // A sync node in the last sync slot before the cycle start sends late, or with the next count
+  // or cut after its header, inside its own slot, with two correct sync nodes besides the own
+  task automatic test_late_candidate();
+    int late_ticks;
+    int sync_slots[$];
+    cluster_cfg(rate_sel);
+    start_clocks();
+    sync_slots = rate_sel == 0 ? '{1, 6, 8} : '{2, 9, 13};
+    cluster_nodes(4, sync_slots);
+    faulty_slot = sync_slots[2];
+    slot_words[faulty_slot] = 0;
+    if (!$value$plusargs("late_ticks=%d", late_ticks)) late_ticks = 155;
+    count_ahead = $test$plusargs("count_ahead");
+    cut_header = $test$plusargs("cut_header");
+    late_ns = real'(late_ticks) * guardian_period;
+    remote_jitter = 1'b0;
+    $display("sync node in slot %0d sends %0d ticks late%s%s", faulty_slot, late_ticks,
+             count_ahead ? ", with the next cycle's count" : "",
+             cut_header ? ", cut after its header" : "");
+    t0 = 40_000.0;
+    configure_and_arm();
+    run_against_model();
+  endtask
+
+  // From the fault cycle on, a node sends sync frames with the next cycle's count in each of its
+  // four static slots, on time, while the guardian runs in SYNC with three correct sync nodes
+  task automatic test_count_flood();
+    int sync_slots[$];
+    cluster_cfg(rate_sel);
+    start_clocks();
+    sync_slots = rate_sel == 0 ? '{1, 3, 7} : '{2, 8, 11};
+    flood_slots = rate_sel == 0 ? '{2, 5, 6, 8} : '{3, 5, 9, 12};
+    cluster_nodes(rate_sel == 0 ? 4 : 6, sync_slots);
+    foreach (flood_slots[i]) begin
+      slot_node[flood_slots[i]] = 40;
+      slot_chans[flood_slots[i]] = 2'b11;
+      slot_words[flood_slots[i]] = 2;
+    end
+    remote_jitter = 1'b0;
+    fault_cycle = first_engine_cycle() + 2;
+    $display("node in slots %p sends sync frames with the next count from cycle %0d", flood_slots,
+             fault_cycle);
+    t0 = 40_000.0;
+    configure_and_arm();
+    run_against_model();
   endtask
 
   // One sync node on both channels, channel B later by a line delay difference, engine silent:
@@ -2467,6 +2629,8 @@ module tb_guardian;
       "withhold", "early", "random_start", "forged", "walk_no_sync": test_faulty();
       "own_cycle": test_own_cycle();
       "count_vote": test_count_vote();
+      "late_candidate": test_late_candidate();
+      "count_flood": test_count_flood();
       "channel_skew": test_channel_skew();
       "arm_slot": test_arm_slot();
       "evidence", "two_faced_follow": test_evidence();
