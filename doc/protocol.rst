@@ -1484,9 +1484,9 @@ BLOCKED      has seen a provisional start fail. Nothing opens, and no startup
 From              Event                                             To
 ================= ================================================= =============
 UNARMED           Arm accepted                                      UNSYNC
-UNSYNC, BLOCKED   Cycle start that agrees with the candidate        SYNC
-UNSYNC            Cycle start without a candidate while the startup PROVISIONAL
-                  window is open
+UNSYNC, BLOCKED   Checked cycle start (see `Cycle start check`_)    SYNC
+UNSYNC            Cycle start without a candidate or span while     PROVISIONAL
+                  the startup window is open
 PROVISIONAL       Accepted start of cycle 4, with startup frames    SYNC
                   from another node seen in cycles 2 and 3
 PROVISIONAL       Accepted start of cycle 4 otherwise, or cycle     BLOCKED
@@ -1642,21 +1642,21 @@ position p_e of that edge, corrected for its own filter latency to within 2
 ticks.
 
 The guardian counts cycles modulo 64 as the cluster does. A candidate (see
-below) sets the count to the cycle count of its frame, an unchecked start sets
-it to 0, the first cycle of a coldstart leader, and every other accepted start
-adds 1. In SYNC an accepted start first takes the count that the cycle's sync
-frames vote for (rule 4 below), so a wrong count from a candidate is corrected
-at the end of the first cycle in SYNC, except in the cases of `Limits`_.
+below) sets the count to the cycle count of its frame. A checked start in
+UNSYNC or BLOCKED sets it to the engine's count of the cycle that starts, an
+unchecked start sets it to 0, the first cycle of a coldstart leader, and an
+accepted start in SYNC or PROVISIONAL adds 1. In SYNC and PROVISIONAL no
+frame changes the count.
 
 In SYNC and PROVISIONAL every frame whose edge falls in the static segment is
 checked against the guardian's own schedule, with s the slot that holds p_e:
 
 #. A frame whose slot ID differs from s, or whose cycle count differs from the
-   guardian's count, is a violation and is used only for the vote of rule 4.
-   When it is the node's own frame, the guardian also blocks that channel from
-   the tick after the header until the next slot start or the end of the
-   static segment. The frame is then cut after its header CRC, before its
-   frame CRC and end sequence, so no receiver takes it as a good frame.
+   guardian's count, is a violation and is used for nothing else. When it is
+   the node's own frame, the guardian also blocks that channel from the tick
+   after the header until the next slot start or the end of the static
+   segment. The frame is then cut after its header CRC, before its frame CRC
+   and end sequence, so no receiver takes it as a good frame.
 #. A sync frame that is not the node's own gives the deviation
 
        d = p_e - ((s - 1) x S + D x T + (tss_len + 3) x b)
@@ -1667,22 +1667,19 @@ checked against the guardian's own schedule, with s the slot that holds p_e:
    dropped.
 #. A startup frame that is not the node's own marks the cycle as one with a
    startup frame from another node.
-#. A sync frame that is not the node's own and whose slot ID equals s votes for
-   its cycle count, whether or not that count equals the guardian's. Only the
-   first such frame of a slot votes, and up to 15 votes are kept for the cycle.
-   At an accepted start in SYNC, when more than half of the cycle's votes, and
-   at least two, name one count, the guardian takes that count before it adds
-   1.
 
 d includes the delay from the sender's pins to this node's rxd_i, which the
 guardian does not compensate.
 
 In UNSYNC and BLOCKED every sync frame that is not the node's own, with a
-slot ID from 1 to N, becomes the candidate. The guardian sets its time base to
-the position that the frame gives, p = (slot ID - 1) x S + D x T + (tss_len +
-3) x b at the frame's edge, and counts on from there with the windows closed.
-A later candidate replaces it. The guardian also keeps the slot ID, channel
-and edge time of one candidate frame, and when a sync frame with that slot ID
+slot ID from 1 to N, is a candidate. It gives the position p = (slot ID - 1) x
+S + D x T + (tss_len + 3) x b at the frame's edge, so it predicts the next
+cycle start at the time at which p counted on from there reaches C, and it
+names the count of that cycle, its cycle count + 1 modulo 64. The guardian
+sets its time base to the position of every candidate and counts on from
+there with the windows closed, so the latest candidate replaces the others in
+the time base. The guardian also keeps the slot ID, channel and edge time of
+one candidate frame, and when a sync frame with that slot ID
 comes again on that channel within C + B_c ticks (see `Cycle start check`_),
 the ticks between the two edges are a measured cycle length, accepted and used
 like one measured between cycle starts. A copy on the other channel neither
@@ -1695,33 +1692,46 @@ tick until the rate is known. The guardian then steps the ticks counted so far
 (from the candidate's edge) again at the learned rate, one a tick, and adds or
 drops the microticks by which the two counts differ, so that once this replay
 has ended the candidate's prediction no longer holds the guardian's own drift.
-A new candidate or an accepted start ends the replay. The candidate lapses when
-p passes C + tol.
+A new candidate or an accepted start ends the replay. The latest candidate
+lapses when p passes C + tol.
+
+Once the engine has given a cycle start in this run of UNSYNC and BLOCKED,
+accepted or refused, the guardian also keeps a confirmed span. Every
+candidate that names the engine's count at that start + 1 (modulo 64) widens
+the span to its predicted start, so the span holds the earliest and the latest
+start that these candidates predict. A candidate that names another count does
+not enter it. The predictions are counted in the same guardian microticks as
+p, a replay included. The span is cleared at every cycle start of the engine
+and when the time passes its latest start by more than tol.
 
 Cycle start check
 -----------------
 
 The engine's cycle start (the time base's cycle start strobe) reaches the
-guardian 2 to 5 ticks after the clk_i edge that shows it, and the guardian
-takes it at that tick. Its error is e = p - C, in microticks, at that tick.
+guardian 2 to 5 ticks after the clk_i edge that shows it, together with the
+engine's count of the cycle that starts, and the guardian takes it at that
+tick. Its error is e = p - C, in microticks, at that tick.
 
 ============== ===================================================================
 State          The cycle start is accepted when
 ============== ===================================================================
 SYNC,          p >= N x S, \|e\| <= tol, and, if n deviations are kept for the
 PROVISIONAL    cycle with n > 0, more than n / 2 of them meet \|e - d\| <= tol
-UNSYNC,        a candidate is held, p >= N x S and \|e\| <= tol. The guardian
-BLOCKED        enters SYNC
-UNSYNC         no candidate is held and the startup window is open. This is an
-               unchecked start, and the guardian enters PROVISIONAL
+UNSYNC,        the latest candidate is held and names the engine's count, p >= N x S
+BLOCKED        and \|e\| <= tol, or a confirmed span is held and the start lies from
+               its earliest start - tol to its latest start + tol. This is a checked
+               start, and the guardian enters SYNC
+UNSYNC         no candidate and no span is held and the startup window is open. This
+               is an unchecked start, and the guardian enters PROVISIONAL
 ============== ===================================================================
 
-A cycle start that is not accepted while the guardian is armed is a violation
-and changes nothing else. In UNARMED cycle starts are ignored.
+A cycle start that is not accepted while the guardian is armed is a violation.
+Apart from the confirmed span that it begins in UNSYNC and BLOCKED, it changes
+nothing. In UNARMED cycle starts are ignored.
 
 An accepted start sets p to 0 as of the tick at which the guardian took it,
-although the decision can take up to 20 ticks, and clears the deviations, the
-votes and the startup mark of the cycle. When the previous accepted start was
+although the decision can take up to 20 ticks, and clears the deviations and
+the startup mark of the cycle. When the previous accepted start was
 in the same run of SYNC and PROVISIONAL, the ticks M' between the two are the
 measured cycle length. It is accepted, and shown in GD_MEASURED, when
 
@@ -1736,6 +1746,17 @@ frame that the engine forges is its own and moves nothing. An own frame with
 another slot ID or cycle count is cut, so a synchronized faulty engine can put
 on the bus only frames that lie on the cluster's schedule.
 
+The confirmed span is sound under the single-fault hypothesis. If the engine
+is faulty, every other node is correct and the span is the spread of correct
+nodes' predictions. If another node is faulty, the engine is correct, and a
+wider span only eases the acceptance of a correct start. A faulty node can
+send anything inside its own windows, in any number of its own slots, but a
+candidate with another count never enters the span, and every correct
+candidate between two starts of a correct engine does. The guardian of a
+running correct engine that hears a correct sync node in every cycle
+therefore enters SYNC at the engine's second start in UNSYNC or BLOCKED at the
+latest.
+
 Provisional start
 -----------------
 
@@ -1748,8 +1769,8 @@ starts alone loses it after 4 cycles.
 
 The idle timer restarts when the guardian enters BLOCKED, and BLOCKED leaves
 for UNSYNC when the timer reaches twice the listen timeout. The startup window
-then opens at once, because that idle period has not used it. A checked start (with a candidate) is accepted in BLOCKED as in
-UNSYNC.
+then opens at once, because that idle period has not used it. A checked start
+is accepted in BLOCKED as in UNSYNC.
 
 Stuck and babbling channels
 ---------------------------
@@ -1837,26 +1858,20 @@ A two-faced sync node that shows this guardian frames shifted the same way as
 a faulty engine's starts gives deviations that agree with the engine, so the
 two together can drag the windows by up to twice tol.
 
-A candidate's cycle count is taken without confirmation, because a coldstart
-follower integrates on the frames of the leader alone. A faulty sync node can
-therefore give a guardian that integrates on its frame a wrong count, and the
-node's frames are cut in its first cycle of SYNC. The vote of rule 4 then
-restores the cluster's count, because the faulty node's sync frame is one vote
-and the sync frames of two or more correct nodes outvote it. One vote alone
-never changes a count, so the faulty node cannot move a correct one. The vote
-counts slots, not nodes, and the deviations do the same. It cannot correct the
-count in these cases:
+Until the engine has started once in a run of UNSYNC and BLOCKED, only the
+latest candidate can check a start. When that candidate is a faulty node's
+and predicts the start more than tol away or names another count, the first
+start of the run (after integration, for example) is refused and the node's
+frames of that cycle are blocked. The next start is accepted through the
+confirmed span when a correct sync node has been heard in between.
 
-* fewer than two other correct sync nodes are heard, so one correct vote ties
-  with the faulty node's vote,
-* the faulty node sends sync frames in as many slots as there are other
-  correct sync nodes, or more (its own guardian does not check the sync flag).
-  With more such slots than correct sync nodes, and at least two, it can also
-  move a correct count,
-* in the cycle with the wrong count the faulty node's frame is the only
-  deviation kept, so by sending it more than tol off time the node has the
-  start refused, and the guardian falls back to UNSYNC before any vote is
-  taken.
+The deviations in SYNC count slots, not nodes, because the guardian cannot
+tell senders apart. A faulty node that sends sync frames with the right count
+but more than tol off time, in at least as many of its own slots as there are
+correct sync nodes heard, leaves no majority for a correct start. The start is
+refused, the guardian drops to UNSYNC when the next start goes missing, and it
+enters SYNC again through a candidate or the confirmed span. The node's frames
+are then blocked in every other cycle or more often while the fault lasts.
 
 Resets
 ------

@@ -897,50 +897,70 @@ The testbench runs the guardian with its engine side and its oscillator as
 two clocks with their own ppm offsets, drives rxd_i from remote senders and
 the node's own pad, and reaches the registers through the register bus of the
 host interface. The table gives the reset, listen, own-frame, slot length,
-cycle count vote and channel skew lines of its list.
+cycle count, confirmed span and channel skew lines of its list.
 
-==================== ==========================================================================
-Test                 Checks
-==================== ==========================================================================
-reset_sweep          24 rounds of a clk_i reset and 24 of a bg_clk_i reset, each 0 to 23
-                     clocks into a read of GD_LINE_CFG and held 2 to 25 clocks, with a write
-                     in the first clk_i cycle after the release that must answer OKAY (after
-                     the bg_clk_i reset once SLVERR has ended) and read back. Then 24 rounds
-                     of a bg_clk_i reset followed by a clk_i reset while a write to
-                     GD_STATUS waits through the table clear. clk_i is released from 225 ns
-                     before to 63 ns after the clear ends, and the write of GD_RATE_CFG in
-                     the first cycle after the release must answer OKAY and read back, with
-                     GD_STATUS 0
-reset_sweep_ppm      The same at 5 Mbit/s with the engine at +1,500 ppm and the guardian at
-                     -1,500 ppm
-listen_link_10m      Engine at +1,500 ppm, guardian at -1,500 ppm, the listen timeout at the
-                     shortest that arming accepts. After a frame on A the engine sends its
-                     CAS listen_timeout - 1 of its macroticks after the frame end, and the
-                     startup window must be open then, opened no earlier than its rule
-                     allows, and grant the CAS whole. After a bg_clk_i reset, arming with
-                     the listen timeout one macrotick shorter must answer SLVERR
-listen_link_2m5      The same at 2.5 Mbit/s with cycles of 3,000 MT
-own_cycle            From the third synchronized cycle the engine sends startup frames in its
-                     key slot on both channels with the next cycle count. Each must be cut
-                     (bgen_n_o high) before its last byte and counted as a violation, while
-                     the node's other frames pass whole
-own_cycle_5m         The same at 5 Mbit/s with cycles of 2,000 MT
-arm_slot             Arming with static slots of 23 ticks (static_slot_len x ticks_per_mt)
-                     answers SLVERR, and with 24 ticks it arms
-count_vote_10m       Four remote sync nodes, the last of which always sends the next cycle's
-                     count, so the guardian enters SYNC with a wrong count. The model's count
-                     (candidate, then the vote at each accepted start) decides which own
-                     frames must be cut before their last byte and which must pass whole.
-                     Once the count agrees, each cycle adds exactly the faulty node's frames
-                     as violations, and the guardian stays in SYNC
-count_vote_5m        The same at 5 Mbit/s with cycles of 2,000 MT
-channel_skew_10m     One remote sync node on both channels, B 12 microticks later than A,
-                     the engine silent and no line jitter. GD_MEASURED must be the frames'
-                     spacing within 2 ticks in every cycle after the rate is learned, and
-                     the guardian must stay UNSYNC without violations
-channel_skew_5m      The same at 5 Mbit/s with cycles of 2,000 MT and B 23 microticks later
-channel_skew_2m5     The same at 2.5 Mbit/s with cycles of 3,000 MT and B 30 microticks later
-==================== ==========================================================================
+======================== ==========================================================================
+Test                     Checks
+======================== ==========================================================================
+reset_sweep              24 rounds of a clk_i reset and 24 of a bg_clk_i reset, each 0 to 23
+                         clocks into a read of GD_LINE_CFG and held 2 to 25 clocks, with a write
+                         in the first clk_i cycle after the release that must answer OKAY (after
+                         the bg_clk_i reset once SLVERR has ended) and read back. Then 24 rounds
+                         of a bg_clk_i reset followed by a clk_i reset while a write to
+                         GD_STATUS waits through the table clear. clk_i is released from 225 ns
+                         before to 63 ns after the clear ends, and the write of GD_RATE_CFG in
+                         the first cycle after the release must answer OKAY and read back, with
+                         GD_STATUS 0
+reset_sweep_ppm          The same at 5 Mbit/s with the engine at +1,500 ppm and the guardian at
+                         -1,500 ppm
+listen_link_10m          Engine at +1,500 ppm, guardian at -1,500 ppm, the listen timeout at the
+                         shortest that arming accepts. After a frame on A the engine sends its
+                         CAS listen_timeout - 1 of its macroticks after the frame end, and the
+                         startup window must be open then, opened no earlier than its rule
+                         allows, and grant the CAS whole. After a bg_clk_i reset, arming with
+                         the listen timeout one macrotick shorter must answer SLVERR
+listen_link_2m5          The same at 2.5 Mbit/s with cycles of 3,000 MT
+own_cycle                From the third synchronized cycle the engine sends startup frames in its
+                         key slot on both channels with the next cycle count. Each must be cut
+                         (bgen_n_o high) before its last byte and counted as a violation, while
+                         the node's other frames pass whole
+own_cycle_5m             The same at 5 Mbit/s with cycles of 2,000 MT
+arm_slot                 Arming with static slots of 23 ticks (static_slot_len x ticks_per_mt)
+                         answers SLVERR, and with 24 ticks it arms
+count_vote_10m           Four remote sync nodes, the last of which always sends the next cycle's
+                         count. The model, fed with every remote frame and engine start in time
+                         order, gives the state of each cycle: the first start is refused and
+                         the next is accepted through the confirmed span. GD_STATUS must show
+                         SYNC in the middle of exactly the cycles that the model has in SYNC,
+                         every own frame of those cycles must pass whole, none may be cut after
+                         its header, and the violations at the end must be the model's
+count_vote_5m            The same at 5 Mbit/s with cycles of 2,000 MT
+late_candidate_10m       Cycle of 492 MT with 8 static slots of 35 MT, D of 4 MT, margin 174 and
+                         tolerance 125 ticks. The own key slot is 4, the sync nodes of slots 1
+                         and 6 are correct, and the one of slot 8, the last before the cycle
+                         start, sends 155 ticks after its action point in every cycle. Checked
+                         against the model as count_vote_10m
+late_candidate_150_10m   The same with the frame 150 ticks late
+late_candidate_216_10m   The same with the frame 216 ticks late
+late_candidate_ahead_10m The same 155 ticks late and with the next cycle's count
+late_candidate_cut_10m   The same 155 ticks late and cut after its header CRC
+late_candidate_5m        Cycle of 1,142 MT with 13 static slots of 64 MT, D of 4 MT, margin 199
+                         and tolerance 222 ticks, sync nodes in slots 2 and 9, and the one of
+                         slot 13 250 ticks late
+late_candidate_ahead_5m  The same with the frame 180 ticks late and the next cycle's count
+count_flood_5m           The 5 Mbit/s cluster with the own key slot 6 and three correct sync
+                         nodes. From the third cycle after the engine integrates, one node sends
+                         sync frames with the next cycle's count, on time, in each of its four
+                         static slots. The guardian must stay in SYNC, count each frame as a
+                         violation and pass every own frame, checked against the model
+count_flood_10m          The same in the 10 Mbit/s cluster with the own key slot 4
+channel_skew_10m         One remote sync node on both channels, B 12 microticks later than A,
+                         the engine silent and no line jitter. GD_MEASURED must be the frames'
+                         spacing within 2 ticks in every cycle after the rate is learned, and
+                         the guardian must stay UNSYNC without violations
+channel_skew_5m          The same at 5 Mbit/s with cycles of 2,000 MT and B 23 microticks later
+channel_skew_2m5         The same at 2.5 Mbit/s with cycles of 3,000 MT and B 30 microticks later
+======================== ==========================================================================
 
 Time base (time_base)
 ---------------------

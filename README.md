@@ -486,14 +486,13 @@ Open issues in what is built:
   buffer keeps its lock until a later dynamic segment or a reset. A static
   frame, CAS or MTS runs to its end. The specification does not yet say what
   happens to a frame in flight at FREEZE or HALT.
-- A guardian takes its first cycle count from a single sync frame and, in
-  SYNC, the count that more than half of a cycle's sync frames of other
-  nodes name, at least two. A faulty node that sends sync frames in as many
-  static slots as there are other correct sync nodes can keep a wrong count
-  or, with more such slots, move a correct one, and with fewer than two other
-  correct sync nodes a wrong count stays (*Stanger-TTCC protocol*, Bus
-  guardian, Limits). The vote counts slots, because the guardian cannot tell
-  senders apart.
+- The deviation majority of a synchronized guardian counts slots, not nodes.
+  One faulty node that sends sync frames with the right count but more than
+  the tolerance off time, inside its own windows and in at least as many of
+  its own slots as there are correct sync nodes, has the node's correct cycle
+  starts refused, so the guardian blocks the node's frames in every other
+  cycle or more often (*Stanger-TTCC protocol*, Bus guardian, Limits). This
+  was worked out from the specification, and no test runs it yet.
 - A commit into the FIFO tests whether the next FIFO buffer is free before
   it takes that buffer's lock, where *Stanger-TTCC interface* (Requests that
   meet, FIFO pop and commit into the FIFO) has it test after the lock. With
