@@ -1718,9 +1718,10 @@ State          The cycle start is accepted when
 SYNC,          p >= N x S, \|e\| <= tol, and, if n deviations are kept for the
 PROVISIONAL    cycle with n > 0, more than n / 2 of them meet \|e - d\| <= tol
 UNSYNC,        the latest candidate is held and names the engine's count, p >= N x S
-BLOCKED        and \|e\| <= tol, or a confirmed span is held and the start lies from
-               its earliest start - tol to its latest start + tol. This is a checked
-               start, and the guardian enters SYNC
+BLOCKED        and \|e\| <= tol, or a confirmed span is held, the engine's count is the
+               one that its candidates name, and the start lies from its earliest
+               start - tol to its latest start + tol. This is a checked start, and the
+               guardian enters SYNC
 UNSYNC         no candidate and no span is held and the startup window is open. This
                is an unchecked start, and the guardian enters PROVISIONAL
 ============== ===================================================================
@@ -1866,12 +1867,15 @@ frames of that cycle are blocked. The next start is accepted through the
 confirmed span when a correct sync node has been heard in between.
 
 The deviations in SYNC count slots, not nodes, because the guardian cannot
-tell senders apart. A faulty node that sends sync frames with the right count
-but more than tol off time, in at least as many of its own slots as there are
-correct sync nodes heard, leaves no majority for a correct start. The start is
-refused, the guardian drops to UNSYNC when the next start goes missing, and it
-enters SYNC again through a candidate or the confirmed span. The node's frames
-are then blocked in every other cycle or more often while the fault lasts.
+tell senders apart. A majority of them agrees with a correct start as long as
+the faulty node's sync frames with the right count are no more of the cycle's
+readings than the midpoint discards at each end (k of `Offset correction`_),
+which the clock synchronization needs as well. A faulty node that sends more
+of them, more than tol off time, leaves no majority for a correct start. The
+start is refused, the guardian drops to UNSYNC when the next start goes
+missing, and it enters SYNC again through a candidate or the confirmed span,
+so the node's frames are blocked in every other cycle or more often while the
+fault lasts.
 
 Resets
 ------

@@ -944,6 +944,10 @@ late_candidate_150_10m   The same with the frame 150 ticks late
 late_candidate_216_10m   The same with the frame 216 ticks late
 late_candidate_ahead_10m The same 155 ticks late and with the next cycle's count
 late_candidate_cut_10m   The same 155 ticks late and cut after its header CRC
+late_candidate_skip_10m  The same 155 ticks late, and the engine names the count of the cycle
+                         after next at its second start, so that start is refused although it
+                         lies inside the confirmed span, and the span of the next cycle holds
+                         only candidates that name that wrong count's successor
 late_candidate_5m        Cycle of 1,142 MT with 13 static slots of 64 MT, D of 4 MT, margin 199
                          and tolerance 222 ticks, sync nodes in slots 2 and 9, and the one of
                          slot 13 250 ticks late

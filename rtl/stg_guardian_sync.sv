@@ -255,6 +255,7 @@ module stg_guardian_sync
   // While unsynchronized the span check takes two more ticks, so the decision waits for it.
   logic [CycleW-1:0] take_named_q;
   logic take_count_ok_q;
+  logic span_count_ok_q;
   logic [1:0] check_q;
   logic take_error_ok;
   logic latest_ok;
@@ -289,7 +290,7 @@ module stg_guardian_sync
         take_violation = 1'b1;
       end
     end else if (check_last) begin
-      if (latest_ok || span_within) begin
+      if (latest_ok || (span_within && span_count_ok_q)) begin
         accept_candidate = 1'b1;
       end else begin
         take_violation = 1'b1;
@@ -389,6 +390,7 @@ module stg_guardian_sync
       take_running_q   <= 1'b0;
       take_named_q     <= '0;
       take_count_ok_q  <= 1'b0;
+      span_count_ok_q  <= 1'b0;
       check_q          <= '0;
       engine_valid_q   <= 1'b0;
       engine_cycle_q   <= '0;
@@ -418,6 +420,7 @@ module stg_guardian_sync
       // Match the engine's count against the latest candidate's, then wait for the span
       if (take_q) begin
         take_count_ok_q <= (take_cycle_i == take_named_q);
+        span_count_ok_q <= (take_cycle_i == engine_cycle_q + 1'b1);
       end
       check_q <= {check_q[0], check_start};
 

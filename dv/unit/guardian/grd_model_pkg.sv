@@ -157,7 +157,9 @@ package grd_model_pkg;
       if (latest_held && latest_count == count % 64 && t - latest_start <= tolerance &&
           latest_start - t <= tolerance)
         accept = 1'b1;
-      if (span_held && t >= span_first - tolerance && t <= span_last + tolerance) accept = 1'b1;
+      if (span_held && count % 64 == engine_next && t >= span_first - tolerance &&
+          t <= span_last + tolerance)
+        accept = 1'b1;
       engine_seen = 1'b1;
       engine_next = (count + 1) % 64;
       span_held = 1'b0;

@@ -733,11 +733,18 @@ module tb_guardian;
   // Engine model on clk_i
   realtime cs_times[$];
 
+  // Count that the engine names at its start of cycle k
+  int count_skip_cycle = -1;
+
+  function automatic int engine_count(int k);
+    return k == count_skip_cycle ? k + 1 : k;
+  endfunction
+
   task automatic engine_cycle_start(realtime t, int k);
     wait_until(t);
     @(posedge clk);
     cycle_start <= 1'b1;
-    engine_cycle <= 6'(k % 64);
+    engine_cycle <= 6'(engine_count(k) % 64);
     cs_times.push_back($realtime);
     @(posedge clk);
     cycle_start <= 1'b0;
@@ -1455,7 +1462,7 @@ module tb_guardian;
       if (k >= first) begin
         take = true_cycle_start(k) + 4.0 * guardian_period;
         if (!synced) begin
-          synced = unsync_check.start(k % 64, take);
+          synced = unsync_check.start(engine_count(k) % 64, take);
         end else if (!synced_start_ok(take - last_take - cycle_ns(), deviations, tolerance_ns)) begin
           fail($sformatf("model: start of cycle %0d refused in SYNC, which the test does not expect",
                          k));
@@ -1589,6 +1596,11 @@ module tb_guardian;
     count_ahead = $test$plusargs("count_ahead");
     cut_header = $test$plusargs("cut_header");
     late_ns = real'(late_ticks) * guardian_period;
+    if ($test$plusargs("count_skip")) begin
+      count_skip_cycle = first_engine_cycle() + 1;
+      $display("the engine names the count of cycle %0d at its start of cycle %0d",
+               count_skip_cycle + 1, count_skip_cycle);
+    end
     remote_jitter = 1'b0;
     $display("sync node in slot %0d sends %0d ticks late%s%s", faulty_slot, late_ticks,
              count_ahead ? ", with the next cycle's count" : "",

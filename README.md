@@ -487,12 +487,14 @@ Open issues in what is built:
   frame, CAS or MTS runs to its end. The specification does not yet say what
   happens to a frame in flight at FREEZE or HALT.
 - The deviation majority of a synchronized guardian counts slots, not nodes.
-  One faulty node that sends sync frames with the right count but more than
-  the tolerance off time, inside its own windows and in at least as many of
-  its own slots as there are correct sync nodes, has the node's correct cycle
-  starts refused, so the guardian blocks the node's frames in every other
-  cycle or more often (*Stanger-TTCC protocol*, Bus guardian, Limits). This
-  was worked out from the specification, and no test runs it yet.
+  It holds while the sync frames of one faulty node that carry the right
+  count are no more of the cycle's readings than the midpoint discards at
+  each end, which the clock synchronization needs as well. A faulty node that
+  sends more such frames, more than the tolerance off time and inside its own
+  windows, has the node's correct cycle starts refused, so the guardian
+  blocks the node's frames in every other cycle or more often (*Stanger-TTCC
+  protocol*, Bus guardian, Limits). This was worked out from the
+  specification, and no test runs it.
 - A commit into the FIFO tests whether the next FIFO buffer is free before
   it takes that buffer's lock, where *Stanger-TTCC interface* (Requests that
   meet, FIFO pop and commit into the FIFO) has it test after the lock. With
