@@ -468,6 +468,14 @@ Failing tests, marked known in their test lists:
   bus only the prediction is checked, so a faulty engine can walk the windows
   by just under the tolerance every cycle, and a two-faced sync node can drag
   them by twice the tolerance (tr3_two_faced_follow).
+- shadow_stops_seed105 (media access unit), the shadow_stops case with seed
+  105 instead of 18. The StageFree assertion of media access fires about
+  100 ns after a CAS restart that follows a schedule stop by 9 us, while the
+  testbench's encoder model of the earlier frame may still be busy. Four
+  other seeds from 100 to 140 fail that assertion as well, one reports a
+  frame start off the action point and one a transmit request that differs
+  from the model. Whether the testbench or the design is wrong was not
+  traced.
 
 Open issues in what is built:
 
