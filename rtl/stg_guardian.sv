@@ -391,7 +391,7 @@ module stg_guardian
   stg_gd_pos_t pos;
   logic [ErrW-1:0] error;
   logic overdue;
-  logic [PosW-1:0] stamp;
+  logic [GdStampW-1:0] stamp;
 
   stg_guardian_time u_time (
       .clk_i        (bg_clk_i),

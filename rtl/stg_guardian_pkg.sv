@@ -7,6 +7,8 @@ package stg_guardian_pkg;
   // Widths
   localparam int unsigned TickW = 21;
   localparam int unsigned PosW = 22;
+  // Predicted cycle starts can lie more than two cycles of 16 ms apart, as signed differences
+  localparam int unsigned GdStampW = 24;
   localparam int unsigned SlotPosW = 18;
   localparam int unsigned GdSlotW = 10;
   localparam int unsigned GdDevW = 16;
@@ -100,6 +102,14 @@ package stg_guardian_pkg;
     logic [SlotPosW-1:0] age;
     logic [TickW-1:0]    tick;
   } stg_gd_edge_t;
+
+  // Candidate set: the earliest and latest predicted start and the counts that its candidates name
+  typedef struct packed {
+    logic                     valid;
+    logic [GdStampW-1:0]      first;
+    logic [GdStampW-1:0]      last;
+    logic [(1 << CycleW)-1:0] counts;
+  } stg_gd_set_t;
 
   // Time base position
   typedef struct packed {

@@ -12,7 +12,7 @@ module stg_guardian_sync
     input  logic                              take_i,
     input  logic            [     CycleW-1:0] take_cycle_i,
     input  stg_gd_pos_t                       pos_i,
-    input  logic            [       PosW-1:0] stamp_i,
+    input  logic            [   GdStampW-1:0] stamp_i,
     input  logic            [       ErrW-1:0] error_i,
     input  logic                              overdue_i,
     input  logic                              rate_known_i,
@@ -166,30 +166,25 @@ module stg_guardian_sync
   assign candidate = header.valid && unsynced && header.sync && !own && header.slot_id != '0 &&
       header.slot_id <= {1'b0, cfg_i.static_slots};
 
-  // Engine count at its last start in this run of UNSYNC and BLOCKED
-  logic engine_valid_q;
-  logic [CycleW-1:0] engine_cycle_q;
-  logic confirm;
+  // Current and next candidate sets, kept only while a rate is known
+  logic sets_held;
+  logic sets_within;
 
-  assign confirm = candidate && engine_valid_q && (header.cycle == engine_cycle_q);
-
-  // Span of the candidates that name the engine's next count
-  logic span_held;
-  logic span_within;
-
-  stg_guardian_span u_span (
-      .clk_i      (clk_i),
-      .rst_n_i    (rst_n_i),
-      .derived_i  (derived_i),
-      .tolerance_i(cfg_i.tolerance),
-      .stamp_i    (stamp_i),
-      .flush_i    (!unsynced),
-      .add_i      (confirm),
-      .add_index_i(GdSlotW'(header.slot_id - 1'b1)),
-      .add_age_i  (edge_sel.age),
-      .take_i     (take_new),
-      .held_o     (span_held),
-      .within_o   (span_within)
+  stg_guardian_sets u_sets (
+      .clk_i       (clk_i),
+      .rst_n_i     (rst_n_i),
+      .derived_i   (derived_i),
+      .tolerance_i (cfg_i.tolerance),
+      .stamp_i     (stamp_i),
+      .enable_i    (unsynced && rate_known_i),
+      .add_i       (candidate),
+      .add_index_i (GdSlotW'(header.slot_id - 1'b1)),
+      .add_age_i   (edge_sel.age),
+      .add_cycle_i (header.cycle),
+      .take_i      (take_new),
+      .take_cycle_i(take_cycle_i),
+      .held_o      (sets_held),
+      .within_o    (sets_within)
   );
 
   // Track the slot of a candidate until it comes again, one cycle later
@@ -252,13 +247,10 @@ module stg_guardian_sync
   assign startup_open = (window_q != WinClosed);
 
   // Decide the cycle start
-  // While unsynchronized the span check takes two more ticks, so the decision waits for it.
-  logic [CycleW-1:0] take_named_q;
-  logic take_count_ok_q;
-  logic span_count_ok_q;
+  // While unsynchronized the check against the candidate sets takes two more ticks, so the
+  // decision waits for it.
   logic [1:0] check_q;
   logic take_error_ok;
-  logic latest_ok;
   logic accept_synced;
   logic accept_candidate;
   logic accept_unchecked;
@@ -274,7 +266,6 @@ module stg_guardian_sync
   assign scan_last = scan_q && (scan_index_q + 1'b1 >= dev_count_q);
   assign check_last = check_q[1];
   assign take_new = take_i && !take_q && !scan_q && check_q == '0;
-  assign latest_ok = take_running_q && !take_static_q && take_error_ok && take_count_ok_q;
 
   always_comb begin
     accept_synced    = 1'b0;
@@ -290,7 +281,7 @@ module stg_guardian_sync
         take_violation = 1'b1;
       end
     end else if (check_last) begin
-      if (latest_ok || (span_within && span_count_ok_q)) begin
+      if (sets_within) begin
         accept_candidate = 1'b1;
       end else begin
         take_violation = 1'b1;
@@ -306,7 +297,7 @@ module stg_guardian_sync
         end else begin
           scan_start = 1'b1;
         end
-      end else if (take_running_q || span_held) begin
+      end else if (sets_held) begin
         check_start = 1'b1;
       end else if (state_q == BG_UNSYNC && startup_open) begin
         accept_unchecked = 1'b1;
@@ -388,12 +379,7 @@ module stg_guardian_sync
       take_error_q     <= '0;
       take_static_q    <= 1'b0;
       take_running_q   <= 1'b0;
-      take_named_q     <= '0;
-      take_count_ok_q  <= 1'b0;
-      span_count_ok_q  <= 1'b0;
       check_q          <= '0;
-      engine_valid_q   <= 1'b0;
-      engine_cycle_q   <= '0;
       scan_q           <= 1'b0;
       scan_index_q     <= '0;
       agree_q          <= '0;
@@ -414,23 +400,10 @@ module stg_guardian_sync
         take_error_q   <= error_i;
         take_static_q  <= pos_i.in_static;
         take_running_q <= pos_i.running;
-        take_named_q   <= cycle_q + 1'b1;
       end
 
-      // Match the engine's count against the latest candidate's, then wait for the span
-      if (take_q) begin
-        take_count_ok_q <= (take_cycle_i == take_named_q);
-        span_count_ok_q <= (take_cycle_i == engine_cycle_q + 1'b1);
-      end
+      // Wait for the check against the candidate sets
       check_q <= {check_q[0], check_start};
-
-      // Keep the engine's count for the candidates of the next cycle
-      if (!unsynced) begin
-        engine_valid_q <= 1'b0;
-      end else if (take_q) begin
-        engine_valid_q <= 1'b1;
-        engine_cycle_q <= take_cycle_i;
-      end
 
       // Scan the deviations
       if (scan_start) begin
@@ -485,9 +458,9 @@ module stg_guardian_sync
   end
 
   // Count cycles as the cluster does
-  // A candidate gives the count of its cycle, and a checked start in UNSYNC or BLOCKED the
-  // engine's count. An unchecked start begins cycle 0 as a coldstart leader's engine does, and
-  // every other accepted start moves to the next cycle.
+  // A checked start in UNSYNC or BLOCKED takes the engine's count, which the candidate sets have
+  // confirmed. An unchecked start begins cycle 0 as a coldstart leader's engine does, and every
+  // other accepted start moves to the next cycle.
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
       cycle_q <= '0;
@@ -497,8 +470,6 @@ module stg_guardian_sync
       cycle_q <= take_cycle_i;
     end else if (accept) begin
       cycle_q <= cycle_q + 1'b1;
-    end else if (candidate) begin
-      cycle_q <= header.cycle;
     end
   end
 

@@ -25,7 +25,7 @@ module stg_guardian_time
     output logic            [         ErrW-1:0] error_o,
     output logic                                overdue_o,
     output logic                                rate_known_o,
-    output logic            [         PosW-1:0] stamp_o,
+    output logic            [     GdStampW-1:0] stamp_o,
     output logic            [        TickW-1:0] measured_o,
     output logic            [        TickW-1:0] rate_o,
     output logic                                table_en_o,
@@ -190,13 +190,13 @@ module stg_guardian_time
   end
 
   // Free-running microtick count for predicted cycle starts
-  logic [PosW-1:0] stamp_q;
+  logic [GdStampW-1:0] stamp_q;
 
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
       stamp_q <= '0;
     end else begin
-      stamp_q <= stamp_q + PosW'(inc);
+      stamp_q <= stamp_q + GdStampW'(inc);
     end
   end
 

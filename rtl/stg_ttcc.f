@@ -42,7 +42,7 @@ ${STG_ROOT}/rtl/stg_guardian_pulse.sv
 ${STG_ROOT}/rtl/stg_guardian_mon.sv
 ${STG_ROOT}/rtl/stg_guardian_watch.sv
 ${STG_ROOT}/rtl/stg_guardian_time.sv
-${STG_ROOT}/rtl/stg_guardian_span.sv
+${STG_ROOT}/rtl/stg_guardian_sets.sv
 ${STG_ROOT}/rtl/stg_guardian_sync.sv
 ${STG_ROOT}/rtl/stg_guardian_window.sv
 ${STG_ROOT}/rtl/stg_guardian_regs.sv

@@ -9,7 +9,7 @@ prove: depth 48
 prove: abc bmc3
 
 [script]
-read_slang -D STG_NO_ASSERT -G SlotTicks=24 -I . stg_pkg.sv stg_guardian_pkg.sv stg_guardian_watch.sv stg_guardian_time.sv stg_guardian_span.sv stg_guardian_sync.sv stg_guardian_window.sv guardian_enable_check.sv --top guardian_enable_check
+read_slang -D STG_NO_ASSERT -G SlotTicks=24 -I . stg_pkg.sv stg_guardian_pkg.sv stg_guardian_watch.sv stg_guardian_time.sv stg_guardian_sets.sv stg_guardian_sync.sv stg_guardian_window.sv guardian_enable_check.sv --top guardian_enable_check
 prep -top guardian_enable_check
 
 [files]
@@ -18,7 +18,7 @@ prep -top guardian_enable_check
 ../../../rtl/stg_guardian_pkg.sv
 ../../../rtl/stg_guardian_watch.sv
 ../../../rtl/stg_guardian_time.sv
-../../../rtl/stg_guardian_span.sv
+../../../rtl/stg_guardian_sets.sv
 ../../../rtl/stg_guardian_sync.sv
 ../../../rtl/stg_guardian_window.sv
 guardian_enable_check.sv

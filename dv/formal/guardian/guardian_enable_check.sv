@@ -198,7 +198,7 @@ module guardian_enable_check
   logic rate_known;
   logic [TickW-1:0] measured;
   logic [TickW-1:0] rate;
-  logic [PosW-1:0] stamp;
+  logic [GdStampW-1:0] stamp;
 
   stg_guardian_time u_time (
       .clk_i        (clk_i),

@@ -110,60 +110,88 @@ package grd_model_pkg;
   endfunction
 
   // Cycle start check in UNSYNC and BLOCKED, fed in time order with the candidates (sync frames
-  // of other nodes with a slot ID from 1 to N) and the engine's cycle starts. A candidate
-  // predicts the next start and names its cycle count + 1. A start is accepted when the latest
-  // candidate names the engine's count and predicts the start within tol, or when it lies
-  // within tol of the span of the candidates that named the engine's count + 1 since the
-  // engine's last start. Times are in one unit, counts modulo 64.
+  // of other nodes with a slot ID from 1 to N, once a rate is known) and the engine's cycle
+  // starts. A candidate predicts the next start and names its cycle count + 1. It joins the
+  // current set when that set is empty or its prediction lies less than C/2 after the set's
+  // earliest one, and the next set otherwise. The current set lapses when the time passes its
+  // latest prediction by more than tol, and the next set takes its place. A start is accepted
+  // when either set names the engine's count and the start lies from its earliest prediction -
+  // tol to its latest + tol. After every start the next set takes the place of the current one.
+  // Times are in one unit, counts modulo 64.
+  typedef struct {
+    bit held;
+    real first;
+    real last;
+    bit [63:0] counts;
+  } grd_set_t;
+
   class grd_unsync_check;
     real tolerance;
-    bit latest_held;
-    int latest_count;
-    real latest_start;
-    bit engine_seen;
-    int engine_next;
-    bit span_held;
-    real span_first;
-    real span_last;
+    real half_cycle;
+    grd_set_t current;
+    grd_set_t next;
 
-    function new(real tolerance);
+    function new(real tolerance, real cycle);
       this.tolerance = tolerance;
+      this.half_cycle = cycle / 2.0;
       restart();
     endfunction
 
-    // Begin a run of UNSYNC and BLOCKED
+    // Empty both sets, as on leaving UNSYNC and BLOCKED or while no rate is known
     function void restart();
-      latest_held = 1'b0;
-      engine_seen = 1'b0;
-      span_held = 1'b0;
+      current.held = 1'b0;
+      next.held = 1'b0;
     endfunction
 
-    function void candidate(int count, real predicted);
+    function void move_up();
+      current = next;
+      next.held = 1'b0;
+    endfunction
+
+    // Let the current set lapse at time t, as often as it has
+    function void advance(real t);
+      while (current.held && t - current.last > tolerance) move_up();
+    endfunction
+
+    function void join_set(ref grd_set_t set, input int named, input real predicted);
+      if (!set.held) begin
+        set.held = 1'b1;
+        set.first = predicted;
+        set.last = predicted;
+        set.counts = '0;
+      end
+      if (predicted < set.first) set.first = predicted;
+      if (predicted > set.last) set.last = predicted;
+      set.counts[named] = 1'b1;
+    endfunction
+
+    function void candidate(int count, real predicted, real t);
       int named;
+      advance(t);
       named = (count + 1) % 64;
-      latest_held = 1'b1;
-      latest_count = named;
-      latest_start = predicted;
-      if (!engine_seen || named != engine_next) return;
-      if (!span_held || predicted < span_first) span_first = predicted;
-      if (!span_held || predicted > span_last) span_last = predicted;
-      span_held = 1'b1;
+      if (!current.held || predicted - current.first < half_cycle)
+        join_set(current, named, predicted);
+      else join_set(next, named, predicted);
+    endfunction
+
+    // Whether a start of cycle count at time t lies within a set that names it
+    function bit set_within(grd_set_t set, int count, real t);
+      return set.held && set.counts[count % 64] && t >= set.first - tolerance &&
+          t <= set.last + tolerance;
     endfunction
 
     // Judge the engine's start of cycle count at time t, and return 1 when it is accepted
     function bit start(int count, real t);
       bit accept;
-      accept = 1'b0;
-      if (latest_held && latest_count == count % 64 && t - latest_start <= tolerance &&
-          latest_start - t <= tolerance)
-        accept = 1'b1;
-      if (span_held && count % 64 == engine_next && t >= span_first - tolerance &&
-          t <= span_last + tolerance)
-        accept = 1'b1;
-      engine_seen = 1'b1;
-      engine_next = (count + 1) % 64;
-      span_held = 1'b0;
+      advance(t);
+      accept = set_within(current, count, t) || set_within(next, count, t);
+      move_up();
       return accept;
+    endfunction
+
+    // Whether a start without a check is possible: no candidate held
+    function bit empty();
+      return !current.held && !next.held;
     endfunction
   endclass
 

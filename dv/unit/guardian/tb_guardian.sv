@@ -733,11 +733,18 @@ module tb_guardian;
   // Engine model on clk_i
   realtime cs_times[$];
 
-  // Count that the engine names at its start of cycle k
-  int count_skip_cycle = -1;
+  // Count that the engine names at its start of cycle k, and the shift of that start
+  int count_fault_cycle = -1;
+  int count_fault_offset = 0;
+  int shift_fault_cycle = -1;
+  realtime shift_fault_ns = 0.0;
 
   function automatic int engine_count(int k);
-    return k == count_skip_cycle ? k + 1 : k;
+    return k == count_fault_cycle ? k + count_fault_offset : k;
+  endfunction
+
+  function automatic realtime engine_shift(int k);
+    return k == shift_fault_cycle ? shift_fault_ns : 0.0;
   endfunction
 
   task automatic engine_cycle_start(realtime t, int k);
@@ -941,6 +948,9 @@ module tb_guardian;
   int faulty_count_slot = -1;
   int faulty_slot = -1;
   realtime late_ns;
+  int anchor_slot_id;
+  realtime anchor_late_ns;
+  realtime anchor_early_ns;
   bit count_ahead;
   bit cut_header;
   int flood_slots[$];
@@ -967,11 +977,22 @@ module tb_guardian;
         if (s == two_faced_slot && k >= fault_cycle) m.shift = follow_shift(k);
       end
       "count_vote": m.cycle = remote_cycle(k, s);
-      "late_candidate": begin
+      "late_candidate", "first_start": begin
         if (s == faulty_slot) begin
           m.shift = late_ns;
           m.cut = cut_header;
           if (count_ahead) m.cycle = k + 1;
+        end
+      end
+      "anchor_candidate": begin
+        if (s == faulty_slot) begin
+          m.cycle = k + 2;
+          if (ch == 0) begin
+            m.slot_id = anchor_slot_id;
+            m.shift = anchor_late_ns;
+          end else begin
+            m.shift = -anchor_early_ns;
+          end
         end
       end
       "count_flood": begin
@@ -1054,8 +1075,10 @@ module tb_guardian;
         if (k == int_cycle) p.pass = 2'b00;
       end
       "rate_refused": p.pass = 2'b00;
-      "count_vote", "late_candidate", "count_flood": begin
+      "count_vote", "late_candidate", "count_flood", "first_start", "engine_first",
+          "anchor_candidate": begin
         p.pass = model_sync.exists(k) && model_sync[k] ? 2'b11 : 2'b00;
+        p.shift = engine_shift(k);
       end
       "own_cycle": begin
         if (k >= fault_cycle) begin
@@ -1191,13 +1214,14 @@ module tb_guardian;
     return text;
   endfunction
 
-  // First cycle that starts after the guardian can have learned its rate
+  // First cycle whose previous cycle begins after the guardian can have learned its rate, so that
+  // the candidates of that cycle can check the engine's first start
   int late_start = 0;
 
   function automatic int first_engine_cycle();
     int k;
     k = 1;
-    while (true_cycle_start(k) < rate_ready + 100_000.0) k++;
+    while (true_cycle_start(k - 1) < rate_ready + 20_000.0) k++;
     return k + late_start;
   endfunction
 
@@ -1262,7 +1286,8 @@ module tb_guardian;
       end
       "babble", "stuck": no_flags = k < fault_cycle || k > fault_cycle + 2;
       "own_cycle": no_violations = k < fault_cycle;
-      "count_vote", "late_candidate", "count_flood": begin
+      "count_vote", "late_candidate", "count_flood", "first_start", "engine_first",
+          "anchor_candidate": begin
         state_sync = model_sync.exists(k) && model_sync[k];
         no_violations = 1'b0;
         checks++;
@@ -1438,31 +1463,46 @@ module tb_guardian;
 
   // Expected guardian state of every cycle of a synchronized run and its violations, from the
   // model fed with the frames and starts in time order. The remote frames are taken without
-  // jitter, and a start is judged 4 ticks after the engine's clock edge, the middle of the
-  // crossing.
+  // jitter, a start is judged 4 ticks after the engine's clock edge, the middle of the crossing,
+  // and a candidate when its header has been decoded, 72 bit times after its edge. Candidates
+  // count once the rate is known, a few ticks after the second rate mark.
   bit model_sync[int];
   int model_violations;
 
+  typedef struct {
+    realtime at;
+    realtime edge_at;
+    int slot;
+    remote_mod_t m;
+  } model_frame_t;
+
+  localparam real HeaderBits = 72.0;
+
   task automatic predict_guardian(int first, int last);
     grd_unsync_check unsync_check;
+    model_frame_t frames[$];
+    model_frame_t f;
     remote_mod_t m;
     real deviations[$];
     realtime take;
     realtime last_take;
-    realtime edge_at;
+    realtime rate_known_at;
     realtime nominal;
+    int position;
     int slot_seen;
     bit synced;
-    unsync_check = new(tolerance_ns);
+    unsync_check = new(tolerance_ns, cycle_ns());
     synced = 1'b0;
     last_take = 0.0;
     model_violations = 0;
+    rate_known_at = rate_ready + 100.0 + 4.0 * guardian_period;
     for (int k = 0; k <= last; k++) begin
       // Judge the engine's start of cycle k
       if (k >= first) begin
-        take = true_cycle_start(k) + 4.0 * guardian_period;
+        take = true_cycle_start(k) + engine_shift(k) + 4.0 * guardian_period;
         if (!synced) begin
           synced = unsync_check.start(engine_count(k) % 64, take);
+          if (synced) unsync_check.restart();
         end else if (!synced_start_ok(take - last_take - cycle_ns(), deviations, tolerance_ns)) begin
           fail($sformatf("model: start of cycle %0d refused in SYNC, which the test does not expect",
                          k));
@@ -1476,7 +1516,8 @@ module tb_guardian;
       deviations = {};
       slot_seen = -1;
 
-      // Feed the frames of cycle k in slot order, channel A first
+      // Collect the frames of cycle k in the order of their header decode, channel A first
+      frames = {};
       for (int s = 1; s <= cfg.static_slots; s++) begin
         if (slot_node[s] < 0) continue;
         for (int ch = 0; ch < 2; ch++) begin
@@ -1491,17 +1532,32 @@ module tb_guardian;
           m.cycle = k;
           remote_hook(k, s, ch, m);
           if (!m.send) continue;
-          edge_at = true_ap(k, s) + node_offset[slot_node[s]] + LineNs + m.shift;
-          nominal = real'((m.slot_id - 1) * cfg.slot_len + cfg.action_point) * mt_ns;
-          if (!synced) begin
-            if (m.sync && m.slot_id >= 1 && m.slot_id <= cfg.static_slots)
-              unsync_check.candidate(m.cycle % 64, edge_at - nominal + cycle_ns());
-          end else if (m.slot_id != s || m.cycle % 64 != k % 64) begin
-            model_violations++;
-          end else if (m.sync && slot_seen != s && deviations.size() < MaxDeviations) begin
-            deviations.push_back(edge_at - last_take - nominal);
-            slot_seen = s;
+          f.edge_at = true_ap(k, s) + node_offset[slot_node[s]] + LineNs + m.shift;
+          f.at = f.edge_at + HeaderBits * cluster_bit_ns;
+          f.slot = s;
+          f.m = m;
+          position = frames.size();
+          while (position > 0 && frames[position-1].at > f.at) position--;
+          frames.insert(position, f);
+        end
+      end
+
+      // Feed them to the candidate sets or check them against the schedule
+      foreach (frames[i]) begin
+        f = frames[i];
+        nominal = real'((f.m.slot_id - 1) * cfg.slot_len + cfg.action_point) * mt_ns;
+        if (!synced) begin
+          if (f.m.sync && f.m.slot_id >= 1 && f.m.slot_id <= cfg.static_slots) begin
+            if (f.at > rate_known_at - 2000.0 && f.at < rate_known_at + 2000.0)
+              fail($sformatf("model: candidate of slot %0d too close to the learned rate", f.slot));
+            if (f.at > rate_known_at)
+              unsync_check.candidate(f.m.cycle % 64, f.edge_at - nominal + cycle_ns(), f.at);
           end
+        end else if (f.m.slot_id != f.slot || f.m.cycle % 64 != k % 64) begin
+          model_violations++;
+        end else if (f.m.sync && slot_seen != f.slot && deviations.size() < MaxDeviations) begin
+          deviations.push_back(f.edge_at - last_take - nominal);
+          slot_seen = f.slot;
         end
       end
     end
@@ -1597,9 +1653,10 @@ module tb_guardian;
     cut_header = $test$plusargs("cut_header");
     late_ns = real'(late_ticks) * guardian_period;
     if ($test$plusargs("count_skip")) begin
-      count_skip_cycle = first_engine_cycle() + 1;
+      count_fault_cycle = first_engine_cycle() + 1;
+      count_fault_offset = 1;
       $display("the engine names the count of cycle %0d at its start of cycle %0d",
-               count_skip_cycle + 1, count_skip_cycle);
+               count_fault_cycle + 1, count_fault_cycle);
     end
     remote_jitter = 1'b0;
     $display("sync node in slot %0d sends %0d ticks late%s%s", faulty_slot, late_ticks,
@@ -1631,6 +1688,105 @@ module tb_guardian;
     t0 = 40_000.0;
     configure_and_arm();
     run_against_model();
+  endtask
+
+  // Coldstart join: one correct sync node early in the cycle and a faulty one in the last sync
+  // slot before the cycle start, late or with the next count. The engine starts right after
+  // integration, with a whole cycle of candidates heard at the learned rate, and that first start
+  // must be accepted and the own frames of its cycle must pass.
+  task automatic test_first_start();
+    int late_ticks;
+    int first;
+    int passed_before;
+    int sync_slots[$];
+    cluster_cfg(rate_sel);
+    start_clocks();
+    sync_slots = rate_sel == 0 ? '{1, 8} : '{2, 13};
+    cluster_nodes(4, sync_slots);
+    foreach (sync_slots[i]) slot_startup[sync_slots[i]] = 1'b1;
+    faulty_slot = sync_slots[1];
+    slot_words[faulty_slot] = 0;
+    if (!$value$plusargs("late_ticks=%d", late_ticks)) late_ticks = 155;
+    count_ahead = $test$plusargs("count_ahead");
+    cut_header = 1'b0;
+    late_ns = real'(late_ticks) * guardian_period;
+    remote_jitter = 1'b0;
+    first = first_engine_cycle();
+    $display("coldstart node in slot %0d, faulty coldstart node in slot %0d sends %0d ticks late%s",
+             sync_slots[0], faulty_slot, late_ticks, count_ahead ? ", with the next cycle's count" :
+             "");
+    t0 = 40_000.0;
+    configure_and_arm();
+    fork
+      begin
+        wait_until(true_cycle_start(first));
+        passed_before = frames_passed;
+        wait_until(true_cycle_start(first + 1));
+        $display("[%0.3f us] %0d own frames passed in cycle %0d, the first of the engine", now_us(),
+                 frames_passed - passed_before, first);
+        checks++;
+        if (frames_passed - passed_before == 0)
+          fail($sformatf("no own frame passed in cycle %0d, the first of the engine", first));
+      end
+    join_none
+    run_against_model();
+    checks++;
+    if (!model_sync[first]) fail($sformatf("model refuses the first start, of cycle %0d", first));
+  endtask
+
+  // Faulty engine, correct candidates only: its first start of the run names a count that no
+  // candidate names, or lies more than tol outside every prediction, and must be refused
+  task automatic test_engine_first();
+    int sync_slots[$];
+    int first;
+    int shift_sign;
+    cluster_cfg(rate_sel);
+    start_clocks();
+    sync_slots = rate_sel == 0 ? '{1, 6, 8} : '{2, 9, 13};
+    cluster_nodes(4, sync_slots);
+    remote_jitter = 1'b0;
+    first = first_engine_cycle();
+    if (!$value$plusargs("count_offset=%d", count_fault_offset)) count_fault_offset = 0;
+    if (!$value$plusargs("start_shift=%d", shift_sign)) shift_sign = 0;
+    if (count_fault_offset != 0) count_fault_cycle = first;
+    if (shift_sign != 0) begin
+      shift_fault_cycle = first;
+      shift_fault_ns = real'(shift_sign) * (tolerance_ns + 400.0);
+    end
+    $display("engine starts cycle %0d with count %0d, %0.1f ns off", first,
+             engine_count(first) % 64, engine_shift(first));
+    t0 = 40_000.0;
+    configure_and_arm();
+    run_against_model();
+    checks++;
+    if (model_sync[first]) fail($sformatf("model accepts the faulty start of cycle %0d", first));
+  endtask
+
+  // A faulty node in slot 1, ahead of the correct sync nodes, sends on A a header with a later
+  // slot ID whose prediction lies just over C/2 before the cycle start, and on B one that
+  // predicts the start a little early, both with a count two ahead. The two keep each other in
+  // one set until past the engine's start and leave the correct candidates to the other set.
+  task automatic test_anchor_candidate();
+    int sync_slots[$];
+    int first;
+    cluster_cfg(1);
+    start_clocks();
+    sync_slots = '{1, 5, 9};
+    cluster_nodes(4, sync_slots);
+    faulty_slot = 1;
+    slot_words[faulty_slot] = 0;
+    anchor_slot_id = 10;
+    anchor_late_ns = 3.5 * mt_ns;
+    anchor_early_ns = 2.0 * mt_ns;
+    remote_jitter = 1'b0;
+    first = first_engine_cycle();
+    $display("faulty node in slot 1 sends slot ID %0d on A %0.1f ns late, slot ID 1 on B %0.1f ns early",
+             anchor_slot_id, anchor_late_ns, anchor_early_ns);
+    t0 = 40_000.0;
+    configure_and_arm();
+    run_against_model();
+    checks++;
+    if (!model_sync[first]) fail($sformatf("model refuses the first start, of cycle %0d", first));
   endtask
 
   // One sync node on both channels, channel B later by a line delay difference, engine silent:
@@ -2163,7 +2319,8 @@ module tb_guardian;
     fault_cycle = first_engine_cycle() + 2;
     release_at = true_ap(fault_cycle, cfg.key_slot) + 6000.0;
     recover_cycle = fault_cycle;
-    while (true_cycle_start(recover_cycle) < release_at + 2.0 * 81920.0 * engine_period + 50_000.0)
+    while (true_cycle_start(recover_cycle - 1) <
+           release_at + 2.0 * 81920.0 * engine_period + 20_000.0)
       recover_cycle++;
     cycles = recover_cycle + 3 - first_engine_cycle();
     fork
@@ -2643,6 +2800,9 @@ module tb_guardian;
       "count_vote": test_count_vote();
       "late_candidate": test_late_candidate();
       "count_flood": test_count_flood();
+      "first_start": test_first_start();
+      "engine_first": test_engine_first();
+      "anchor_candidate": test_anchor_candidate();
       "channel_skew": test_channel_skew();
       "arm_slot": test_arm_slot();
       "evidence", "two_faced_follow": test_evidence();
