@@ -1492,7 +1492,7 @@ From              Event                                             To
 ================= ================================================= =============
 UNARMED           Arm accepted                                      UNSYNC
 UNSYNC, BLOCKED   Checked cycle start (see `Cycle start check`_)    SYNC
-UNSYNC            Cycle start without a candidate or span while     PROVISIONAL
+UNSYNC            Cycle start with both candidate sets empty while  PROVISIONAL
                   the startup window is open
 PROVISIONAL       Accepted start of cycle 4, with startup frames    SYNC
                   from another node seen in cycles 2 and 3
@@ -1525,6 +1525,9 @@ Until an interval has been accepted the guardian has no rate. It then opens no
 window, not even the startup window, and refuses every cycle start. Because the
 first interval ends with the second mark, this lasts up to 2 x 81,920 clk_i
 cycles after both resets, so start the cluster at least 2.1 ms after reset.
+Frames heard before the rate is known do not enter the candidate sets (see
+`Bus evidence`_), so let the node integrate no earlier than one cycle after
+that, or its first cycle start is refused.
 
 Time base
 ---------
@@ -1648,12 +1651,11 @@ its first byte-start falling edge at rxd_i, and the guardian takes the
 position p_e of that edge, corrected for its own filter latency to within 2
 ticks.
 
-The guardian counts cycles modulo 64 as the cluster does. A candidate (see
-below) sets the count to the cycle count of its frame. A checked start in
-UNSYNC or BLOCKED sets it to the engine's count of the cycle that starts, an
-unchecked start sets it to 0, the first cycle of a coldstart leader, and an
-accepted start in SYNC or PROVISIONAL adds 1. In SYNC and PROVISIONAL no
-frame changes the count.
+The guardian counts cycles modulo 64 as the cluster does. A checked start in
+UNSYNC or BLOCKED sets the count to the engine's count of the cycle that
+starts, an unchecked start sets it to 0, the first cycle of a coldstart
+leader, and an accepted start in SYNC or PROVISIONAL adds 1. No frame changes
+the count.
 
 In SYNC and PROVISIONAL every frame whose edge falls in the static segment is
 checked against the guardian's own schedule, with s the slot that holds p_e:
@@ -1682,34 +1684,41 @@ In UNSYNC and BLOCKED every sync frame that is not the node's own, with a
 slot ID from 1 to N, is a candidate. It gives the position p = (slot ID - 1) x
 S + D x T + (tss_len + 3) x b at the frame's edge, so it predicts the next
 cycle start at the time at which p counted on from there reaches C, and it
-names the count of that cycle, its cycle count + 1 modulo 64. The guardian
-sets its time base to the position of every candidate and counts on from
-there with the windows closed, so the latest candidate replaces the others in
-the time base. The guardian also keeps the slot ID, channel and edge time of
-one candidate frame, and when a sync frame with that slot ID
-comes again on that channel within C + B_c ticks (see `Cycle start check`_),
-the ticks between the two edges are a measured cycle length, accepted and used
-like one measured between cycle starts. A copy on the other channel neither
-gives a length nor replaces the kept frame, because the line delays of the two
-channels differ. The time base then runs at the cluster's rate before
-the engine's first cycle start, even when the engine's oscillator differs
-from it. A frame decoded before a rate has been learned
-becomes a candidate too, and the time base carries it at one microtick per
-tick until the rate is known. The guardian then steps the ticks counted so far
-(from the candidate's edge) again at the learned rate, one a tick, and adds or
-drops the microticks by which the two counts differ, so that once this replay
-has ended the candidate's prediction no longer holds the guardian's own drift.
-A new candidate or an accepted start ends the replay. The latest candidate
-lapses when p passes C + tol.
+names the count of that cycle, its cycle count + 1 modulo 64.
 
-Once the engine has given a cycle start in this run of UNSYNC and BLOCKED,
-accepted or refused, the guardian also keeps a confirmed span. Every
-candidate that names the engine's count at that start + 1 (modulo 64) widens
-the span to its predicted start, so the span holds the earliest and the latest
-start that these candidates predict. A candidate that names another count does
-not enter it. The predictions are counted in the same guardian microticks as
-p, a replay included. The span is cleared at every cycle start of the engine
-and when the time passes its latest start by more than tol.
+The guardian sets its time base to the position of every candidate and counts
+on from there with the windows closed, so the latest candidate replaces the
+others in the time base. It also keeps the slot ID, channel and edge time of
+the first candidate that it decodes in a run of UNSYNC and BLOCKED. When a
+candidate with that slot ID comes on that channel within C + B_c ticks of the
+kept edge (see `Cycle start check`_), the ticks between the two edges are a
+measured cycle length, accepted and used like one measured between cycle
+starts, and the new frame is kept in its place. A candidate that comes later than that
+replaces the kept frame without a measurement, and any other candidate leaves
+it alone. A copy on the other channel neither gives a length nor replaces the
+kept frame, because the line delays of the two channels differ. The time base
+then runs at the cluster's rate before the engine's first cycle start, even
+when the engine's oscillator differs from it. A frame decoded before a rate
+has been learned is loaded into the time base too, which carries it at one
+microtick per tick until the rate is known. The guardian then steps the ticks
+counted so far (from the candidate's edge) again at the learned rate, one a
+tick, and adds or drops the microticks by which the two counts differ. A new
+candidate or an accepted start ends this replay.
+
+Once a rate is known, the guardian keeps two candidate sets, the current set
+and the next set. Each holds the earliest and the latest start that its
+candidates predict and the counts that they name. A candidate joins the
+current set when that set is empty or when its prediction lies less than C/2
+after the current set's earliest prediction (an earlier prediction joins as
+well), and it joins the next set otherwise. C/2 is rounded down. When the
+time passes the latest prediction of the current set by more than tol, the
+current set lapses. The next set then becomes the current set, and the next
+set is emptied. Predictions are counted in guardian microticks, the unit of
+p, on a free-running count. A candidate enters a set within 40 ticks of the
+tick at which the guardian decodes its header, and a cycle start taken before
+then is checked without it. Both sets are emptied, and no candidate enters them, while
+no rate is known and in every state other than UNSYNC and BLOCKED, so every
+prediction is made at the learned rate.
 
 Cycle start check
 -----------------
@@ -1724,18 +1733,20 @@ State          The cycle start is accepted when
 ============== ===================================================================
 SYNC,          p >= N x S, \|e\| <= tol, and, if n deviations are kept for the
 PROVISIONAL    cycle with n > 0, more than n / 2 of them meet \|e - d\| <= tol
-UNSYNC,        the latest candidate is held and names the engine's count, p >= N x S
-BLOCKED        and \|e\| <= tol, or a confirmed span is held, the engine's count is the
-               one that its candidates name, and the start lies from its earliest
-               start - tol to its latest start + tol. This is a checked start, and the
-               guardian enters SYNC
-UNSYNC         no candidate and no span is held and the startup window is open. This
-               is an unchecked start, and the guardian enters PROVISIONAL
+UNSYNC,        one of the two candidate sets holds the engine's count, and the start
+BLOCKED        lies from that set's earliest prediction - tol to its latest
+               prediction + tol. This is a checked start, and the guardian enters SYNC
+UNSYNC         both candidate sets are empty and the startup window is open. This is
+               an unchecked start, and the guardian enters PROVISIONAL
 ============== ===================================================================
 
-A cycle start that is not accepted while the guardian is armed is a violation.
-Apart from the confirmed span that it begins in UNSYNC and BLOCKED, it changes
-nothing. In UNARMED cycle starts are ignored.
+To tell a checked from an unchecked start, a candidate counts from the tick at
+which its header is decoded, so a start with a candidate on its way into the
+sets is a checked one. A cycle start that is not accepted while the guardian
+is armed is a violation, and in UNARMED cycle starts are ignored. After every
+cycle start in UNSYNC and BLOCKED, accepted or refused, the next set becomes
+the current set and the next set is emptied. A refused start changes nothing
+else.
 
 An accepted start sets p to 0 as of the tick at which the guardian took it,
 although the decision can take up to 20 ticks, and clears the deviations and
@@ -1754,16 +1765,24 @@ frame that the engine forges is its own and moves nothing. An own frame with
 another slot ID or cycle count is cut, so a synchronized faulty engine can put
 on the bus only frames that lie on the cluster's schedule.
 
-The confirmed span is sound under the single-fault hypothesis. If the engine
-is faulty, every other node is correct and the span is the spread of correct
-nodes' predictions. If another node is faulty, the engine is correct, and a
-wider span only eases the acceptance of a correct start. A faulty node can
-send anything inside its own windows, in any number of its own slots, but a
-candidate with another count never enters the span, and every correct
-candidate between two starts of a correct engine does. The guardian of a
-running correct engine that hears a correct sync node in every cycle
-therefore enters SYNC at the engine's second start in UNSYNC or BLOCKED at the
-latest.
+The candidate sets are sound under the single-fault hypothesis. If the engine
+is faulty, every candidate is correct. The current set then holds the
+predictions of one cycle start of the cluster and its count, and the next set
+at most those of the start after it, so a start is accepted only within tol
+of a correct prediction and with the cluster's count. If another node is faulty,
+the engine is correct, and the faulty node's candidates can only widen a set
+or add counts, which eases the acceptance of a correct start. They can move a
+correct candidate into the other set through their own predictions, but never
+remove it. A set loses a candidate only when the time has passed all of its
+predictions by more than tol, or at a cycle start of the engine, and a correct
+engine starts at no time between a correct candidate's frame and the start
+that it predicts. Both sets are checked because a faulty node heard first in
+a cycle can otherwise fill the current set alone. A prediction more than C/2
+before the next start sends every correct candidate to the next set, and a
+second one less than C/2 after the first keeps the current set from lapsing
+before that start. The guardian of a correct engine that has heard a correct
+sync node at the learned rate in the cycle before a cycle start therefore
+accepts that start, the first start after integration included.
 
 Provisional start
 -----------------
@@ -1866,13 +1885,6 @@ A two-faced sync node that shows this guardian frames shifted the same way as
 a faulty engine's starts gives deviations that agree with the engine, so the
 two together can drag the windows by up to twice tol.
 
-Until the engine has started once in a run of UNSYNC and BLOCKED, only the
-latest candidate can check a start. When that candidate is a faulty node's
-and predicts the start more than tol away or names another count, the first
-start of the run (after integration, for example) is refused and the node's
-frames of that cycle are blocked. The next start is accepted through the
-confirmed span when a correct sync node has been heard in between.
-
 The deviations in SYNC count slots, not nodes, because the guardian cannot
 tell senders apart. A majority of them agrees with a correct start as long as
 the faulty node's sync frames with the right count are no more of the cycle's
@@ -1880,9 +1892,8 @@ readings than the midpoint discards at each end (k of `Offset correction`_),
 which the clock synchronization needs as well. A faulty node that sends more
 of them, more than tol off time, leaves no majority for a correct start. The
 start is refused, the guardian drops to UNSYNC when the next start goes
-missing, and it enters SYNC again through a candidate or the confirmed span,
-so the node's frames are blocked in every other cycle or more often while the
-fault lasts.
+missing, and it enters SYNC again through the candidate sets, so the node's
+frames are blocked in every other cycle or more often while the fault lasts.
 
 Resets
 ------

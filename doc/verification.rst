@@ -933,8 +933,11 @@ Bus guardian (guardian)
 The testbench runs the guardian with its engine side and its oscillator as
 two clocks with their own ppm offsets, drives rxd_i from remote senders and
 the node's own pad, and reaches the registers through the register bus of the
-host interface. The table gives the reset, listen, own-frame, slot length,
-cycle count, confirmed span and channel skew lines of its list.
+host interface. In a synchronized run the engine integrates in the first cycle
+whose previous cycle begins at least 20 us after the guardian can have
+learned its rate, so that the candidates of that cycle can check its first
+start. The table gives the reset, listen, own-frame, slot length, cycle count,
+candidate set and channel skew lines of its list.
 
 ======================== ==========================================================================
 Test                     Checks
@@ -966,11 +969,11 @@ arm_slot                 Arming with static slots of 23 ticks (static_slot_len x
                          answers SLVERR, and with 24 ticks it arms
 count_vote_10m           Four remote sync nodes, the last of which always sends the next cycle's
                          count. The model, fed with every remote frame and engine start in time
-                         order, gives the state of each cycle: the first start is refused and
-                         the next is accepted through the confirmed span. GD_STATUS must show
-                         SYNC in the middle of exactly the cycles that the model has in SYNC,
-                         every own frame of those cycles must pass whole, none may be cut after
-                         its header, and the violations at the end must be the model's
+                         order, gives the state of each cycle: the first start is accepted,
+                         because the correct candidates name the engine's count. GD_STATUS must
+                         show SYNC in the middle of exactly the cycles that the model has in
+                         SYNC, every own frame of those cycles must pass whole, none may be cut
+                         after its header, and the violations at the end must be the model's
 count_vote_5m            The same at 5 Mbit/s with cycles of 2,000 MT
 late_candidate_10m       Cycle of 492 MT with 8 static slots of 35 MT, D of 4 MT, margin 174 and
                          tolerance 125 ticks. The own key slot is 4, the sync nodes of slots 1
@@ -982,9 +985,8 @@ late_candidate_216_10m   The same with the frame 216 ticks late
 late_candidate_ahead_10m The same 155 ticks late and with the next cycle's count
 late_candidate_cut_10m   The same 155 ticks late and cut after its header CRC
 late_candidate_skip_10m  The same 155 ticks late, and the engine names the count of the cycle
-                         after next at its second start, so that start is refused although it
-                         lies inside the confirmed span, and the span of the next cycle holds
-                         only candidates that name that wrong count's successor
+                         after next at its second start. The first start is accepted, so the
+                         second falls in SYNC, where the engine's count is not used
 late_candidate_5m        Cycle of 1,142 MT with 13 static slots of 64 MT, D of 4 MT, margin 199
                          and tolerance 222 ticks, sync nodes in slots 2 and 9, and the one of
                          slot 13 250 ticks late
@@ -995,6 +997,28 @@ count_flood_5m           The 5 Mbit/s cluster with the own key slot 6 and three 
                          static slots. The guardian must stay in SYNC, count each frame as a
                          violation and pass every own frame, checked against the model
 count_flood_10m          The same in the 10 Mbit/s cluster with the own key slot 4
+first_start_10m          Coldstart join in the 10 Mbit/s cluster: the coldstart node of slot 1 is
+                         correct, and the one of slot 8, the last sync frame before the engine's
+                         first start, sends 155 ticks late. The first start must be accepted,
+                         in the model and in GD_STATUS, and own frames of that cycle must pass.
+                         The run ends after that cycle, because the two deviations of the next
+                         cycle leave no majority for a correct start
+first_start_ahead_10m    The same with the faulty frame also naming the next cycle's count, for
+                         4 more cycles, checked against the model
+first_start_5m           The 5 Mbit/s cluster with coldstart nodes in slots 2 and 13, the one of
+                         slot 13 250 ticks late
+engine_first_count_10m   Faulty engine, three correct sync nodes: its first start names a count
+                         7 ahead of the cluster's and must be refused. Later starts are correct
+                         and checked against the model
+engine_first_early_10m   The first start on time with the right count, but tol + 400 ns early,
+                         outside every prediction, must be refused
+engine_first_late_5m     The same tol + 400 ns late at 5 Mbit/s
+anchor_candidate_5m      The 5 Mbit/s cluster with the sync nodes of slots 5 and 9 correct and
+                         a faulty node in slot 1 that sends, in every cycle and with a count two
+                         ahead, on A a header with slot ID 10 3.5 MT late and on B one with slot
+                         ID 1 2 MT early. Its two predictions hold the current set until past
+                         the start and send the correct candidates to the next set. The first
+                         start must be accepted, checked against the model
 channel_skew_10m         One remote sync node on both channels, B 12 microticks later than A,
                          the engine silent and no line jitter. GD_MEASURED must be the frames'
                          spacing within 2 ticks in every cycle after the rate is learned, and
@@ -2826,6 +2850,9 @@ and a half times over, so the wall times are several times the processor
 times. The processor time covers the solvers. The run took 551 s of wall time
 and 505 s of processor time for eight proofs (7 passed, and
 guardian_enable_short known, since removed, see guardian_enable below).
+The guardian's unsynchronized cycle start check has changed since that run.
+guardian_window and guardian_enable were then run again alone, each with
+``make formal PROOF=<name>``, and pass in 1 s and 16 s of processor time.
 
 ===================== ============================= ============================ ================= ======== ======== ============
 Proof                 Unit and size                 Kind and depth               Engines           Wall (s) CPU (s)  Result
@@ -2883,8 +2910,8 @@ Guardian windows (guardian_window)
     bgen_in_window in stg_guardian_window.
 
 Guardian enables in the configured windows (guardian_enable)
-    The guardian's watch, time base, synchronization and window units
-    (stg_guardian_watch, _time, _sync and _window) run on a small schedule of
+    The guardian's watch, time base, synchronization, candidate set and window
+    units (stg_guardian_watch, _time, _sync, _sets and _window) run on a small schedule of
     2 static slots of 24 ticks with the owner window from tick 2 to 22 and the
     shadow window from tick 4, 2 ticks each of dynamic segment, symbol window
     and NIT, 2 ticks to the macrotick, a rate interval of 4 ticks and a
