@@ -1315,8 +1315,13 @@ cycles of 1 ms the drift term is 249 ticks, and D of 9 MT (720 ticks) holds
 the margin of 656 ticks with the offset correction limit of 320 uT. Both
 choices keep D = Q + d + 1 with Q of 1 MT.
 
-No cluster test is marked as a known failure. restart_cycle0 first missed
-the restart target at 11.446 ms, because the coldstart nodes kept the lost
+guardian_late_candidate, its three variants and guardian_count_vote are
+marked as known failures. In guardian_late_candidate the joiner's guardian
+refuses every cycle start of the joiner's engine and blocks its frames, and
+in guardian_count_vote the guardian of every correct node takes the faulty
+node's count and cuts its own node's frames.
+
+restart_cycle0 first missed the restart target at 11.446 ms, because the coldstart nodes kept the lost
 leader's startup frame of cycle 0 as the first of a pair and did not join the
 next leader. A kept frame whose pair does not come within a cycle is now
 dropped (*Stanger-TTCC protocol*, section Startup).
@@ -1346,8 +1351,8 @@ Noise at 1e-3, payloads of 0 to 254 bytes  99.9% of 5,000 5,010 of 5,010     noi
 Guardians in the cluster
 ------------------------
 
-These tests run four nodes with their guardians armed and read GD_STATUS of
-every live node through its host port. Each checks every frame on the wire
+These tests run four or five nodes with their guardians armed and read
+GD_STATUS of every live node through its host port. Each checks every frame on the wire
 and every delivery against the reference model, outside the window named in
 its line.
 
@@ -1425,6 +1430,31 @@ guardian_faulty_count    A sync node in slot 1 joins two coldstart nodes and a s
                          its second cycle in SYNC must reach the wire whole with the cluster's
                          cycle count, and every other host reads its slot against the model.
                          guardian_faulty_count_cut cuts the faulty frame after its header CRC
+guardian_late_candidate  A sync node in key slot 4 joins two coldstart nodes and a sync node
+                         at 10 Mbit/s (cycles of 492 MT, 8 static slots of 35 MT, D of 4 MT),
+                         with its guardian armed (margin 174, tolerance 125 ticks), its rate
+                         learned and in UNSYNC. From two cycles before its RUN, the testbench
+                         sends the slot 8 sync frame of the faulty sync node in place of that
+                         node's own, 155 ticks after its action point, with the cluster's
+                         cycle count and good CRCs. The joiner's guardian must be in SYNC after
+                         the second cycle start of the joiner's engine and in each of its first
+                         6 cycles of normal operation. Every frame that the joiner starts must
+                         reach the wire whole with the cluster's cycle count, every other good
+                         host reads its slot against the model, and every good node stays in
+                         normal operation. guardian_late_candidate_216 sends the faulty frame
+                         216 ticks late, guardian_late_candidate_ahead with the next cycle
+                         count and guardian_late_candidate_cut cut after its header CRC
+guardian_count_vote      A sync node in key slot 6 runs NORMAL_ACTIVE behind its guardian in
+                         SYNC with three other sync nodes at 5 Mbit/s (cycles of 1,142 MT, 13
+                         static slots of 64 MT, D of 4 MT, margin 199, tolerance 222 ticks).
+                         From cycle 8 on the engine of the faulty plain node sends in each of
+                         its four static slots, on time, a frame with the sync flag and the
+                         next cycle count, which its own guardian cuts after the header CRC.
+                         Each of these headers must be on the wire. For 6 cycles the node's
+                         guardian must stay in SYNC and the node in NORMAL_ACTIVE, every frame
+                         that the node starts must reach the wire whole with the cluster's
+                         cycle count, and every other good host reads its slot against the
+                         model
 ======================== ======================================================================
 
 guardian_sr1 holds the engine's clock rather than forcing the cycle start
@@ -1442,6 +1472,26 @@ txen_n_o, which the guardian must see to take a frame as its own. The test
 moves the forged frames out of the wire record once it has read the slot
 results, because the reference model finds the frame of a slot by the slot
 ID in its header and would take a forged slot ID for that slot's frame.
+
+guardian_late_candidate and guardian_count_vote run five nodes, so that the
+cluster keeps three correct sync nodes besides the faulty one. With only two,
+a late sync frame would be one of two deviations at their synchronized
+guardians, which would then refuse every cycle start, and one of three
+readings at their engines, whose midpoint it would move by half its lateness,
+further than an offset correction limit that the tolerance of 125 ticks
+allows. Every oscillator lies within 100 ppm, and each test stops when its
+margin or tolerance breaks rule 1 or 2 of *Stanger-TTCC protocol*, section Bus
+guardian, Configuration, taken with a precision of 40 ticks (500 ns) and the
+offset correction limit of the test (24 uT and 32 uT). guardian_late_candidate
+holds the faulty node's transceiver and sends the late frame at the star, so
+that its lateness does not depend on that node's guardian, and it stops when
+the frame would not end inside that node's own owner window. A joiner that is
+not a coldstart node sends nothing before NORMAL_ACTIVE, which it enters in
+the NIT of the third cycle after the one in which it integrated, so the
+guardian must be in SYNC two cycles before the joiner sends its first frame.
+guardian_count_vote forces the sync flag and the cycle count at the encoder
+inputs of the faulty node in the NIT before each cycle, as guardian_own_cut
+does, so that its own guardian sees these frames as its own.
 
 Membership and wakeup in the cluster
 ------------------------------------

@@ -394,6 +394,7 @@ module tb_top #(
   `include "tb_top_ecc.svh"
   `include "tb_top_fifo.svh"
   `include "tb_top_rejoin.svh"
+  `include "tb_top_evidence.svh"
 
   // Test selection
   initial begin
@@ -515,6 +516,8 @@ module tb_top #(
       "fifo_frame_out": test_fifo_frame_out();
       "guardian_faulty_count": test_guardian_faulty_count();
       "return_own_reading": test_return_own_reading();
+      "guardian_late_candidate": test_guardian_late_candidate();
+      "guardian_count_vote": test_guardian_count_vote();
       default: fail_now($sformatf("unknown or missing test name \"%s\" (+test=<name>)", test_name));
     endcase
     finish_test();

@@ -32,6 +32,10 @@ bit arm_guardians;
 // Cluster precision that the guardian margin covers, in ticks
 int guardian_precision_ticks;
 
+// Guardian margin and tolerance that a test sets itself, in ticks (0 derives them)
+int guardian_margin_set;
+int guardian_tolerance_set;
+
 // Slots whose receive results are read but not checked, and senders whose frames a test checks
 // on the wire itself
 bit unchecked_slot[int];
@@ -112,6 +116,8 @@ task automatic set_defaults();
   quick_bring_up = 1'b0;
   stuck_reads = 0;
   guardian_precision_ticks = 0;
+  guardian_margin_set = 0;
+  guardian_tolerance_set = 0;
   guardian_symbol_permit = 1'b0;
   // The engine never uses bg_clk_i while the guardian is not built, and every oscillator edge
   // costs a full simulation step, so long runs may hold the guardian clocks
@@ -368,6 +374,8 @@ task automatic arm_guardian(int n);
   end
   margin = guardian_margin_ticks(c);
   tolerance = 5 + c.offset_limit * ticks_per_ut + drift + 80 + line_ticks;
+  if (guardian_margin_set > 0) margin = guardian_margin_set;
+  if (guardian_tolerance_set > 0) tolerance = guardian_tolerance_set;
   if (margin >= c.action_point * 80)
     fail_now($sformatf("node %0d: guardian margin %0d ticks does not fit D x T = %0d ticks", n,
                        margin, c.action_point * 80));

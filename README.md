@@ -475,6 +475,20 @@ Failing tests, marked known in their test lists:
   read of word 1 of the two skipped buffers that follow it, where the
   specification tries them and drops the frame. The frame itself is stored
   whole and popped. The cause in the RTL was not analysed.
+- guardian_late_candidate, guardian_late_candidate_216,
+  guardian_late_candidate_ahead and guardian_late_candidate_cut (cluster),
+  the guardian's candidate in UNSYNC below. A faulty sync node in the last
+  sync slot before a joiner's first cycle start sends its frame 155 or 216
+  ticks late, with the next cycle count or cut after its header. The
+  joiner's guardian refuses every cycle start of its engine, stays in
+  UNSYNC, and blocks all 12 frames that the joiner starts in its first 6
+  cycles of normal operation.
+- guardian_count_vote (cluster), the count vote in SYNC below. A faulty
+  plain node sends in four static slots frames with the sync flag and the
+  next cycle count, which its own guardian cuts after the header. At the
+  next cycle start the guardian of every correct node takes that count and
+  cuts its own node's frames after the header, and the node under test goes
+  NORMAL_PASSIVE two cycles later.
 
 Open issues in what is built:
 
