@@ -268,12 +268,12 @@ function automatic void check_late_frame(int k, int n, int late_ticks, bit ahead
 endfunction
 
 // Check every frame that a node started in a time range: each must reach the wire whole with the
-// cycle count of the next frame of a good node in the static segment
+// cycle count of the last frame of a good node before it in the same cycle
 function automatic void check_own_frames(string label, int n, realtime from_ns, realtime to_ns,
-                                         output int started, output int whole);
+                                         output int started, output int whole,
+                                         output int counted);
   int blocked;
   int cut_frames;
-  int counted;
   started = 0;
   whole = 0;
   blocked = 0;
@@ -306,12 +306,12 @@ function automatic void check_own_frames(string label, int n, realtime from_ns, 
       end
       whole++;
 
-      // Compare the count with the next frame of a good node
-      for (int k = j + 1; k < wire_frames[ch].size(); k++) begin
+      // Compare the count with the last frame of a good node before it in the same cycle
+      for (int k = j - 1; k >= 0; k--) begin
         wire_frame_t g;
         int sender;
         g = wire_frames[ch][k];
-        if (g.start_ns > f.start_ns + real'(node_cfg[n].static_slots * node_cfg[n].slot_len) *
+        if (g.start_ns < f.start_ns - real'((int'(f.header[35:25]) - 1) * node_cfg[n].slot_len) *
             1000.0)
           break;
         if (g.is_symbol || !g.header_crc_ok) continue;
@@ -319,7 +319,7 @@ function automatic void check_own_frames(string label, int n, realtime from_ns, 
         if (sender < 0 || sender >= nodes || faulty[sender]) continue;
         counted++;
         if (g.header[24:19] != f.header[24:19])
-          error($sformatf("node %0d frame on %s at %0.1f us has cycle count %0d, node %0d sent %0d after it",
+          error($sformatf("node %0d frame on %s at %0.1f us has cycle count %0d, node %0d sent %0d before it",
                           n, ch ? "B" : "A", t / 1000.0, f.header[24:19], sender,
                           g.header[24:19]));
         break;
@@ -364,6 +364,7 @@ task automatic test_guardian_late_candidate();
   int segment;
   int started;
   int whole;
+  int counted;
   int frames;
   int lengths;
   int reads_before[MaxNodes];
@@ -530,8 +531,10 @@ task automatic test_guardian_late_candidate();
   stop_services();
 
   // Expect every frame of the joiner whole on the wire and read by every good host
-  check_own_frames("guardian_late_candidate", joiner, run_at, end_ns - 50_000.0, started, whole);
-  if (started < 10) error($sformatf("only %0d frames of node %0d to check", started, joiner));
+  check_own_frames("guardian_late_candidate", joiner, run_at, end_ns - 50_000.0, started, whole,
+                   counted);
+  if (started < 10 || counted < started / 2)
+    error($sformatf("only %0d frames of node %0d to check, %0d compared", started, joiner, counted));
   check_slot_reads("guardian_late_candidate", joiner, reads_before, 3);
   for (int n = 0; n < nodes; n++)
     if (n != liar && normal_since[n] < 0) error($sformatf("node %0d left normal operation", n));
@@ -616,6 +619,7 @@ task automatic test_guardian_count_vote();
   int liar;
   int started;
   int whole;
+  int counted;
   int frames;
   int lengths;
   int forged;
@@ -741,8 +745,9 @@ task automatic test_guardian_count_vote();
 
   // Expect every frame of the node whole on the wire and read by every good host
   check_own_frames("guardian_count_vote", victim, vote_fault_ns, end_ns - 50_000.0, started,
-                   whole);
-  if (started < 10) error($sformatf("only %0d frames of node %0d to check", started, victim));
+                   whole, counted);
+  if (started < 10 || counted < started / 2)
+    error($sformatf("only %0d frames of node %0d to check, %0d compared", started, victim, counted));
   check_slot_reads("guardian_count_vote", victim, reads_before, 4);
   for (int n = 0; n < nodes; n++)
     if (n != liar && normal_since[n] < 0) error($sformatf("node %0d left normal operation", n));
