@@ -1340,10 +1340,10 @@ the margin of 656 ticks with the offset correction limit of 320 uT. Both
 choices keep D = Q + d + 1 with Q of 1 MT.
 
 guardian_late_candidate, its three variants and guardian_count_vote are
-marked as known failures. In guardian_late_candidate the joiner's guardian
-refuses every cycle start of the joiner's engine and blocks its frames, and
-in guardian_count_vote the guardian of every correct node takes the faulty
-node's count and cuts its own node's frames.
+marked as known failures. In every cluster run whose bg_clk_i runs, the
+guardian's assertion start_cycle_stable fails within 30 ns of the
+oscillator start, while both resets are held, and the run stops there. With
+``+verilator+error+limit+100000`` the five pass all of their checks.
 
 restart_cycle0 first missed the restart target at 11.446 ms, because the coldstart nodes kept the lost
 leader's startup frame of cycle 0 as the first of a pair and did not join the
@@ -1448,11 +1448,13 @@ guardian_faulty_count    A sync node in slot 1 joins two coldstart nodes and a s
                          slot 4, with its guardian armed and in UNSYNC. In the cycle in which
                          it integrates, the testbench sends the slot 4 frame in place of that
                          node's own, on time with good CRCs and the cycle count one ahead, so
-                         the joiner's guardian enters SYNC with a wrong count. It must count
-                         one violation per frame with another count in its first cycle in
-                         SYNC and none from then on. Every frame that the joiner starts from
-                         its second cycle in SYNC must reach the wire whole with the cluster's
-                         cycle count, and every other host reads its slot against the model.
+                         the last candidate before the joiner's first cycle start names
+                         another count than its engine's. The joiner's guardian must refuse
+                         that start as one violation and stay in UNSYNC, enter SYNC at the
+                         next start and count no violation from then on. Every frame that the
+                         joiner starts from its second cycle start must reach the wire whole
+                         with the cluster's cycle count, and every other host reads its slot
+                         against the model.
                          guardian_faulty_count_cut cuts the faulty frame after its header CRC
 guardian_late_candidate  A sync node in key slot 4 joins two coldstart nodes and a sync node
                          at 10 Mbit/s (cycles of 492 MT, 8 static slots of 35 MT, D of 4 MT),

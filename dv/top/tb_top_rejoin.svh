@@ -68,11 +68,11 @@ endtask
 // sends its slot 4 frame on time and with a good header CRC but with the cycle count one ahead,
 // and with +cut_after_header it stops the frame after its header CRC, as its own guardian does.
 // No sync frame follows in that cycle, so this frame is the last candidate before the node's
-// first cycle start, and the guardian enters SYNC there with a count one ahead. It must count a
-// violation for each frame of that first cycle, take the cluster's count from the vote at the
-// next start and count none from then on. Every frame that the node starts from its second cycle
-// in SYNC must reach the wire whole, be delivered at the other hosts and carry the cycle count of
-// the cluster.
+// first cycle start, and it names a count other than the engine's. The guardian must refuse that
+// start as one violation, enter SYNC at the next start through the confirmed span of the correct
+// candidates in between and count no violation from then on. Every frame that the node starts
+// from its second cycle start must reach the wire whole, be delivered at the other hosts and
+// carry the cycle count of the cluster.
 task automatic test_guardian_faulty_count();
   int joiner;
   int liar;
@@ -88,10 +88,8 @@ task automatic test_guardian_faulty_count();
   int late_syncs;
   int early;
   int cut_frames;
-  int guardian_count;
-  int off_count;
-  int violations_at_sync;
-  int violations_first;
+  int violations_before;
+  int violations_at_first;
   int violations_after;
   bit cut;
   header_t h;
@@ -213,6 +211,7 @@ task automatic test_guardian_faulty_count();
     error($sformatf("node %0d POC_STATUS %08h after the faulty frame, expected INTEGRATION_CHECK",
                     joiner, poc));
   show_guardian(joiner, "after the faulty frame", status);
+  violations_before = int'(status[31:16]);
   if (status[2:0] != 3'd1)
     error($sformatf("node %0d guardian in state %0d before its first cycle start, expected UNSYNC",
                     joiner, status[2:0]));
@@ -254,47 +253,36 @@ task automatic test_guardian_faulty_count();
     error($sformatf("%0d sync frames between the faulty frame and the first cycle start",
                     late_syncs));
 
-  // Expect SYNC from the first cycle start, with the candidate's count
-  show_guardian(joiner, "first cycle in SYNC", status);
-  if (int'(status[2:0]) != GuardianSync)
-    error($sformatf("node %0d guardian in state %0d after its first cycle start, expected SYNC",
+  // Expect the first cycle start refused, because the latest candidate names another count
+  show_guardian(joiner, "after its first cycle start", status);
+  if (int'(status[2:0]) != 3'd1)
+    error($sformatf("node %0d guardian in state %0d after its first cycle start, expected UNSYNC",
                     joiner, status[2:0]));
-  violations_at_sync = int'(status[31:16]);
+  if (int'(status[31:16]) != violations_before + 1)
+    error($sformatf("node %0d guardian counted %0d violations at its first cycle start, expected 1",
+                    joiner, int'(status[31:16]) - violations_before));
+  violations_at_first = int'(status[31:16]);
 
-  // Expect one violation per frame of the first cycle in SYNC with another cycle count
-  guardian_count = (wrong_count + 1) % 64;
+  // Expect SYNC from the second cycle start through the confirmed span, with no violation in the
+  // cycle between
   second_start = first_start + real'(cycle_ns(0));
   wait_until(second_start + 5000.0);
-  show_guardian(joiner, "second cycle in SYNC", status);
+  show_guardian(joiner, "after its second cycle start", status);
   if (int'(status[2:0]) != GuardianSync)
-    error($sformatf("node %0d guardian in state %0d in its second cycle, expected SYNC", joiner,
-                    status[2:0]));
-  off_count = 0;
-  for (int ch = 0; ch < 2; ch++)
-    foreach (wire_frames[ch][i])
-      if (wire_frames[ch][i].start_ns > first_start + 5000.0 &&
-          wire_frames[ch][i].start_ns < second_start && !wire_frames[ch][i].is_symbol &&
-          wire_frames[ch][i].header_crc_ok &&
-          int'(wire_frames[ch][i].header[24:19]) != guardian_count)
-        off_count++;
-  violations_first = int'(status[31:16]) - violations_at_sync;
+    error($sformatf("node %0d guardian in state %0d after its second cycle start, expected SYNC",
+                    joiner, status[2:0]));
   violations_after = int'(status[31:16]);
-  $display("guardian_faulty_count: %0d frames of the first cycle in SYNC carry a count other than %0d, %0d violations counted",
-           off_count, guardian_count, violations_first);
-  if (off_count < 2)
-    error($sformatf("only %0d frames of the cluster in node %0d's first cycle in SYNC", off_count,
-                    joiner));
-  if (violations_first != off_count)
-    error($sformatf("node %0d guardian counted %0d violations in its first cycle in SYNC, %0d frames carry a count other than %0d",
-                    joiner, violations_first, off_count, guardian_count));
+  if (violations_after != violations_at_first)
+    error($sformatf("node %0d guardian counted %0d violations between its first and second cycle starts",
+                    joiner, violations_after - violations_at_first));
 
   // Follow the joiner's guardian once per cycle until the joiner has sent for 9 cycles
   wait_until(second_start + 0.5 * real'(cycle_ns(0)));
   joined_at = -1;
   for (int k = 2; k <= 24; k++) begin
-    show_guardian(joiner, $sformatf("cycle %0d in SYNC", k), status);
+    show_guardian(joiner, $sformatf("cycle %0d after its first start", k), status);
     if (int'(status[2:0]) != GuardianSync)
-      error($sformatf("node %0d guardian in state %0d in its cycle %0d in SYNC", joiner,
+      error($sformatf("node %0d guardian in state %0d in cycle %0d after its first start", joiner,
                       status[2:0], k));
     if (joined_at < 0 && normal_since[joiner] >= 0) joined_at = normal_since[joiner];
     if (joined_at >= 0 && $realtime - joined_at > 9.0 * real'(cycle_ns(0))) break;
@@ -302,8 +290,8 @@ task automatic test_guardian_faulty_count();
   end
   if (joined_at < 0) fail_now($sformatf("node %0d reached no normal operation", joiner));
 
-  // Expect every guardian in SYNC at the end, the joiner's without a violation since its first
-  // cycle in SYNC and the others' without one over the last 4 cycles
+  // Expect every guardian in SYNC at the end, the joiner's without a violation since its second
+  // cycle start and the others' without one over the last 4 cycles
   read_guardians(before_end);
   #(4.0 * real'(cycle_ns(0)));
   read_guardians(at_end);
@@ -313,13 +301,13 @@ task automatic test_guardian_faulty_count();
       error($sformatf("node %0d guardian counted %0d violations in the last 4 cycles", n,
                       at_end[n][31:16] - before_end[n][31:16]));
   if (int'(at_end[joiner][31:16]) != violations_after)
-    error($sformatf("node %0d guardian counted %0d violations after its first cycle in SYNC",
+    error($sformatf("node %0d guardian counted %0d violations after its second cycle start",
                     joiner, int'(at_end[joiner][31:16]) - violations_after));
   end_ns = $realtime;
   stop_services();
 
-  // Expect every frame that the joiner started from its second cycle in SYNC on the wire whole,
-  // in the cluster's cycle count. Frames of the first cycle may be cut.
+  // Expect every frame that the joiner started from its second cycle start on the wire whole, in
+  // the cluster's cycle count. Frames of the cycle before may be blocked.
   started = 0;
   early = 0;
   whole = 0;
@@ -372,7 +360,7 @@ task automatic test_guardian_faulty_count();
       end
     end
   end
-  $display("guardian_faulty_count: node %0d started %0d frames before its second cycle in SYNC and %0d from then on, %0d passed whole and %0d cut, %0d compared with the cluster's count",
+  $display("guardian_faulty_count: node %0d started %0d frames before its second cycle start and %0d from then on, %0d passed whole and %0d cut, %0d compared with the cluster's count",
            joiner, early, started, whole, cut_frames, counted);
   if (started < 16) error($sformatf("only %0d frames of node %0d to check", started, joiner));
 

@@ -476,19 +476,14 @@ Failing tests, marked known in their test lists:
   specification tries them and drops the frame. The frame itself is stored
   whole and popped. The cause in the RTL was not analysed.
 - guardian_late_candidate, guardian_late_candidate_216,
-  guardian_late_candidate_ahead and guardian_late_candidate_cut (cluster),
-  the guardian's candidate in UNSYNC below. A faulty sync node in the last
-  sync slot before a joiner's first cycle start sends its frame 155 or 216
-  ticks late, with the next cycle count or cut after its header. The
-  joiner's guardian refuses every cycle start of its engine, stays in
-  UNSYNC, and blocks all 12 frames that the joiner starts in its first 6
-  cycles of normal operation.
-- guardian_count_vote (cluster), the count vote in SYNC below. A faulty
-  plain node sends in four static slots frames with the sync flag and the
-  next cycle count, which its own guardian cuts after the header. At the
-  next cycle start the guardian of every correct node takes that count and
-  cuts its own node's frames after the header, and the node under test goes
-  NORMAL_PASSIVE two cycles later.
+  guardian_late_candidate_ahead, guardian_late_candidate_cut and
+  guardian_count_vote (cluster). The concurrent assertion start_cycle_stable
+  of the guardian fails in every cluster run whose bg_clk_i runs, 17 to
+  28 ns after the oscillators start, while both resets are still held, so
+  these runs fail on it. The other armed and guardian cluster tests fail on
+  it too and are not marked. With `+verilator+error+limit+100000`, which
+  lets the run go on past that one failure, each of the five passes all of
+  its checks, and no assertion fails after the resets are released.
 
 Open issues in what is built:
 
