@@ -1400,12 +1400,6 @@ cycles of 1 ms the drift term is 249 ticks, and D of 9 MT (720 ticks) holds
 the margin of 656 ticks with the offset correction limit of 320 uT. Both
 choices keep D = Q + d + 1 with Q of 1 MT.
 
-guardian_late_candidate, its three variants and guardian_count_vote are
-marked as known failures. In every cluster run whose bg_clk_i runs, the
-guardian's assertion start_cycle_stable fails within 30 ns of the
-oscillator start, while both resets are held, and the run stops there. With
-``+verilator+error+limit+100000`` the five pass all of their checks.
-
 restart_cycle0 first missed the restart target at 11.446 ms, because the coldstart nodes kept the lost
 leader's startup frame of cycle 0 as the first of a pair and did not join the
 next leader. A kept frame whose pair does not come within a cycle is now
