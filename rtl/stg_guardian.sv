@@ -516,13 +516,13 @@ module stg_guardian
   `STG_ASSERT(request_held, rbus_req_i.valid && !rbus_rsp_o.valid |=> rbus_req_i.valid)
   `STG_ASSERT(launch_only_waited, req_src_valid && req_src_ready |=> bridge_q == BridgeWait)
   // Check that the count has settled while the strobe passed the synchronizer
-  // The check starts after the first reset of the guardian domain, because the count register
-  // has no reset and a random start state can raise the strobe in the first ticks.
+  // The check starts after the reset pin of the guardian domain has been seen low, because the
+  // count register has no reset and a random start state can raise the strobe in the first ticks.
 `ifndef STG_NO_ASSERT
   logic bg_reset_seen = 1'b0;
 
   always @(posedge bg_clk_i) begin
-    if (!bg_rst_n) begin
+    if (!bg_rst_n_i) begin
       bg_reset_seen <= 1'b1;
     end
   end
