@@ -1165,6 +1165,15 @@ fifo_frame_out        The FIFO full and overflowing, then the configuration of t
                       FIFO_STATUS never counts more frames than members, pops return the
                       frames oldest first and pass the members whose frame was taken out, and
                       no frame comes out twice
+fifo_pop_commit_far   A FIFO of three members of 127 words, full, and frames of 127 words from
+                      node 0 in static slots 3, 4 and 5 of every cycle. Once a cycle a pop is
+                      accepted 100, 90, 80, 75, 72, 71 or 70 clocks before the end of one of
+                      these slots, in turn. The pop holds the lock of the oldest member when
+                      the commit asks for it, so FIFO_STATUS reads 0x003 after the slot, the
+                      overflow flag stays clear, the frame goes into the member just emptied
+                      and comes out whole three pops later
+fifo_pop_commit_near  The same with the pop accepted 69, 68, 65, 60, 55, 50, 45 and 40 clocks
+                      before the slot end, so that it ends after the slot end
 ===================== =========================================================================
 
 The message RAM tests plant errors through ECC_INJECT and a write of the
@@ -1194,6 +1203,18 @@ members' new-data bits. From this the model predicts FIFO_STATUS, the NEW_DATA
 bits, ERROR_FLAGS[12] and the buffer and frame of every pop. Node 0 sends in
 the even cycles only, so the host writes, reads and pops in the odd cycles, and
 the commits of an even cycle are predicted in slot order.
+
+A commit tests whether its FIFO buffer is free only once it holds that buffer's
+lock, so the model takes a pop and a commit in the order in which they take the
+lock. fifo_pop_commit aims the pop with the host delays off, after a NOP to
+POC_CMD has timed the path from the call to the last handshake, and finds the
+slot end of node 1 from its key slot frame, whose transmit enable falls one
+clock after the action point microtick. Every pop is accepted before the slot
+end and takes its lock a few clocks later, so the model pops first and then
+commits. The test reads OBF_STATUS until the pop has ended, logs the clocks
+around its end, and fails unless every pop lands on its aimed clock and at
+least the number of pops that ``+late_pops`` gives ends after the slot end (four
+in fifo_pop_commit_near).
 
 overlap_write rewrites the transmit buffer half a cycle ahead of its action
 point, well before the lock, so the model allows only that rewrite in the

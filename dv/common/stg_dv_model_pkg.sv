@@ -278,6 +278,9 @@ package stg_dv_model_pkg;
     // word 1 is uncorrectable is skipped for the one after it, at most twice. A skipped buffer
     // becomes the last one, also when the frame is then dropped. Returns the buffer that took the
     // frame, -1 when the FIFO was full, or -2 when the frame was dropped at a second bad buffer.
+    // The full test is made under the buffer's lock, so call fifo_pop and fifo_commit in the
+    // order in which they take it: a pop that holds the lock when the commit asks for it comes
+    // first and leaves its buffer free.
     function automatic int fifo_commit(byte unsigned payload[$]);
       int index;
       int tries;

@@ -513,6 +513,7 @@ module tb_top #(
       "ecc_fifo": test_ecc_fifo();
       "fifo_members": test_fifo_members();
       "fifo_frame_out": test_fifo_frame_out();
+      "fifo_pop_commit": test_fifo_pop_commit();
       "guardian_faulty_count": test_guardian_faulty_count();
       "return_own_reading": test_return_own_reading();
       default: fail_now($sformatf("unknown or missing test name \"%s\" (+test=<name>)", test_name));

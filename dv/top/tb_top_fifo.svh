@@ -177,6 +177,15 @@ endtask
 // One FIFO pop against the model: the buffer, the received header, the new-data bit of the status
 // word and the data. A frame must never come out twice.
 task automatic fifo_pop(string where);
+  int number;
+  bit ok;
+  host[FifoNode].wait_not_busy(RegObfStatus, 200, ok);
+  host[FifoNode].write_ok(RegObfCmd, 32'h1 << 10);
+  fifo_pop_result(where, number);
+endtask
+
+// Wait for a pop issued already to end, take it from the model and check what it returned
+task automatic fifo_pop_result(string where, output int number);
   logic [31:0] value;
   logic [31:0] status;
   logic [31:0] want_header[4];
@@ -186,13 +195,10 @@ task automatic fifo_pop(string where);
   bit data_known[$];
   bit want_error;
   bit ok;
-  int number;
   int seen;
   ecc_fifo_frame_t f;
   rx_header_t h;
   slot_status_t s;
-  host[FifoNode].wait_not_busy(RegObfStatus, 200, ok);
-  host[FifoNode].write_ok(RegObfCmd, 32'h1 << 10);
   host[FifoNode].wait_not_busy(RegObfStatus, 200, ok);
   if (!ok) fail_now($sformatf("%s: the FIFO pop did not end", where));
   number = ecc[FifoNode].fifo_pop(want_error, want_header, want_data, header_known, data_known);
@@ -406,4 +412,337 @@ task automatic test_fifo_frame_out();
   fifo_pop_all("fifo_frame_out: after the data read");
   if (ecc[FifoNode].fifo_removed < 3) error("fewer than three frames were taken out of the FIFO");
   fifo_finish(9, 3);
+endtask
+
+// Pop and commit meeting on the full FIFO. Node 0 sends a frame of 127 words in each of static
+// slots 3, 4 and 5 of every cycle, from buffers whose content changes with the cycle count
+// modulo 4, and node 1 keeps them in a FIFO of three members of 127 words. Once a cycle the FIFO
+// is full and a pop is accepted a given number of clk_i cycles before the end of one of these
+// slots. The pop holds the lock of the oldest member when the commit asks for it, so the commit
+// waits and stores the frame in that member: FIFO_STATUS reads 0x003 after the slot, without
+// the overflow flag, and the frame comes out whole three pops later.
+localparam int PopRaceMembers[3] = '{20, 21, 22};
+localparam int PopRaceLength = 127;
+localparam int PopRaceAfterClocks = 240;
+
+int pop_race_points;
+int pop_race_late;
+int pop_race_offsets[$];
+
+// Clock edge of a node that is running now, counted like txen_fall_clk
+function automatic longint node_edge(int n);
+  return longint'(clk_count[n]) + 1;
+endfunction
+
+// Wait until a node's clock has reached an edge, sleeping through most of a long wait
+task automatic wait_node_edge(int n, longint target);
+  longint left;
+  left = target - node_edge(n);
+  if (left > 64) #(real'(left - 48) * clk_period_ns(n));
+  while (node_edge(n) < target) @(posedge clk[n]);
+endtask
+
+// Write a register of one node from the edge that is running, and return the edge of its last
+// handshake, seen at the AXI port. The write takes effect one clock later.
+task automatic timed_write(int n, logic [15:0] addr, logic [31:0] data, output longint called,
+                           output longint last);
+  bit aw_done;
+  bit w_done;
+  bit sent;
+  called = node_edge(n);
+  aw_done = 1'b0;
+  w_done = 1'b0;
+  sent = 1'b0;
+  last = -1;
+  fork
+    begin
+      host[n].write_ok(addr, data);
+      sent = 1'b1;
+    end
+  join_none
+  while (!aw_done || !w_done) begin
+    @(posedge clk[n]);
+    if (!aw_done && axi_vif[n].awvalid && axi_vif[n].awready) begin
+      aw_done = 1'b1;
+      last = node_edge(n);
+    end
+    if (!w_done && axi_vif[n].wvalid && axi_vif[n].wready) begin
+      w_done = 1'b1;
+      last = node_edge(n);
+    end
+  end
+  wait (sent);
+endtask
+
+// Write a register so that its last handshake falls on a given edge. A NOP to POC_CMD first
+// times the path from the call to the handshake with the host delays off.
+task automatic aimed_write(int n, logic [15:0] addr, logic [31:0] data, longint target,
+                           output longint last);
+  longint called;
+  longint handshake;
+  longint latency;
+  int saved;
+  saved = host[n].delay_max;
+  host[n].delay_max = 0;
+  timed_write(n, RegPocCmd, 32'(CmdNop), called, handshake);
+  latency = handshake - called;
+  if (target - latency <= node_edge(n))
+    fail_now($sformatf("node %0d: no time left to aim a write at edge %0d (now %0d, latency %0d)",
+                       n, target, node_edge(n), latency));
+  wait_node_edge(n, target - latency);
+  timed_write(n, addr, data, called, last);
+  host[n].delay_max = saved;
+endtask
+
+// Numbers of a plusarg list such as 100,69,40
+function automatic void parse_int_list(string list, output int values[$]);
+  int value;
+  bit digits;
+  values = {};
+  value = 0;
+  digits = 1'b0;
+  for (int i = 0; i <= list.len(); i++) begin
+    if (i == list.len() || list[i] == ",") begin
+      if (!digits) begin
+        values = {};
+        return;
+      end
+      values.push_back(value);
+      value = 0;
+      digits = 1'b0;
+    end else if (list[i] >= "0" && list[i] <= "9") begin
+      value = 10 * value + int'(list[i] - "0");
+      digits = 1'b1;
+    end else begin
+      values = {};
+      return;
+    end
+  end
+endfunction
+
+function automatic int pop_race_buffer(int slot, int cycle);
+  return 4 * (slot - FifoSlots[0]) + cycle % 4;
+endfunction
+
+task automatic pop_race_setup();
+  if (nodes != 2) fail_now("this test needs +nodes=2");
+  if (rate != 0) fail_now("this test runs at 10 Mbit/s, one microtick per clock");
+  for (int n = 0; n < nodes; n++) begin
+    node_cfg_t c;
+    c = make_cfg(n, PopRaceLength, 5, 4);
+    if (n == FifoNode) c.fifo_channels = 3;
+    node_cfg[n] = c;
+    model.add_node(c);
+  end
+
+  // Four contents per slot, one for each cycle count modulo 4
+  foreach (FifoSlots[k]) begin
+    for (int base = 0; base < 4; base++) begin
+      buffer_t b;
+      b = make_buffer(4 * k + base, 1'b1, FifoSlots[k], base, 2, 1'b1, 1'b1, PopRaceLength);
+      b.continuous = 1'b1;
+      model.add_buffer(0, b);
+    end
+  end
+  foreach (PopRaceMembers[i]) begin
+    buffer_t b;
+    b = fifo_buffer(PopRaceMembers[i], 1'b1);
+    b.length = PopRaceLength;
+    model.add_buffer(FifoNode, b);
+  end
+  $display("fifo_pop_commit: slot %0d MT, cycle %0d MT, node 0 sends 127 words in slots 3, 4 and 5, members %0d, %0d and %0d",
+           node_cfg[0].slot_len, node_cfg[0].cycle_len, PopRaceMembers[0], PopRaceMembers[1],
+           PopRaceMembers[2]);
+endtask
+
+// Commit of the frame of one slot into the FIFO model, in slot order
+function automatic int pop_race_commit(int slot, int cycle);
+  byte unsigned payload[$];
+  int number;
+  latest_payload(0, pop_race_buffer(slot, cycle), payload);
+  number = ecc[FifoNode].fifo_commit(payload);
+  if (number >= 0) begin
+    ecc_fifo_frame_t f;
+    f.slot = slot;
+    f.cycle = cycle;
+    f.sender = 0;
+    f.payload = payload;
+    ecc_fifo_held[FifoNode][number] = f;
+  end
+  $display("  cycle %0d slot %0d: %s", cycle, slot,
+           number >= 0 ? $sformatf("stored in buffer %0d", number) : "dropped, the FIFO is full");
+  return number;
+endfunction
+
+// Wait for node 1's key slot frame and take its cycle. The static slot grid of node 1 follows
+// from it: its action point microtick is one clock before the transmit enable falls.
+task automatic pop_race_anchor(output int cycle, output longint slot_start[6]);
+  int seen;
+  int macrotick;
+  int segment;
+  longint fall;
+  node_cfg_t c;
+  c = node_cfg[FifoNode];
+  seen = txen_fall_clk[FifoNode][0].size();
+  while (txen_fall_clk[FifoNode][0].size() == seen) #(1000.0);
+  fall = longint'(txen_fall_clk[FifoNode][0][seen]);
+  host[FifoNode].cycle_position(cycle, macrotick, segment);
+  if (segment != 0 || macrotick >= c.key_slot * c.slot_len)
+    fail_now($sformatf("node 1: key slot frame seen at macrotick %0d segment %0d", macrotick,
+                       segment));
+  for (int s = 1; s <= 5; s++)
+    slot_start[s] = fall - 1 - longint'(c.action_point * ut_per_mt(0)) +
+        longint'((s - c.key_slot) * c.slot_len * ut_per_mt(0));
+endtask
+
+// Follow a node that dropped the frame for a full FIFO after the pop emptied a member, so that
+// the later aimed pops are checked on their own. The member stays empty and is the next one to
+// fill, and the overflow flag is set.
+function automatic void pop_race_resync(int number);
+  int index[$];
+  $display("  the frame was dropped, the model follows the node from here");
+  ecc[FifoNode].fifo_new_data[number] = 1'b0;
+  index = ecc[FifoNode].fifo_frames.find_first_index(x) with (x == number);
+  if (index.size() != 0) ecc[FifoNode].fifo_frames.delete(index[0]);
+  index = ecc[FifoNode].fifo_members.find_first_index(x) with (x == number);
+  if (index.size() != 0)
+    ecc[FifoNode].fifo_last = (index[0] + ecc[FifoNode].fifo_members.size() - 1) %
+        ecc[FifoNode].fifo_members.size();
+  ecc[FifoNode].fifo_overflow = 1'b1;
+  ecc[FifoNode].fifo_drops++;
+  ecc_fifo_held[FifoNode].delete(number);
+endfunction
+
+// One cycle with the pop aimed at the end of the target slot
+task automatic pop_race_cycle(int offset, int target);
+  longint slot_start[6];
+  longint slot_end;
+  longint handshake;
+  logic [31:0] value;
+  string where;
+  int cycle;
+  int popped;
+  int stored;
+  longint busy_from;
+  longint done_by;
+  pop_race_anchor(cycle, slot_start);
+  slot_end = slot_start[target] + longint'(node_cfg[FifoNode].slot_len * ut_per_mt(0));
+  where = $sformatf("cycle %0d slot %0d, pop %0d clocks before the slot end", cycle, target,
+                    offset);
+  $display("%t %s: node 1 slot %0d ends at clock %0d", $realtime, where, target, slot_end);
+
+  // The commits of the cycle before, then the drops of the slots before the target. The FIFO
+  // must then be full with the flags clear.
+  fifo_check_state($sformatf("cycle %0d, node 1 key slot", cycle));
+  for (int s = FifoSlots[0]; s < target; s++) void'(pop_race_commit(s, cycle));
+  if (target > FifoSlots[0]) begin
+    wait_node_edge(FifoNode, slot_start[target] + PopRaceAfterClocks);
+    fifo_check_state($sformatf("%s, before the pop", where));
+  end
+  host[FifoNode].read_ok(RegFifoStatus, value);
+  if (value !== 32'h003) begin
+    error($sformatf("%s: FIFO_STATUS %08h before the pop, the test needs 0x003", where, value));
+    return;
+  end
+
+  // Aim the pop and check where its last handshake landed
+  aimed_write(FifoNode, RegObfCmd, 32'h1 << 10, slot_end - longint'(offset), handshake);
+  $display("%t %s: OBF_CMD accepted at clock %0d, %0d clocks before the slot end", $realtime,
+           where, handshake, slot_end - handshake);
+  if (slot_end - handshake != longint'(offset))
+    error($sformatf("%s: the pop was accepted %0d clocks before the slot end", where,
+                    slot_end - handshake));
+  pop_race_offsets.push_back(int'(slot_end - handshake));
+
+  // Find when the pop ends. A read returns the status of its own handshake edge, which lies
+  // between the call and the return, so the end is bounded by the edges around the last read
+  // that still saw the shadow busy.
+  busy_from = -1;
+  do begin
+    longint asked;
+    asked = node_edge(FifoNode);
+    host[FifoNode].read_ok(RegObfStatus, value);
+    if (value[0]) busy_from = asked;
+    if (node_edge(FifoNode) > slot_end + 1000)
+      fail_now($sformatf("%s: the pop has not ended 1,000 clocks after the slot end", where));
+  end while (value[0]);
+  done_by = node_edge(FifoNode);
+  $display("%t %s: the pop ended between clocks %0d and %0d, %0d to %0d after the slot end",
+           $realtime, where, busy_from, done_by, busy_from - slot_end, done_by - slot_end);
+  if (busy_from >= slot_end) pop_race_late++;
+
+  // The pop takes the oldest frame, and the commit the member it emptied
+  fifo_pop_result(where, popped);
+  stored = pop_race_commit(target, cycle);
+  if (popped < 0 || stored != popped)
+    error($sformatf("%s: the FIFO model pops buffer %0d and stores in %0d", where, popped, stored));
+
+  // FIFO_STATUS 0x003 and no overflow after the commit
+  wait_node_edge(FifoNode, slot_end + PopRaceAfterClocks);
+  host[FifoNode].read_ok(RegFifoStatus, value);
+  if (value !== 32'h003) begin
+    error($sformatf("%s: FIFO_STATUS %08h after the slot, expected 0x003 (the frame in buffer %0d)",
+                    where, value, popped));
+    if (value === 32'h102 && stored >= 0) pop_race_resync(stored);
+  end
+  fifo_check_state($sformatf("%s, after the slot", where));
+  pop_race_points++;
+
+  // The slots after the target drop their frames, checked in the next cycle
+  for (int s = target + 1; s <= FifoSlots[2]; s++) void'(pop_race_commit(s, cycle));
+endtask
+
+task automatic test_fifo_pop_commit();
+  string list;
+  int offsets[$];
+  int cycle;
+  int macrotick;
+  int segment;
+  longint slot_start[6];
+  int late_needed;
+  string landed;
+  if (!$value$plusargs("offsets=%s", list)) list = "100,90,80,75,72,71,70,69,68,65,60,55,50,45,40";
+  if (!$value$plusargs("late_pops=%d", late_needed)) late_needed = 1;
+  parse_int_list(list, offsets);
+  if (offsets.size() == 0) fail_now($sformatf("bad +offsets list \"%s\"", list));
+  pop_race_setup();
+  fifo_start();
+  stop_services();
+  watchdog_cycles = clk_count[0] + longint'(offsets.size() + 10) * longint'(node_cfg[0].cycle_len) * 80;
+
+  // Fill the FIFO with the three frames of this cycle, from before node 1's key slot
+  host[FifoNode].cycle_position(cycle, macrotick, segment);
+  if (segment != 0 || macrotick >= node_cfg[FifoNode].slot_len + node_cfg[FifoNode].action_point)
+    fail_now($sformatf("the FIFO was drained only at macrotick %0d of cycle %0d", macrotick, cycle));
+  pop_race_anchor(cycle, slot_start);
+  $display("%t fifo_pop_commit: cycle %0d fills the FIFO", $realtime, cycle);
+  foreach (FifoSlots[k]) void'(pop_race_commit(FifoSlots[k], cycle));
+
+  // One aimed pop a cycle, the target slot turning through 3, 4 and 5
+  foreach (offsets[i]) begin
+    if (offsets[i] <= 0 || offsets[i] > 1000)
+      fail_now($sformatf("offset %0d is outside 1 to 1,000 clocks", offsets[i]));
+    pop_race_cycle(offsets[i], FifoSlots[i%3]);
+  end
+
+  // Stop node 0 before it sends again, then every stored frame must come out whole, oldest first
+  pop_race_anchor(cycle, slot_start);
+  halt_commanded[0] = 1'b1;
+  host[0].poc_command(CmdFreeze);
+  fifo_check_state($sformatf("cycle %0d, node 0 frozen", cycle));
+  fifo_pop_all("fifo_pop_commit");
+  landed = "";
+  foreach (pop_race_offsets[i]) begin
+    if (i > 0) landed = {landed, ", "};
+    landed = {landed, $sformatf("%0d", pop_race_offsets[i])};
+  end
+  $display("fifo_pop_commit: %0d aimed pops at %s clocks before the slot end, %0d of them ended after it",
+           pop_race_points, landed, pop_race_late);
+  if (pop_race_points != offsets.size())
+    error($sformatf("only %0d of %0d aimed pops reached their check", pop_race_points,
+                    offsets.size()));
+  if (pop_race_late < late_needed)
+    error($sformatf("only %0d aimed pops ended after the slot end, %0d needed", pop_race_late,
+                    late_needed));
+  fifo_finish(offsets.size() + 3, 1);
 endtask
