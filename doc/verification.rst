@@ -1807,16 +1807,42 @@ mts_short             A symbol window one macrotick too short, which the configu
                       drops them
 mts_armed             mts with every guardian armed and its symbol window permitted, D of 7 MT
                       and minislots that keep their action point D from both ends
+freeze_dyn_10m        Two nodes, TSS of 11 bits, D of 4 MT, minislots of 8 MT with their action
+                      point at 4 MT, and a frame of 27 words from node 0 in the first dynamic
+                      slot on channel A (664 bits up to its closing 0). FREEZE takes effect 10
+                      clocks after the frame start, in its middle, in the middle of its closing
+                      0, one clock before the action point that would end the closing 0, and
+                      in its closing 1. POC_STATUS must show HALT, txen_n_o and txd_o must be
+                      high by the end the frame would have had, node 0 must start nothing
+                      more, a configuration write of the buffer must end within 128 clocks of
+                      that end, and node 1 must deliver the frame whole exactly when it is
+                      whole on the line. Node 0 then returns to normal operation
+freeze_dyn_5m         The same at 5 Mbit/s
+freeze_dyn_2m5        The same at 2.5 Mbit/s
+freeze_dyn_both       The same at 10 Mbit/s with the frame on both channels
 ===================== =========================================================================
 
-The tests lookahead, dyn_cfg_check and dyn_one_channel are in the top-level
-list. The other dynamic segment, shadow and media test symbol tests need three
-nodes, so they are in the cluster list (``make test-cluster``) with
-``+nodes=3``. In these
-tests a dynamic reference model, written from *Stanger-TTCC protocol*, section
+The tests lookahead, dyn_cfg_check, dyn_one_channel and freeze_dyn are in the
+top-level list. The other dynamic segment, shadow and media test symbol tests
+need three nodes, so they are in the cluster list (``make test-cluster``) with
+``+nodes=3``. In these tests a dynamic reference model, written from *Stanger-TTCC protocol*, section
 Dynamic segment, walks the minislots of both channels and predicts every
 dynamic frame, its minislot and stretched end, every deferral and the result
 that each receiver commits.
+
+freeze_dyn takes the end that the frame would have had from the configuration
+alone. The frame starts one clock after the action point of minislot 0, which
+lies N x L + minislot_ap - D macroticks after that of node 0's key slot (slot
+1), whose own transmit enable gives the grid. The first bit of the closing 0
+ends 8 x 664 microticks after the frame start, the closing 0 is held to the
+first minislot action point at or after that, and the closing 1 takes one bit
+more from the clock after it. The grid is allowed one microtick and the rate
+correction in use, read from SYNC_STATUS. The lock of a sent frame is released
+one clock after the frame ends and a host transfer holds a lock for under 80
+clocks, so the configuration write must be seen done 128 clocks after the
+later of that end and its command. When node 0 still holds a channel after a
+point, the test resets node 0 to free the channel, so that the later points
+still run, and brings it back with its whole configuration.
 
 shadow_takeover runs four nodes, so that three correct nodes keep vouching
 for each other in M while the master is silent. Two survivors of three keep

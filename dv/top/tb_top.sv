@@ -393,6 +393,7 @@ module tb_top #(
   `include "tb_top_spec.svh"
   `include "tb_top_ecc.svh"
   `include "tb_top_fifo.svh"
+  `include "tb_top_freeze.svh"
   `include "tb_top_rejoin.svh"
 
   // Test selection
@@ -514,6 +515,7 @@ module tb_top #(
       "fifo_members": test_fifo_members();
       "fifo_frame_out": test_fifo_frame_out();
       "fifo_pop_commit": test_fifo_pop_commit();
+      "freeze_dyn": test_freeze_dyn();
       "guardian_faulty_count": test_guardian_faulty_count();
       "return_own_reading": test_return_own_reading();
       default: fail_now($sformatf("unknown or missing test name \"%s\" (+test=<name>)", test_name));
