@@ -642,6 +642,7 @@ task automatic pop_race_cycle(int offset, int target);
   host[FifoNode].read_ok(RegFifoStatus, value);
   if (value !== 32'h003) begin
     error($sformatf("%s: FIFO_STATUS %08h before the pop, the test needs 0x003", where, value));
+    for (int s = target; s <= FifoSlots[2]; s++) void'(pop_race_commit(s, cycle));
     return;
   end
 
