@@ -1250,6 +1250,15 @@ fifo_frame_out        The FIFO full and overflowing, then the configuration of t
                       FIFO_STATUS never counts more frames than members, pops return the
                       frames oldest first and pass the members whose frame was taken out, and
                       no frame comes out twice
+fifo_pop_commit_far   A FIFO of three members of 127 words, full, and frames of 127 words from
+                      node 0 in static slots 3, 4 and 5 of every cycle. Once a cycle a pop is
+                      accepted 100, 90, 80, 75, 72, 71 or 70 clocks before the end of one of
+                      these slots, in turn. The pop holds the lock of the oldest member when
+                      the commit asks for it, so FIFO_STATUS reads 0x003 after the slot, the
+                      overflow flag stays clear, the frame goes into the member just emptied
+                      and comes out whole three pops later
+fifo_pop_commit_near  The same with the pop accepted 69, 68, 65, 60, 55, 50, 45 and 40 clocks
+                      before the slot end, so that it ends after the slot end
 ===================== =========================================================================
 
 The message RAM tests plant errors through ECC_INJECT and a write of the
@@ -1279,6 +1288,18 @@ members' new-data bits. From this the model predicts FIFO_STATUS, the NEW_DATA
 bits, ERROR_FLAGS[12] and the buffer and frame of every pop. Node 0 sends in
 the even cycles only, so the host writes, reads and pops in the odd cycles, and
 the commits of an even cycle are predicted in slot order.
+
+A commit tests whether its FIFO buffer is free only once it holds that buffer's
+lock, so the model takes a pop and a commit in the order in which they take the
+lock. fifo_pop_commit aims the pop with the host delays off, after a NOP to
+POC_CMD has timed the path from the call to the last handshake, and finds the
+slot end of node 1 from its key slot frame, whose transmit enable falls one
+clock after the action point microtick. Every pop is accepted before the slot
+end and takes its lock a few clocks later, so the model pops first and then
+commits. The test reads OBF_STATUS until the pop has ended, logs the clocks
+around its end, and fails unless every pop lands on its aimed clock and at
+least the number of pops that ``+late_pops`` gives ends after the slot end (four
+in fifo_pop_commit_near).
 
 overlap_write rewrites the transmit buffer half a cycle ahead of its action
 point, well before the lock, so the model allows only that rewrite in the
@@ -1917,16 +1938,42 @@ mts_short             A symbol window one macrotick too short, which the configu
                       drops them
 mts_armed             mts with every guardian armed and its symbol window permitted, D of 7 MT
                       and minislots that keep their action point D from both ends
+freeze_dyn_10m        Two nodes, TSS of 11 bits, D of 4 MT, minislots of 8 MT with their action
+                      point at 4 MT, and a frame of 27 words from node 0 in the first dynamic
+                      slot on channel A (664 bits up to its closing 0). FREEZE takes effect 10
+                      clocks after the frame start, in its middle, in the middle of its closing
+                      0, one clock before the action point that would end the closing 0, and
+                      in its closing 1. POC_STATUS must show HALT, txen_n_o and txd_o must be
+                      high by the end the frame would have had, node 0 must start nothing
+                      more, a configuration write of the buffer must end within 128 clocks of
+                      that end, and node 1 must deliver the frame whole exactly when it is
+                      whole on the line. Node 0 then returns to normal operation
+freeze_dyn_5m         The same at 5 Mbit/s
+freeze_dyn_2m5        The same at 2.5 Mbit/s
+freeze_dyn_both       The same at 10 Mbit/s with the frame on both channels
 ===================== =========================================================================
 
-The tests lookahead, dyn_cfg_check and dyn_one_channel are in the top-level
-list. The other dynamic segment, shadow and media test symbol tests need three
-nodes, so they are in the cluster list (``make test-cluster``) with
-``+nodes=3``. In these
-tests a dynamic reference model, written from *Stanger-TTCC protocol*, section
+The tests lookahead, dyn_cfg_check, dyn_one_channel and freeze_dyn are in the
+top-level list. The other dynamic segment, shadow and media test symbol tests
+need three nodes, so they are in the cluster list (``make test-cluster``) with
+``+nodes=3``. In these tests a dynamic reference model, written from *Stanger-TTCC protocol*, section
 Dynamic segment, walks the minislots of both channels and predicts every
 dynamic frame, its minislot and stretched end, every deferral and the result
 that each receiver commits.
+
+freeze_dyn takes the end that the frame would have had from the configuration
+alone. The frame starts one clock after the action point of minislot 0, which
+lies N x L + minislot_ap - D macroticks after that of node 0's key slot (slot
+1), whose own transmit enable gives the grid. The first bit of the closing 0
+ends 8 x 664 microticks after the frame start, the closing 0 is held to the
+first minislot action point at or after that, and the closing 1 takes one bit
+more from the clock after it. The grid is allowed one microtick and the rate
+correction in use, read from SYNC_STATUS. The lock of a sent frame is released
+one clock after the frame ends and a host transfer holds a lock for under 80
+clocks, so the configuration write must be seen done 128 clocks after the
+later of that end and its command. When node 0 still holds a channel after a
+point, the test resets node 0 to free the channel, so that the later points
+still run, and brings it back with its whole configuration.
 
 shadow_takeover runs four nodes, so that three correct nodes keep vouching
 for each other in M while the master is silent. Two survivors of three keep
