@@ -13,8 +13,12 @@ built. Every fix is
 in the plan and in *Stanger-TTCC protocol* or *Stanger-TTCC interface*.
 
 The later rows are faults of the built design and its testbench. Rows MA-1 and
-MA-2 were found in the media access by reading its code, rows BG-1 to BG-4 in
-the guardian, rows CR-1 to CR-6 in the configuration check and the POC, rows
+MA-2 were found in the media access by reading its code, row MA-3 in the
+encoder and media access by reading their code, rows BG-1 to BG-4 in
+the guardian, rows BG-5 to BG-10 in the guardian's checked starts by runs,
+by reading and by a review of their rule, rows BG-11 to BG-14 by that review
+in rules that are not yet changed, row MH-1 in the message handler's FIFO
+commit, rows CR-1 to CR-6 in the configuration check and the POC, rows
 MF-1 to MF-8 in the membership and startup rules, by the model check and by
 reasoning, and rows HT-1 to HT-7 in the host model and the testbenches.
 Where a row says so, its test failed before the fix.
@@ -418,6 +422,22 @@ verification* describes each test.
        assertion checks that no sent release is made with a fetch pending.
      - Unit testbench media_access, test underrun_fetch, which fails before
        the fix.
+   * - MA-3
+     - FREEZE takes effect while the node's own dynamic frame is on the line.
+       The closing 0 of a dynamic frame waits for a minislot action point,
+       which the stopped schedule never raises, so txen_n_o stays low, the
+       channel is held low for the whole cluster, the encoder stays busy and
+       the buffer's transmit lock stays held.
+     - High
+     - The closing 0 ends at the next minislot action point or, once the
+       minislot grid is off, at the next microtick, so the frame ends no
+       later than with the schedule running. *Stanger-TTCC interface*,
+       POC_CMD, says that a frame, CAS or MTS that has started runs to its
+       end and releases its lock.
+     - Media access unit tests freeze_start, freeze_middle, freeze_closing
+       and freeze_last_bit at 10, 5 and 2.5 Mbit/s, and top-level tests
+       freeze_dyn_10m, freeze_dyn_5m, freeze_dyn_2m5 and freeze_dyn_both,
+       all of which failed before the fix.
    * - BG-1
      - A bg_clk_i reset is followed by the table clear of 128 bg_clk_i
        cycles, in which a guardian register access waits inside the
@@ -481,6 +501,109 @@ verification* describes each test.
        table read and 2 microticks for a fast rate.
      - Unit testbench guardian, test arm_slot (23 ticks refused, 24 armed),
        which failed before the fix.
+   * - BG-5
+     - A faulty sync node whose slot is the last sync slot before the cycle
+       start sends its sync frame 150 to 216 ticks late, with the cluster's
+       count or the next one, whole or cut after its header. Its frame was
+       always the latest candidate, so a joining node's guardian refused
+       every engine start and blocked all of the node's frames.
+     - High
+     - Every candidate enters one of two candidate sets, and a start in
+       UNSYNC or BLOCKED is checked against both, with the engine's count
+       (*Stanger-TTCC protocol*, Bus guardian, Cycle start check).
+     - Guardian unit tests late_candidate_10m and its variants,
+       late_candidate_5m and late_candidate_ahead_5m, and cluster tests
+       guardian_late_candidate, guardian_late_candidate_216,
+       guardian_late_candidate_ahead and guardian_late_candidate_cut, which
+       failed before the fix.
+   * - BG-6
+     - A faulty node sends, in each of its four static slots, a frame with
+       the sync flag and the next cycle count. The count vote of a
+       synchronized guardian counted slots, so the faulty count won and the
+       guardian cut the node's own frames after their header.
+     - High
+     - The vote is removed. In SYNC and PROVISIONAL a frame with another
+       slot ID or count is a violation and used for nothing else, and the
+       count comes from the engine's checked start.
+     - Guardian unit tests count_flood_5m, count_flood_10m, count_vote_10m
+       and count_vote_5m, and cluster test guardian_count_vote, which failed
+       before the fix.
+   * - BG-7
+     - A first version of the checked start accepted a start inside the
+       span of confirmed candidates whatever count the engine gave with it,
+       so a faulty engine could enter SYNC with a count of its choice.
+     - High
+     - The engine's count must be one that the candidates of the set name.
+     - Guardian unit tests late_candidate_skip_10m (failed before the fix)
+       and engine_first_count_10m.
+   * - BG-8
+     - A coldstart node joins, and the latest sync frame before its first
+       cycle start is a faulty node's, late or with another count. The
+       first start was checked against that frame alone and refused, so the
+       node's first frames were blocked, and the faulty node could stop
+       every startup attempt in this way.
+     - High
+     - The candidate sets of BG-5 hold every candidate, so the first start
+       is accepted through a correct one.
+     - Guardian unit tests first_start_10m, first_start_ahead_10m and
+       first_start_5m, which failed before the fix.
+   * - BG-9
+     - A faulty node heard first in a cycle sends headers whose predictions
+       send every correct candidate to the next set and keep the current set
+       alive past the start, with a wrong count, so that a check of the
+       current set alone refuses every start.
+     - High
+     - A start is checked against both sets.
+     - Guardian unit test anchor_candidate_5m, which failed with the current
+       set alone.
+   * - BG-10
+     - The assertion that the crossed cycle count is stable while its strobe
+       passes the synchronizer fired within 30 ns in every run with a
+       running bg_clk_i, because the count register has no reset and starts
+       random.
+     - Low
+     - The assertion starts once bg_rst_n_i has been low. The design is
+       unchanged.
+     - Every armed cluster test and the top-level test of make gls, which
+       stopped on it before.
+   * - BG-11
+     - A frame counts as the node's own only if txen_n_o is low when the
+       guardian decodes its header. A faulty engine that releases txen_n_o a
+       few bits before the header ends, with a header CRC that ends in 1s,
+       makes its own frame look like another node's: a candidate in UNSYNC
+       that its next start agrees with, or in PROVISIONAL a startup frame of
+       another node.
+     - High
+     - None yet. The rule that decides whether a frame is the node's own is
+       not changed. Listed in the README's known issues.
+     - Planned.
+   * - BG-12
+     - The configuration rules bound tol from below and by C - N x S, but
+       not against the window offset. In the example of *Stanger-TTCC
+       protocol*, Bus guardian, Configuration, a faulty engine can start
+       420 ticks early in SYNC and still agree with every deviation, and its
+       owner window then opens while the previous slot's owner may still
+       send.
+     - High
+     - None yet. Listed in the README's known issues.
+     - Planned.
+   * - BG-13
+     - The cycle length measured between two frames of one kept candidate is
+       accepted within B_c. A faulty node that is the kept candidate and
+       sends its second frame late inside its window skews the rate at which
+       every prediction is counted by up to about twice B_c, more than tol
+       in long cycles.
+     - Medium
+     - None yet. Listed in the README's known issues.
+     - Planned.
+   * - BG-14
+     - While a start is overdue (C < p <= C + tol) in SYNC or PROVISIONAL, a
+       frame is neither checked nor a candidate. After a CAS collision the
+       guardian of the node that aborts drops such a frame of the winner as
+       it enters BLOCKED and then refuses its own first start.
+     - Medium
+     - None yet. Listed in the README's known issues.
+     - Planned.
    * - CR-1
      - An offset limit of 520 uT with a rate limit of 6,000 uT and a 15 MT NIT
        in a 250 MT cycle at 10 Mbit/s passes rule 3, which takes the NIT at its
@@ -742,3 +865,15 @@ verification* describes each test.
        asymmetry, within 1 ns. The guardian and the listen rule are
        unchanged.
      - Cluster test guardian_listen_bound.
+   * - MH-1
+     - With the FIFO full, the host pops the oldest member so that the pop
+       ends just after the slot end of a frame bound for the FIFO. The commit
+       tested whether the next FIFO buffer was free before it held that
+       buffer's lock, so it dropped the frame with the overflow flag while
+       the pop was making room.
+     - Medium
+     - The commit tests the buffer in its first clock under the lock, as
+       *Stanger-TTCC interface*, Requests that meet, already specified.
+     - Message handler unit tests fifo_pop_room, fifo_pop_late, ecc_pop and
+       ecc_pop_later, and top-level tests fifo_pop_commit_far and
+       fifo_pop_commit_near, which failed before the fix.

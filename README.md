@@ -182,9 +182,9 @@ message RAM protection.
 | Frames accepted with each sample inverted at 1e-3, two nodes, 16-byte payloads | at least 99.9% of 5,000 frames | 5,005 of 5,005 (100%), no wrong content delivered | `make test-top TEST=noise`, one of the runs of `make test-extra` |
 | The same with payloads of 0 to 254 bytes, four parts | at least 99.9% of 5,000 frames | 5,009 of 5,010 (99.98%), no wrong content delivered | `make test-top TEST=noise_254_a` to `_d` |
 | Cycle start agreement, two nodes at +1,500 and -1,500 ppm with jitter | within 1 us | 206.9 ns | `make test-top TEST=drift` |
-| Cells after synthesis, with the guardian | | 153,948 cells with the eight SRAM macros, 3.23 mm2 (release 1.0: 149,034 with six, 3.05 mm2) | `make synth` |
-| Cells per unit in that synthesis (hierarchical) | | message handler 54,736, guardian 21,975, POC 18,235, membership 12,513, time base 11,024, host interface 11,030, media access 6,575, clock sync 6,157, frame processing 5,844, channel encoder 1,612 and 1,646, channel decoder 2 x 1,288, top level 22, reset synchronizer 3 | `make synth` |
-| Setup slack at 80 MHz after floorplan, slow corner | no negative slack | +2.10 ns on clk_i (from a message RAM data macro through the decode to its register), +4.76 ns on bg_clk_i. The bounded paths between the clocks are not checked at this stage (see Layout) | `make synth` |
+| Cells after synthesis, with the guardian | | 159,913 cells with the eight SRAM macros, 3.31 mm2 (release 1.0: 149,034 with six, 3.05 mm2) | `make synth` |
+| Cells per unit in that synthesis (hierarchical) | | message handler 55,320, guardian 26,930, POC 18,473, membership 12,471, time base 11,296, host interface 11,230, media access 6,343, clock sync 6,157, frame processing 5,844, channel encoder 1,620 and 1,628, channel decoder 2 x 1,288, top level 22, reset synchronizer 3 | `make synth` |
+| Setup slack at 80 MHz after floorplan, slow corner | no negative slack | +2.10 ns on clk_i (from a message RAM data macro through the decode to its register), +4.13 ns on bg_clk_i. The bounded paths between the clocks are not checked at this stage (see Layout) | `make synth` |
 | Setup slack at 80 MHz after detailed placement, slow corner | no negative slack | -0.13 ns on clk_i, -0.87 ns on bg_clk_i, before the repair of the next stage | the flow's `place` target, then `scripts/timing_report.sh -r 3_detailed_place` |
 | Slack at 80 MHz after clock tree synthesis and the flow's timing repair, setup at the slow corner, hold at the fast corner | no negative slack | setup +0.20 ns on clk_i, +0.05 ns on bg_clk_i, hold +0.20 ns on both | the flow's `cts` target, then `scripts/timing_report.sh -r 4_cts_final` |
 | Layout of every block, routed | every net routed, no router DRC violation, no negative setup, hold, recovery or removal slack at either corner | see Layout below | `make pnr`, one block at a time |
@@ -215,38 +215,52 @@ reset on rst_n_i, which is timed as a clk_i input, so their recovery and
 removal figures are those of their own reset trees. Cells are counted after
 the synthesis step of the same run.
 
-Every block was laid out by `make pnr PNR_BLOCKS=<block> PNR_CORES=2` on
-commit eb839b6, whose RTL, constraints and flow configuration are those of
-this tree. The runs started on its parent, which differs only in the stage
-check of `make synth`, and the tree was moved to eb839b6 while they ran. Three or four blocks ran at a time, beside `make synth`, `make
-gls` and `.ci/run`, at a load average of 10 to 14 on 8 cores, so the wall
-times are those of a shared machine.
+Each block was laid out by `make pnr PNR_BLOCKS=<block>` on a clean copy
+of the commit that the list below names. Each of these commits has the RTL
+of its block, the constraints and the flow configuration of this tree, except
+that stg_guardian.sv has since gained two assertion-only lines, which
+synthesis does not read.
+
+- guardian: e142961, with `PNR_CORES=4`.
+- msg_handler: 25b1c1f, with `PNR_CORES=3`.
+- media_access and chan_enc: 5f77f7a, with `PNR_CORES=2`.
+- The seven other blocks: eb839b6, with `PNR_CORES=2`. Their RTL has not
+  changed since.
+
+The runs shared the 8-core machine with each other, with testbench builds
+and with `make synth` and `make gls`, so the wall times are those of a
+shared machine.
 
 | Block | Cells after synthesis | Setup, slow | Setup, fast | Hold, slow | Hold, fast | Recovery / removal, slow | Recovery / removal, fast | Router DRC violations | Unrouted nets | Wall time | Result |
 |---|---|---|---|---|---|---|---|---|---|---|---|
-| guardian | 22,670 | +5.685 (clk), +1.144 (bg_clk) | +7.434 (clk), +7.848 (bg_clk) | +0.390 (clk), +0.121 (bg_clk) | +0.193 (clk), +0.069 (bg_clk) | +5.819 / +0.640 | +7.481 / +0.249 | 0 | 0 of 23,003 | 7,596 s | passed |
-| msg_handler | 22,434 | +0.662 | +3.169 | +0.230 | +0.193 | +5.424 / +1.065 | +7.373 / +0.617 | 0 | 0 of 25,449 | 8,944 s | passed |
+| guardian | 26,844 | +5.829 (clk), +1.419 (bg_clk) | +7.516 (clk), +7.710 (bg_clk) | +0.475 (clk), +0.198 (bg_clk) | +0.195 (clk), +0.088 (bg_clk) | +5.462 / +0.765 | +7.430 / +0.300 | 0 | 0 of 27,123 | 3,276 s | passed |
+| msg_handler | 22,057 | +0.017 | +3.285 | +0.311 | +0.196 | +5.369 / +0.869 | +7.369 / +0.482 | 0 | 0 of 25,172 | 3,069 s | passed |
 | time_base | 10,772 | +1.399 | +5.726 | +0.286 | +0.193 | +5.686 / +0.628 | +7.435 / +0.500 | 0 | 0 of 10,680 | 3,584 s | passed |
 | clock_sync | 6,470 | +2.762 | +4.578 | +0.353 | +0.194 | +5.725 / +0.499 | +7.462 / +0.434 | 0 | 0 of 6,807 | 2,110 s | passed |
 | poc | 18,989 | +0.836 | +4.588 | +0.267 | +0.200 | +5.793 / +0.727 | +7.475 / +0.523 | 0 | 0 of 19,010 | 6,679 s | passed |
 | host_if | 11,068 | +1.962 | +6.007 | +0.248 | +0.192 | +5.304 / +0.877 | +7.298 / +0.597 | 0 | 0 of 13,439 | 5,369 s | passed |
 | membership | 12,858 | +1.870 | +5.924 | +0.405 | +0.193 | +5.340 / +1.115 | +7.312 / +0.691 | 0 | 0 of 14,137 | 5,022 s | passed |
 | frame_proc | 5,769 | +1.597 | +5.860 | +0.282 | +0.192 | +5.691 / +0.633 | +7.442 / +0.503 | 0 | 0 of 6,987 | 2,327 s | passed |
-| media_access | 6,367 | +0.846 | +3.207 | +0.254 | +0.192 | +5.565 / +0.709 | +7.386 / +0.531 | 0 | 0 of 6,824 | 2,479 s | passed |
+| media_access | 6,676 | +0.552 | +3.105 | +0.262 | +0.195 | +5.673 / +0.613 | +7.433 / +0.471 | 0 | 0 of 7,090 | 1,338 s | passed |
 | chan_dec | 1,277 | +6.250 | +7.628 | +0.271 | +0.190 | +6.396 / +0.479 | +7.704 / +0.475 | 0 | 0 of 1,526 | 584 s | passed |
-| chan_enc | 1,622 | +5.141 | +7.191 | +0.387 | +0.194 | +5.698 / +0.576 | +7.424 / +0.498 | 0 | 0 of 2,032 | 873 s | passed |
+| chan_enc | 1,651 | +4.731 | +7.044 | +0.394 | +0.196 | +5.940 / +0.651 | +7.521 / +0.530 | 0 | 0 of 2,078 | 478 s | passed |
 
-The guardian has both clocks. Its bounded paths between them have +6.994
-(slow) and +8.051 (fast) from clk_i to bg_clk_i, where the worst path runs
-from rst_n_i to the reset pin of the bridge reset synchronizer, and +11.666
-and +12.168 from bg_clk_i to clk_i, from the response handshake's data
-register to its capture register. The fast-corner hold slack of +0.069 on
+The guardian has both clocks. Its bounded paths between them have +5.878
+(slow) and +7.597 (fast) from clk_i to bg_clk_i, where the worst path runs
+from rst_n_i to the reset pin of the bridge reset synchronizer, and +11.636
+and +12.160 from bg_clk_i to clk_i, from the response handshake's data
+register to its capture register. The fast-corner hold slack of +0.088 on
 bg_clk_i, at a data pin of its SRAM macro, is positive but under the flow's
-repair margin of 0.2.
+repair margin of 0.2. Its worst setup path on bg_clk_i runs from the sync
+unit's scan index to the time base's unmeasured count.
 
-The worst setup path of the message handler runs from a data macro through
-the bank select and the syndrome to the decode stage's output register
-(rsp_o[33]). The four message RAM macros, the host buffer and the two
+The worst setup path of the message handler runs from its register bus
+input (rbus_req_i) to the read enable of the host buffer macro, with
++0.017 ns at the slow corner. This is a port-to-macro path, which the input
+delay of 30% of the period leaves 8.75 ns, and it is not in logic that the
+last change touched. On the earlier layout the worst path ran from a data
+macro through the bank select and the syndrome to the decode stage's output
+register, with +0.662 ns. The four message RAM macros, the host buffer and the two
 transient buffers are placed by `syn/msg_handler_macros.tcl` (the message
 RAM macros side by side with the check macros between the data macros, pins
 towards the core), because the flow's macro placer stacked the transient
@@ -425,8 +439,9 @@ Not built or not tested yet:
   `make synth` does not time the recovery and removal of the whole
   controller. A path that crosses a unit from an input port to an
   output port therefore has 4.75 ns at 80 MHz. The worst setup path of media
-  access is of that kind, from tb_i to cas_go_o, with +0.846 ns at the slow
-  corner after routing.
+  access is of that kind, from tb_i to tx_go_o, with +0.552 ns at the slow
+  corner after routing. The message handler's worst path, from rbus_req_i
+  to a macro pin, has +0.017 ns.
 - `.ci/run` took 84.0 minutes on 8 cores on this tree, beside four layout
   runs, against the 30 minutes of the requirements. Its test runs summed
   21,343 s of wall time and 17,243 s of processor time, and `make test`
@@ -479,6 +494,29 @@ Failing tests, marked known in their test lists:
 
 Open issues in what is built:
 
+- The guardian calls a frame the node's own when txen_n_o is low at the
+  tick it decodes the header. A faulty engine that releases txen_n_o a few
+  bits before the end of a header whose CRC ends in 1s has its frame taken
+  as another node's, a candidate in UNSYNC or a startup frame of another
+  node in PROVISIONAL, and can so bring its guardian to SYNC alone. This was
+  found by a review of the guardian's rules and is not tested.
+- The guardian's configuration rules bound the cycle tolerance from below
+  and by C - N x S, but not against the window offset. With the figures of
+  the example in *Stanger-TTCC protocol*, Bus guardian, Configuration, a
+  faulty engine can start 420 ticks early in SYNC, agree with every
+  deviation, and open its owner window while the previous slot's owner may
+  still send. Found by the same review, not tested.
+- A faulty node whose frame is the guardian's kept candidate can send its
+  next frame late inside its window, so the measured cycle length is
+  accepted up to B_c off. Every prediction is then counted at a rate off by
+  up to about twice B_c, which in long cycles is more than the tolerance,
+  and the node's guardian does not reach SYNC. Found by the same review,
+  not tested.
+- While a start is overdue (C < p <= C + tol) in SYNC or PROVISIONAL, a frame
+  is neither checked nor a candidate. After a CAS collision the guardian of
+  the node that aborts can drop the winner's frame as it enters BLOCKED and
+  then refuse the node's first start, which can lose that startup attempt.
+  Found by the same review, not tested.
 - The deviation majority of a synchronized guardian counts slots, not nodes.
   It holds while the sync frames of one faulty node that carry the right
   count are no more of the cycle's readings than the midpoint discards at
