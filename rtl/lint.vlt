@@ -5,5 +5,3 @@ lint_off -rule UNUSEDSIGNAL -file "*/stg_host_if.sv" -match "*prot*"
 lint_off -rule UNUSEDPARAM -file "*/stg_pkg.sv"
 // The assertion macros disable on the same reset that clears the flops asynchronously, and only simulation reads it
 lint_off -rule SYNCASYNCNET
-// The guardian's assertion-only flag that starts a check after the first reset has an initial value, which synthesis never sees
-lint_off -rule PROCASSINIT -file "*/stg_guardian.sv" -match "*bg_reset_seen*"

@@ -22,7 +22,7 @@
 
 // Check a property on another clock and reset
 `define STG_ASSERT_CLK(name, clk, rst_n, prop) \
-  name : assert property (@(posedge clk) disable iff (!rst_n) (prop)) \
+  name : assert property (@(posedge clk) disable iff (!(rst_n)) (prop)) \
     else $error("%m: assertion %s failed", `"name`");
 
 // Check an elaboration-time condition

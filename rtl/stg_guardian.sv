@@ -516,19 +516,7 @@ module stg_guardian
   `STG_ASSERT(request_held, rbus_req_i.valid && !rbus_rsp_o.valid |=> rbus_req_i.valid)
   `STG_ASSERT(launch_only_waited, req_src_valid && req_src_ready |=> bridge_q == BridgeWait)
   // Check that the count has settled while the strobe passed the synchronizer
-  // The check starts after the reset pin of the guardian domain has been seen low, because the
-  // count register has no reset and a random start state can raise the strobe in the first ticks.
-`ifndef STG_NO_ASSERT
-  logic bg_reset_seen = 1'b0;
-
-  always @(posedge bg_clk_i) begin
-    if (!bg_rst_n_i) begin
-      bg_reset_seen <= 1'b1;
-    end
-  end
-`endif
-
-  `STG_ASSERT_CLK(start_cycle_stable, bg_clk_i, bg_reset_seen && bg_rst_n && armed,
+  `STG_ASSERT_CLK(start_cycle_stable, bg_clk_i, bg_rst_n && armed,
                   bg_take |-> $stable(start_cycle_q) && $past($stable(start_cycle_q)))
   // Check the enables in reset, evaluated also while reset is low
   `STG_ASSERT_CLK(enables_high_in_reset, bg_clk_i, 1'b1, !bg_rst_n ##1 !bg_rst_n |-> bgen_n_o == '1)
