@@ -1525,10 +1525,10 @@ guardian_faulty_count    A sync node in slot 1 joins two coldstart nodes and a s
                          it integrates, the testbench sends the slot 4 frame in place of that
                          node's own, on time with good CRCs and the cycle count one ahead, so
                          the last candidate before the joiner's first cycle start names
-                         another count than its engine's. The joiner's guardian must refuse
-                         that start as one violation and stay in UNSYNC, enter SYNC at the
-                         next start and count no violation from then on. Every frame that the
-                         joiner starts from its second cycle start must reach the wire whole
+                         another count than its engine's. The joiner's guardian must accept
+                         that start through the correct candidates of the cycle, enter SYNC
+                         and count no violation from then on. Every frame that the joiner
+                         starts from its first cycle start must reach the wire whole
                          with the cluster's cycle count, and every other host reads its slot
                          against the model.
                          guardian_faulty_count_cut cuts the faulty frame after its header CRC

@@ -253,18 +253,18 @@ task automatic test_guardian_faulty_count();
     error($sformatf("%0d sync frames between the faulty frame and the first cycle start",
                     late_syncs));
 
-  // Expect the first cycle start refused, because the latest candidate names another count
+  // Expect the first cycle start accepted through the correct candidates of the cycle, which name
+  // the engine's count, whatever the faulty frame names
   show_guardian(joiner, "after its first cycle start", status);
-  if (int'(status[2:0]) != 3'd1)
-    error($sformatf("node %0d guardian in state %0d after its first cycle start, expected UNSYNC",
+  if (int'(status[2:0]) != GuardianSync)
+    error($sformatf("node %0d guardian in state %0d after its first cycle start, expected SYNC",
                     joiner, status[2:0]));
-  if (int'(status[31:16]) != violations_before + 1)
-    error($sformatf("node %0d guardian counted %0d violations at its first cycle start, expected 1",
+  if (int'(status[31:16]) != violations_before)
+    error($sformatf("node %0d guardian counted %0d violations at its first cycle start, expected 0",
                     joiner, int'(status[31:16]) - violations_before));
   violations_at_first = int'(status[31:16]);
 
-  // Expect SYNC from the second cycle start through the confirmed span, with no violation in the
-  // cycle between
+  // Expect SYNC at the second cycle start, with no violation in the cycle between
   second_start = first_start + real'(cycle_ns(0));
   wait_until(second_start + 5000.0);
   show_guardian(joiner, "after its second cycle start", status);
@@ -306,8 +306,8 @@ task automatic test_guardian_faulty_count();
   end_ns = $realtime;
   stop_services();
 
-  // Expect every frame that the joiner started from its second cycle start on the wire whole, in
-  // the cluster's cycle count. Frames of the cycle before may be blocked.
+  // Expect every frame that the joiner started from its first cycle start on the wire whole, in
+  // the cluster's cycle count
   started = 0;
   early = 0;
   whole = 0;
@@ -320,7 +320,7 @@ task automatic test_guardian_faulty_count();
       realtime t;
       t = txen_fall[joiner][ch][i];
       if (t < run_at || t > end_ns - 50_000.0) continue;
-      if (t < second_start) begin
+      if (t < first_start) begin
         early++;
         continue;
       end
@@ -360,7 +360,7 @@ task automatic test_guardian_faulty_count();
       end
     end
   end
-  $display("guardian_faulty_count: node %0d started %0d frames before its second cycle start and %0d from then on, %0d passed whole and %0d cut, %0d compared with the cluster's count",
+  $display("guardian_faulty_count: node %0d started %0d frames before its first cycle start and %0d from then on, %0d passed whole and %0d cut, %0d compared with the cluster's count",
            joiner, early, started, whole, cut_frames, counted);
   if (started < 16) error($sformatf("only %0d frames of node %0d to check", started, joiner));
 
