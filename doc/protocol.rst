@@ -1761,7 +1761,8 @@ PROVISIONAL to BLOCKED, and both channels are blocked.
 
 A faulty engine that withholds or shifts its cycle start therefore cannot move
 the windows onto other nodes' slots, because the bus contradicts it, and a
-frame that the engine forges is its own and moves nothing. An own frame with
+frame that the engine forges while it holds txen_n_o low over the header is
+its own and moves nothing (see `Limits`_ for one that does not). An own frame with
 another slot ID or cycle count is cut, so a synchronized faulty engine can put
 on the bus only frames that lie on the cluster's schedule.
 
@@ -1894,6 +1895,25 @@ of them, more than tol off time, leaves no majority for a correct start. The
 start is refused, the guardian drops to UNSYNC when the next start goes
 missing, and it enters SYNC again through the candidate sets, so the node's
 frames are blocked in every other cycle or more often while the fault lasts.
+
+These further limits of the present rules are known:
+
+* A frame counts as the node's own only when txen_n_o is low as its header
+  is decoded. A faulty engine that releases txen_n_o a few bits before the
+  end of a header whose CRC ends in 1s, which the idle line then supplies,
+  has that frame taken as another node's, as a candidate in UNSYNC or as a
+  startup frame of another node in PROVISIONAL.
+* The rules of `Configuration`_ do not bound tol against the window offset.
+  With the figures of its example, a faulty engine can start 420 ticks early
+  in SYNC, agree with every deviation, and open its owner window while the
+  owner of the previous slot may still send.
+* A kept candidate whose next frame comes late inside its window gives a
+  measured cycle length up to B_c off, which moves every prediction by up to
+  about twice B_c, more than tol in long cycles.
+* While a start is overdue (C < p <= C + tol) in SYNC or PROVISIONAL, a
+  frame is neither checked nor a candidate, so a guardian that enters
+  BLOCKED after a CAS collision can miss the winner's frame and refuse the
+  node's first start.
 
 Resets
 ------
