@@ -374,6 +374,19 @@ module tb_guardian;
 
   bit remote_jitter = 1'b1;
 
+  // Plan the remote frame of slot s on one channel in cycle k, as the test hook alters it
+  task automatic remote_frame(int k, int s, int ch, output remote_mod_t m);
+    m.send = 1'b1;
+    m.shift = 0.0;
+    m.sync = slot_sync[s];
+    m.startup = slot_startup[s];
+    m.guarded = 1'b1;
+    m.cut = 1'b0;
+    m.slot_id = s;
+    m.cycle = k;
+    remote_hook(k, s, ch, m);
+  endtask
+
   // Remote frames of one cycle
   task automatic push_remote_cycle(int k);
     bit bits[$];
@@ -383,15 +396,7 @@ module tb_guardian;
       if (slot_node[s] < 0) continue;
       for (int ch = 0; ch < 2; ch++) begin
         if (!slot_chans[s][ch]) continue;
-        m.send = 1'b1;
-        m.shift = 0.0;
-        m.sync = slot_sync[s];
-        m.startup = slot_startup[s];
-        m.guarded = 1'b1;
-        m.cut = 1'b0;
-        m.slot_id = s;
-        m.cycle = k;
-        remote_hook(k, s, ch, m);
+        remote_frame(k, s, ch, m);
         if (!m.send) continue;
         frame_bits_of(slot_node[s], m.slot_id, m.cycle, slot_words[s], m.sync, m.startup, bits);
 
@@ -1522,15 +1527,7 @@ module tb_guardian;
         if (slot_node[s] < 0) continue;
         for (int ch = 0; ch < 2; ch++) begin
           if (!slot_chans[s][ch]) continue;
-          m.send = 1'b1;
-          m.shift = 0.0;
-          m.sync = slot_sync[s];
-          m.startup = slot_startup[s];
-          m.guarded = 1'b1;
-          m.cut = 1'b0;
-          m.slot_id = s;
-          m.cycle = k;
-          remote_hook(k, s, ch, m);
+          remote_frame(k, s, ch, m);
           if (!m.send) continue;
           f.edge_at = true_ap(k, s) + node_offset[slot_node[s]] + LineNs + m.shift;
           f.at = f.edge_at + HeaderBits * cluster_bit_ns;
