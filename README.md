@@ -200,7 +200,7 @@ message RAM protection.
 | Line and branch coverage of the RTL, this tree with SECDED | 90% in every unit | 99.3% of line points (2,489 of 2,507) and 99.2% of branch points (1,525 of 1,538) over the design, every unit at 95.7% or more of its lines and 95.7% or more of its branches | `make coverage` after `make test`, in `.ci/run` |
 | Cover point bins of the test plan, this tree | every bin hit | 143 of 143 bins hit | the same run |
 | Mutants, this tree | every row killed or proved equivalent, at most two waived | 31 killed, 4 proved equivalent, none waived, 371 s | `make mutants`, the same run |
-| `.ci/run` on 8 cores, this tree | at most 30 minutes | 63.4 minutes (3,805 s) on a clean clone of commit 1d0a420, whose RTL and tests are those of this tree, with testbench runs of one or two jobs beside it in its first 20 minutes. 615 checks passed, among them 423 test runs and 9 of 9 proofs, and the known sr1_walk_no_sync and shadow_stops_seed105 failed as known. Missed | `.ci/run` |
+| `.ci/run` on 8 cores, this tree | at most 30 minutes | 63.4 minutes (3,805 s) on a clean clone of commit 1d0a420, whose RTL is that of this tree. Its tests differ only in the guardian unit testbench, where one task now plans a remote frame for both of its users, and its 70 runs were repeated on this tree (69 passed, sr1_walk_no_sync failed as known). The run had testbench runs of one or two jobs beside it in its first 20 minutes. 615 checks passed, among them 423 test runs and 9 of 9 proofs, and the known sr1_walk_no_sync and shadow_stops_seed105 failed as known. Missed | `.ci/run` |
 | Proofs of the message RAM protection | every proof passes | msg_codec passes at depth 1 (complete, 3 s), msg_handoff passes at 41 clocks (186 s of processor time), msg_lock passes with the drop of a lock after a bad header read | `make formal PROOF=<name>`, each run alone |
 
 ### Layout
