@@ -385,8 +385,7 @@ module stg_guardian
   logic load_ch;
   logic [GdSlotW-1:0] load_slot;
   logic stop;
-  logic bus_measure;
-  logic [TickW-1:0] bus_length;
+  logic run;
   stg_gd_edge_t [NumChannels-1:0] frame_pos;
   stg_gd_pos_t pos;
   logic [ErrW-1:0] error;
@@ -407,8 +406,7 @@ module stg_guardian
       .load_ch_i    (load_ch),
       .load_slot_i  (load_slot),
       .stop_i       (stop),
-      .bus_measure_i(bus_measure),
-      .bus_length_i (bus_length),
+      .run_i        (run),
       .edge_i       (frame_edge),
       .edge_o       (frame_pos),
       .pos_o        (pos),
@@ -454,8 +452,7 @@ module stg_guardian
       .load_ch_o     (load_ch),
       .load_slot_o   (load_slot),
       .stop_o        (stop),
-      .bus_measure_o (bus_measure),
-      .bus_length_o  (bus_length),
+      .run_o         (run),
       .blocking_o    (restart_idle),
       .startup_open_o(startup_open),
       .cut_o         (cut),

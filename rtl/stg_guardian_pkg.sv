@@ -100,7 +100,6 @@ package stg_guardian_pkg;
     logic [GdSlotW-1:0]  slot;
     logic [SlotPosW-1:0] pos;
     logic [SlotPosW-1:0] age;
-    logic [TickW-1:0]    tick;
   } stg_gd_edge_t;
 
   // Candidate set: the earliest and latest predicted start and the counts that its candidates name

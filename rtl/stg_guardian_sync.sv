@@ -30,8 +30,7 @@ module stg_guardian_sync
     output logic                              load_ch_o,
     output logic            [    GdSlotW-1:0] load_slot_o,
     output logic                              stop_o,
-    output logic                              bus_measure_o,
-    output logic            [      TickW-1:0] bus_length_o,
+    output logic                              run_o,
     output logic                              blocking_o,
     output logic                              startup_open_o,
     output logic            [NumChannels-1:0] cut_o,
@@ -187,57 +186,6 @@ module stg_guardian_sync
       .within_o    (sets_within)
   );
 
-  // Track the slot of a candidate until it comes again, one cycle later
-  logic track_valid_q;
-  logic track_ch_q;
-  logic [SlotW-1:0] track_slot_q;
-  logic [TickW-1:0] track_tick_q;
-  logic [TickW-1:0] track_elapsed;
-  logic track_match;
-  logic track_stale;
-  logic bus_measure;
-  logic bus_measure_q;
-  logic [TickW-1:0] bus_length_q;
-
-  assign track_elapsed = edge_sel.tick - track_tick_q;
-  assign track_match   = track_valid_q && header.slot_id == track_slot_q && header_ch == track_ch_q;
-  assign track_stale   = track_elapsed > derived_i.cycle_ticks + derived_i.cycle_bound;
-  assign bus_measure   = candidate && track_match && !track_stale;
-
-  // Register the measurement, because the slot compare and the time base's rate update do not
-  // fit in one bg_clk_i cycle together. The length is taken from the stored edge ticks, so the
-  // extra tick of latency does not change it.
-  always_ff @(posedge clk_i or negedge rst_n_i) begin
-    if (!rst_n_i) begin
-      bus_measure_q <= 1'b0;
-      bus_length_q  <= '0;
-    end else begin
-      bus_measure_q <= bus_measure;
-      if (bus_measure) begin
-        bus_length_q <= track_elapsed;
-      end
-    end
-  end
-
-  assign bus_measure_o = bus_measure_q;
-  assign bus_length_o  = bus_length_q;
-
-  always_ff @(posedge clk_i or negedge rst_n_i) begin
-    if (!rst_n_i) begin
-      track_valid_q <= 1'b0;
-      track_ch_q    <= 1'b0;
-      track_slot_q  <= '0;
-      track_tick_q  <= '0;
-    end else if (synced || state_q == BG_UNARMED) begin
-      track_valid_q <= 1'b0;
-    end else if (candidate && (!track_valid_q || track_match || track_stale)) begin
-      track_valid_q <= 1'b1;
-      track_ch_q    <= header_ch;
-      track_slot_q  <= header.slot_id;
-      track_tick_q  <= edge_sel.tick;
-    end
-  end
-
   // Startup window
   startup_e window_q;
   logic window_used_q;
@@ -368,6 +316,7 @@ module stg_guardian_sync
   assign load_ch_o = header_ch;
   assign load_slot_o = header.slot_id[GdSlotW-1:0];
   assign stop_o = stop;
+  assign run_o = synced;
 
   // Entering BLOCKED restarts the idle timer, so only a fresh idle period unblocks
   assign blocking_o = (state_d == BG_BLOCKED) && (state_q != BG_BLOCKED);

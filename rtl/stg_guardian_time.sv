@@ -17,8 +17,7 @@ module stg_guardian_time
     input  logic                                load_ch_i,
     input  logic            [      GdSlotW-1:0] load_slot_i,
     input  logic                                stop_i,
-    input  logic                                bus_measure_i,
-    input  logic            [        TickW-1:0] bus_length_i,
+    input  logic                                run_i,
     input  logic            [  NumChannels-1:0] edge_i,
     output stg_gd_edge_t    [  NumChannels-1:0] edge_o,
     output stg_gd_pos_t                         pos_o,
@@ -53,10 +52,14 @@ module stg_guardian_time
   logic [TickW-1:0] rate_q;
   logic [TickW:0] rate_diff;
   logic rate_ok;
+  logic rate_new;
+  logic [TickW-1:0] rate_latest;
 
   assign rate_diff = (mark_count_q >= derived_i.rate_nominal) ?
       {1'b0, mark_count_q - derived_i.rate_nominal} : {1'b0, derived_i.rate_nominal - mark_count_q};
   assign rate_ok = mark_seen_q && (rate_diff <= {1'b0, derived_i.rate_bound});
+  assign rate_new = rate_mark_i && rate_ok;
+  assign rate_latest = rate_new ? mark_count_q : rate_q;
 
   // Cycle length between accepted starts
   logic [TickW-1:0] since_start_q;
@@ -66,17 +69,20 @@ module stg_guardian_time
   logic [TickW:0] cycle_diff;
   logic cycle_ok;
   logic cycle_rate_q;
+  logic rate_return;
+  logic rate_load;
 
-  logic [TickW-1:0] cycle_length;
+  // Measure between accepted starts of one run
+  assign cycle_diff = (cycle_meas_q >= derived_i.cycle_ticks) ?
+      {1'b0, cycle_meas_q - derived_i.cycle_ticks} : {1'b0, derived_i.cycle_ticks - cycle_meas_q};
+  assign cycle_ok = restart_i && measure_i && (cycle_diff <= {1'b0, derived_i.cycle_bound});
 
-  // Measure between accepted starts, or between two frames of one slot while unsynchronized
-  assign cycle_length = bus_measure_i ? bus_length_i : cycle_meas_q;
-  assign cycle_diff = (cycle_length >= derived_i.cycle_ticks) ?
-      {1'b0, cycle_length - derived_i.cycle_ticks} : {1'b0, derived_i.cycle_ticks - cycle_length};
-  assign cycle_ok = (bus_measure_i || restart_i && measure_i) &&
-      (cycle_diff <= {1'b0, derived_i.cycle_bound});
+  // Count at the oscillator's rate unless a length has been measured in the present run, so that
+  // neither a frame on the bus nor a start of an earlier run sets the rate while unsynchronized
+  assign rate_return = cycle_rate_q && !run_i;
+  assign rate_load = rate_return || rate_new && !cycle_rate_q;
 
-  // Microtick DDA at the measured rate, one microtick a tick until a rate is known
+  // Microtick DDA at the learned or measured rate, one microtick a tick until a rate is known
   logic [TickW-1:0] num_q;
   logic [TickW-1:0] den_q;
   logic [TickW+1:0] acc_q;
@@ -124,10 +130,6 @@ module stg_guardian_time
         if (rate_ok) begin
           rate_q       <= mark_count_q;
           rate_known_q <= 1'b1;
-          if (!cycle_rate_q) begin
-            num_q <= derived_i.rate_nominal;
-            den_q <= mark_count_q;
-          end
         end
       end else if (mark_count_q != TickMax) begin
         mark_count_q <= mark_count_q + 1'b1;
@@ -146,14 +148,18 @@ module stg_guardian_time
         since_start_q <= since_start_q + 1'b1;
       end
       if (cycle_ok) begin
-        measured_q   <= cycle_length;
+        measured_q   <= cycle_meas_q;
         cycle_rate_q <= 1'b1;
         num_q        <= derived_i.cycle_ticks;
-        den_q        <= cycle_length;
+        den_q        <= cycle_meas_q;
+      end else if (rate_load) begin
+        cycle_rate_q <= 1'b0;
+        num_q        <= derived_i.rate_nominal;
+        den_q        <= rate_latest;
       end
 
-      // Step the accumulator, cleared with every cycle start
-      if (restart_i || cycle_ok || !rate_known_q || (rate_mark_i && rate_ok && !cycle_rate_q)) begin
+      // Step the accumulator, cleared with every cycle start and change of rate
+      if (restart_i || cycle_ok || !rate_known_q || rate_load) begin
         acc_q <= '0;
       end else if (rate_inc == 2'd2) begin
         acc_q <= sum - den_twice;
@@ -175,17 +181,6 @@ module stg_guardian_time
       since_take_q <= SlotPosW'(inc);
     end else if (since_take_q < SlotPosMax - SlotPosW'(2)) begin
       since_take_q <= since_take_q + SlotPosW'(inc);
-    end
-  end
-
-  // Free-running tick count for the edge times
-  logic [TickW-1:0] tick_q;
-
-  always_ff @(posedge clk_i or negedge rst_n_i) begin
-    if (!rst_n_i) begin
-      tick_q <= '0;
-    end else begin
-      tick_q <= tick_q + 1'b1;
     end
   end
 
@@ -413,7 +408,6 @@ module stg_guardian_time
           edge_q[ch].in_static <= running_q && in_static_q;
           edge_q[ch].slot      <= slot_q;
           edge_q[ch].pos       <= slot_pos_q;
-          edge_q[ch].tick      <= tick_q;
         end else if (age_q[ch] < SlotPosMax - SlotPosW'(2)) begin
           age_q[ch] <= age_q[ch] + SlotPosW'(inc);
         end
@@ -491,6 +485,7 @@ module stg_guardian_time
 
   // Time base invariants
   `STG_ASSERT(accumulator_below_denominator, !rate_known_q || acc_q < den_ext)
+  `STG_ASSERT(measured_rate_in_run, cycle_rate_q |-> rate_known_q)
   `STG_ASSERT(slot_in_range, running_q && in_static_q |-> slot_q != '0)
   `STG_ASSERT(one_control, $onehot0({restart_i, load_i}))
   `STG_ASSERT(slip_bounded, slip_q != -2'sd2)
