@@ -1534,11 +1534,19 @@ Time base
 
 The guardian time base counts guardian microticks, nominally one per tick and
 T to a macrotick. A digital differential analyzer produces them at the rate
-the guardian has measured. Every tick it adds a numerator to an accumulator,
+the guardian has learned or measured. Every tick it adds a numerator to an accumulator,
 and it emits one microtick for each time it can subtract the denominator, so a
-tick carries 0, 1 or 2 microticks. The pair is (1,024 x T, R) of the last
-accepted rate interval until the first cycle length has been accepted, and
-(cycle_len x T, M) of the last accepted cycle length M from then on.
+tick carries 0, 1 or 2 microticks. In a run of SYNC and PROVISIONAL in which
+a cycle length has been accepted (see `Cycle start check`_), the pair is
+(cycle_len x T, M) of the last cycle length M accepted in that run. Otherwise
+it is (1,024 x T, R) of the last accepted rate interval: in UNSYNC and
+BLOCKED, and in a run until its first cycle length has been accepted. A run
+that ends takes its cycle length with it, and GD_MEASURED only keeps showing
+it. While unsynchronized the guardian thus counts at the rate of its node's
+own oscillator, which no frame on the bus and no cycle start of the engine
+can move. R is a whole number of ticks, so that rate can be off by up to one
+tick in R, less than cycle_len / 1,000 + 1 microticks over a cycle (see
+`Limits`_).
 
 The position p counts microticks from the accepted cycle start, where it is 0.
 With S = L x T and C = cycle_len x T:
@@ -1688,17 +1696,8 @@ names the count of that cycle, its cycle count + 1 modulo 64.
 
 The guardian sets its time base to the position of every candidate and counts
 on from there with the windows closed, so the latest candidate replaces the
-others in the time base. It also keeps the slot ID, channel and edge time of
-the first candidate that it decodes in a run of UNSYNC and BLOCKED. When a
-candidate with that slot ID comes on that channel within C + B_c ticks of the
-kept edge (see `Cycle start check`_), the ticks between the two edges are a
-measured cycle length, accepted and used like one measured between cycle
-starts, and the new frame is kept in its place. A candidate that comes later than that
-replaces the kept frame without a measurement, and any other candidate leaves
-it alone. A copy on the other channel neither gives a length nor replaces the
-kept frame, because the line delays of the two channels differ. The time base
-then runs at the cluster's rate before the engine's first cycle start, even
-when the engine's oscillator differs from it. A frame decoded before a rate
+others in the time base. No candidate measures a cycle length or sets the
+rate of the time base. A frame decoded before a rate
 has been learned is loaded into the time base too, which carries it at one
 microtick per tick until the rate is known. The guardian then steps the ticks
 counted so far (from the candidate's edge) again at the learned rate, one a
@@ -1718,7 +1717,7 @@ p, on a free-running count. A candidate enters a set within 40 ticks of the
 tick at which the guardian decodes its header, and a cycle start taken before
 then is checked without it. Both sets are emptied, and no candidate enters them, while
 no rate is known and in every state other than UNSYNC and BLOCKED, so every
-prediction is made at the learned rate.
+prediction is made at the learned rate R of the node's own oscillator.
 
 Cycle start check
 -----------------
@@ -1766,7 +1765,9 @@ its own and moves nothing (see `Limits`_ for one that does not). An own frame wi
 another slot ID or cycle count is cut, so a synchronized faulty engine can put
 on the bus only frames that lie on the cluster's schedule.
 
-The candidate sets are sound under the single-fault hypothesis. If the engine
+The candidate sets are sound under the single-fault hypothesis. Every
+prediction is counted at the learned rate of the node's own oscillator, so a
+candidate moves no prediction but its own. If the engine
 is faulty, every candidate is correct. The current set then holds the
 predictions of one cycle start of the cluster and its count, and the next set
 at most those of the start after it, so a start is accepted only within tol
@@ -1843,17 +1844,24 @@ The margin and the tolerance must then meet
 #. 7 + O + R <= m < D x T
 #. 7 + 2 x O + R + P + E <= tol < C - N x S
 
-The guardian runs every cycle at the length it measured for the cycle before,
-and that length holds the offset correction that the engine applied in its
-NIT. Within the static and dynamic segments a correct engine therefore leaves
-the guardian's schedule by at most one offset correction and one step of its
-rate correction, and a step is at most R because a rate reading is the drift of
-another correct node over one cycle. The 7 ticks are the latency of the cycle
+In a run, from its second cycle, the guardian runs every cycle at the length
+it measured for the cycle before, and that length holds the offset
+correction that the engine applied in its NIT. Within the static and dynamic
+segments a correct engine therefore leaves the guardian's schedule by at most
+one offset correction and one step of its rate correction, and a step is at
+most R because a rate reading is the drift of another correct node over one
+cycle. In the first cycle of a run the guardian counts at the learned rate of
+the engine's oscillator, which holds no offset correction, and the engine
+leaves it by its rate correction, at most R. The 7 ticks are the latency of the cycle
 start (up to 5 ticks) and the 2 ticks by which bgen_n_o follows a window. Rule 1
 makes m cover this at both edges of the window. A cycle start adds the offset
 correction of its own cycle, so \|e\| <= 7 + 2 x O + R, and a sync frame of
 another correct node adds at most P and E to its deviation, so \|e - d\| stays
-within the left side of rule 2. The upper bounds keep the windows of adjacent
+within the left side of rule 2. In UNSYNC and BLOCKED a correct sync frame
+of the cycle before predicts a correct engine's start within P and E of the
+frame, the engine's rate correction over the rest of the cycle (at most R)
+and the offset correction of the NIT, so within 7 + O + R + P + E with the
+latencies. The upper bounds keep the windows of adjacent
 slots apart and let a cycle start be checked before the next cycle begins.
 
 Since m must be smaller than D x T, D x T has to exceed 7 + O + R, which can
@@ -1907,9 +1915,14 @@ These further limits of the present rules are known:
   With the figures of its example, a faulty engine can start 420 ticks early
   in SYNC, agree with every deviation, and open its owner window while the
   owner of the previous slot may still send.
-* A kept candidate whose next frame comes late inside its window gives a
-  measured cycle length up to B_c off, which moves every prediction by up to
-  about twice B_c, more than tol in long cycles.
+* The learned rate R is a whole number of ticks, so a time counted at it can
+  be off by up to cycle_len / 1,000 + 1 microticks over a cycle. The guardian
+  counts at R in UNSYNC and BLOCKED and in the first cycle of a run, where
+  its counts hold no offset correction of an earlier cycle, and rules 1 and
+  2 of `Configuration`_ hold this error in the offset correction that those
+  counts do not need, when O is at least that large. The rules do not require
+  it, so with a smaller O and m or tol at its lower bound a correct start or
+  frame can miss by up to the difference.
 * While a start is overdue (C < p <= C + tol) in SYNC or PROVISIONAL, a
   frame is neither checked nor a candidate, so a guardian that enters
   BLOCKED after a CAS collision can miss the winner's frame and refuse the
