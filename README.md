@@ -509,12 +509,6 @@ Open issues in what is built:
   faulty engine can start 420 ticks early in SYNC, agree with every
   deviation, and open its owner window while the previous slot's owner may
   still send. Found by the same review, not tested.
-- A faulty node whose frame is the guardian's kept candidate can send its
-  next frame late inside its window, so the measured cycle length is
-  accepted up to B_c off. Every prediction is then counted at a rate off by
-  up to about twice B_c, which in long cycles is more than the tolerance,
-  and the node's guardian does not reach SYNC. Found by the same review,
-  not tested.
 - While a start is overdue (C < p <= C + tol) in SYNC or PROVISIONAL, a frame
   is neither checked nor a candidate. After a CAS collision the guardian of
   the node that aborts can drop the winner's frame as it enters BLOCKED and
@@ -529,6 +523,15 @@ Open issues in what is built:
   blocks the node's frames in every other cycle or more often (*Stanger-TTCC
   protocol*, Bus guardian, Limits). This was worked out from the
   specification, and no test runs it.
+- While unsynchronized, and in the first cycle of a synchronized run, the
+  guardian counts at its learned rate, a whole number of ticks per 1,024
+  macroticks, which can be off by up to cycle_len / 1,000 + 1 microticks
+  over a cycle. The margin and tolerance rules hold this only in the offset
+  correction term that these counts do not need, so a configuration whose
+  offset limit is smaller than that, with the margin or the tolerance at its
+  lower bound, can have a correct start refused or a correct frame's edge
+  cut by up to the difference (*Stanger-TTCC protocol*, Bus guardian,
+  Limits). Worked out from the specification, not tested.
 - The FIFO read pointer passes a buffer whose frame left by a data read or a
   configuration write in about five clk_i cycles. When the host reads or
   rewrites many members one after the other, a FIFO commit can wait for the
