@@ -316,7 +316,9 @@ module stg_guardian_sync
   assign load_ch_o = header_ch;
   assign load_slot_o = header.slot_id[GdSlotW-1:0];
   assign stop_o = stop;
-  assign run_o = synced;
+
+  // End the run with its stop, so that the time base counts the next tick at the learned rate
+  assign run_o = synced && !stop;
 
   // Entering BLOCKED restarts the idle timer, so only a fresh idle period unblocks
   assign blocking_o = (state_d == BG_BLOCKED) && (state_q != BG_BLOCKED);

@@ -77,8 +77,7 @@ module stg_guardian_time
       {1'b0, cycle_meas_q - derived_i.cycle_ticks} : {1'b0, derived_i.cycle_ticks - cycle_meas_q};
   assign cycle_ok = restart_i && measure_i && (cycle_diff <= {1'b0, derived_i.cycle_bound});
 
-  // Count at the oscillator's rate unless a length has been measured in the present run, so that
-  // neither a frame on the bus nor a start of an earlier run sets the rate while unsynchronized
+  // Count at the oscillator's rate until a length is measured in the run, and again once it ends
   assign rate_return = cycle_rate_q && !run_i;
   assign rate_load = rate_return || rate_new && !cycle_rate_q;
 
@@ -486,6 +485,7 @@ module stg_guardian_time
   // Time base invariants
   `STG_ASSERT(accumulator_below_denominator, !rate_known_q || acc_q < den_ext)
   `STG_ASSERT(measured_rate_in_run, cycle_rate_q |-> rate_known_q)
+  `STG_ASSERT(learned_rate_after_run, !run_i |=> !cycle_rate_q)
   `STG_ASSERT(slot_in_range, running_q && in_static_q |-> slot_q != '0)
   `STG_ASSERT(one_control, $onehot0({restart_i, load_i}))
   `STG_ASSERT(slip_bounded, slip_q != -2'sd2)
