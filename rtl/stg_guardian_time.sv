@@ -88,6 +88,9 @@ module stg_guardian_time
   logic [TickW+1:0] sum;
   logic [TickW+1:0] den_ext;
   logic [TickW+1:0] den_twice;
+  logic [TickW+1:0] acc_step;
+  logic [TickW-1:0] rate_ceiling;
+  logic acc_over;
   logic [1:0] rate_inc;
   logic [1:0] inc;
 
@@ -106,6 +109,22 @@ module stg_guardian_time
       rate_inc = 2'd0;
     end
   end
+
+  always_comb begin
+    if (rate_inc == 2'd2) begin
+      acc_step = sum - den_twice;
+    end else if (rate_inc == 2'd1) begin
+      acc_step = sum - den_ext;
+    end else begin
+      acc_step = sum;
+    end
+  end
+
+  // Keep the phase across a new rate interval
+  // Clearing the accumulator at every mark would drop up to a microtick per 1,024 macroticks. A
+  // phase that no longer fits below a smaller denominator is held just under it instead.
+  assign rate_ceiling = mark_count_q - 1'b1;
+  assign acc_over = acc_step >= {2'b00, mark_count_q};
 
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
@@ -157,15 +176,13 @@ module stg_guardian_time
         den_q        <= rate_latest;
       end
 
-      // Step the accumulator, cleared with every cycle start and change of rate
-      if (restart_i || cycle_ok || !rate_known_q || rate_load) begin
+      // Step the accumulator, cleared with every cycle start and change between rate and length
+      if (restart_i || cycle_ok || !rate_known_q || rate_return) begin
         acc_q <= '0;
-      end else if (rate_inc == 2'd2) begin
-        acc_q <= sum - den_twice;
-      end else if (rate_inc == 2'd1) begin
-        acc_q <= sum - den_ext;
+      end else if (rate_load && acc_over) begin
+        acc_q <= {2'b00, rate_ceiling};
       end else begin
-        acc_q <= sum;
+        acc_q <= acc_step;
       end
     end
   end
