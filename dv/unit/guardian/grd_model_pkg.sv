@@ -109,6 +109,80 @@ package grd_model_pkg;
     return deviations.size() == 0 || 2 * agree > deviations.size();
   endfunction
 
+  // Guardian time base. The pair is (1,024 x T, R) outside a run of SYNC and PROVISIONAL and in a
+  // run until it accepts a cycle length, then (cycle_len x T, M) of the last length of that run.
+  // No frame sets the rate. Times in ns, lengths in ticks, positions in microticks.
+  class grd_time_base;
+    real tick_ns;
+    real full_cycle;
+    real rate_interval;
+    real length_bound;
+    real rate;
+    real length;
+    real shown;
+    bit running;
+    real origin;
+
+    function new(real tick_ns, int ticks_per_mt, int cycle_len, int rate_bound);
+      longint rate_limit;
+      this.tick_ns = tick_ns;
+      full_cycle = real'(cycle_len * ticks_per_mt);
+      rate_interval = real'(1024 * ticks_per_mt);
+      rate_limit = (longint'(ticks_per_mt) * longint'(rate_bound) * 64'd1074) >> 20;
+      length_bound = real'((longint'(cycle_len) * rate_limit) / 1024);
+      rate = 0.0;
+      length = 0.0;
+      shown = 0.0;
+      running = 1'b0;
+      origin = 0.0;
+    endfunction
+
+    // Take R, the ticks of one accepted rate interval
+    function void learn(real ticks);
+      rate = ticks;
+    endfunction
+
+    function real microtick_ns();
+      if (running && length > 0.0) return tick_ns * length / full_cycle;
+      return tick_ns * rate / rate_interval;
+    endfunction
+
+    // Time at which a count from position p at time t reaches C
+    function real predict(real t, real position);
+      return t + (full_cycle - position) * microtick_ns();
+    endfunction
+
+    // Position at time t since the last accepted start of the run
+    function real position_at(real t);
+      return (t - origin) / microtick_ns();
+    endfunction
+
+    // Time at which p passes C + tol and starts are missing
+    function real missing_at(real tolerance);
+      return origin + (full_cycle + tolerance) * microtick_ns();
+    endfunction
+
+    // Accept a start at time t: within a run the ticks since the last one are a cycle length
+    function void accept(real t);
+      real measured;
+      if (running) begin
+        measured = (t - origin) / tick_ns;
+        if (measured - full_cycle <= length_bound && full_cycle - measured <= length_bound) begin
+          length = measured;
+          shown = measured;
+        end
+      end
+      running = 1'b1;
+      origin = t;
+    endfunction
+
+    // End the run: its length goes, GD_MEASURED keeps showing it
+    function void end_run();
+      running = 1'b0;
+      length = 0.0;
+    endfunction
+  endclass
+
   // Cycle start check in UNSYNC and BLOCKED, fed in time order with the candidates (sync frames
   // of other nodes with a slot ID from 1 to N, once a rate is known) and the engine's cycle
   // starts. A candidate predicts the next start and names its cycle count + 1. It joins the

@@ -455,6 +455,18 @@ module tb_guardian;
 
   int shadow_master_silent[$];
 
+  // Accepted start and microtick of each cycle in the model, which a test can take for the
+  // windows in place of the cluster's schedule
+  bit model_windows = 1'b0;
+  realtime model_origin[int];
+  realtime model_unit[int];
+
+  function automatic realtime cycle_time(int k, real mt);
+    if (model_windows && model_origin.exists(k))
+      return model_origin[k] + mt * real'(cfg.ticks_per_mt) * model_unit[k];
+    return true_cycle_start(k) + mt * mt_ns;
+  endfunction
+
   task automatic push_windows_cycle(int k, int mode);
     realtime margin_ns;
     realtime open;
@@ -465,8 +477,8 @@ module tb_guardian;
       for (int ch = 0; ch < 2; ch++) begin
         if (mode == ModeKey && s != cfg.key_slot) continue;
         if (cfg.perm[ch][s] == PermOwner) begin
-          open = true_slot_start(k, s) + real'(cfg.action_point) * mt_ns - margin_ns;
-          close = true_slot_start(k, s + 1) - real'(cfg.action_point) * mt_ns + margin_ns;
+          open = cycle_time(k, real'((s - 1) * cfg.slot_len + cfg.action_point)) - margin_ns;
+          close = cycle_time(k, real'(s * cfg.slot_len - cfg.action_point)) + margin_ns;
           push_window(ch, open, close, s, k);
         end else if (cfg.perm[ch][s] == PermShadow && mode == ModeAll &&
                      shadow_silent(k, s, ch)) begin
@@ -478,9 +490,13 @@ module tb_guardian;
     end
     if (mode != ModeAll) return;
     for (int ch = 0; ch < 2; ch++) begin
-      if (ch == 0 ? cfg.dyn_a : cfg.dyn_b) push_window(ch, dyn_start(k), sym_start(k), -1, k);
+      if (ch == 0 ? cfg.dyn_a : cfg.dyn_b)
+        push_window(ch, cycle_time(k, real'(segment_static_len(cfg))),
+                    cycle_time(k, real'(segment_static_len(cfg) + cfg.dyn_len)), -1, k);
       if (ch == 0 ? cfg.sym_a : cfg.sym_b)
-        push_window(ch, sym_start(k), sym_start(k) + real'(cfg.symbol_len) * mt_ns, -2, k);
+        push_window(ch, cycle_time(k, real'(segment_static_len(cfg) + cfg.dyn_len)),
+                    cycle_time(k, real'(segment_static_len(cfg) + cfg.dyn_len + cfg.symbol_len)),
+                    -2, k);
     end
   endtask
 
@@ -748,8 +764,17 @@ module tb_guardian;
     return k == count_fault_cycle ? k + count_fault_offset : k;
   endfunction
 
+  // Starts that a test shifts or withholds, cycle by cycle
+  realtime start_shift[int];
+  bit start_withheld[int];
+
   function automatic realtime engine_shift(int k);
+    if (start_shift.exists(k)) return start_shift[k];
     return k == shift_fault_cycle ? shift_fault_ns : 0.0;
+  endfunction
+
+  function automatic bit engine_starts(int k);
+    return !start_withheld.exists(k);
   endfunction
 
   task automatic engine_cycle_start(realtime t, int k);
@@ -1084,6 +1109,8 @@ module tb_guardian;
           "anchor_candidate": begin
         p.pass = model_sync.exists(k) && model_sync[k] ? 2'b11 : 2'b00;
         p.shift = engine_shift(k);
+        p.start = engine_starts(k);
+        if (!p.start) p.frames = 2'b00;
       end
       "own_cycle": begin
         if (k >= fault_cycle) begin
@@ -1234,6 +1261,8 @@ module tb_guardian;
   int last_state;
   int last_violations;
 
+  bit model_measured_check = 1'b0;
+
   task automatic run_synced(int total, bit check_measure);
     logic [31:0] w;
     realtime expect_ticks;
@@ -1268,6 +1297,16 @@ module tb_guardian;
         checks++;
         if (got - expect_ticks > 6.0 || expect_ticks - got > 6.0)
           fail($sformatf("GD_MEASURED %0d, expected %0.1f", w[20:0], expect_ticks));
+      end
+      if (model_measured_check && model_measured.exists(k)) begin
+        reg_read(RegGdMeasured, w);
+        got = real'(w[20:0]);
+        $display("[%0.3f us] cycle %0d: GD_MEASURED %0d, model %0.1f", now_us(), k, w[20:0],
+                 model_measured[k]);
+        checks++;
+        if (got - model_measured[k] > 6.0 || model_measured[k] - got > 6.0)
+          fail($sformatf("cycle %0d: GD_MEASURED %0d, expected %0.1f", k, w[20:0],
+                         model_measured[k]));
       end
     end
     wait_until(true_cycle_start(remote_last_cycle + 1));
@@ -1466,99 +1505,181 @@ module tb_guardian;
     if (frames_passed == 0) fail("no own frame was sent through the guardian");
   endtask
 
-  // Expected guardian state of every cycle of a synchronized run and its violations, from the
-  // model fed with the frames and starts in time order. The remote frames are taken without
-  // jitter, a start is judged 4 ticks after the engine's clock edge, the middle of the crossing,
-  // and a candidate when its header has been decoded, 72 bit times after its edge. Candidates
-  // count once the rate is known, a few ticks after the second rate mark.
+  // Expected guardian state and GD_MEASURED in the middle of every cycle of a synchronized run,
+  // and the violations, from the model fed in time order with the frames, the engine's starts and
+  // a probe in the middle of each cycle. The remote frames are taken without jitter, a start is judged 4 ticks after the
+  // engine's clock edge, the middle of the crossing, and a candidate when its header has been
+  // decoded, 72 bit times after its edge. Candidates count once the rate is known, a few ticks
+  // after the second rate mark, and the learned rate is the ratio of the two oscillators.
   bit model_sync[int];
   int model_violations;
+  real model_measured[int];
+
+  localparam int EventFrame = 0;
+  localparam int EventStart = 1;
+  localparam int EventProbe = 2;
 
   typedef struct {
+    int kind;
     realtime at;
     realtime edge_at;
     int slot;
     remote_mod_t m;
-  } model_frame_t;
+  } model_event_t;
 
   localparam real HeaderBits = 72.0;
 
   task automatic predict_guardian(int first, int last);
+    grd_time_base time_base;
     grd_unsync_check unsync_check;
-    model_frame_t frames[$];
-    model_frame_t f;
+    model_event_t events[$];
+    model_event_t e;
     remote_mod_t m;
     real deviations[$];
-    realtime take;
-    realtime last_take;
+    real tol;
+    real full_cycle;
+    real static_end;
+    real slot_ticks;
+    real edge_offset;
+    real position;
     realtime rate_known_at;
-    realtime nominal;
-    int position;
+    int count;
+    int slot;
     int slot_seen;
     bit synced;
-    unsync_check = new(tolerance_ns, cycle_ns());
+    bit accepted;
+    tol = real'(cfg.tolerance);
+    slot_ticks = real'(cfg.slot_len * cfg.ticks_per_mt);
+    full_cycle = real'(cfg.cycle_len * cfg.ticks_per_mt);
+    static_end = real'(cfg.static_slots) * slot_ticks;
+    edge_offset = real'((cfg.tss_len + 3) * 8 * cpu);
+    time_base = new(guardian_period, cfg.ticks_per_mt, cfg.cycle_len, cfg.rate_bound);
+    time_base.learn(81920.0 * engine_period / guardian_period);
+    unsync_check = new(tol * time_base.microtick_ns(), full_cycle * time_base.microtick_ns());
     synced = 1'b0;
-    last_take = 0.0;
+    count = 0;
+    slot_seen = -1;
     model_violations = 0;
     rate_known_at = rate_ready + 100.0 + 4.0 * guardian_period;
+    $display("model: R %0.1f ticks, cycle of the cluster %0.1f ticks, B_c %0.0f ticks",
+             time_base.rate, cycle_ns() / guardian_period, time_base.length_bound);
     for (int k = 0; k <= last; k++) begin
-      // Judge the engine's start of cycle k
-      if (k >= first) begin
-        take = true_cycle_start(k) + engine_shift(k) + 4.0 * guardian_period;
-        if (!synced) begin
-          synced = unsync_check.start(engine_count(k) % 64, take);
-          if (synced) unsync_check.restart();
-        end else if (!synced_start_ok(take - last_take - cycle_ns(), deviations, tolerance_ns)) begin
-          fail($sformatf("model: start of cycle %0d refused in SYNC, which the test does not expect",
-                         k));
-        end
-        if (synced) last_take = take;
-        else model_violations++;
-        model_sync[k] = synced;
-        if (synced) $display("model: cycle %0d start accepted, SYNC", k);
-        else $display("model: cycle %0d start refused", k);
-      end
-      deviations = {};
-      slot_seen = -1;
+      events = {};
 
-      // Collect the frames of cycle k in the order of their header decode, channel A first
-      frames = {};
+      // Collect the frames of cycle k at their header decode, the start and the probe
       for (int s = 1; s <= cfg.static_slots; s++) begin
-        if (slot_node[s] < 0) continue;
+        if (slot_node[s] < 0 || k < remote_first_cycle || k > remote_last_cycle) continue;
         for (int ch = 0; ch < 2; ch++) begin
           if (!slot_chans[s][ch]) continue;
           remote_frame(k, s, ch, m);
           if (!m.send) continue;
-          f.edge_at = true_ap(k, s) + node_offset[slot_node[s]] + LineNs + m.shift;
-          f.at = f.edge_at + HeaderBits * cluster_bit_ns;
-          f.slot = s;
-          f.m = m;
-          position = frames.size();
-          while (position > 0 && frames[position-1].at > f.at) position--;
-          frames.insert(position, f);
+          e.kind = EventFrame;
+          e.edge_at = true_ap(k, s) + node_offset[slot_node[s]] + LineNs + m.shift +
+              real'(cfg.tss_len + 3) * cluster_bit_ns;
+          e.at = e.edge_at + HeaderBits * cluster_bit_ns;
+          e.slot = s;
+          e.m = m;
+          model_insert(events, e);
         end
       end
+      if (k >= first && engine_starts(k)) begin
+        e.kind = EventStart;
+        e.at = true_cycle_start(k) + engine_shift(k) + 4.0 * guardian_period;
+        model_insert(events, e);
+      end
+      if (k >= first) begin
+        e.kind = EventProbe;
+        e.at = true_cycle_start(k) + 0.5 * cycle_ns();
+        model_insert(events, e);
+      end
 
-      // Feed them to the candidate sets or check them against the schedule
-      foreach (frames[i]) begin
-        f = frames[i];
-        nominal = real'((f.m.slot_id - 1) * cfg.slot_len + cfg.action_point) * mt_ns;
-        if (!synced) begin
-          if (f.m.sync && f.m.slot_id >= 1 && f.m.slot_id <= cfg.static_slots) begin
-            if (f.at > rate_known_at - 2000.0 && f.at < rate_known_at + 2000.0)
-              fail($sformatf("model: candidate of slot %0d too close to the learned rate", f.slot));
-            if (f.at > rate_known_at)
-              unsync_check.candidate(f.m.cycle % 64, f.edge_at - nominal + cycle_ns(), f.at);
-          end
-        end else if (f.m.slot_id != f.slot || f.m.cycle % 64 != k % 64) begin
-          model_violations++;
-        end else if (f.m.sync && slot_seen != f.slot && deviations.size() < MaxDeviations) begin
-          deviations.push_back(f.edge_at - last_take - nominal);
-          slot_seen = f.slot;
+      foreach (events[i]) begin
+        e = events[i];
+
+        // End the run when p has passed C + tol
+        if (synced && e.at > time_base.missing_at(tol)) begin
+          $display("model: cycle starts missing from %0.3f us, UNSYNC",
+                   time_base.missing_at(tol) / 1000.0);
+          synced = 1'b0;
+          time_base.end_run();
+          deviations = {};
         end
+
+        case (e.kind)
+          EventProbe: begin
+            model_sync[k] = synced;
+            model_measured[k] = time_base.shown;
+          end
+
+          // Judge the engine's start of cycle k
+          EventStart: begin
+            if (!synced) begin
+              accepted = unsync_check.start(engine_count(k) % 64, e.at);
+              if (accepted) begin
+                unsync_check.restart();
+                synced = 1'b1;
+                count = engine_count(k) % 64;
+              end
+            end else begin
+              position = time_base.position_at(e.at);
+              accepted = position >= static_end &&
+                  synced_start_ok(position - full_cycle, deviations, tol);
+              if (accepted) count = (count + 1) % 64;
+            end
+            if (accepted) begin
+              time_base.accept(e.at);
+              model_origin[k] = e.at;
+              model_unit[k] = time_base.microtick_ns();
+              deviations = {};
+              slot_seen = -1;
+              $display("model: cycle %0d start accepted, SYNC, GD_MEASURED %0.1f", k,
+                       time_base.shown);
+            end else begin
+              model_violations++;
+              $display("model: cycle %0d start refused, %s", k, synced ? "SYNC" : "UNSYNC");
+            end
+          end
+
+          // Feed a frame to the candidate sets, or check it against the schedule
+          default: begin
+            if (!synced) begin
+              if (e.m.sync && e.m.slot_id >= 1 && e.m.slot_id <= cfg.static_slots) begin
+                if (e.at > rate_known_at - 2000.0 && e.at < rate_known_at + 2000.0)
+                  fail($sformatf("model: candidate of slot %0d too close to the learned rate",
+                                 e.slot));
+                position = real'((e.m.slot_id - 1) * cfg.slot_len * cfg.ticks_per_mt +
+                                 cfg.action_point * cfg.ticks_per_mt) + edge_offset;
+                if (e.at > rate_known_at)
+                  unsync_check.candidate(e.m.cycle % 64, time_base.predict(e.edge_at, position),
+                                         e.at);
+              end
+            end else begin
+              position = time_base.position_at(e.edge_at);
+              if (position < static_end) begin
+                slot = int'($floor(position / slot_ticks)) + 1;
+                if (e.m.slot_id != slot || e.m.cycle % 64 != count) begin
+                  model_violations++;
+                end else if (e.m.sync && slot_seen != slot && deviations.size() < MaxDeviations)
+                begin
+                  deviations.push_back(position - (real'(slot - 1) * slot_ticks +
+                                       real'(cfg.action_point * cfg.ticks_per_mt) + edge_offset));
+                  slot_seen = slot;
+                end
+              end
+            end
+          end
+        endcase
       end
     end
   endtask
+
+  // Put an event into a list kept in time order, after those of the same time
+  function automatic void model_insert(ref model_event_t events[$], input model_event_t e);
+    int position;
+    position = events.size();
+    while (position > 0 && events[position-1].at > e.at) position--;
+    events.insert(position, e);
+  endfunction
 
   // Run a synchronized cluster against the model: the state of every cycle, the own frames of
   // every cycle in SYNC passed and never cut, and the violations at the end
@@ -1567,7 +1688,12 @@ module tb_guardian;
     int first;
     first = first_engine_cycle();
     if (fault_cycle < 0) fault_cycle = first + 2;
+    remote_first_cycle = 0;
+    remote_last_cycle = first + cycles;
     predict_guardian(first, first + cycles);
+    if (model_windows)
+      for (int k = first; k <= remote_last_cycle; k++)
+        window_mode[k] = model_sync.exists(k) && model_sync[k] ? ModeAll : ModeNone;
     run_synced(cycles, 1'b0);
     read_status(w);
     $display("[%0.3f us] %0d violations, %0d expected, %0d own frames passed", now_us(),
