@@ -1020,9 +1020,9 @@ anchor_candidate_5m      The 5 Mbit/s cluster with the sync nodes of slots 5 and
                          the start and send the correct candidates to the next set. The first
                          start must be accepted, checked against the model
 channel_skew_10m         One remote sync node on both channels, B 12 microticks later than A,
-                         the engine silent and no line jitter. GD_MEASURED must be the frames'
-                         spacing within 2 ticks in every cycle after the rate is learned, and
-                         the guardian must stay UNSYNC without violations
+                         the engine silent and no line jitter. No frame gives a cycle length, so
+                         GD_MEASURED must read 0, as in the model, in every cycle after the rate
+                         is learned, and the guardian must stay UNSYNC without violations
 channel_skew_5m          The same at 5 Mbit/s with cycles of 2,000 MT and B 23 microticks later
 channel_skew_2m5         The same at 2.5 Mbit/s with cycles of 3,000 MT and B 30 microticks later
 ======================== ==========================================================================

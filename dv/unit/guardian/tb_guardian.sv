@@ -1913,10 +1913,10 @@ module tb_guardian;
   endtask
 
   // One sync node on both channels, channel B later by a line delay difference, engine silent:
-  // the candidate's cycle length is the spacing of the frames on one channel
+  // no frame gives a cycle length, so GD_MEASURED stays as the model has it, at 0
   task automatic test_channel_skew();
+    grd_time_base time_base;
     logic [31:0] w;
-    realtime expect_ticks;
     realtime got;
     int first;
     random_cfg(cfg, rate_sel, target_mt);
@@ -1927,6 +1927,8 @@ module tb_guardian;
     remote_jitter = 1'b0;
     t0 = 40_000.0;
     configure_and_arm();
+    time_base = new(guardian_period, cfg.ticks_per_mt, cfg.cycle_len, cfg.rate_bound);
+    time_base.learn(81920.0 * engine_period / guardian_period);
     first = first_engine_cycle();
     remote_first_cycle = 0;
     remote_last_cycle = first + cycles;
@@ -1936,7 +1938,6 @@ module tb_guardian;
     fork
       schedule_run(0, remote_last_cycle);
     join_none
-    expect_ticks = cycle_ns() / guardian_period;
     for (int k = first; k <= remote_last_cycle; k++) begin
       wait_until(true_cycle_start(k) + 0.5 * cycle_ns());
       read_status(w);
@@ -1946,11 +1947,11 @@ module tb_guardian;
                        st_violations(w)));
       reg_read(RegGdMeasured, w);
       got = real'(w[20:0]);
-      $display("[%0.3f us] cycle %0d: GD_MEASURED %0d, frame spacing %0.1f ticks", now_us(), k,
-               w[20:0], expect_ticks);
+      $display("[%0.3f us] cycle %0d: GD_MEASURED %0d, model %0.1f", now_us(), k, w[20:0],
+               time_base.shown);
       checks++;
-      if (got - expect_ticks > 2.0 || expect_ticks - got > 2.0)
-        fail($sformatf("cycle %0d: GD_MEASURED %0d, expected %0.1f", k, w[20:0], expect_ticks));
+      if (got != time_base.shown)
+        fail($sformatf("cycle %0d: GD_MEASURED %0d, expected %0.1f", k, w[20:0], time_base.shown));
     end
   endtask
 
