@@ -937,7 +937,7 @@ host interface. In a synchronized run the engine integrates in the first cycle
 whose previous cycle begins at least 20 us after the guardian can have
 learned its rate, so that the candidates of that cycle can check its first
 start. The table gives the reset, listen, own-frame, slot length, cycle count,
-candidate set and channel skew lines of its list.
+candidate set, channel skew and time base lines of its list.
 
 ======================== ==========================================================================
 Test                     Checks
@@ -1025,6 +1025,34 @@ channel_skew_10m         One remote sync node on both channels, B 12 microticks 
                          is learned, and the guardian must stay UNSYNC without violations
 channel_skew_5m          The same at 5 Mbit/s with cycles of 2,000 MT and B 23 microticks later
 channel_skew_2m5         The same at 2.5 Mbit/s with cycles of 3,000 MT and B 30 microticks later
+rate_late_kept_10m       Cycle of 2,000 MT at 10 Mbit/s with 7 static slots of 54 MT, D of 13
+                         MT, 29 minislots of 28 MT and a NIT of 801 MT, margin 769, tolerance
+                         619 and rate_bound 3,200. The engine runs at +1,424 ppm, the guardian
+                         at -1,423 ppm and the cluster at the engine's rate, 159,545 ticks a
+                         cycle. Sync nodes in slots 2 and 5 send startup frames, the one of
+                         slot 7 is correct, and the one of slot 1 sends 951 ticks after its
+                         action point in odd cycles and on time in even ones, so its frames lie
+                         495 ticks more than C apart after each even cycle. The guardian learns
+                         its rate unarmed and is armed before the first frame, and the engine
+                         starts at cycle 2. The first start must be accepted and the own frames
+                         of its cycle must pass. State, GD_MEASURED and violations are checked
+                         against the model
+rate_late_kept_2600_10m  The same with the engine at +1,300 ppm, the guardian at -1,300 ppm and
+                         the frame 910 ticks late
+rate_late_kept_2950_10m  The same at +1,475 and -1,475 ppm with the frame 966 ticks late
+length_drop_late_10m     The cycle of rate_late_kept_10m with nominal oscillators and correct
+                         sync nodes in slots 2, 5 and 7 only. The first start enters SYNC, the
+                         sync nodes fall silent for two cycles, and the engine starts the next
+                         cycle 490 ticks late, which the run accepts as a cycle length of
+                         160,490 ticks. It withholds the start after that, so the run ends, and
+                         after the sync nodes have sent again it starts 760 ticks late. Counted
+                         at the learned rate the predictions put that start outside tol, and
+                         the model refuses it. Counted at the run's length they would lie 407
+                         to 473 ticks later and within tol of it. State, GD_MEASURED (which
+                         keeps 160,490 ticks), violations and the windows from the model's
+                         starts are checked against the model
+length_drop_early_10m    The same with that start 520 ticks early, which the predictions at the
+                         learned rate accept and those at the run's length would not
 ======================== ==========================================================================
 
 Time base (time_base)

@@ -986,6 +986,8 @@ module tb_guardian;
   int flood_slots[$];
   int skew_ut;
   realtime skew_ns;
+  int quiet_first = -1;
+  int quiet_last = -1;
 
   // Cycle count in a remote frame: the faulty sync node sends the next cycle's count
   function automatic int remote_cycle(int k, int s);
@@ -1033,6 +1035,12 @@ module tb_guardian;
       end
       "channel_skew": begin
         if (ch == 1) m.shift = skew_ns;
+      end
+      "rate_late_kept": begin
+        if (s == faulty_slot && k % 2 == 1) m.shift = late_ns;
+      end
+      "length_drop": begin
+        if (slot_sync[s] && k >= quiet_first && k <= quiet_last) m.send = 1'b0;
       end
       "evidence": begin
         if (s == two_faced_slot && k >= fault_cycle) m.shift = two_faced_shift;
@@ -1106,7 +1114,7 @@ module tb_guardian;
       end
       "rate_refused": p.pass = 2'b00;
       "count_vote", "late_candidate", "count_flood", "first_start", "engine_first",
-          "anchor_candidate": begin
+          "anchor_candidate", "rate_late_kept", "length_drop": begin
         p.pass = model_sync.exists(k) && model_sync[k] ? 2'b11 : 2'b00;
         p.shift = engine_shift(k);
         p.start = engine_starts(k);
@@ -1331,7 +1339,7 @@ module tb_guardian;
       "babble", "stuck": no_flags = k < fault_cycle || k > fault_cycle + 2;
       "own_cycle": no_violations = k < fault_cycle;
       "count_vote", "late_candidate", "count_flood", "first_start", "engine_first",
-          "anchor_candidate": begin
+          "anchor_candidate", "rate_late_kept", "length_drop": begin
         state_sync = model_sync.exists(k) && model_sync[k];
         no_violations = 1'b0;
         checks++;
@@ -1953,6 +1961,135 @@ module tb_guardian;
       if (got != time_base.shown)
         fail($sformatf("cycle %0d: GD_MEASURED %0d, expected %0.1f", k, w[20:0], time_base.shown));
     end
+  endtask
+
+  // Schedule of 2,000 MT at 10 Mbit/s with seven static slots of 54 MT, D of 13 MT, 29 minislots
+  // of 28 MT and a NIT of 801 MT. The margin of 769 and the tolerance of 619 ticks keep both rules
+  // of the guardian's configuration with O = 11, R = 482, P = 10 and E = 58 ticks.
+  task automatic long_cycle_cfg();
+    random_cfg(cfg, 0, 2000);
+    cfg.tss_len = 5;
+    cfg.cycle_len = 2000;
+    cfg.static_slots = 7;
+    cfg.slot_len = 54;
+    cfg.action_point = 13;
+    cfg.dyn_len = 29 * 28;
+    cfg.symbol_len = 9;
+    cfg.dyn_a = 1'b0;
+    cfg.dyn_b = 1'b0;
+    cfg.sym_a = 1'b0;
+    cfg.sym_b = 1'b0;
+    cfg.margin = 769;
+    cfg.tolerance = 619;
+    cfg.rate_bound = 3200;
+    cfg.listen_timeout = 2040;
+    cfg.babble_limit = cfg.slot_len;
+  endtask
+
+  // Sync nodes of the long cycle in the given slots on both channels with 4-word frames, the own
+  // key slot 6, and no other sender
+  task automatic long_cycle_nodes(int sync_slots[$]);
+    cluster_nodes(6, sync_slots);
+    for (int s = 1; s <= cfg.static_slots; s++) begin
+      if (!slot_sync[s]) slot_node[s] = -1;
+      slot_words[s] = 4;
+    end
+    own_words[cfg.key_slot] = 4;
+    remote_jitter = 1'b0;
+  endtask
+
+  // The guardian oscillator is slower than the engine's, and the cluster runs at the engine's
+  // rate. Sync nodes in slots 2 and 5 send startup frames, the one of slot 7 is correct, and the
+  // one of slot 1 sends on time in even cycles and late in odd cycles, inside its slot. The
+  // guardian learns its rate before it is armed and is armed before the first frame, and the
+  // engine starts at cycle 2. Every prediction counts at the rate of the node's own oscillator,
+  // so the first start must be accepted and the own frames of its cycle must pass.
+  task automatic test_rate_late_kept();
+    logic [31:0] w;
+    int late_ticks;
+    int first;
+    int passed_before;
+    long_cycle_cfg();
+    start_clocks();
+    long_cycle_nodes('{1, 2, 5, 7});
+    slot_startup[2] = 1'b1;
+    slot_startup[5] = 1'b1;
+    faulty_slot = 1;
+    if (!$value$plusargs("late_ticks=%d", late_ticks)) late_ticks = 951;
+    late_ns = real'(late_ticks) * guardian_period;
+    late_start = 1;
+    model_measured_check = 1'b1;
+    print_cfg();
+    $display("cluster cycle of %0.1f ticks, sync node in slot 1 sends %0d ticks late in odd cycles",
+             cycle_ns() / guardian_period, late_ticks);
+
+    // Learn the rate while unarmed, then arm before the cluster's first frame
+    program_cfg();
+    expect_state(StUnarmed, "before arm");
+    wait_until(rate_ready + 20_000.0);
+    read_status(w);
+    checks++;
+    if (!w[13]) fail("rate_known not set before arming");
+    arm();
+    armed_at = $realtime;
+    idle_floor = armed_at;
+    expect_state(StUnsync, "after arm");
+    t0 = $realtime + 20_000.0;
+    first = first_engine_cycle();
+    checks++;
+    if (first != 2) fail($sformatf("engine starts at cycle %0d, expected 2", first));
+
+    fork
+      begin
+        wait_until(true_cycle_start(first));
+        passed_before = frames_passed;
+        wait_until(true_cycle_start(first + 1));
+        $display("[%0.3f us] %0d own frames passed in cycle %0d, the first of the engine", now_us(),
+                 frames_passed - passed_before, first);
+        checks++;
+        if (frames_passed - passed_before == 0)
+          fail($sformatf("no own frame passed in cycle %0d, the first of the engine", first));
+      end
+    join_none
+    run_against_model();
+    checks++;
+    if (!model_sync[first]) fail($sformatf("model refuses the first start, of cycle %0d", first));
+  endtask
+
+  // The sync nodes of slots 2, 5 and 7 are correct, and the engine is faulty. The first start
+  // enters SYNC, and the sync nodes fall silent for two cycles. The engine starts the next cycle
+  // late within tol, so the run accepts a cycle length that far from the rate of its oscillator,
+  // and withholds the start after it, so the run ends. The sync nodes send again, and the engine
+  // starts the next cycle off the cluster. The run's length has gone, so the start is judged
+  // against predictions counted at the learned rate.
+  task automatic test_length_drop();
+    int walk_ticks;
+    int return_ticks;
+    int first;
+    long_cycle_cfg();
+    start_clocks();
+    long_cycle_nodes('{2, 5, 7});
+    if (!$value$plusargs("walk_ticks=%d", walk_ticks)) walk_ticks = 490;
+    if (!$value$plusargs("return_ticks=%d", return_ticks)) return_ticks = 760;
+    t0 = 40_000.0;
+    first = first_engine_cycle();
+    quiet_first = first;
+    quiet_last = first + 1;
+    start_shift[first + 1] = real'(walk_ticks) * guardian_period;
+    start_withheld[first + 2] = 1'b1;
+    start_shift[first + 3] = real'(return_ticks) * guardian_period;
+    model_windows = 1'b1;
+    model_measured_check = 1'b1;
+    $display("engine starts cycle %0d %0d ticks late, withholds cycle %0d, starts cycle %0d %0d ticks off",
+             first + 1, walk_ticks, first + 2, first + 3, return_ticks);
+    configure_and_arm();
+    run_against_model();
+    checks++;
+    if (!model_sync[first + 1] || model_sync[first + 2])
+      fail("model does not end the run after the withheld start");
+    if (model_sync[first + 3] != (return_ticks < 0))
+      fail($sformatf("model %s the start of cycle %0d, %0d ticks off",
+                     model_sync[first + 3] ? "accepts" : "refuses", first + 3, return_ticks));
   endtask
 
   // Arming refuses a static slot shorter than the start decision and the table read
@@ -2928,6 +3065,8 @@ module tb_guardian;
       "engine_first": test_engine_first();
       "anchor_candidate": test_anchor_candidate();
       "channel_skew": test_channel_skew();
+      "rate_late_kept": test_rate_late_kept();
+      "length_drop": test_length_drop();
       "arm_slot": test_arm_slot();
       "evidence", "two_faced_follow": test_evidence();
       "shadow_faulty", "shadow_healthy": test_shadow();
