@@ -8,6 +8,8 @@ module tb_guardian;
 
   localparam int OwnNode = 1;
   localparam realtime LineNs = 100.0;
+  localparam int NodeOffsetNs = 150;
+  localparam int JitterNs = 10;
   localparam int TableClearTicks = 128;
 
   // Run control
@@ -403,7 +405,7 @@ module tb_guardian;
         // Keep the start sequences, the header and its CRC of a frame cut after its header
         if (m.cut) bits = bits[0:cfg.tss_len+1+7*10];
         start = true_ap(k, s) + node_offset[slot_node[s]] + LineNs + m.shift;
-        if (remote_jitter) start += real'($urandom % 20) - 10.0;
+        if (remote_jitter) start += real'($urandom % (2 * JitterNs)) - real'(JitterNs);
         push_item(ch, start, cluster_bit_ns, bits, m.guarded, s);
       end
     end
@@ -1180,7 +1182,8 @@ module tb_guardian;
       slot_words[s] = 0;
       own_words[s] = 0;
     end
-    for (int n = 0; n < 64; n++) node_offset[n] = real'($urandom % 301) - 150.0;
+    for (int n = 0; n < 64; n++)
+      node_offset[n] = real'($urandom % (2 * NodeOffsetNs + 1)) - real'(NodeOffsetNs);
     node_offset[OwnNode] = 0.0;
     for (int s = 1; s <= cfg.static_slots; s++) begin
       if (cfg.perm[0][s] == PermOwner || cfg.perm[1][s] == PermOwner) begin
@@ -1429,6 +1432,7 @@ module tb_guardian;
   // Guardian oscillator at a ppm extreme, own slots at both ends of a long cycle
   task automatic test_drift();
     random_cfg(cfg, rate_sel, target_mt);
+    if (test_name == "drift_engine") drift_engine_cfg();
     cfg.key_slot = cfg.static_slots;
     setup_own(5);
     cfg.perm[0][1] = PermOwner;
@@ -1443,6 +1447,62 @@ module tb_guardian;
     check_rate_register();
     checks++;
     if (frames_passed == 0) fail("no own frame was sent through the guardian");
+  endtask
+
+  // Margin and tolerance of the engine and cluster drift test at the lower bounds of rules 1 and 2
+  // of the guardian's configuration, with R the spread between the engine's and the cluster's
+  // oscillators over a cycle. The engine makes no offset correction, so O is taken as the error of
+  // the learned rate over a cycle (cycle_len / 1,000 + 1 ticks), which those rules hold in O. P is
+  // the remote node offset and jitter plus one clk_i period of the engine, and E the line delay.
+  task automatic drift_engine_cfg();
+    longint full_cycle;
+    real tick_ns;
+    real clock_ns;
+    int ppm_spread;
+    int offset;
+    int spread;
+    int precision;
+    int delay;
+    int margin_min;
+    int tol_min;
+    int widen;
+    int nit;
+    full_cycle = longint'(cfg.cycle_len) * longint'(cfg.ticks_per_mt);
+    tick_ns = 12.5 / (1.0 + real'(guardian_ppm) * 1.0e-6);
+    clock_ns = 12.5 / (1.0 + real'(engine_ppm) * 1.0e-6);
+    ppm_spread = cluster_ppm > engine_ppm ? cluster_ppm - engine_ppm : engine_ppm - cluster_ppm;
+    offset = (cfg.cycle_len + 999) / 1000 + 1;
+    spread = int'((longint'(ppm_spread) * full_cycle + 64'd999_999) / 64'd1_000_000);
+    precision = int'($ceil((real'(NodeOffsetNs + JitterNs) + clock_ns) / tick_ns));
+    delay = int'($ceil(LineNs / tick_ns));
+    margin_min = 7 + offset + spread;
+    tol_min = 7 + 2 * offset + spread + precision + delay;
+    $display("rules: C %0d, O %0d, R %0d, P %0d, E %0d ticks, margin from %0d, tolerance from %0d",
+             full_cycle, offset, spread, precision, delay, margin_min, tol_min);
+
+    // Widen D and the slot as far as the margin needs, and fit fewer slots into the same cycle
+    if (cfg.margin < margin_min) begin
+      cfg.margin = margin_min;
+      widen = margin_min / cfg.ticks_per_mt + 1 - cfg.action_point;
+      if (widen > 0) begin
+        nit = nit_len(cfg);
+        cfg.action_point += widen;
+        cfg.slot_len += 2 * widen;
+        cfg.static_slots = (cfg.cycle_len - cfg.dyn_len - cfg.symbol_len - nit) / cfg.slot_len;
+        cfg.babble_limit = cfg.slot_len;
+      end
+    end
+    cfg.tolerance = tol_min;
+
+    // Stop on a configuration outside the rules or the registers
+    if (cfg.margin >= cfg.action_point * cfg.ticks_per_mt || cfg.action_point > 63 ||
+        cfg.static_slots < 4 ||
+        longint'(cfg.tolerance) >= full_cycle -
+        longint'(cfg.static_slots * cfg.slot_len * cfg.ticks_per_mt)) begin
+      fail($sformatf("rules not kept: D %0d MT, %0d slots of %0d MT, margin %0d, tolerance %0d",
+                     cfg.action_point, cfg.static_slots, cfg.slot_len, cfg.margin, cfg.tolerance));
+      $fatal(1);
+    end
   endtask
 
   // Rate outside its bound: no rate is learned, nothing opens and every start is refused
