@@ -589,13 +589,22 @@ verification* describes each test.
      - Planned.
    * - BG-13
      - The cycle length measured between two frames of one kept candidate is
-       accepted within B_c. A faulty node that is the kept candidate and
-       sends its second frame late inside its window skews the rate at which
-       every prediction is counted by up to about twice B_c, more than tol
-       in long cycles.
-     - Medium
-     - None yet. Listed in the README's known issues.
-     - Planned.
+       accepted within B_c. A faulty sync node that is the kept candidate and
+       sends its next frame late inside its window moves the rate at which
+       every prediction is counted, so a joining node's guardian refuses
+       every correct start and blocks all of the node's frames (10 Mbit/s,
+       cycle of 2,000 MT, tolerance 619 ticks, the frame 951 ticks late in
+       odd cycles).
+     - High
+     - No frame sets the rate. Outside a run of SYNC and PROVISIONAL, and in
+       a run until it accepts a cycle length, the time base counts at the
+       learned rate of the node's own oscillator, and a run that ends drops
+       its length (*Stanger-TTCC protocol*, Bus guardian, Time base).
+     - Guardian unit tests rate_late_kept_10m, rate_late_kept_2600_10m,
+       rate_late_kept_2950_10m, length_drop_late_10m and
+       length_drop_early_10m, and cluster tests guardian_rate_late,
+       guardian_rate_late_2950 and guardian_rate_late_2600, which failed
+       before the fix.
    * - BG-14
      - While a start is overdue (C < p <= C + tol) in SYNC or PROVISIONAL, a
        frame is neither checked nor a candidate. After a CAS collision the

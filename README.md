@@ -182,9 +182,9 @@ message RAM protection.
 | Frames accepted with each sample inverted at 1e-3, two nodes, 16-byte payloads | at least 99.9% of 5,000 frames | 5,005 of 5,005 (100%), no wrong content delivered | `make test-top TEST=noise`, one of the runs of `make test-extra` |
 | The same with payloads of 0 to 254 bytes, four parts | at least 99.9% of 5,000 frames | 5,009 of 5,010 (99.98%), no wrong content delivered | `make test-top TEST=noise_254_a` to `_d` |
 | Cycle start agreement, two nodes at +1,500 and -1,500 ppm with jitter | within 1 us | 206.9 ns | `make test-top TEST=drift` |
-| Cells after synthesis, with the guardian | | 159,913 cells with the eight SRAM macros, 3.31 mm2 (release 1.0: 149,034 with six, 3.05 mm2) | `make synth` |
-| Cells per unit in that synthesis (hierarchical) | | message handler 55,320, guardian 26,930, POC 18,473, membership 12,471, time base 11,296, host interface 11,230, media access 6,343, clock sync 6,157, frame processing 5,844, channel encoder 1,620 and 1,628, channel decoder 2 x 1,288, top level 22, reset synchronizer 3 | `make synth` |
-| Setup slack at 80 MHz after floorplan, slow corner | no negative slack | +2.10 ns on clk_i (from a message RAM data macro through the decode to its register), +4.13 ns on bg_clk_i. The bounded paths between the clocks are not checked at this stage (see Layout) | `make synth` |
+| Cells after synthesis, with the guardian | | 158,232 cells with the eight SRAM macros, 3.28 mm2 (release 1.0: 149,034 with six, 3.05 mm2) | `make synth` |
+| Cells per unit in that synthesis (hierarchical) | | message handler 55,320, guardian 25,742, POC 18,273, membership 12,471, time base 11,073, host interface 11,232, media access 6,271, clock sync 6,157, frame processing 5,844, channel encoder 1,620 and 1,628, channel decoder 2 x 1,288, top level 22, reset synchronizer 3 | `make synth` |
+| Setup slack at 80 MHz after floorplan, slow corner | no negative slack | +2.10 ns on clk_i (from a message RAM data macro through the decode to its register), +4.06 ns on bg_clk_i. The bounded paths between the clocks are not checked at this stage (see Layout) | `make synth` |
 | Setup slack at 80 MHz after detailed placement, slow corner | no negative slack | -0.13 ns on clk_i, -0.87 ns on bg_clk_i, before the repair of the next stage | the flow's `place` target, then `scripts/timing_report.sh -r 3_detailed_place` |
 | Slack at 80 MHz after clock tree synthesis and the flow's timing repair, setup at the slow corner, hold at the fast corner | no negative slack | setup +0.20 ns on clk_i, +0.05 ns on bg_clk_i, hold +0.20 ns on both | the flow's `cts` target, then `scripts/timing_report.sh -r 4_cts_final` |
 | Layout of every block, routed | every net routed, no router DRC violation, no negative setup, hold, recovery or removal slack at either corner | see Layout below | `make pnr`, one block at a time |
@@ -275,7 +275,7 @@ figure was not traced. The restart times grew by about 1 ms with the third
 check cycle of plain nodes, and the armed runs need D = 9 MT. The slack from
 `make synth` is measured before placement, with ideal clocks, and the
 placement figure is taken before clock tree synthesis, so hold is not checked
-there. The `make synth` figures are from commit 233e311, whose synthesized RTL
+there. The `make synth` figures are from commit 7dfa5d7, whose synthesized RTL
 is that of this tree. Placement and clock tree
 synthesis of the whole controller were run on an earlier tree, before the
 last change of the POC (the steady set of plain nodes, the timed
