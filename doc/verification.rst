@@ -1585,6 +1585,32 @@ guardian_count_vote      A sync node in key slot 6 runs NORMAL_ACTIVE behind its
                          that the node starts must reach the wire whole with the cluster's
                          cycle count, and every other good host reads its slot against the
                          model
+guardian_rate_late       A sync node in key slot 6, not a coldstart node, joins a running
+                         cluster of two coldstart nodes (slots 2 and 5) and two sync nodes
+                         (slots 7 and 1) at 10 Mbit/s (cycles of 2,000 MT, 7 static slots of
+                         54 MT, D of 13 MT, 29 minislots of 28 MT, NIT of 801 MT, margin 769,
+                         tolerance 619 ticks, rate bound 3,200 ppm). Its bg_clk_i runs 2,847
+                         ppm slower than its clk_i, and every other oscillator at that clk_i.
+                         The testbench sends the slot 1 sync frame of the faulty node in place
+                         of its own, on time in even cycles and 951 ticks after its action
+                         point in odd ones, with good headers, counts and CRCs. The node's
+                         guardian learns its rate unarmed, and GD_RATE must lie within 2 ticks
+                         of the ratio of the two oscillators. It is armed in the dynamic
+                         segment of an odd cycle, so that the first frame it hears is the
+                         faulty node's on-time frame, and the node integrates on the startup
+                         frames of the next two cycles. After the engine's first cycle start
+                         the guardian must be in SYNC with no violation and GD_MEASURED 0. In
+                         each of its first 13 cycles, after the key slot, it must be in SYNC
+                         with no violation, and from the second cycle GD_MEASURED must lie
+                         within 8 ticks of the engine's cycle (counted in clk_i cycles between
+                         its transmit starts) or, before the node sends, within 40 ticks of
+                         the cluster's cycle. Every frame that the node starts must pass
+                         bgen_n_o and reach the wire whole with the cluster's cycle count,
+                         every other good host reads its slot against the model, and every
+                         faulty frame is on the wire as sent. guardian_rate_late_2950 runs the
+                         guardian 2,950 ppm slow, and guardian_rate_late_2600 runs it 2,600
+                         ppm slow with the faulty frame 900 ticks late, both runs of ``make
+                         test-extra``, outside CI
 ======================== ======================================================================
 
 guardian_sr1 holds the engine's clock rather than forcing the cycle start
@@ -1622,6 +1648,20 @@ guardian must be in SYNC two cycles before the joiner sends its first frame.
 guardian_count_vote forces the sync flag and the cycle count at the encoder
 inputs of the faulty node in the NIT before each cycle, as guardian_own_cut
 does, so that its own guardian sees these frames as its own.
+
+guardian_rate_late sends the faulty frames at the star, as
+guardian_late_candidate does, and counts the lateness in ticks of the faulty
+node's own guardian, whose oscillator runs at the cluster's rate. The test
+stops before the cluster starts when the time from an on-time faulty frame
+to the late one, in ticks of the node's guardian, lies more than B_c from C,
+or when a cycle length that long would move the prediction of the slot 7
+frame by no more than the tolerance. A guardian that takes its rate from
+another node's frames refuses the engine's start only under both conditions,
+so the test would miss that fault otherwise. With the guardian 2,600 ppm slow,
+a frame 951 ticks late lies past C + B_c, so guardian_rate_late_2600 sends it
+900 ticks late. The nodes of the cluster testbench are built with the full
+count of 128 message buffers, so the test does not run with the 32 buffers
+of the reduced controller.
 
 Membership and wakeup in the cluster
 ------------------------------------

@@ -396,6 +396,7 @@ module tb_top #(
   `include "tb_top_freeze.svh"
   `include "tb_top_rejoin.svh"
   `include "tb_top_evidence.svh"
+  `include "tb_top_rate.svh"
 
   // Test selection
   initial begin
@@ -521,6 +522,7 @@ module tb_top #(
       "return_own_reading": test_return_own_reading();
       "guardian_late_candidate": test_guardian_late_candidate();
       "guardian_count_vote": test_guardian_count_vote();
+      "guardian_rate_late": test_guardian_rate_late();
       default: fail_now($sformatf("unknown or missing test name \"%s\" (+test=<name>)", test_name));
     endcase
     finish_test();
