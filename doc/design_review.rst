@@ -602,9 +602,9 @@ verification* describes each test.
        its length (*Stanger-TTCC protocol*, Bus guardian, Time base).
      - Guardian unit tests rate_late_kept_10m, rate_late_kept_2600_10m,
        rate_late_kept_2950_10m, length_drop_late_10m and
-       length_drop_early_10m, and cluster tests guardian_rate_late,
-       guardian_rate_late_2950 and guardian_rate_late_2600, which failed
-       before the fix.
+       length_drop_early_10m, and cluster test guardian_rate_late, which
+       failed before the fix. Cluster tests guardian_rate_late_2950 and
+       guardian_rate_late_2600 (``make test-extra``), run after the fix only.
    * - BG-14
      - While a start is overdue (C < p <= C + tol) in SYNC or PROVISIONAL, a
        frame is neither checked nor a candidate. After a CAS collision the

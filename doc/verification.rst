@@ -1659,7 +1659,9 @@ frame by no more than the tolerance. A guardian that takes its rate from
 another node's frames refuses the engine's start only under both conditions,
 so the test would miss that fault otherwise. With the guardian 2,600 ppm slow,
 a frame 951 ticks late lies past C + B_c, so guardian_rate_late_2600 sends it
-900 ticks late. The nodes of the cluster testbench are built with the full
+900 ticks late. The line delays are those of the cluster testbench, up to 13
+ticks, and the node's guardian alone has a rate bound of 3,200 ppm. The nodes
+of the cluster testbench are built with the full
 count of 128 message buffers, so the test does not run with the 32 buffers
 of the reduced controller.
 

@@ -217,11 +217,9 @@ the synthesis step of the same run.
 
 Each block was laid out by `make pnr PNR_BLOCKS=<block>` on a clean copy
 of the commit that the list below names. Each of these commits has the RTL
-of its block, the constraints and the flow configuration of this tree, except
-that stg_guardian.sv has since gained two assertion-only lines, which
-synthesis does not read.
+of its block, the constraints and the flow configuration of this tree.
 
-- guardian: e142961, with `PNR_CORES=4`.
+- guardian: 7dfa5d7, with `PNR_CORES=4`.
 - msg_handler: 25b1c1f, with `PNR_CORES=3`.
 - media_access and chan_enc: 5f77f7a, with `PNR_CORES=2`.
 - The seven other blocks: eb839b6, with `PNR_CORES=2`. Their RTL has not
@@ -233,7 +231,7 @@ shared machine.
 
 | Block | Cells after synthesis | Setup, slow | Setup, fast | Hold, slow | Hold, fast | Recovery / removal, slow | Recovery / removal, fast | Router DRC violations | Unrouted nets | Wall time | Result |
 |---|---|---|---|---|---|---|---|---|---|---|---|
-| guardian | 26,844 | +5.829 (clk), +1.419 (bg_clk) | +7.516 (clk), +7.710 (bg_clk) | +0.475 (clk), +0.198 (bg_clk) | +0.195 (clk), +0.088 (bg_clk) | +5.462 / +0.765 | +7.430 / +0.300 | 0 | 0 of 27,123 | 3,276 s | passed |
+| guardian | 26,046 | +5.152 (clk), +0.980 (bg_clk) | +7.288 (clk), +7.809 (bg_clk) | +0.340 (clk), +0.136 (bg_clk) | +0.163 (clk), +0.090 (bg_clk) | +5.947 / +0.664 | +7.632 / +0.258 | 0 | 0 of 26,338 | 7,966 s | passed |
 | msg_handler | 22,057 | +0.017 | +3.285 | +0.311 | +0.196 | +5.369 / +0.869 | +7.369 / +0.482 | 0 | 0 of 25,172 | 3,069 s | passed |
 | time_base | 10,772 | +1.399 | +5.726 | +0.286 | +0.193 | +5.686 / +0.628 | +7.435 / +0.500 | 0 | 0 of 10,680 | 3,584 s | passed |
 | clock_sync | 6,470 | +2.762 | +4.578 | +0.353 | +0.194 | +5.725 / +0.499 | +7.462 / +0.434 | 0 | 0 of 6,807 | 2,110 s | passed |
@@ -245,14 +243,17 @@ shared machine.
 | chan_dec | 1,277 | +6.250 | +7.628 | +0.271 | +0.190 | +6.396 / +0.479 | +7.704 / +0.475 | 0 | 0 of 1,526 | 584 s | passed |
 | chan_enc | 1,651 | +4.731 | +7.044 | +0.394 | +0.196 | +5.940 / +0.651 | +7.521 / +0.530 | 0 | 0 of 2,078 | 478 s | passed |
 
-The guardian has both clocks. Its bounded paths between them have +5.878
-(slow) and +7.597 (fast) from clk_i to bg_clk_i, where the worst path runs
-from rst_n_i to the reset pin of the bridge reset synchronizer, and +11.636
-and +12.160 from bg_clk_i to clk_i, from the response handshake's data
-register to its capture register. The fast-corner hold slack of +0.088 on
+The guardian has both clocks. Its bounded paths between them have +6.623
+(slow) and +7.918 (fast) from clk_i to bg_clk_i, where the worst path runs
+from rst_n_i to the reset pin of the bridge reset synchronizer, and +11.601
+and +12.141 from bg_clk_i to clk_i, from the response handshake's data
+register to its capture register. The fast-corner hold slack of +0.090 on
 bg_clk_i, at a data pin of its SRAM macro, is positive but under the flow's
-repair margin of 0.2. Its worst setup path on bg_clk_i runs from the sync
-unit's scan index to the time base's unmeasured count.
+repair margin of 0.2. Its worst setup path on bg_clk_i runs from the time
+base's rate numerator through the microtick increment to its rest position.
+The guardian run shared the machine with `.ci/run`, `make gls` and
+testbench builds at a load average of 9 to 24, which accounts for its wall
+time.
 
 The worst setup path of the message handler runs from its register bus
 input (rbus_req_i) to the read enable of the host buffer macro, with
@@ -406,12 +407,19 @@ and took 2,233 s in all, with these steps. Peak memory was not measured.
 
 Not built or not tested yet:
 
-- `make test-extra` was run on the tree with the message RAM protection
-  before its last fixes (the FIFO skip with the read pointer still moving,
-  the ECC_INJECT rewrite in the clock of a hit and the injection during the
-  initialization), and all six runs passed (6,213 s with 2 jobs). The armed
-  figures and the 16-byte noise figure in Measured results are from that
-  run. It was not run again after those fixes.
+- The armed precision and restart runs of `make test-extra` were run on
+  commit bb606ab, whose guardian counts at the learned rate outside a run
+  as this tree's does. Its guardian ends a run one tick after the stop
+  instead of at it, and clears the time base's phase at every new rate
+  interval. All five passed with the figures in Measured results, which are
+  the same as on the tree before the change. The cluster runs
+  guardian_rate_late_2950 and guardian_rate_late_2600 passed on that commit
+  as well. They were not run again on this tree. The 16-byte noise figure is
+  from the tree with the message RAM protection before its last fixes (the
+  FIFO skip with the read pointer still moving, the ECC_INJECT rewrite in
+  the clock of a hit and the injection during the initialization), where
+  all six runs of the list then passed (6,213 s with 2 jobs), and it was not
+  run again after those fixes.
 - The host model of the top-level tests abandons a transfer cut by the
   node's reset, and only the background monitors allow that loss and drop
   their sample. The buffer transfers of a node's own service loop still
@@ -629,7 +637,7 @@ and `make gls`, which also needs Icarus Verilog 13.
 | `make lint` | Verilator -Wall and slang on the RTL file list |
 | `make elab` | Yosys elaboration, fails on latches, loops, undriven or multiply driven nets |
 | `make test` | Every unit, top-level and cluster test of the CI lists, with RTL line and user coverage, and one summary line |
-| `make test-extra` | The runs outside CI (`tests_extra.txt`): the armed precision and restart runs and the 16-byte noise run |
+| `make test-extra` | The runs outside CI (`tests_extra.txt`): the armed precision and restart runs, two guardian cluster variants and the 16-byte noise run |
 | `make test-unit UNIT=<name>` | One unit testbench, for example `UNIT=msg_handler`, and `TEST=<test>` for one test |
 | `make test-top` | The two-node top-level tests, and `TEST=<test>` for one test of either list |
 | `make test-cluster` | The cluster tests of up to eight nodes, and `TEST=<test>` for one test of either list |
