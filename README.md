@@ -188,7 +188,7 @@ message RAM protection.
 | Setup slack at 80 MHz after detailed placement, slow corner | no negative slack | -0.13 ns on clk_i, -0.87 ns on bg_clk_i, before the repair of the next stage | the flow's `place` target, then `scripts/timing_report.sh -r 3_detailed_place` |
 | Slack at 80 MHz after clock tree synthesis and the flow's timing repair, setup at the slow corner, hold at the fast corner | no negative slack | setup +0.20 ns on clk_i, +0.05 ns on bg_clk_i, hold +0.20 ns on both | the flow's `cts` target, then `scripts/timing_report.sh -r 4_cts_final` |
 | Layout of every block, routed | every net routed, no router DRC violation, no negative setup, hold, recovery or removal slack at either corner | see Layout below | `make pnr`, one block at a time |
-| Control outputs after reset from unknown state, Icarus with the PDK's cell models, full-size netlist with SECDED (159,913 cells) | every control output known | 2,449 samples (one in reset and 2,448 cycles after the release, past the end of the message RAM initialization), none unknown (with the resets left released, all 2,449 unknown, as the check requires) | the reset check of `make gls` (`dv/gls/tb_gls_reset.sv`) |
+| Control outputs after reset from unknown state, Icarus with the PDK's cell models, full-size netlist with SECDED (158,232 cells) | every control output known | 2,449 samples (one in reset and 2,448 cycles after the release, past the end of the message RAM initialization), none unknown (with the resets left released, all 2,449 unknown, as the check requires) | the reset check of `make gls` (`dv/gls/tb_gls_reset.sv`) |
 | Top-level test on the full-size netlist with SECDED, two_nodes_static with the netlist as node 0 beside an RTL node 1, from random register contents | passes | passed, 0 errors. 100 received frames checked against the model at the two hosts, 190 frames of both nodes checked on the wire, ECC_COUNT 0 in both nodes, 38.6 ms simulated | the top-level test of `make gls` |
 | Line and branch coverage of the RTL (Verilator's statement and branch points), from the runs of `make test`, release 1.0 | 90% in every unit | 99.2% of line points (2,258 of 2,276) and 99.2% of branch points (1,375 of 1,386) over the design, every unit at 94.7% or more of its lines and 95.7% or more of its branches | `make coverage` after `make test` |
 | Cover point bins of the test plan, release 1.0 | every bin hit | 126 of 126 bins hit | `make coverage` after `make test` |
@@ -388,20 +388,23 @@ the gate-level runs only. The netlist build of the top-level testbench leaves ou
 bind to RTL modules, and the tests that read internal registers
 (`dv/gls/include`).
 
-`make gls` ran on a copy of commit da700cc, whose RTL is that of this tree,
-with `STG_BUILD_JOBS=1`, beside testbench builds and tests at a load average
-of 3 to 5. It synthesized the netlist again (159,913 cells, as `make synth`)
-and took 2,233 s in all, with these steps. Peak memory was not measured.
+`make gls` ran on a copy of commit 7dfa5d7, whose RTL is that of this tree,
+with `STG_BUILD_JOBS=1` at `nice 5`, right after `make synth` in the same
+copy, beside a layout run, `.ci/run` and testbench builds at a load average
+of 9 to 24. It took the netlist of that `make synth` (158,232 cells) and
+took 9,696 s in all, with these steps. Peak memory was not measured. On an
+earlier tree at a load average of 3 to 5 the same steps took 2,233 s, with
+467 s for a synthesis of its own.
 
 | Step | Wall time |
 |---|---|
-| Synthesis of the full-size controller | 467 s |
-| Reset check in Icarus, build and run | 19 s |
-| Reset check with the resets left released | 12 s |
-| Flattening of the netlist in Yosys | 42 s |
-| Verilator translation of tb_top with the netlist node | 209 s |
-| C++ compile, 1 job | 862 s |
-| two_nodes_static, 38.6 ms simulated | 620 s |
+| Netlist of `make synth` taken | 7 s |
+| Reset check in Icarus, build and run | 607 s |
+| Reset check with the resets left released | 300 s |
+| Flattening of the netlist in Yosys | 689 s |
+| Verilator translation of tb_top with the netlist node | 2,426 s |
+| C++ compile, 1 job | 3,541 s |
+| two_nodes_static, 38.6 ms simulated | 2,109 s |
 
 ## Known issues
 
