@@ -1534,9 +1534,9 @@ Time base
 
 The guardian time base counts guardian microticks, nominally one per tick and
 T to a macrotick. A digital differential analyzer produces them at the rate
-the guardian has learned or measured. Every tick it adds a numerator to an accumulator,
-and it emits one microtick for each time it can subtract the denominator, so a
-tick carries 0, 1 or 2 microticks. In a run of SYNC and PROVISIONAL in which
+the guardian has learned or measured. Every tick it adds a numerator to an
+accumulator, and it emits one microtick for each time it can subtract the
+denominator, so a tick carries 0, 1 or 2 microticks. In a run of SYNC and PROVISIONAL in which
 a cycle length has been accepted (see `Cycle start check`_), the pair is
 (cycle_len x T, M) of the last cycle length M accepted in that run. Otherwise
 it is (1,024 x T, R) of the last accepted rate interval: in UNSYNC and
@@ -1697,8 +1697,8 @@ names the count of that cycle, its cycle count + 1 modulo 64.
 The guardian sets its time base to the position of every candidate and counts
 on from there with the windows closed, so the latest candidate replaces the
 others in the time base. No candidate measures a cycle length or sets the
-rate of the time base. A frame decoded before a rate
-has been learned is loaded into the time base too, which carries it at one
+rate of the time base. A frame decoded before a rate has been learned is
+loaded into the time base too, which carries it at one
 microtick per tick until the rate is known. The guardian then steps the ticks
 counted so far (from the candidate's edge) again at the learned rate, one a
 tick, and adds or drops the microticks by which the two counts differ. A new
@@ -1767,8 +1767,8 @@ on the bus only frames that lie on the cluster's schedule.
 
 The candidate sets are sound under the single-fault hypothesis. Every
 prediction is counted at the learned rate of the node's own oscillator, so a
-candidate moves no prediction but its own. If the engine
-is faulty, every candidate is correct. The current set then holds the
+candidate moves no prediction but its own. If the engine is faulty, every
+candidate is correct. The current set then holds the
 predictions of one cycle start of the cluster and its count, and the next set
 at most those of the start after it, so a start is accepted only within tol
 of a correct prediction and with the cluster's count. If another node is faulty,
@@ -1852,8 +1852,8 @@ one offset correction and one step of its rate correction, and a step is at
 most R because a rate reading is the drift of another correct node over one
 cycle. In the first cycle of a run the guardian counts at the learned rate of
 the engine's oscillator, which holds no offset correction, and the engine
-leaves it by its rate correction, at most R. The 7 ticks are the latency of the cycle
-start (up to 5 ticks) and the 2 ticks by which bgen_n_o follows a window. Rule 1
+leaves it by its rate correction, at most R. The 7 ticks are the latency of
+the cycle start (up to 5 ticks) and the 2 ticks by which bgen_n_o follows a window. Rule 1
 makes m cover this at both edges of the window. A cycle start adds the offset
 correction of its own cycle, so \|e\| <= 7 + 2 x O + R, and a sync frame of
 another correct node adds at most P and E to its deviation, so \|e - d\| stays
@@ -1861,8 +1861,7 @@ within the left side of rule 2. In UNSYNC and BLOCKED a correct sync frame
 of the cycle before predicts a correct engine's start within P and E of the
 frame, the engine's rate correction over the rest of the cycle (at most R)
 and the offset correction of the NIT, so within 7 + O + R + P + E with the
-latencies. The upper bounds keep the windows of adjacent
-slots apart and let a cycle start be checked before the next cycle begins.
+latencies. The upper bounds keep the windows of adjacent slots apart and let a cycle start be checked before the next cycle begins.
 
 Since m must be smaller than D x T, D x T has to exceed 7 + O + R, which can
 ask for a larger D than D = Q + d + 1 of `Action point and window offset`_
