@@ -197,10 +197,10 @@ message RAM protection.
 | `.ci/run` on 8 cores (lint, elab, test, coverage, formal, mutants), release 1.0 | at most 30 minutes | 85.4 minutes, with four layout runs of two and three cores, `make synth` and `make gls` sharing the machine at a load average of 17 to 20. Builds 4,282 s of wall time and 3,624 s of processor time summed, test runs 26,936 s and 11,250 s, proofs 263 s of processor time. Missed | `.ci/run` |
 | `.ci/run` held to two cores (`taskset -c 0,1`, STG_JOBS=2), release 1.0 | at most 100 minutes | Not measured. The processor time of the 8-core run gives at least 132 minutes. Missed | `.ci/run` |
 | Build of the eight-node cluster testbench with coverage, in `make test` on 8 cores, release 1.0 | | 1,608 s, 1,681 s of processor time, beside the layout runs | `make test` |
-| Line and branch coverage of the RTL, this tree with SECDED | 90% in every unit | 99.3% of line points (2,489 of 2,507) and 99.2% of branch points (1,525 of 1,538) over the design, every unit at 95.7% or more of its lines and 95.7% or more of its branches | `make coverage` after `make test`, in `.ci/run` |
+| Line and branch coverage of the RTL, this tree with SECDED | 90% in every unit | 99.2% of line points (2,486 of 2,506) and 99.1% of branch points (1,515 of 1,528) over the design, every unit at 95.7% or more of its lines and 95.7% or more of its branches | `make coverage` after `make test`, in `.ci/run` |
 | Cover point bins of the test plan, this tree | every bin hit | 143 of 143 bins hit | the same run |
-| Mutants, this tree | every row killed or proved equivalent, at most two waived | 31 killed, 4 proved equivalent, none waived, 371 s | `make mutants`, the same run |
-| `.ci/run` on 8 cores, this tree | at most 30 minutes | 63.4 minutes (3,805 s) on a clean clone of commit 1d0a420, whose RTL is that of this tree. Its tests differ only in the guardian unit testbench, where one task now plans a remote frame for both of its users, and its 70 runs were repeated on this tree (69 passed, sr1_walk_no_sync failed as known). The run had testbench runs of one or two jobs beside it in its first 20 minutes. 615 checks passed, among them 423 test runs and 9 of 9 proofs, and the known sr1_walk_no_sync and shadow_stops_seed105 failed as known. Missed | `.ci/run` |
+| Mutants, this tree | every row killed or proved equivalent, at most two waived | 31 killed, 4 proved equivalent, none waived, 476 s | `make mutants`, the same run |
+| `.ci/run` on 8 cores, this tree | at most 30 minutes | 83.2 minutes (4,993 s) on a clean clone of commit d0d90f2, whose RTL and tests are those of this tree, with nothing else running. 621 checks passed, among them 429 test runs and 9 of 9 proofs, and the known sr1_walk_no_sync and shadow_stops_seed105 failed as known. Missed | `.ci/run` |
 | Proofs of the message RAM protection | every proof passes | msg_codec passes at depth 1 (complete, 3 s), msg_handoff passes at 41 clocks (186 s of processor time), msg_lock passes with the drop of a lock after a bad header read | `make formal PROOF=<name>`, each run alone |
 
 ### Layout
@@ -455,11 +455,17 @@ Not built or not tested yet:
   access is of that kind, from tb_i to tx_go_o, with +0.552 ns at the slow
   corner after routing. The message handler's worst path, from rbus_req_i
   to a macro pin, has +0.017 ns.
-- `.ci/run` took 63.4 minutes on 8 cores on this tree, against the 30
-  minutes of the requirements. Its builds summed 4,277 s of wall time and
-  5,290 s of processor time, its test runs 13,271 s and 13,231 s, and `make
-  test` alone took 3,418 s. It was not measured on an otherwise idle
-  machine. On release 1.0 it took 85.4 minutes on 8 cores beside four
+- `.ci/run` took 83.2 minutes on 8 cores on this tree, with nothing else
+  running, against the 30 minutes of the requirements. Its builds summed 4,065 s of wall time and 6,596 s
+  of processor time, its test runs 22,213 s and 22,172 s, and `make test`
+  alone took 4,504 s, so the test runs bound it. The cluster list took
+  15,274 s of it, with guardian_rate_late (1,617 s) and precision (1,495 s)
+  the longest runs. An earlier run on the tree before the last guardian
+  change took 63.4 minutes beside testbench runs of one or two jobs, with
+  test runs of 13,271 s summed and `make test` at 3,418 s. The added cluster
+  test and the five guardian unit tests account for about 1,800 s of the
+  difference. The rest was not traced: precision and the four noise_254
+  parts took the same time in both runs. On release 1.0 it took 85.4 minutes on 8 cores beside four
   layout runs, `make synth` and `make gls`, and about 15,800 s of processor time (builds,
   test runs, proofs and the mutant runs), so at least 132 minutes on 2
   cores, against 30 and 100 minutes. CI stops a run at 120 minutes, so a
